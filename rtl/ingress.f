@@ -1,0 +1,1 @@
+rtl/hsk_ingress.sv
