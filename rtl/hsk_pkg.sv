@@ -64,6 +64,8 @@ package hsk_pkg;
   localparam int unsigned MaxFrameBeats = (MaxFrameSlots + SlotsPerBeat - 1) / SlotsPerBeat;
   localparam int unsigned FrameBeatW = $clog2(MaxFrameBeats + 1);
   localparam int unsigned FramingBytes = 56;
+  localparam int unsigned AckFrameBytes = 84;
+  localparam int unsigned ChargeAllowance = FramingBytes + AckFrameBytes;
   localparam int unsigned LinkVersion = 1;
 
   // request frames in flight between rx and the target
