@@ -1,0 +1,212 @@
+Ingress
+~~~~~~~
+
+Ingress is the fabric's AXI4 slave. It turns every AR and AW into a request confined to one 256-byte
+block, maps its address through the fabric window table to a peer and a remote block, gives it a tag
+and hands it to the shaper. W data is gathered per write tag into the write-data buffer, where tx
+picks it up when the write is granted. Requests that fail locally (an unmapped address or an
+unsupported burst) still take a tag and go to complete, so that their error responses keep their
+place in the AXI ID order, but they never reach the shaper.
+
+Address pipeline
+^^^^^^^^^^^^^^^^
+
+AW and AR share one pipeline. Whatever is accepted on the two channels in one cycle travels together
+as a bundle, with one lane for the write and one for the read, so acceptance order across the
+channels is kept without any sequence numbers. A read at idle goes through it like this:
+
+.. list-table:: Read at idle
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - accept
+     - AR handshake, the bundle is pushed into the two-entry accept queue
+   * - 1
+     - lookup
+     - window compare and lowest-index select, burst check, registered per lane
+   * - 2
+     - issue
+     - tags taken, remote block added up, request table written, allocation registered
+   * - 3
+     - shaper queue
+     - ``enq_valid_o`` and the allocation pulse to complete
+
+The issue stage handles one request a cycle, the write lane of a bundle first. A bundle holding both
+an AW and an AR therefore spends two cycles there, which is the shaper's rate anyway. A request
+waits in the issue stage while its tag pool is empty, while the two-entry shaper queue is full, or
+(for a write) while the AW queue of the W side is full. Because the two channels share the accept
+queue, a waiting request soon holds AWREADY and ARREADY low together. AWREADY and ARREADY come from
+flops (the accept queue's count and a flop that rises in the first cycle after reset), so no
+combinational path runs from another unit to the fabric.
+
+Bursts
+^^^^^^
+
+The lookup stage reduces the burst to the first and last byte it touches in its block. Byte lanes
+within each beat are worked out again on the W side.
+
+.. list-table:: Burst forms
+   :header-rows: 1
+
+   * - Form
+     - Accepted when
+     - First and last byte
+   * - INCR
+     - the aligned start plus (len + 1) x 2^size stays within the block
+     - start address, aligned start + (len + 1) x 2^size - 1
+   * - WRAP
+     - len is 1, 3, 7 or 15, the start is aligned to the size and the wrap span is at most 256 bytes
+     - the whole wrap span
+   * - FIXED
+     - len is 0
+     - start address, aligned start + 2^size - 1
+   * - Atomic (AWATOP not zero)
+     - known AWATOP, len 0, size at most 5, start aligned to the size, burst not reserved
+     - start address, start + 2^size - 1
+
+Anything else (the reserved burst type included) gets SLVERR. An address that no window maps gets
+DECERR and a fault report, even when its burst form is also unsupported. A 4 KiB window page always
+holds whole blocks, so a hit on the start address covers the whole request.
+
+Window table
+^^^^^^^^^^^^
+
+The 64 windows sit in flops. Each entry keeps its valid bit, base and limit page, peer, and the
+difference between the remote page and the base page, so that the issue stage needs a single add
+(page plus difference) to form the remote block. Both lanes compare their page against every entry
+and select the lowest matching index in the same cycle, so a request always sees one consistent
+version of the table. A write from the CSR takes effect for lookups from the next cycle on.
+
+Tags and what each request takes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both pools hand out never-used tags first from a counter that reset clears, and then tags that
+complete has returned, from a FIFO in flops. No storage needs an initial value. Each tag has a 2-bit
+generation that advances when the tag is freed.
+
+.. list-table:: Requests
+   :header-rows: 1
+
+   * - Request
+     - Tags
+     - Shaper kind and qid
+     - Kind in the allocation
+     - req_slots / rsp_slots
+   * - Read
+     - read
+     - ReqRead, read tag
+     - ReqRead
+     - 1 / 1 + touched slots
+   * - Write
+     - write
+     - ReqWrite, write tag
+     - ReqWrite
+     - 2 + touched slots / 1
+   * - AtomicStore
+     - write
+     - ReqAtomic, write tag
+     - ReqWrite
+     - 2 + touched slots / 1
+   * - AtomicLoad, AtomicSwap, AtomicCompare
+     - write and read
+     - ReqAtomic, write tag
+     - ReqAtomic
+     - 2 + touched slots / 1 + touched slots
+
+Complete sees ReqAtomic exactly when the request returns R data, because the allocation record has
+no AWATOP field. An AtomicStore is answered like a write, with a B alone. A failed atomic with
+AWATOP bit 5 set is treated as data-returning, so it gets both tags and both responses.
+
+The allocation pulses (``cpl_rd_alloc_valid_o`` for AR, ``cpl_wr_alloc_valid_o`` for AW) come from
+flops one cycle after the issue, at most one of them in a cycle. Both carry the AXI ID, burst shape,
+start address within the block, status and tags. A fault report (FaultDecErr, partition, address,
+peer 0) goes out in the same cycle as the DECERR allocation.
+
+Per-partition tag caps are not built yet, because the unit has no CSR input for them. Until they
+are, one partition can hold every tag of a pool.
+
+Request table
+^^^^^^^^^^^^^
+
+The table holds a ``req_desc_t`` per qid, written in the issue stage and read by tx on
+``desc_rd_*``. At one request a cycle tx reads an entry every cycle while we write another, which a
+one-port RAM cannot do. Each of the two tables (128 write qids, 256 read qids) is therefore kept in
+two banks. A write goes to bank 0 unless tx reads bank 0 of the same table in that cycle, and a bank
+bit per qid (in flops) tells the read side which bank holds the entry. Writes are never refused, and
+tx reads always complete on the next cycle.
+
+An entry is written at the clock edge before ``enq_valid_o`` rises, so it is valid from the enqueue
+until the tag is reused. Tx must not read a qid in the cycle it is written, which it cannot do
+anyway, because it only reads granted requests.
+
+W path and write-data buffer
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+W beats are taken only while some accepted AW still owes data. A counter goes up with every AW
+handshake and down with every WLAST handshake, and WREADY also needs room in a two-entry beat queue,
+so WREADY comes from flops too. The issue stage pushes each write's tag and shape into an 8-entry AW
+queue on the W side, and a beat is processed when both its queue and this one have an entry. At idle
+the first beat is processed in cycle 3 after the AW handshake.
+
+Each beat's address follows the AXI rules (the first beat may be unaligned, WRAP wraps at its span).
+The active byte lanes of the beat, ANDed with WSTRB, are merged into a 256-byte assembly register
+and its 256-bit byte mask. At WLAST, the merged block goes into the buffer in one cycle: every
+touched slot into its slot macro and the mask into the mask macro, all at the write tag's word.
+Bytes outside the mask are written as zero. A tx read wins, so a WLAST beat waits while tx reads any
+macro it needs. Other beats never wait. ``wdone_valid_o`` pulses in the cycle after the buffer
+write, so it always comes after the write's allocation. A failed write's beats are taken and
+dropped, and its wdone still pulses at WLAST.
+
+.. list-table:: RAMs
+   :header-rows: 1
+
+   * - RAM
+     - Organization
+     - Word
+   * - Write-data slot macros
+     - 8 x 128 words x 256 bits, macro i holds block slot i
+     - write tag
+   * - Write-data mask macro
+     - 128 words x 256 bits
+     - write tag
+   * - Request table, write qids
+     - 2 banks x 128 words x 90 bits
+     - write tag
+   * - Request table, read qids
+     - 2 banks x 256 words x 90 bits
+     - read tag
+
+Assertions
+^^^^^^^^^^
+
+The unit checks that AW, AR, W and the shaper handshake hold their data while waiting, that no ready
+is high in reset or in the first cycle after it, that no tag is handed out twice and no tag is freed
+unless it is allocated, that the pool counts stay in range and add up, that WLAST comes exactly at
+AWLEN, that a buffer write never meets a tx read of the same macro, and that tx never reads a
+descriptor in the cycle it is written.
+
+Measured
+^^^^^^^^
+
+These figures come from a unit-level testbench run during development. It drives random bursts of
+every form, atomics, unmapped addresses, tx reads that collide with buffer writes, shaper
+backpressure, tag frees in any order and a reset in mid-traffic. Expected values come from its own
+AXI beat model.
+
+.. list-table:: Unit results
+   :header-rows: 1
+
+   * - Quantity
+     - Result
+   * - AR accepted to ``enq_valid_o`` at idle
+     - 3 cycles
+   * - Back-to-back full-line reads, shaper always ready
+     - 1,000 requests in 1,000 cycles
+   * - Back-to-back single-beat full-line writes, no tx reads
+     - 997 W beats in 1,000 cycles
+   * - Synthesis of the unit alone at 3.0 ns, RAMs as black boxes
+     - met by the layout estimate, with the issue stage to the request table's write data as the
+       worst path
