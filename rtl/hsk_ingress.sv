@@ -26,6 +26,7 @@ module hsk_ingress
     output shp_enq_t                                  enq_o,
     output logic                                      wdone_valid_o,
     output logic        [     WrTagW-1:0]             wdone_wtag_o,
+    output logic                                      wdone_mapped_o,
     // complete
     output logic                                      cpl_rd_alloc_valid_o,
     output cpl_alloc_t                                cpl_rd_alloc_o,
@@ -426,7 +427,8 @@ module hsk_ingress
       .rd_wtag_i        (wdb_rd_wtag_i),
       .rd_data_o        (wdb_rd_data_o),
       .wdone_valid_o,
-      .wdone_wtag_o
+      .wdone_wtag_o,
+      .wdone_mapped_o
   );
 
 `ifndef SYNTHESIS

@@ -36,7 +36,8 @@ module hsk_ingress_wdata
     output logic [SlotsPerBlock:0][ SlotW-1:0] rd_data_o,
     // last beat written
     output logic                               wdone_valid_o,
-    output logic [     WrTagW-1:0]             wdone_wtag_o
+    output logic [     WrTagW-1:0]             wdone_wtag_o,
+    output logic                               wdone_mapped_o
 );
 
   localparam int unsigned LineIdxW = $clog2(StrbW);
@@ -79,6 +80,7 @@ module hsk_ingress_wdata
   logic [BlockBytes-1:0] asm_mask_q;
   logic wdone_valid_q;
   logic [WrTagW-1:0] wdone_wtag_q;
+  logic wdone_mapped_q;
 
   logic [ByteIdxW-1:0] addr;
   logic [ByteIdxW-1:0] size_mask;
@@ -229,12 +231,14 @@ module hsk_ingress_wdata
       asm_mask_q <= '0;
       wdone_valid_q <= 1'b0;
       wdone_wtag_q <= '0;
+      wdone_mapped_q <= 1'b0;
     end else begin
       wdone_valid_q <= flush;
       if (flush) begin
         first_q <= 1'b1;
         asm_mask_q <= '0;
         wdone_wtag_q <= info.wtag;
+        wdone_mapped_q <= !info.drop;
       end else if (proceed) begin
         first_q <= 1'b0;
         beat_addr_q <= next_addr;
@@ -249,6 +253,7 @@ module hsk_ingress_wdata
 
   assign wdone_valid_o = wdone_valid_q;
   assign wdone_wtag_o  = wdone_wtag_q;
+  assign wdone_mapped_o = wdone_mapped_q;
 
 `ifndef SYNTHESIS
   logic [8:0] beat_count_q;

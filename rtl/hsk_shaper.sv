@@ -1,27 +1,506 @@
+// Partition queues and the grant scheduler.
+// Every partition keeps its requests in acceptance order as a linked list of queue ids, with the
+// first two entries and the id of the third held in flops, so a grant never waits for a table
+// read. Deficit round-robin picks among partitions whose head is eligible (write data complete,
+// peer not blocked, bucket holding the charge) and charges the winner only at the handshake.
 module hsk_shaper
   import hsk_pkg::*;
 #(
     parameter hsk_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // ingress
-    input  logic                enq_valid_i,
-    output logic                enq_ready_o,
-    input  shp_enq_t            enq_i,
-    input  logic                wdone_valid_i,
-    input  logic [  WrTagW-1:0] wdone_wtag_i,
+    input  logic                     enq_valid_i,
+    output logic                     enq_ready_o,
+    input  shp_enq_t                 enq_i,
+    input  logic                     wdone_valid_i,
+    input  logic      [  WrTagW-1:0] wdone_wtag_i,
     // tx
-    output logic                grant_valid_o,
-    input  logic                grant_ready_i,
-    output grant_t              grant_o,
-    input  logic [MaxPeers-1:0] peer_blocked_i,
-    output logic [MaxPeers-1:0] peer_wanted_o,
+    output logic                     grant_valid_o,
+    input  logic                     grant_ready_i,
+    output grant_t                   grant_o,
+    input  logic      [MaxPeers-1:0] peer_blocked_i,
+    output logic      [MaxPeers-1:0] peer_wanted_o,
     // complete
-    output logic                lerr_valid_o,
-    output cpl_lerr_t           lerr_o,
+    output logic                     lerr_valid_o,
+    output cpl_lerr_t                lerr_o,
     // fault log
-    output logic                fault_valid_o,
-    output fault_t              fault_o
+    output logic                     fault_valid_o,
+    output fault_t                   fault_o
 );
+
+  localparam int unsigned NumParts = Cfg.NumParts;
+  localparam int unsigned NumWrTags = Cfg.NumWrTags;
+  localparam int unsigned NumRdTags = Cfg.NumRdTags;
+
+  // costs and deficits in bytes
+  localparam int unsigned CostW = 11;
+  localparam int unsigned QuantumW = 12;
+  localparam int unsigned DeficitW = QuantumW + 1;
+  localparam int unsigned CountW = QidW + 1;
+  localparam logic [QuantumW-1:0] DefaultQuantum = QuantumW'(640);
+
+  // bucket settings until the shaping registers exist
+  localparam int unsigned RateW = 24;
+  localparam int unsigned BurstW = 17;
+  localparam logic [RateW-1:0] DefaultRate = '1;
+  localparam logic [BurstW-1:0] DefaultBurst = BurstW'(65536);
+
+  typedef struct packed {
+    logic [QidW-1:0] qid;
+    req_kind_e kind;
+    logic [PeerW-1:0] peer;
+    logic [3:0] req_slots;
+    logic [CostW-1:0] cost;
+  } entry_t;
+
+  // per-tag tables (reads always have one request slot)
+  typedef struct packed {
+    logic atomic;
+    logic [PeerW-1:0] peer;
+    logic [3:0] req_slots;
+    logic [3:0] rsp_slots;
+  } wr_info_t;
+
+  typedef struct packed {
+    logic [PeerW-1:0] peer;
+    logic [3:0] rsp_slots;
+  } rd_info_t;
+
+  function automatic logic [CostW-1:0] charge(input logic [3:0] req_slots,
+                                              input logic [3:0] rsp_slots);
+    return CostW'(SlotBytes) * (CostW'(req_slots) + CostW'(rsp_slots)) + CostW'(2 * ChargeAllowance);
+  endfunction
+
+  function automatic logic is_read_qid(input logic [QidW-1:0] qid);
+    return qid >= QidW'(MaxWrTags);
+  endfunction
+
+  function automatic logic [RdTagW-1:0] rtag_of(input logic [QidW-1:0] qid);
+    return RdTagW'(qid - QidW'(MaxWrTags));
+  endfunction
+
+  function automatic logic wdone_now(input logic [QidW-1:0] qid, input logic valid,
+                                     input logic [WrTagW-1:0] wtag);
+    return valid && !is_read_qid(qid) && (qid[WrTagW-1:0] == wtag);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Tables indexed by tag
+  // -------------------------------------------------------------------------
+
+  // These stay in flops because every cycle can need an enqueue write and a refill read.
+  logic [QidW-1:0] wr_next_q[NumWrTags];
+  logic [QidW-1:0] rd_next_q[NumRdTags];
+  wr_info_t wr_info_q[NumWrTags];
+  rd_info_t rd_info_q[NumRdTags];
+  logic [NumWrTags-1:0] wdone_q;
+
+  logic enq_fire;
+  entry_t enq_entry;
+  logic enq_done;
+
+  assign enq_ready_o = 1'b1;
+  assign enq_fire = enq_valid_i && enq_ready_o;
+
+  // incoming entry
+  always_comb begin
+    enq_entry.qid = enq_i.qid;
+    enq_entry.kind = enq_i.kind;
+    enq_entry.peer = enq_i.peer;
+    enq_entry.req_slots = enq_i.req_slots;
+    enq_entry.cost = charge(enq_i.req_slots, enq_i.rsp_slots);
+  end
+
+  assign enq_done = (enq_i.kind == ReqRead) ? 1'b1 : wdone_q[enq_i.qid[WrTagW-1:0]] || wdone_now(
+      enq_i.qid, wdone_valid_i, wdone_wtag_i
+  );
+
+  // -------------------------------------------------------------------------
+  // Per-partition list state
+  // -------------------------------------------------------------------------
+
+  logic [CountW-1:0] count_q[NumParts];
+  logic [CountW-1:0] count_d[NumParts];
+  logic [QidW-1:0] tail_q[NumParts];
+  logic [QidW-1:0] tail_d[NumParts];
+  entry_t head_q[NumParts];
+  entry_t head_d[NumParts];
+  entry_t second_q[NumParts];
+  entry_t second_d[NumParts];
+  logic [QidW-1:0] third_q[NumParts];
+  logic [QidW-1:0] third_d[NumParts];
+  logic [NumParts-1:0] head_done_q;
+  logic [NumParts-1:0] head_done_d;
+  logic [NumParts-1:0] second_done_q;
+  logic [NumParts-1:0] second_done_d;
+
+  logic [DeficitW-1:0] deficit_q[NumParts];
+  logic [DeficitW-1:0] deficit_d[NumParts];
+  logic [PartW-1:0] turn_q;
+  logic [PartW-1:0] turn_d;
+
+  // -------------------------------------------------------------------------
+  // Eligibility
+  // -------------------------------------------------------------------------
+
+  logic [NumParts-1:0] head_valid;
+  logic [NumParts-1:0] head_ready;
+  logic [NumParts-1:0] bucket_ok;
+  logic [NumParts-1:0] eligible;
+  logic [NumParts-1:0] keep_ok;
+  logic [NumParts-1:0] visit_ok;
+  logic [NumParts-1:0][DeficitW-1:0] visit_deficit;
+
+  logic grant_fire;
+  logic [PartW-1:0] pick;
+
+  for (genvar p = 0; p < NumParts; p++) begin : gen_part
+    assign head_valid[p] = count_q[p] != '0;
+    assign head_ready[p] = head_valid[p] && head_done_q[p];
+    assign eligible[p] = head_ready[p] && !peer_blocked_i[head_q[p].peer] && bucket_ok[p];
+
+    // DRR compares, one per partition ahead of the pick
+    assign visit_deficit[p] = deficit_q[p] + DeficitW'(DefaultQuantum);
+    assign keep_ok[p] = deficit_q[p] >= DeficitW'(head_q[p].cost);
+    assign visit_ok[p] = visit_deficit[p] >= DeficitW'(head_q[p].cost);
+
+    hsk_token_bucket #(
+        .CostW (CostW),
+        .RateW (RateW),
+        .BurstW(BurstW)
+    ) u_bucket (
+        .clk_i,
+        .rst_ni,
+        .enable_i(1'b0),
+        .rate_i  (DefaultRate),
+        .burst_i (DefaultBurst),
+        .cost_i  (head_q[p].cost),
+        .take_i  (grant_fire && (pick == PartW'(p))),
+        .ok_o    (bucket_ok[p])
+    );
+  end
+
+  // -------------------------------------------------------------------------
+  // Deficit round-robin pick
+  // -------------------------------------------------------------------------
+
+  function automatic logic [PartW-1:0] lowest_set(input logic [NumParts-1:0] bits);
+    logic [PartW-1:0] index;
+    index = '0;
+    for (int i = NumParts - 1; i >= 0; i--) begin
+      if (bits[i]) index = PartW'(i);
+    end
+    return index;
+  endfunction
+
+  logic [NumParts-1:0] after_turn;
+  logic [NumParts-1:0] eligible_after_turn;
+  logic keep;
+  logic found;
+  logic [PartW-1:0] next;
+  logic move;
+  logic move_now;
+
+  logic [NumParts-1:0] turn_onehot;
+
+  assign turn_onehot = NumParts'(1) << turn_q;
+  assign after_turn = ~((turn_onehot - 1'b1) | turn_onehot);
+
+  // The search runs over the partitions after the turn first and wraps to the turn itself last,
+  // so a lone partition short of deficit gets its next quantum.
+  assign eligible_after_turn = eligible & after_turn;
+  assign found = |eligible;
+  assign next = (eligible_after_turn != '0) ? lowest_set(
+      eligible_after_turn
+  ) : lowest_set(
+      eligible
+  );
+
+  assign keep = eligible[turn_q] && keep_ok[turn_q];
+  assign move = !keep && found;
+  assign pick = keep ? turn_q : next;
+
+  assign grant_valid_o = keep || (move && visit_ok[next]);
+  assign grant_fire = grant_valid_o && grant_ready_i;
+
+  // A move that cannot afford its head passes the turn on at once. An affordable one waits for
+  // the handshake, so a pick that tx refuses moves nothing.
+  assign move_now = move && (grant_fire || !visit_ok[next]);
+
+  always_comb begin
+    grant_o = '0;
+    grant_o.qid = head_q[pick].qid;
+    grant_o.kind = head_q[pick].kind;
+    grant_o.part = pick;
+    grant_o.peer = head_q[pick].peer;
+    grant_o.req_slots = head_q[pick].req_slots;
+  end
+
+  // deficit and turn
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) deficit_d[p] = deficit_q[p];
+    turn_d = turn_q;
+
+    if (keep && grant_fire) begin
+      deficit_d[turn_q] = deficit_q[turn_q] - DeficitW'(head_q[turn_q].cost);
+    end
+
+    if (move_now) begin
+      if (!eligible[turn_q]) deficit_d[turn_q] = '0;
+      deficit_d[next] = visit_deficit[next] - (grant_fire ? DeficitW'(head_q[next].cost) : '0);
+      turn_d = next;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // List update
+  // -------------------------------------------------------------------------
+
+  // refill of the granted partition from its third entry
+  logic [QidW-1:0] refill_qid;
+  entry_t refill_entry;
+  logic refill_done;
+  logic [QidW-1:0] refill_next;
+
+  always_comb begin
+    wr_info_t wr_info;
+    rd_info_t rd_info;
+    wr_info = '0;
+    rd_info = '0;
+    refill_qid = third_q[pick];
+    refill_entry.qid = refill_qid;
+    if (is_read_qid(refill_qid)) begin
+      rd_info = rd_info_q[rtag_of(refill_qid)];
+      refill_entry.kind = ReqRead;
+      refill_entry.peer = rd_info.peer;
+      refill_entry.req_slots = 4'd1;
+      refill_entry.cost = charge(4'd1, rd_info.rsp_slots);
+      refill_next = rd_next_q[rtag_of(refill_qid)];
+      refill_done = 1'b1;
+    end else begin
+      wr_info = wr_info_q[refill_qid[WrTagW-1:0]];
+      refill_entry.kind = wr_info.atomic ? ReqAtomic : ReqWrite;
+      refill_entry.peer = wr_info.peer;
+      refill_entry.req_slots = wr_info.req_slots;
+      refill_entry.cost = charge(wr_info.req_slots, wr_info.rsp_slots);
+      refill_next = wr_next_q[refill_qid[WrTagW-1:0]];
+      refill_done = wdone_q[refill_qid[WrTagW-1:0]] ||
+          wdone_now(refill_qid, wdone_valid_i, wdone_wtag_i);
+    end
+  end
+
+  // Each list first shifts by the grant, then takes the new entry at the first free position.
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      logic granted;
+      logic enqueued;
+      logic [CountW-1:0] remaining;
+
+      granted  = grant_fire && (pick == PartW'(p));
+      enqueued = enq_fire && (enq_i.part == PartW'(p));
+
+      // shift
+      if (granted) begin
+        head_d[p] = second_q[p];
+        head_done_d[p] = second_done_q[p] ||
+            wdone_now(second_q[p].qid, wdone_valid_i, wdone_wtag_i);
+        second_d[p] = refill_entry;
+        second_done_d[p] = refill_done;
+        third_d[p] = refill_next;
+      end else begin
+        head_d[p] = head_q[p];
+        head_done_d[p] = head_done_q[p] || wdone_now(head_q[p].qid, wdone_valid_i, wdone_wtag_i);
+        second_d[p] = second_q[p];
+        second_done_d[p] = second_done_q[p] ||
+            wdone_now(second_q[p].qid, wdone_valid_i, wdone_wtag_i);
+        third_d[p] = third_q[p];
+      end
+      remaining = count_q[p] - CountW'(granted);
+
+      // insert
+      tail_d[p] = tail_q[p];
+      if (enqueued) begin
+        tail_d[p] = enq_i.qid;
+        case (remaining)
+          CountW'(0): begin
+            head_d[p] = enq_entry;
+            head_done_d[p] = enq_done;
+          end
+          CountW'(1): begin
+            second_d[p] = enq_entry;
+            second_done_d[p] = enq_done;
+          end
+          CountW'(2): third_d[p] = enq_i.qid;
+          default: ;
+        endcase
+      end
+
+      count_d[p] = remaining + CountW'(enqueued);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NumParts; p++) begin
+        count_q[p] <= '0;
+        tail_q[p] <= '0;
+        head_q[p] <= '0;
+        second_q[p] <= '0;
+        third_q[p] <= '0;
+        deficit_q[p] <= '0;
+      end
+      head_done_q <= '0;
+      second_done_q <= '0;
+      turn_q <= PartW'(NumParts - 1);
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        count_q[p] <= count_d[p];
+        tail_q[p] <= tail_d[p];
+        head_q[p] <= head_d[p];
+        second_q[p] <= second_d[p];
+        third_q[p] <= third_d[p];
+        deficit_q[p] <= deficit_d[p];
+      end
+      head_done_q <= head_done_d;
+      second_done_q <= second_done_d;
+      turn_q <= turn_d;
+    end
+  end
+
+  // links and per-tag info
+  logic link_write;
+  logic [QidW-1:0] link_from;
+
+  // Only entries from the fourth on are reached through a link, so only they are linked.
+  assign link_from  = tail_q[enq_i.part];
+  assign link_write = enq_fire && (count_q[enq_i.part] >= CountW'(3));
+
+  always_ff @(posedge clk_i) begin
+    if (link_write) begin
+      if (is_read_qid(link_from)) rd_next_q[rtag_of(link_from)] <= enq_i.qid;
+      else wr_next_q[link_from[WrTagW-1:0]] <= enq_i.qid;
+    end
+    if (enq_fire) begin
+      if (is_read_qid(enq_i.qid)) begin
+        rd_info_q[rtag_of(enq_i.qid)] <= '{peer: enq_i.peer, rsp_slots: enq_i.rsp_slots};
+      end else begin
+        wr_info_q[enq_i.qid[WrTagW-1:0]] <= '{
+            atomic: enq_i.kind == ReqAtomic,
+            peer: enq_i.peer,
+            req_slots: enq_i.req_slots,
+            rsp_slots: enq_i.rsp_slots
+        };
+      end
+    end
+  end
+
+  // write data complete, per write tag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdone_q <= '0;
+    end else begin
+      if (wdone_valid_i) wdone_q[wdone_wtag_i] <= 1'b1;
+      if (grant_fire && (grant_o.kind != ReqRead)) wdone_q[grant_o.qid[WrTagW-1:0]] <= 1'b0;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Peers that tx should bring into session
+  // -------------------------------------------------------------------------
+
+  logic [MaxPeers-1:0] wanted_d;
+
+  always_comb begin
+    wanted_d = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      if (head_ready[p]) wanted_d[head_q[p].peer] = 1'b1;
+    end
+    wanted_d &= peer_blocked_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_wanted_o <= '0;
+    end else begin
+      peer_wanted_o <= wanted_d;
+    end
+  end
+
+  // The source ACL is not built yet, so no request completes locally.
+  assign lerr_valid_o  = 1'b0;
+  assign lerr_o        = '0;
+  assign fault_valid_o = 1'b0;
+  assign fault_o       = '0;
+
+`ifndef SYNTHESIS
+  // queue membership shadow
+  logic [NumQids-1:0] queued_q;
+  int unsigned queued_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      queued_total_q <= 0;
+    end else begin
+      if (enq_fire) queued_q[enq_i.qid] <= 1'b1;
+      if (grant_fire) queued_q[grant_o.qid] <= 1'b0;
+      queued_total_q <= queued_total_q + 32'(enq_fire) - 32'(grant_fire);
+    end
+  end
+
+  int unsigned count_sum;
+
+  always_comb begin
+    count_sum = 0;
+    for (int p = 0; p < NumParts; p++) count_sum += int'(count_q[p]);
+  end
+
+  a_enq_not_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_fire |-> !queued_q[enq_i.qid]);
+  a_enq_part_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_valid_i |-> int'(enq_i.part) < NumParts);
+  a_enq_kind_matches_qid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_valid_i |-> is_read_qid(
+      enq_i.qid
+  ) == (enq_i.kind == ReqRead));
+  a_wdone_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wdone_valid_i |-> !wdone_q[wdone_wtag_i]);
+
+  a_grant_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> queued_q[grant_o.qid]);
+  a_grant_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> head_valid[pick]);
+  a_grant_write_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o && grant_o.kind != ReqRead |-> wdone_q[grant_o.qid[WrTagW-1:0]]);
+  a_grant_peer_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o |-> !peer_blocked_i[grant_o.peer]);
+  a_grant_deficit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o |-> (keep ? deficit_q[pick] : visit_deficit[pick]) >= DeficitW'(head_q[pick].cost));
+
+  a_counts_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_sum == queued_total_q);
+  a_membership_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(queued_q) == queued_total_q);
+
+  for (genvar p = 0; p < NumParts; p++) begin : gen_list_checks
+    a_head_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[p] != '0 |-> queued_q[head_q[p].qid]);
+    a_second_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[p] >= CountW'(2) |-> queued_q[second_q[p].qid] && second_q[p].qid != head_q[p].qid);
+    a_third_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[p] >= CountW'(3) |-> queued_q[third_q[p]] && third_q[p] != second_q[p].qid);
+    a_tail_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[p] != '0 |-> queued_q[tail_q[p]]);
+  end
+`endif
+
 endmodule

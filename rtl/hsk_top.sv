@@ -59,6 +59,7 @@ module hsk_top
   shp_enq_t enq;
   logic wdone_valid;
   logic [WrTagW-1:0] wdone_wtag;
+  logic wdone_mapped;
 
   // ingress to complete
   logic cpl_rd_alloc_valid;
@@ -199,6 +200,7 @@ module hsk_top
       .enq_o(enq),
       .wdone_valid_o(wdone_valid),
       .wdone_wtag_o(wdone_wtag),
+      .wdone_mapped_o(wdone_mapped),
       .cpl_rd_alloc_valid_o(cpl_rd_alloc_valid),
       .cpl_rd_alloc_o(cpl_rd_alloc),
       .cpl_wr_alloc_valid_o(cpl_wr_alloc_valid),
@@ -225,7 +227,7 @@ module hsk_top
       .enq_valid_i(enq_valid),
       .enq_ready_o(enq_ready),
       .enq_i(enq),
-      .wdone_valid_i(wdone_valid),
+      .wdone_valid_i(wdone_valid && wdone_mapped),
       .wdone_wtag_i(wdone_wtag),
       .grant_valid_o(grant_valid),
       .grant_ready_i(grant_ready),

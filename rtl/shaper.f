@@ -1,1 +1,2 @@
+rtl/hsk_token_bucket.sv
 rtl/hsk_shaper.sv

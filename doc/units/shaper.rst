@@ -1,0 +1,163 @@
+hsk_shaper
+~~~~~~~~~~
+
+The shaper holds every mapped request between ingress and tx, one queue per partition, and decides
+which request goes next. It grants at most one request a cycle, by deficit round-robin over the
+partitions whose head request may leave now. There is no queue after the grant: tx takes a grant
+only when it can place the request in the frame it is building, so shaping is defined at the
+handshake.
+
+.. list-table:: Ports of hsk_shaper
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``enq_valid_i``, ``enq_ready_o``, ``enq_i``
+     - in
+     - one accepted request from ingress (``shp_enq_t``). Ready is always high, because every
+       queue id owns its own table entry.
+   * - ``wdone_valid_i``, ``wdone_wtag_i``
+     - in
+     - pulse when the last W beat of a write tag is in the write-data buffer
+   * - ``grant_valid_o``, ``grant_ready_i``, ``grant_o``
+     - out
+     - the current pick (``grant_t``). It may change or drop while not accepted. The handshake is the
+       grant.
+   * - ``peer_blocked_i``
+     - in
+     - tx cannot take requests for these peers now
+   * - ``peer_wanted_o``
+     - out
+     - a partition's head is ready except that its peer is blocked (registered)
+   * - ``lerr_valid_o``, ``lerr_o``, ``fault_valid_o``, ``fault_o``
+     - out
+     - local completions and fault reports of the source ACL, held at zero until the ACL is built
+
+Queues
+^^^^^^
+
+A request is named by its queue id (``qid``): write tags take ids 0 to 127 and read tags 128 to
+383. Since every id is in at most one queue at a time, each id owns one entry of the per-tag tables
+and the queues are linked lists through those entries. The tables are split by tag pool, because
+the pools carry different information:
+
+.. list-table:: Per-tag tables (flops, written at enqueue)
+   :header-rows: 1
+
+   * - Table
+     - Entries
+     - Contents
+   * - Write info
+     - 128
+     - atomic flag, peer, request slots, response slots
+   * - Read info
+     - 256
+     - peer, response slots (a read always has one request slot)
+   * - Write links, read links
+     - 128, 256
+     - qid of the next entry in the same queue
+   * - Write data complete
+     - 128 bits
+     - set by ``wdone``, cleared when the write is granted
+
+We keep the tables in flops rather than in a RAM because a busy cycle needs an enqueue write and a
+refill read together, which a one-port macro cannot give. Each table stays under 4,096 bits.
+
+Each partition holds in flops its count, the qid of its tail, its head and second entries in full
+(qid, kind, peer, request slots, cost, write-done flag) and the qid of its third entry. The
+scheduler only ever looks at heads, so a grant needs no table access at all. When a partition is
+granted, the second entry moves up to the head, the third entry is read from the tables into second
+place, and the link of the third entry gives the new third qid. All of this happens in the grant
+cycle, so one partition can be granted on consecutive cycles.
+
+A new entry goes into the first free place of head, second and third (after any shift by a grant
+in the same cycle). From the fourth entry on it is only linked behind the tail, because an entry is
+reached through a link only once it becomes the third. For example, with a queue of A, B, C, D, the
+flops hold A and B in full and C's qid, and D is reached through C's link. If the partition is
+granted and E is enqueued in the same cycle, the flops then hold B, C (read from the tables), the
+qid D (C's link), and E is linked behind D.
+
+A write or atomic may leave only once its last W beat is in. The ``wdone`` pulse can come before,
+with or after the enqueue, so the bit is kept per write tag, and the head and second entries carry a
+copy that is also set by a ``wdone`` pulse for their tag in any cycle.
+
+Scheduling
+^^^^^^^^^^
+
+A partition is eligible when its queue is not empty, its head's write data (if any) is complete,
+its head's peer is not blocked by tx, and its token bucket holds the head's charge. The charge of a
+request is its wire bytes in both directions plus an allowance per element for framing and
+acknowledgements::
+
+   cost = 32 * (req_slots + rsp_slots) + 2 * 140
+
+A 256-byte read costs 600 bytes and a 256-byte write 632. The same cost is charged to the bucket and
+to the deficit counter.
+
+Deficit round-robin keeps a turn pointer and a deficit counter per partition. The quantum is 640
+bytes for every partition, which is one maximum request, so a partition whose turn comes always
+sends at least one request. In each cycle:
+
+1. If the partition holding the turn is eligible and its deficit covers its head's cost, it is
+   picked.
+2. Otherwise the pick is the next eligible partition after the turn, wrapping round to the turn
+   itself last. It is offered with its deficit plus one quantum. If that does not cover the head's
+   cost (only possible with a quantum below the largest cost), the turn passes to it at once
+   without a grant and its deficit keeps the quantum.
+3. Deficits and the turn change only at the handshake. A move takes the turn to the picked
+   partition, adds the quantum and subtracts the cost. The partition that lost the turn keeps its
+   deficit if it is still eligible and drops it to zero if not, so an idle or blocked partition
+   never saves up credit.
+
+As an example, take partitions 3 and 7 backlogged with 256-byte reads (600 bytes) and the turn at
+3 with a deficit of 40. Partition 3 cannot afford its head, so partition 7 is offered with 0 + 640.
+At the handshake 7 gets the turn with 40 left, and 3 keeps its 40. Next cycle 7 cannot afford
+another read, so 3 is offered with 40 + 640 = 680 and keeps 80 after its grant.
+
+Within one round every backlogged partition sends at most one quantum plus one request, which is
+what the loaded latency budget relies on. Over any interval in which two partitions stay backlogged
+their charged bytes differ by at most one quantum plus two maximum costs (1,904 bytes).
+
+Each partition's two deficit compares (deficit against cost, deficit plus quantum against cost)
+are made in parallel ahead of the pick, so the grant path is the eligibility vector, the
+round-robin search, and a 64-way select of the head flops. The pick is not registered: a request
+enqueued into an idle shaper is offered in the next cycle.
+
+``peer_wanted_o[p]`` is set when some partition's head is for peer ``p``, its write data is
+complete, and ``p`` is blocked. tx uses it to open a session with ``p``.
+
+Token buckets
+^^^^^^^^^^^^^
+
+Each partition has its own ``hsk_token_bucket``. The level is in bytes with 16 fractional bits. It
+gains the rate (bytes per cycle, 8.16) every cycle, loses the charge at a grant, saturates at the
+burst (up to 64 KiB) and never goes negative. Both next values, with and without the charge, are
+computed before the pick is known, and the pick only selects between them. The bucket starts full
+at 64 KiB and is clamped to the configured burst from the first cycle.
+
+The registers for rates and bursts are not built yet. Until they are, every bucket is instantiated
+with its enable low, which makes it report that it holds the charge, so scheduling is by deficit
+round-robin alone.
+
+Source ACL
+^^^^^^^^^^
+
+The source ACL (partition by peer, with read, write and atomic bits) is not built yet. Every
+request is treated as allowed, and ``lerr_*`` and ``fault_*`` are held at zero.
+
+Assertions
+^^^^^^^^^^
+
+The module checks, in simulation:
+
+- a qid is never enqueued while it is still queued, and a granted qid is queued,
+- every grant is the head of a non-empty queue whose write data is complete, whose peer is not
+  blocked and whose deficit (with a quantum when it is a move) covers its cost,
+- the queue counts add up to the number of queued ids, and the head, second, third and tail of each
+  queue are queued and distinct,
+- reads use read qids and writes and atomics write qids, and no write tag gets two ``wdone``
+  pulses without a grant in between.
+
+The token bucket checks that a grant is taken only when the bucket holds the charge and that the
+level never exceeds the burst.
