@@ -1,1 +1,2 @@
+rtl/hsk_csr_fault_log.sv
 rtl/hsk_csr.sv

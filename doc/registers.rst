@@ -1,0 +1,272 @@
+Registers
+---------
+
+Software reaches the block through APB4 with 32-bit registers at byte offsets in ``PADDR[15:0]``.
+``PADDR[1:0]`` and PPROT are ignored. Every transfer completes with no wait states: PREADY is high
+whenever ``rst_ni`` has been high for at least one clock edge, and no transfer completes while it is
+low. A C header with the offsets, fields and fault codes is delivered with the block
+(``sw/hsk_regs.h``).
+
+A write updates only the byte lanes whose PSTRB bit is set. For command registers (``WIN_COMMIT``,
+``FAULT_POP``, the write side of ``GUARD_COMMIT`` and ``IRQ_STATUS``) a lane without its strobe is
+taken as zero. Bits that no field defines read as zero and ignore writes. The transfer answers
+PSLVERR, and has no effect, for an offset not in the table below, a write to an RO register, and a
+read of a WO register.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 16 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x48534B01
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``LINK_EN``: frames are sent and received
+   * - 0x008
+     - ``OWN_PEER``
+     - RW
+     - 0
+     - [5:0] this node's peer number
+   * - 0x00C
+     - ``MAC_LO``
+     - RW
+     - 0
+     - [31:6] MAC prefix bits 31:6
+   * - 0x010
+     - ``MAC_HI``
+     - RW
+     - 0x00000200
+     - [15:0] MAC prefix bits 47:32
+   * - 0x014
+     - ``ETYPE``
+     - RW
+     - 0x000088B5
+     - [15:0] EtherType of link frames
+   * - 0x018
+     - ``INCARNATION``
+     - RW
+     - 0
+     - [15:0] incarnation of this boot
+   * - 0x01C
+     - ``RTX_TIMEOUT``
+     - RW
+     - 2048
+     - [23:0] retransmit and session probe interval, in cycles
+   * - 0x020
+     - ``RETRY_LIMIT``
+     - RW
+     - 8
+     - [3:0] timer expiries without progress before a peer is marked down
+   * - 0x024
+     - ``BUSY_BACKOFF``
+     - RW
+     - 256
+     - [23:0] wait after BUSY before the replay, in cycles
+   * - 0x028
+     - ``E2E_TIMEOUT``
+     - RW
+     - 1048576
+     - [23:0] end-to-end deadline from the grant, in cycles
+   * - 0x040
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] ``FAULT``: the fault log holds entries, [1] ``OVERFLOW``: a fault was dropped
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [1:0] enables of the ``IRQ_STATUS`` bits
+   * - 0x050
+     - ``FAULT_STATUS``
+     - RO
+     - 0
+     - [7:0] entries held (0 to 16), [31:16] overflow count
+   * - 0x054
+     - ``FAULT_INFO``
+     - RO
+     - 0
+     - oldest entry: [31] valid, [27:24] code, [21:16] peer, [13:8] partition
+   * - 0x058
+     - ``FAULT_ADDR_LO``
+     - RO
+     - 0
+     - oldest entry address [31:0]
+   * - 0x05C
+     - ``FAULT_ADDR_HI``
+     - RO
+     - 0
+     - [15:0] oldest entry address [47:32]
+   * - 0x060
+     - ``FAULT_POP``
+     - WO
+     - none
+     - any write drops the oldest entry
+   * - 0x080
+     - ``WIN_BASE_LO``
+     - RW
+     - 0
+     - [31:12] staged fabric window base, address bits 31:12
+   * - 0x084
+     - ``WIN_BASE_HI``
+     - RW
+     - 0
+     - [15:0] staged base, address bits 47:32
+   * - 0x088
+     - ``WIN_LIMIT_LO``
+     - RW
+     - 0
+     - [31:12] staged last 4 KiB page (inclusive), address bits 31:12
+   * - 0x08C
+     - ``WIN_LIMIT_HI``
+     - RW
+     - 0
+     - [15:0] staged limit, address bits 47:32
+   * - 0x090
+     - ``WIN_REMOTE_LO``
+     - RW
+     - 0
+     - [31:12] staged remote address of the base, bits 31:12
+   * - 0x094
+     - ``WIN_REMOTE_HI``
+     - RW
+     - 0
+     - [7:0] staged remote address, bits 39:32
+   * - 0x098
+     - ``WIN_COMMIT``
+     - WO
+     - none
+     - [5:0] entry, [13:8] peer, [16] valid: writes the staged window into that entry
+   * - 0x100 + 16w
+     - ``GUARD_BASE(w)``
+     - RW
+     - 0
+     - [27:0] staged guard window w (0 to 7) base page, address bits 39:12
+   * - 0x104 + 16w
+     - ``GUARD_LIMIT(w)``
+     - RW
+     - 0
+     - [27:0] last page of window w (inclusive)
+   * - 0x108 + 16w
+     - ``GUARD_RELOC(w)``
+     - RW
+     - 0
+     - [27:0] relocated page of the base of window w
+   * - 0x10C + 16w
+     - ``GUARD_CTRL(w)``
+     - RW
+     - 0
+     - [0] valid, [1] read, [2] write, [3] atomic
+   * - 0x180
+     - ``GUARD_COMMIT``
+     - RW
+     - 0
+     - write: [5:0] partition. Read: [0] ``BUSY``, [13:8] last partition written
+   * - 0x200
+     - ``SESS_UP_LO``
+     - RO
+     - 0
+     - bit p: session with peer p is up, peers 31 to 0
+   * - 0x204
+     - ``SESS_UP_HI``
+     - RO
+     - 0
+     - bit p - 32: session with peer p is up, peers 63 to 32
+
+Configuration
+~~~~~~~~~~~~~
+
+Node p's MAC address is the 42-bit prefix ``{MAC_HI[15:0], MAC_LO[31:6]}`` followed by the peer
+number p. The reset prefix, 02:00:00:00:00 and two more bits, is a locally administered address.
+``MAC_LO[5:0]`` always reads zero. Software writes ``INCARNATION`` with a value newer than the one
+of the previous boot before it sets ``LINK_EN``. The timer registers are read by the units
+continuously, so a new value applies from the next cycle on.
+
+Fabric windows
+~~~~~~~~~~~~~~
+
+The fabric window table has 64 entries, all invalid after reset. An entry maps a fabric address to
+a peer when ``base <= addr[47:12] <= limit``, and the lowest-numbered matching entry wins. The remote
+address is ``remote + (addr - base)`` at byte granularity within the window. To set entry 5 to map
+0x40_0000_0000 to 0x40_0000_FFFF onto peer 9 at remote address 0x10_0000, software writes:
+
+.. list-table:: Example window commit
+   :header-rows: 1
+
+   * - Register
+     - Value
+   * - ``WIN_BASE_LO``, ``WIN_BASE_HI``
+     - 0x00000000, 0x00000040
+   * - ``WIN_LIMIT_LO``, ``WIN_LIMIT_HI``
+     - 0x0000F000, 0x00000040
+   * - ``WIN_REMOTE_LO``, ``WIN_REMOTE_HI``
+     - 0x00100000, 0x00000000
+   * - ``WIN_COMMIT``
+     - 0x00010905
+
+The entry is written in the cycle after the ``WIN_COMMIT`` write, and every fabric request accepted
+after that cycle is mapped by it. Writing ``WIN_COMMIT`` with bit 16 clear invalidates the entry.
+The staging registers keep their values, so the next commit only needs the fields that change.
+
+Guard windows
+~~~~~~~~~~~~~
+
+Each partition has eight guard windows, all invalid after reset, so every remote access is refused
+until software commits windows. An access is allowed when its first and last byte both lie in pages
+``base`` to ``limit`` of one valid window whose permission bit for the access kind is set. Its HBM
+address is ``reloc + (address - base)``.
+
+Software writes all eight windows of the staging row and then the partition number into
+``GUARD_COMMIT``. The row replaces that partition's windows at the next request frame boundary.
+``GUARD_COMMIT.BUSY`` reads 1 from the cycle after the commit write until the new row is in force
+and every access checked under the old row has been answered by HBM. Software must wait for BUSY to
+read 0 before it gives memory removed from a window to anyone else.
+
+Fault log and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The fault log holds up to 16 entries, oldest first. ``FAULT_INFO``, ``FAULT_ADDR_LO`` and
+``FAULT_ADDR_HI`` show the oldest entry and read zero when the log is empty. A write to
+``FAULT_POP`` drops it (a pop of an empty log does nothing). When reports arrive in one cycle they
+are stored in the order ingress, shaper, guard, complete, tx while room remains, and an entry popped
+in the same cycle counts as room. A report that does not fit is dropped, counted in
+``FAULT_STATUS[31:16]`` (saturating at 65,535), and sets ``IRQ_STATUS.OVERFLOW``.
+
+.. list-table:: Fault codes
+   :header-rows: 1
+
+   * - Code
+     - Fault
+   * - 1
+     - DECERR at the fabric (unmapped address)
+   * - 2
+     - ACL denial
+   * - 3
+     - guard violation
+   * - 4
+     - end-to-end timeout
+   * - 5
+     - peer marked down
+   * - 6
+     - session restart
+
+A DECERR entry carries the initiating partition and the fabric address, with peer 0. A guard
+violation carries the partition, the source peer and the remote address of the refused access.
+
+``IRQ_STATUS.FAULT`` is set in every cycle in which the log holds an entry. Writing 1 clears it only
+when the log is empty, so software drains the log and then clears the bit once. ``OVERFLOW`` is
+cleared by writing 1. ``irq_o`` is high while a status bit and its enable in ``IRQ_ENABLE`` are
+both set.
+
+All registers return to their reset values when ``rst_ni`` is asserted, and the fault log is
+emptied.

@@ -1,0 +1,70 @@
+hsk_csr
+~~~~~~~
+
+The CSR unit is the APB4 slave. It holds the global configuration, the staging registers for the
+fabric window table and the guard table, the fault log and the interrupt. The register map itself is
+in the interface specification.
+
+Every transfer completes in its access cycle (PREADY high), so read data and PSLVERR are decoded
+combinationally from the address in that cycle. PREADY comes from a flop that is cleared by reset
+and set on the first clock edge after it, so no transfer can complete while ``rst_ni`` is low. A
+setup phase in the first cycle after reset is served normally.
+
+.. list-table:: Outputs to the units
+   :header-rows: 1
+
+   * - Output
+     - Kind
+     - Contents
+   * - ``cfg_o``
+     - level
+     - link enable, own peer, MAC prefix (``MAC_HI[15:0]`` above ``MAC_LO[31:6]``), EtherType,
+       incarnation, timers, retry limit
+   * - ``win_wr_o``
+     - pulse
+     - one fabric window entry, the cycle after a write to ``WIN_COMMIT``
+   * - ``guard_commit_o``
+     - pulse
+     - a partition number and all eight staged guard windows, the cycle after a write to
+       ``GUARD_COMMIT``
+   * - ``irq_o``
+     - level
+     - OR of the enabled interrupt status bits
+
+Staging and commits
+^^^^^^^^^^^^^^^^^^^
+
+Window and guard entries are wider than one register, so software builds them in staging registers
+and then writes a commit register. The commit copies the staging registers into a registered pulse,
+so the unit that owns the table sees one complete entry in one cycle and never a half-written one.
+The staging registers keep their values after a commit, which lets software commit the same row to
+several partitions, or change one field and commit again.
+
+The guard swaps a committed row in at the next request frame boundary and keeps ``guard_busy_i``
+high until no access checked under the old row is in flight. Because the guard raises that flag a
+cycle or two after our pulse, ``GUARD_COMMIT.BUSY`` is also forced high for the pulse cycle and the
+cycle after it. A read that directly follows the commit write therefore never reports the old table
+as retired.
+
+Fault log
+^^^^^^^^^
+
+The fault log (``hsk_csr_fault_log``) is a 16-entry FIFO in flops, fed by the five fault ports. In
+one cycle any number of them can report. The reports are placed in port order (ingress, shaper,
+guard, complete, tx) behind the existing entries as long as room remains, and room counts an entry
+that software pops in the same cycle. Reports that do not fit are counted in a 16-bit saturating
+overflow count and dropped. For example, with 14 entries held and ingress, guard and tx reporting
+together, the ingress and guard reports are stored and the tx report is counted.
+
+``IRQ_STATUS.FAULT`` is set in every cycle that the log holds an entry and stays set until software
+clears it with the log empty, so a single clear after draining the log is enough. ``OVERFLOW`` is
+set when a report is dropped and stays set until cleared.
+
+Assertions
+^^^^^^^^^^
+
+In simulation the unit checks the APB protocol (PENABLE only after a setup cycle with PSEL, address,
+direction, data and strobes stable into the access phase, PENABLE only with PSEL), that the commit
+pulses follow commit writes, and that the log's count stays within its depth. The fault log checks
+that its pointers agree with its count, that the count moves by exactly the accepted reports minus
+the pop, and that reports are dropped only when the log is full.
