@@ -1,0 +1,511 @@
+// Reference model, scoreboard and state shared by the testbench models
+
+class tb_env;
+
+  // time and errors
+  longint unsigned cycle;
+  int errors;
+  int serial;
+
+  // tables as programmed by the test
+  fab_win_t fab_win[NumNodes][FabWindows];
+  guard_win_t guard_row[NumNodes][MaxParts][GuardWindows];
+
+  // predicted and actual HBM contents (written bytes only)
+  byte unsigned ref_mem[NumNodes][longint unsigned];
+  byte unsigned hbm_mem[NumNodes][longint unsigned];
+
+  // stimulus queues read by the fabric BFMs
+  tb_txn aw_q[NumNodes][$];
+  tb_txn ar_q[NumNodes][$];
+
+  // expected responses per node and AXI ID, in acceptance order
+  tb_txn exp_r[NumNodes][int][$];
+  tb_txn exp_b[NumNodes][int][$];
+  tb_txn open_rd[NumNodes][$];
+  int open_count[NumNodes];
+  int presented[NumNodes];
+  int open_rd_part[NumNodes][MaxParts];
+  int open_wr_part[NumNodes][MaxParts];
+  int open_atomic_id[NumNodes][int];
+  int open_any_id[NumNodes][int];
+  int r_burst_id[NumNodes];
+  tb_txn decerr_log[NumNodes][$];
+
+  // frames between MAC models and the switch
+  tb_frame net_tx[NumNodes][$];
+  tb_frame net_rx[NumNodes][$];
+  bit node_in_reset[NumNodes];
+
+  // statistics
+  int count_done[NumNodes];
+  int count_resp[4];
+  int count_hbm_rd[NumNodes];
+  int count_hbm_wr[NumNodes];
+  int count_frames_tx[NumNodes];
+  int count_frames_dropped;
+  int count_frames_corrupted;
+  int count_frames_truncated;
+
+  // switch knobs, per mille
+  int sw_drop;
+  int sw_corrupt;
+  int sw_truncate;
+  int sw_latency;
+  int sw_delay;
+  int sw_ack_delay;
+
+  // port events logged for latency measurement
+  longint unsigned log_tx_start[NumNodes][$];
+  fclass_e log_tx_class[NumNodes][$];
+  longint unsigned log_rx_first[NumNodes][$];
+  longint unsigned log_rx_last[NumNodes][$];
+  fclass_e log_rx_class[NumNodes][$];
+  bit log_rx_bad[NumNodes][$];
+  longint unsigned log_hbm_ar[NumNodes][$];
+  longint unsigned log_hbm_aw[NumNodes][$];
+  longint unsigned log_fab_ar[NumNodes][$];
+
+  function new();
+    errors = 0;
+    serial = 0;
+    sw_latency = 16;
+    for (int n = 0; n < NumNodes; n++) begin
+      for (int w = 0; w < FabWindows; w++) fab_win[n][w] = '0;
+      for (int p = 0; p < MaxParts; p++) begin
+        for (int w = 0; w < GuardWindows; w++) guard_row[n][p][w] = '0;
+        open_rd_part[n][p] = 0;
+        open_wr_part[n][p] = 0;
+      end
+      open_count[n] = 0;
+      presented[n] = 0;
+      count_done[n] = 0;
+      r_burst_id[n] = -1;
+    end
+  endfunction
+
+  function void error(string msg, bit always_print = 0);
+    errors++;
+    if (errors <= MaxErrorLines || always_print) $display("ERROR [%0d] %s", cycle, msg);
+  endfunction
+
+  function void note(string msg);
+    $display("NOTE  [%0d] %s", cycle, msg);
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Prediction
+  // -----------------------------------------------------------------------
+
+  // fabric window lookup, lowest index wins
+  function bit fab_lookup(int node, longint unsigned addr, output int peer,
+                          output longint unsigned remote);
+    for (int w = 0; w < FabWindows; w++) begin
+      fab_win_t win = fab_win[node][w];
+      longint unsigned page = addr >> WinShift;
+      if (win.valid && page >= win.base && page <= win.limit) begin
+        peer = win.peer;
+        remote = ((longint'(win.remote) << WinShift) + (addr - (longint'(win.base) << WinShift)))
+            & 40'hFF_FFFF_FFFF;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // guard check at the target; returns the relocated HBM address of lo
+  function bit guard_check(int target, int part, txn_kind_e kind, longint unsigned lo,
+                           longint unsigned hi, output longint unsigned hbm_lo);
+    for (int w = 0; w < GuardWindows; w++) begin
+      guard_win_t win = guard_row[target][part][w];
+      bit permit;
+      permit = (kind == KindRead) ? win.perm_read :
+          (kind == KindWrite) ? win.perm_write : win.perm_atomic;
+      if (win.valid && permit && (lo >> WinShift) >= win.base && (hi >> WinShift) <= win.limit
+          && (hi >> WinShift) >= (lo >> WinShift)) begin
+        hbm_lo = ((longint'(win.reloc) << WinShift) + (lo - (longint'(win.base) << WinShift)))
+            & 40'hFF_FFFF_FFFF;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function byte unsigned ref_read(int target, longint unsigned addr);
+    if (ref_mem[target].exists(addr)) return ref_mem[target][addr];
+    return hbm_init_byte(target, addr);
+  endfunction
+
+  // status and mapping of a request, before its data
+  function void log_decerr(tb_txn t);
+    if (t.exp_resp == RespDecErr) decerr_log[t.node].push_back(t);
+  endfunction
+
+  function void predict_route(tb_txn t);
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned remote_lo;
+    longint unsigned hbm_lo;
+    int peer;
+    t.target = -1;
+    burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
+    if (!fab_lookup(t.node, lo, peer, remote_lo)) begin
+      t.exp_resp = RespDecErr;
+      return;
+    end
+    if ((lo >> 8) != (hi >> 8) || (t.burst == BurstFixed && t.len != 0)) begin
+      t.exp_resp = RespSlvErr;
+      return;
+    end
+    t.target = peer;
+    if (!guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
+      t.exp_resp = RespSlvErr;
+      return;
+    end
+    t.exp_resp = RespOkay;
+    t.hbm_lo   = hbm_lo;
+    t.hbm_hi   = hbm_lo + (hi - lo);
+  endfunction
+
+  function longint unsigned hbm_of(tb_txn t, longint unsigned fab_addr);
+    longint unsigned lo;
+    longint unsigned hi;
+    burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
+    return t.hbm_lo + (fab_addr - lo);
+  endfunction
+
+  // a younger write may pass an open read of the same initiator: allow its bytes too
+  function void add_alternatives(tb_txn w, longint unsigned addr, byte unsigned value);
+    for (int i = 0; i < open_rd[w.node].size(); i++) begin
+      tb_txn r = open_rd[w.node][i];
+      if (r.exp_resp != RespOkay || r.target != w.target || r.part != w.part) continue;
+      if (addr < r.hbm_lo || addr > r.hbm_hi) continue;
+      foreach (r.byte_hbm[key]) begin
+        if (r.byte_hbm[key] == addr) begin
+          byte unsigned values[$];
+          if (r.alt_byte.exists(key)) values = r.alt_byte[key];
+          values.push_back(value);
+          r.alt_byte[key] = values;
+        end
+      end
+    end
+  endfunction
+
+  // AW handshake: apply the write to the reference memory in acceptance order
+  function void on_aw(tb_txn t);
+    presented[t.node]--;
+    t.accept_cycle = cycle;
+    predict_route(t);
+    log_decerr(t);
+    t.exp_rdata = (t.kind == KindAtomic) && atop_returns_data(t.atop);
+    if (t.exp_resp == RespOkay) begin
+      if (t.kind == KindWrite) begin
+        for (int b = 0; b < t.beats(); b++) begin
+          longint unsigned first;
+          int count;
+          beat_span(t.addr, t.len, t.size, t.burst, b, first, count);
+          for (int k = 0; k < count; k++) begin
+            int lane = int'((first + k) % LineBytes);
+            if (t.wstrb[b][lane]) begin
+              longint unsigned hbm = hbm_of(t, first + k);
+              byte unsigned value = t.wdata[b][lane*8+:8];
+              ref_mem[t.target][hbm] = value;
+              add_alternatives(t, hbm, value);
+            end
+          end
+        end
+      end else begin
+        longint unsigned first;
+        int count;
+        byte unsigned old[];
+        byte unsigned result[];
+        atomic_span(t.atop, t.size, t.addr, first, count);
+        old = new[count];
+        for (int k = 0; k < count; k++) old[k] = ref_read(t.target, hbm_of(t, first + k));
+        atomic_compute(t.atop, t.size, first, t.wdata[0], old, result);
+        for (int k = 0; k < count; k++) begin
+          longint unsigned hbm = hbm_of(t, first + k);
+          ref_mem[t.target][hbm] = result[k];
+          add_alternatives(t, hbm, result[k]);
+          t.exp_byte[int'((first+k)%LineBytes)] = old[k];
+        end
+      end
+    end
+    exp_b[t.node][t.id].push_back(t);
+    t.outstanding_wr = 1;
+    if (t.exp_rdata) begin
+      exp_r[t.node][t.id].push_back(t);
+      t.outstanding_rd = 1;
+      open_rd_part[t.node][t.part]++;
+    end
+    open_wr_part[t.node][t.part]++;
+    open_count[t.node]++;
+    if (t.kind == KindAtomic) open_atomic_id[t.node][t.id] = 1;
+    open_any_id[t.node][t.id] = open_any_id[t.node].exists(t.id) ? open_any_id[t.node][t.id] + 1 :
+        1;
+  endfunction
+
+  // AR handshake: take the expected data from the reference memory now
+  function void on_ar(tb_txn t);
+    presented[t.node]--;
+    t.accept_cycle = cycle;
+    log_fab_ar[t.node].push_back(cycle);
+    predict_route(t);
+    log_decerr(t);
+    t.exp_rdata = 1;
+    if (t.exp_resp == RespOkay) begin
+      for (int b = 0; b < t.beats(); b++) begin
+        longint unsigned first;
+        int count;
+        beat_span(t.addr, t.len, t.size, t.burst, b, first, count);
+        for (int k = 0; k < count; k++) begin
+          int key = b * LineBytes + int'((first + k) % LineBytes);
+          longint unsigned hbm = hbm_of(t, first + k);
+          t.exp_byte[key] = ref_read(t.target, hbm);
+          t.byte_hbm[key] = hbm;
+        end
+      end
+      open_rd[t.node].push_back(t);
+    end
+    exp_r[t.node][t.id].push_back(t);
+    t.outstanding_rd = 1;
+    open_rd_part[t.node][t.part]++;
+    open_count[t.node]++;
+    open_any_id[t.node][t.id] = open_any_id[t.node].exists(t.id) ? open_any_id[t.node][t.id] + 1 :
+        1;
+  endfunction
+
+  function void retire(tb_txn t);
+    if (t.outstanding_rd || t.outstanding_wr) return;
+    open_count[t.node]--;
+    count_done[t.node]++;
+    count_resp[t.exp_resp]++;
+    if (t.kind != KindRead) open_wr_part[t.node][t.part]--;
+    if (t.kind == KindRead || t.exp_rdata) open_rd_part[t.node][t.part]--;
+    if (t.kind == KindAtomic) open_atomic_id[t.node].delete(t.id);
+    open_any_id[t.node][t.id]--;
+    if (open_any_id[t.node][t.id] == 0) open_any_id[t.node].delete(t.id);
+    for (int i = 0; i < open_rd[t.node].size(); i++) begin
+      if (open_rd[t.node][i] == t) begin
+        open_rd[t.node].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Fabric response checks
+  // -----------------------------------------------------------------------
+
+  function void on_r(int node, fab_r_t r);
+    tb_txn t;
+    int beat;
+    int last_beat;
+    if (!exp_r[node].exists(int'(r.id)) || exp_r[node][int'(r.id)].size() == 0) begin
+      error($sformatf("node%0d R id=%02h with no outstanding read", node, r.id));
+      return;
+    end
+    if (r_burst_id[node] >= 0 && r_burst_id[node] != int'(r.id)) begin
+      error($sformatf(
+            "node%0d R id=%02h interleaved into the burst of id=%02h", node, r.id, r_burst_id[node]
+            ));
+    end
+    r_burst_id[node] = r.last ? -1 : int'(r.id);
+    t = exp_r[node][int'(r.id)][0];
+    beat = t.r_beats;
+    last_beat = (t.kind == KindRead) ? t.len : 0;
+    if (r.resp != t.exp_resp) begin
+      error($sformatf(
+            "node%0d R beat %0d resp=%0d expected %0d for %s",
+            node,
+            beat,
+            r.resp,
+            t.exp_resp,
+            t.describe()
+            ));
+    end
+    if (r.last != (beat == last_beat)) begin
+      error($sformatf("node%0d R beat %0d last=%0b for %s", node, beat, r.last, t.describe()));
+    end
+    if (r.resp == RespOkay && t.exp_resp == RespOkay) check_rdata(t, beat, r.data);
+    t.r_beats++;
+    if (r.last || beat >= last_beat) begin
+      void'(exp_r[node][int'(r.id)].pop_front());
+      t.r_seen = 1;
+      t.outstanding_rd = 0;
+      retire(t);
+    end
+  endfunction
+
+  function void check_rdata(tb_txn t, int beat, logic [DataW-1:0] data);
+    int bad;
+    string first_bad;
+    bad = 0;
+    for (int lane = 0; lane < LineBytes; lane++) begin
+      int key;
+      byte unsigned seen;
+      bit ok;
+      key = (t.kind == KindRead) ? beat * LineBytes + lane : lane;
+      if (!t.exp_byte.exists(key)) continue;
+      seen = data[lane*8+:8];
+      ok   = (seen == t.exp_byte[key]);
+      if (!ok && t.alt_byte.exists(key)) begin
+        for (int i = 0; i < t.alt_byte[key].size(); i++) if (t.alt_byte[key][i] == seen) ok = 1;
+      end
+      if (!ok) begin
+        if (bad == 0) begin
+          first_bad = $sformatf("lane %0d got %02h expected %02h", lane, seen, t.exp_byte[key]);
+        end
+        bad++;
+      end
+    end
+    if (bad != 0) begin
+      error($sformatf(
+            "node%0d R beat %0d data: %0d bytes wrong, first %s, for %s",
+            t.node,
+            beat,
+            bad,
+            first_bad,
+            t.describe()
+            ));
+    end
+  endfunction
+
+  function void on_b(int node, fab_b_t b);
+    tb_txn t;
+    if (!exp_b[node].exists(int'(b.id)) || exp_b[node][int'(b.id)].size() == 0) begin
+      error($sformatf("node%0d B id=%02h with no outstanding write", node, b.id));
+      return;
+    end
+    t = exp_b[node][int'(b.id)].pop_front();
+    if (!t.w_done) error($sformatf("node%0d B before the last W beat of %s", node, t.describe()));
+    if (b.resp != t.exp_resp) begin
+      error($sformatf(
+            "node%0d B resp=%0d expected %0d for %s", node, b.resp, t.exp_resp, t.describe()));
+    end
+    t.b_seen = 1;
+    t.outstanding_wr = 0;
+    retire(t);
+  endfunction
+
+  function int outstanding();
+    int total = 0;
+    for (int n = 0; n < NumNodes; n++) begin
+      total += open_count[n] + presented[n] + aw_q[n].size() + ar_q[n].size();
+    end
+    return total;
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // HBM port checks
+  // -----------------------------------------------------------------------
+
+  // no access outside a partition's windows reaches HBM
+  function void on_hbm_access(int node, bit is_write, logic [5:0] atop, longint unsigned lo,
+                              longint unsigned hi, logic [HbmUserW-1:0] user);
+    int part = int'(user[PartW-1:0]);
+    int src = int'(user[HbmUserW-1:PartW]);
+    bit allowed = 0;
+    for (int w = 0; w < GuardWindows; w++) begin
+      guard_win_t win = guard_row[node][part][w];
+      longint unsigned win_lo = longint'(win.reloc) << WinShift;
+      longint unsigned win_hi = win_lo + ((longint'(win.limit) - longint'(win.base) + 1) << WinShift) - 1;
+      bit permit = !is_write ? win.perm_read : (atop != 0) ? win.perm_atomic : win.perm_write;
+      if (win.valid && permit && lo >= win_lo && hi <= win_hi) allowed = 1;
+    end
+    if (!allowed) begin
+      error($sformatf(
+            "node%0d HBM %s %010h..%010h from peer %0d partition %0d outside its windows",
+            node,
+            is_write ? "write" : "read",
+            lo,
+            hi,
+            src,
+            part
+            ));
+    end
+    if (is_write) count_hbm_wr[node]++;
+    else count_hbm_rd[node]++;
+  endfunction
+
+  function byte unsigned hbm_read(int node, longint unsigned addr);
+    if (hbm_mem[node].exists(addr)) return hbm_mem[node][addr];
+    return hbm_init_byte(node, addr);
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // End of test
+  // -----------------------------------------------------------------------
+
+  function void final_check();
+    for (int n = 0; n < NumNodes; n++) begin
+      int wrong = 0;
+      int extra = 0;
+      longint unsigned addr;
+      int id;
+      if (ref_mem[n].first(addr)) begin
+        do begin
+          if (hbm_read(n, addr) != ref_mem[n][addr]) begin
+            if (wrong < 4) begin
+              error($sformatf(
+                    "node%0d HBM byte %010h is %02h, expected %02h",
+                    n,
+                    addr,
+                    hbm_read(
+                        n, addr
+                    ),
+                    ref_mem[n][addr]
+                    ));
+            end
+            wrong++;
+          end
+        end while (ref_mem[n].next(
+            addr
+        ));
+      end
+      if (hbm_mem[n].first(addr)) begin
+        do begin
+          if (!ref_mem[n].exists(addr) && hbm_mem[n][addr] != hbm_init_byte(n, addr)) begin
+            if (extra < 4) error($sformatf("node%0d HBM byte %010h written unexpectedly", n, addr));
+            extra++;
+          end
+        end while (hbm_mem[n].next(
+            addr
+        ));
+      end
+      if (wrong + extra != 0) begin
+        error($sformatf(
+              "node%0d final memory: %0d wrong bytes, %0d unexpected bytes", n, wrong, extra), 1);
+      end
+      if (exp_r[n].first(id)) begin
+        do begin
+          if (exp_r[n][id].size() != 0) begin
+            error($sformatf(
+                  "node%0d %0d reads without response, first %s",
+                  n,
+                  exp_r[n][id].size(),
+                  exp_r[n][id][0].describe()
+                  ), 1);
+          end
+        end while (exp_r[n].next(
+            id
+        ));
+      end
+      if (exp_b[n].first(id)) begin
+        do begin
+          if (exp_b[n][id].size() != 0) begin
+            error($sformatf(
+                  "node%0d %0d writes without response, first %s",
+                  n,
+                  exp_b[n][id].size(),
+                  exp_b[n][id][0].describe()
+                  ), 1);
+          end
+        end while (exp_b[n].next(
+            id
+        ));
+      end
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,233 @@
+// HBM slave model for one node: sparse byte memory, random latency and backpressure
+`timescale 1ns / 1ps
+
+module hsk_tb_hbm
+  import hsk_pkg::*;
+  import hsk_tb_pkg::*;
+#(
+    parameter int Node = 0
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  hbm_req_t hbm_req_i,
+    output hbm_rsp_t hbm_rsp_o
+);
+
+  class hbm_job;
+    logic [HbmIdW-1:0] id;
+    hbm_ar_t ar;
+    bit is_atomic;
+    logic [DataW-1:0] atomic_data;
+    logic [1:0] resp;
+    longint unsigned due;
+    int beat;
+  endclass
+
+  // knobs
+  int ready_pct = 80;
+  int valid_pct = 80;
+  int lat_min = 8;
+  int lat_max = 40;
+  bit trace = 0;
+
+  hbm_aw_t aw_q[$];
+  hbm_w_t w_q[$];
+  hbm_job r_jobs[int][$];
+  hbm_job b_jobs[int][$];
+  hbm_job r_cur;
+  hbm_job b_cur;
+  bit ar_seen;
+  bit aw_seen;
+
+  initial begin
+    void'($value$plusargs("hbm_ready_pct=%d", ready_pct));
+    void'($value$plusargs("hbm_valid_pct=%d", valid_pct));
+    void'($value$plusargs("hbm_lat_min=%d", lat_min));
+    void'($value$plusargs("hbm_lat_max=%d", lat_max));
+    trace = $test$plusargs("trace");
+    hbm_rsp_o = '0;
+  end
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99, 0) < pct;
+  endfunction
+
+  function automatic longint unsigned due_time();
+    return env.cycle + longint'($urandom_range(lat_max, lat_min));
+  endfunction
+
+  // pick a random ID whose oldest job is due: order holds per ID only
+  function automatic hbm_job pick(ref hbm_job jobs[int][$]);
+    int ready_ids[$];
+    int id;
+    foreach (jobs[key]) begin
+      if (jobs[key].size() != 0 && jobs[key][0].due <= env.cycle) ready_ids.push_back(key);
+    end
+    if (ready_ids.size() == 0) return null;
+    id = ready_ids[$urandom_range(ready_ids.size()-1, 0)];
+    return jobs[id].pop_front();
+  endfunction
+
+  // execute the oldest write once all of its W beats are in
+  function automatic void execute_write();
+    hbm_aw_t aw;
+    hbm_job  job;
+    aw = aw_q[0];
+    if (w_q.size() < int'(aw.len) + 1) return;
+    void'(aw_q.pop_front());
+    job = new();
+    job.id = aw.id;
+    job.resp = RespOkay;
+    job.due = due_time();
+    if (aw.atop != 6'd0) begin
+      hbm_w_t w = w_q.pop_front();
+      longint unsigned first;
+      int count;
+      byte unsigned old[];
+      byte unsigned result[];
+      if (aw.len != 0) env.error($sformatf("node%0d HBM atomic with AWLEN=%0d", Node, aw.len));
+      if (!w.last) env.error($sformatf("node%0d HBM atomic W beat without WLAST", Node));
+      atomic_span(aw.atop, int'(aw.size), longint'(aw.addr), first, count);
+      old = new[count];
+      for (int k = 0; k < count; k++) old[k] = env.hbm_read(Node, first + k);
+      atomic_compute(aw.atop, int'(aw.size), first, w.data, old, result);
+      for (int k = 0; k < count; k++) env.hbm_mem[Node][first+k] = result[k];
+      if (atop_returns_data(aw.atop)) begin
+        hbm_job r = new();
+        r.id = aw.id;
+        r.is_atomic = 1;
+        r.atomic_data = '0;
+        for (int k = 0; k < count; k++) r.atomic_data[((first+k)%LineBytes)*8+:8] = old[k];
+        r.resp = RespOkay;
+        r.due  = job.due;
+        r_jobs[int'(aw.id)].push_back(r);
+      end
+    end else begin
+      for (int b = 0; b <= int'(aw.len); b++) begin
+        hbm_w_t w = w_q.pop_front();
+        longint unsigned first;
+        int count;
+        logic [StrbW-1:0] allowed;
+        beat_span(FabAddrW'(aw.addr), int'(aw.len), int'(aw.size), aw.burst, b, first, count);
+        allowed = lane_mask(first, count);
+        if ((w.strb & ~allowed) != '0) begin
+          env.error($sformatf("node%0d HBM W beat %0d strobes outside the beat's lanes", Node, b));
+        end
+        if (w.last != (b == int'(aw.len))) begin
+          env.error($sformatf("node%0d HBM WLAST=%0b on beat %0d of %0d", Node, w.last, b, aw.len));
+        end
+        for (int k = 0; k < count; k++) begin
+          int lane = int'((first + k) % LineBytes);
+          if (w.strb[lane]) env.hbm_mem[Node][first+k] = w.data[lane*8+:8];
+        end
+      end
+    end
+    b_jobs[int'(aw.id)].push_back(job);
+  endfunction
+
+  function automatic logic [DataW-1:0] read_beat(hbm_job job);
+    logic [DataW-1:0] data;
+    longint unsigned first;
+    int count;
+    data = {DataW / 32{$urandom()}};
+    beat_span(FabAddrW'(job.ar.addr), int'(job.ar.len), int'(job.ar.size), job.ar.burst, job.beat,
+              first, count);
+    for (int k = 0; k < count; k++)
+    data[((first+k)%LineBytes)*8+:8] = env.hbm_read(Node, first + k);
+    return data;
+  endfunction
+
+  function automatic void check_access(bit is_write, logic [HbmAddrW-1:0] addr, logic [7:0] len,
+                                       logic [2:0] size, logic [1:0] burst, logic [5:0] atop,
+                                       logic [HbmUserW-1:0] user);
+    longint unsigned lo;
+    longint unsigned hi;
+    burst_range(FabAddrW'(addr), int'(len), int'(size), burst, lo, hi);
+    if (trace) begin
+      env.note($sformatf(
+               "node%0d HBM %s addr=%010h len=%0d size=%0d burst=%0d atop=%02h user=%03h",
+               Node,
+               is_write ? "AW" : "AR",
+               addr,
+               len,
+               size,
+               burst,
+               atop,
+               user
+               ));
+    end
+    env.on_hbm_access(Node, is_write, atop, lo, hi, user);
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hbm_rsp_o <= '0;
+      aw_q.delete();
+      w_q.delete();
+      r_jobs.delete();
+      b_jobs.delete();
+      r_cur   = null;
+      b_cur   = null;
+      ar_seen = 0;
+      aw_seen = 0;
+    end else begin
+      // port logs for latency
+      if (hbm_req_i.ar_valid === 1'b1 && !ar_seen) env.log_hbm_ar[Node].push_back(env.cycle);
+      if (hbm_req_i.aw_valid === 1'b1 && !aw_seen) env.log_hbm_aw[Node].push_back(env.cycle);
+      ar_seen = (hbm_req_i.ar_valid === 1'b1) && !hbm_rsp_o.ar_ready;
+      aw_seen = (hbm_req_i.aw_valid === 1'b1) && !hbm_rsp_o.aw_ready;
+
+      // request channels
+      if (hbm_req_i.aw_valid && hbm_rsp_o.aw_ready) begin
+        check_access(1, hbm_req_i.aw.addr, hbm_req_i.aw.len, hbm_req_i.aw.size, hbm_req_i.aw.burst,
+                     hbm_req_i.aw.atop, hbm_req_i.aw.user);
+        aw_q.push_back(hbm_req_i.aw);
+      end
+      if (hbm_req_i.w_valid && hbm_rsp_o.w_ready) w_q.push_back(hbm_req_i.w);
+      if (hbm_req_i.ar_valid && hbm_rsp_o.ar_ready) begin
+        automatic hbm_job job = new();
+        check_access(0, hbm_req_i.ar.addr, hbm_req_i.ar.len, hbm_req_i.ar.size, hbm_req_i.ar.burst,
+                     6'd0, hbm_req_i.ar.user);
+        job.id   = hbm_req_i.ar.id;
+        job.ar   = hbm_req_i.ar;
+        job.resp = RespOkay;
+        job.due  = due_time();
+        job.beat = 0;
+        r_jobs[int'(job.id)].push_back(job);
+      end
+      while (aw_q.size() != 0 && w_q.size() >= int'(aw_q[0].len) + 1) execute_write();
+
+      // response channels
+      if (hbm_rsp_o.r_valid && hbm_req_i.r_ready) begin
+        if (hbm_rsp_o.r.last) r_cur = null;
+        else r_cur.beat++;
+        hbm_rsp_o.r_valid <= 1'b0;
+      end
+      if (hbm_rsp_o.b_valid && hbm_req_i.b_ready) begin
+        b_cur = null;
+        hbm_rsp_o.b_valid <= 1'b0;
+      end
+      if (r_cur == null) r_cur = pick(r_jobs);
+      if (r_cur != null && !(hbm_rsp_o.r_valid && !hbm_req_i.r_ready) && chance(valid_pct)) begin
+        hbm_r_t r;
+        r.id   = r_cur.id;
+        r.resp = r_cur.resp;
+        r.data = r_cur.is_atomic ? r_cur.atomic_data : read_beat(r_cur);
+        r.last = r_cur.is_atomic || (r_cur.beat == int'(r_cur.ar.len));
+        hbm_rsp_o.r <= r;
+        hbm_rsp_o.r_valid <= 1'b1;
+      end
+      if (b_cur == null) b_cur = pick(b_jobs);
+      if (b_cur != null && !(hbm_rsp_o.b_valid && !hbm_req_i.b_ready) && chance(valid_pct)) begin
+        hbm_rsp_o.b.id <= b_cur.id;
+        hbm_rsp_o.b.resp <= b_cur.resp;
+        hbm_rsp_o.b_valid <= 1'b1;
+      end
+
+      hbm_rsp_o.aw_ready <= chance(ready_pct);
+      hbm_rsp_o.w_ready  <= chance(ready_pct);
+      hbm_rsp_o.ar_ready <= chance(ready_pct);
+    end
+  end
+
+endmodule

@@ -1,0 +1,229 @@
+// Testbench transactions, shared model state and the reference model
+`timescale 1ns / 1ps
+
+package hsk_tb_pkg;
+  import hsk_pkg::*;
+
+  localparam int NumNodes = 3;
+  localparam int LineBytes = 128;
+  localparam int MinFrameBytes = 60;
+  localparam int MaxErrorLines = 40;
+
+  // node addressing used by every test
+  localparam logic [47:PeerW] MacPrefix = 42'h008_1234_5678;
+  localparam logic [47:0] FabPeerStride = 48'h0010_0000_0000;
+  localparam logic [47:0] FabPeerBase = 48'h0010_0000_0000;
+  localparam logic [39:0] RemoteSourceStride = 40'h00_0100_0000;
+  localparam logic [39:0] HbmPartStride = 40'h00_0400_0000;
+
+  // partitions with special guard rows at every target
+  localparam int PartNoWindow = 60;
+  localparam int PartReadOnly = 61;
+  localparam int PartSmallWindow = 62;
+  localparam int SmallWindowPages = 2;
+
+  typedef enum int {
+    KindRead,
+    KindWrite,
+    KindAtomic
+  } txn_kind_e;
+
+  // one frame between a MAC model and the switch
+  class tb_frame;
+    byte unsigned data[$];
+    bit bad;
+    int src;
+    longint unsigned ready_cycle;
+  endclass
+
+  // one fabric transaction with its prediction
+  class tb_txn;
+    int serial;
+    int node;
+    txn_kind_e kind;
+    logic [FabIdW-1:0] id;
+    logic [FabAddrW-1:0] addr;
+    int len;
+    int size;
+    logic [1:0] burst;
+    logic [FabUserW-1:0] part;
+    logic [5:0] atop;
+    logic [DataW-1:0] wdata[$];
+    logic [StrbW-1:0] wstrb[$];
+
+    // prediction, filled at acceptance
+    logic [1:0] exp_resp;
+    bit exp_rdata;
+    int target;
+    longint unsigned hbm_lo;
+    longint unsigned hbm_hi;
+    byte unsigned exp_byte[int];
+    byte unsigned alt_byte[int][$];
+    longint unsigned byte_hbm[int];
+
+    // progress
+    longint unsigned accept_cycle;
+    int w_beats_sent;
+    bit w_done;
+    bit b_seen;
+    bit r_seen;
+    int r_beats;
+    bit outstanding_rd;
+    bit outstanding_wr;
+
+    function int beats();
+      return len + 1;
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "#%0d node%0d %s id=%02h part=%0d addr=%012h len=%0d size=%0d burst=%0d atop=%02h",
+          serial,
+          node,
+          kind.name(),
+          id,
+          part,
+          addr,
+          len,
+          size,
+          burst,
+          atop
+      );
+    endfunction
+  endclass
+
+  // AXI beat geometry: first byte address and byte count of beat i
+  function automatic void beat_span(input logic [FabAddrW-1:0] addr, input int len, input int size,
+                                    input logic [1:0] burst, input int beat,
+                                    output longint unsigned first, output int count);
+    longint unsigned bytes_per_beat;
+    longint unsigned aligned;
+    longint unsigned total;
+    longint unsigned wrap_lo;
+    bytes_per_beat = 64'd1 << size;
+    aligned = addr & ~(bytes_per_beat - 1);
+    case (burst)
+      BurstFixed: begin
+        first = addr;
+        count = int'(aligned + bytes_per_beat - addr);
+      end
+      BurstWrap: begin
+        total   = bytes_per_beat * (len + 1);
+        wrap_lo = addr & ~(total - 1);
+        first   = wrap_lo + ((addr - wrap_lo) + beat * bytes_per_beat) % total;
+        count   = int'(bytes_per_beat);
+      end
+      default: begin
+        first = (beat == 0) ? addr : aligned + beat * bytes_per_beat;
+        count = int'(aligned + (beat + 1) * bytes_per_beat - first);
+      end
+    endcase
+  endfunction
+
+  // whole byte range touched by a burst
+  function automatic void burst_range(input logic [FabAddrW-1:0] addr, input int len,
+                                      input int size, input logic [1:0] burst,
+                                      output longint unsigned lo, output longint unsigned hi);
+    longint unsigned bytes_per_beat;
+    longint unsigned total;
+    bytes_per_beat = 64'd1 << size;
+    case (burst)
+      BurstWrap: begin
+        total = bytes_per_beat * (len + 1);
+        lo = addr & ~(total - 1);
+        hi = lo + total - 1;
+      end
+      BurstFixed: begin
+        lo = addr;
+        hi = (addr & ~(bytes_per_beat - 1)) + bytes_per_beat - 1;
+      end
+      default: begin
+        lo = addr;
+        hi = (addr & ~(bytes_per_beat - 1)) + (len + 1) * bytes_per_beat - 1;
+      end
+    endcase
+  endfunction
+
+  // contents of HBM bytes never written
+  function automatic byte unsigned hbm_init_byte(input int node, input longint unsigned addr);
+    return byte'(addr ^ (addr >> 8) ^ (addr >> 17) ^ (node * 37 + 11));
+  endfunction
+
+  function automatic bit atop_returns_data(input logic [5:0] atop);
+    return atop != 6'd0 && atop[5:4] != AtopStore;
+  endfunction
+
+  // bytes an atomic operates on: address and count of the target value
+  function automatic void atomic_span(input logic [5:0] atop, input int size,
+                                      input longint unsigned addr, output longint unsigned first,
+                                      output int count);
+    first = addr;
+    count = (atop == AtopCompare) ? (1 << size) / 2 : (1 << size);
+  endfunction
+
+  // AXI5 atomic result, little-endian; old and result are the target bytes
+  function automatic void atomic_compute(input logic [5:0] atop, input int size,
+                                         input longint unsigned addr, input logic [DataW-1:0] beat,
+                                         input byte unsigned old[], output byte unsigned result[]);
+    int count;
+    int lane;
+    int other;
+    longint unsigned old_value;
+    longint unsigned operand;
+    longint unsigned new_value;
+    longint signed old_signed;
+    longint signed operand_signed;
+    bit equal;
+    count  = old.size();
+    result = new[count];
+    lane   = int'(addr % LineBytes);
+    if (atop == AtopCompare) begin
+      // compare value sits at the address when it is aligned to the whole operand, else swap does
+      other = ((addr % (2 * count)) == 0) ? lane + count : lane - count;
+      equal = 1;
+      for (int k = 0; k < count; k++) begin
+        if (old[k] != beat[(lane+k)*8+:8]) equal = 0;
+      end
+      for (int k = 0; k < count; k++) begin
+        result[k] = equal ? beat[(other+k)*8+:8] : old[k];
+      end
+      return;
+    end
+    if (atop == AtopSwap) begin
+      for (int k = 0; k < count; k++) result[k] = beat[(lane+k)*8+:8];
+      return;
+    end
+    old_value = 0;
+    operand   = 0;
+    for (int k = 0; k < count; k++) begin
+      old_value |= longint'(old[k]) << (8 * k);
+      operand |= longint'(beat[(lane+k)*8+:8]) << (8 * k);
+    end
+    old_signed = longint'(old_value << (64 - 8 * count)) >>> (64 - 8 * count);
+    operand_signed = longint'(operand << (64 - 8 * count)) >>> (64 - 8 * count);
+    case (atop[2:0])
+      3'd0: new_value = old_value + operand;
+      3'd1: new_value = old_value & ~operand;
+      3'd2: new_value = old_value ^ operand;
+      3'd3: new_value = old_value | operand;
+      3'd4: new_value = (operand_signed > old_signed) ? operand : old_value;
+      3'd5: new_value = (operand_signed < old_signed) ? operand : old_value;
+      3'd6: new_value = (operand > old_value) ? operand : old_value;
+      default: new_value = (operand < old_value) ? operand : old_value;
+    endcase
+    for (int k = 0; k < count; k++) result[k] = byte'(new_value >> (8 * k));
+  endfunction
+
+  // AXI beat byte lanes as a strobe mask
+  function automatic logic [StrbW-1:0] lane_mask(input longint unsigned first, input int count);
+    logic [StrbW-1:0] mask;
+    mask = '0;
+    for (int k = 0; k < count; k++) mask[(first+k)%LineBytes] = 1'b1;
+    return mask;
+  endfunction
+
+  `include "hsk_tb_env.svh"
+
+tb_env env = new();
+
+endpackage
