@@ -1,3 +1,10 @@
+// Frame builder and class arbiter of the link transmitter.
+//
+// We build one frame at a time for one peer and class and stream it to the MAC as it is built.
+// The front end keeps a run going for one stream while the shaper or the target offers more for
+// the same peer, and at a run boundary a deficit counter splits the link between requests and the
+// response side (responses and control frames). Every sequenced frame is kept in the replay buffer
+// until its stream is acknowledged.
 module hsk_tx
   import hsk_pkg::*;
 #(
@@ -5,54 +12,566 @@ module hsk_tx
     parameter type axis_req_t = hsk_pkg::axis_req_t,
     parameter type axis_rsp_t = hsk_pkg::axis_rsp_t
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  csr_cfg_t                                     cfg_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  csr_cfg_t                                      cfg_i,
     // MAC TX
-    output axis_req_t                                    mac_tx_req_o,
-    input  axis_rsp_t                                    mac_tx_rsp_i,
+    output axis_req_t                                     mac_tx_req_o,
+    input  axis_rsp_t                                     mac_tx_rsp_i,
     // shaper grants
-    input  logic                                         grant_valid_i,
-    output logic                                         grant_ready_o,
-    input  grant_t                                       grant_i,
-    output logic         [MaxPeers-1:0]                  peer_blocked_o,
-    input  logic         [MaxPeers-1:0]                  peer_wanted_i,
+    input  logic                                          grant_valid_i,
+    output logic                                          grant_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // kind and partition come again with the descriptor
+    input  grant_t                                        grant_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        [     MaxPeers-1:0]               peer_blocked_o,
+    input  logic        [     MaxPeers-1:0]               peer_wanted_i,
     // ingress request table and write-data buffer (data on the next cycle)
-    output logic                                         desc_rd_valid_o,
-    output logic         [QidW-1:0]                      desc_rd_qid_o,
-    input  req_desc_t                                    desc_rd_i,
-    output logic         [SlotsPerBlock:0]               wdb_rd_valid_o,
-    output logic         [SlotsPerBlock:0][  WrTagW-1:0] wdb_rd_wtag_o,
-    input  logic         [SlotsPerBlock:0][   SlotW-1:0] wdb_rd_data_i,
+    output logic                                          desc_rd_valid_o,
+    output logic        [         QidW-1:0]               desc_rd_qid_o,
+    input  req_desc_t                                     desc_rd_i,
+    output logic        [  SlotsPerBlock:0]               wdb_rd_valid_o,
+    output logic        [  SlotsPerBlock:0][  WrTagW-1:0] wdb_rd_wtag_o,
+    input  logic        [  SlotsPerBlock:0][   SlotW-1:0] wdb_rd_data_i,
     // target responses and response data buffer (data on the next cycle)
-    input  logic                                         rsp_valid_i,
-    output logic                                         rsp_ready_o,
-    input  rsp_desc_t                                    rsp_i,
-    output logic         [SlotsPerBlock-1:0]             rsb_rd_valid_o,
-    output logic         [SlotsPerBlock-1:0][RspUnitW-1:0] rsb_rd_unit_o,
-    input  logic         [SlotsPerBlock-1:0][   SlotW-1:0] rsb_rd_data_i,
-    output logic                                         rsp_release_valid_o,
-    output logic         [RspUnitW-1:0]                  rsp_release_unit_o,
+    input  logic                                          rsp_valid_i,
+    output logic                                          rsp_ready_o,
+    input  rsp_desc_t                                     rsp_i,
+    output logic        [SlotsPerBlock-1:0]               rsb_rd_valid_o,
+    output logic        [SlotsPerBlock-1:0][RspUnitW-1:0] rsb_rd_unit_o,
+    input  logic        [SlotsPerBlock-1:0][   SlotW-1:0] rsb_rd_data_i,
+    output logic                                          rsp_release_valid_o,
+    output logic        [     RspUnitW-1:0]               rsp_release_unit_o,
     // link state from rx
-    output logic         [PeerW-1:0]                     link_peer_o,
-    input  link_state_t                                  link_state_i,
-    input  logic         [MaxPeers-1:0]                  ack_pending_i,
-    input  logic         [MaxPeers-1:0]                  sess_up_i,
-    output logic                                         ack_sent_valid_o,
-    output logic         [PeerW-1:0]                     ack_sent_peer_o,
-    input  logic                                         ack_in_valid_i,
-    input  ack_in_t                                      ack_in_i,
-    input  logic                                         sess_answer_valid_i,
-    input  logic         [PeerW-1:0]                     sess_answer_peer_i,
-    input  logic                                         sess_restart_valid_i,
-    input  logic         [PeerW-1:0]                     sess_restart_peer_i,
-    output logic                                         peer_down_valid_o,
-    output logic         [PeerW-1:0]                     peer_down_peer_o,
+    output logic        [        PeerW-1:0]               link_peer_o,
+    input  link_state_t                                   link_state_i,
+    input  logic        [     MaxPeers-1:0]               ack_pending_i,
+    input  logic        [     MaxPeers-1:0]               sess_up_i,
+    output logic                                          ack_sent_valid_o,
+    output logic        [        PeerW-1:0]               ack_sent_peer_o,
+    input  logic                                          ack_in_valid_i,
+    input  ack_in_t                                       ack_in_i,
+    input  logic                                          sess_answer_valid_i,
+    input  logic        [        PeerW-1:0]               sess_answer_peer_i,
+    input  logic                                          sess_restart_valid_i,
+    input  logic        [        PeerW-1:0]               sess_restart_peer_i,
+    output logic                                          peer_down_valid_o,
+    output logic        [        PeerW-1:0]               peer_down_peer_o,
     // complete
-    output logic                                         lerr_valid_o,
-    output cpl_lerr_t                                    lerr_o,
+    output logic                                          lerr_valid_o,
+    output cpl_lerr_t                                     lerr_o,
     // fault log
-    output logic                                         fault_valid_o,
-    output fault_t                                       fault_o
+    output logic                                          fault_valid_o,
+    output fault_t                                        fault_o
 );
+
+  localparam int unsigned NumPeers = Cfg.NumPeers;
+  localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1;
+  localparam int unsigned NumStreams = 2 * NumPeers;
+  localparam int unsigned StreamW = PeerIdxW + 1;
+  localparam int unsigned FetchDepth = 4;
+  localparam int unsigned InflightW = $clog2(FetchDepth + 1);
+  localparam int unsigned ElemSlots = 2 + SlotsPerBlock;
+  localparam int unsigned LineW = $clog2(Cfg.NumReplayLines);
+  localparam int unsigned LineCountW = $clog2(Cfg.NumReplayLines + 1);
+  localparam int unsigned MaxRunSlots = MaxFrameSlots - 1;
+  localparam int unsigned MaxElemLines = (ElemSlots + 4) / 4;
+  // slot 0, FCS, preamble and gap, counted in slots
+  localparam int unsigned FrameOverheadSlots = 2;
+  localparam int signed DeficitLimit = 64;
+  localparam int unsigned DeficitW = 8;
+  // The ack control frame is raised this many cycles early so that its slot 0, a few cycles
+  // behind the request, is still built within the ack delay.
+  localparam int unsigned AckLead = 4;
+  localparam int unsigned AckTrigger = (Cfg.AckDelay > AckLead) ? Cfg.AckDelay - AckLead : 1;
+  localparam int unsigned AckAgeW = $clog2(AckTrigger + 1);
+  localparam logic [1:0] SessAgeReady = 2'd2;
+
+  // -------------------------------------------------------------------------
+  // Declarations
+  // -------------------------------------------------------------------------
+
+  // replay control
+  logic [1:0][LineCountW-1:0] avail;
+  logic [NumStreams-1:0] win_ok;
+  logic [InflightW-1:0] inflight;
+  logic start_valid;
+  logic [StreamW-1:0] start_stream;
+  logic [Cfg.SeqW-1:0] start_seq;
+  logic beat_valid;
+  logic beat_first;
+  logic beat_last;
+  logic [DataW-1:0] beat_data;
+  logic release_valid;
+  logic release_rsp;
+  logic [6:0] release_lines;
+
+  // replay buffer
+  logic alloc_valid;
+  logic [LineW-1:0] alloc_line;
+  logic alloc_eof;
+  logic link_valid;
+  logic [LineW-1:0] link_line;
+  logic free_valid;
+  logic [LineW-1:0] free_line;
+  logic [LineCountW-1:0] free_count;
+  logic [LineW-1:0] look_line;
+  logic [LineW-1:0] look_next;
+  logic look_eof;
+
+  // fetch and packer
+  logic fetch_room;
+  logic stage_valid;
+  logic [PeerW-1:0] stage_peer;
+  fclass_e stage_class;
+  logic stage_follows;
+  logic elem_valid;
+  logic elem_ready;
+  logic elem_more;
+  logic [PeerW-1:0] elem_peer;
+  fclass_e elem_class;
+  logic elem_first;
+  logic [3:0] elem_slots;
+  logic [1:0] elem_rsv;
+  logic [ElemSlots-1:0][SlotW-1:0] elem_data;
+  logic pack_ack_sent;
+  logic [PeerW-1:0] pack_ack_peer;
+
+  // front end
+  logic req_ok;
+  logic rsp_ok;
+  logic ctrl_ok;
+  logic [3:0] grant_slots;
+  logic [3:0] rsp_slots;
+  logic [1:0] grant_rsv;
+  logic [1:0] rsp_rsv;
+  logic cont_req;
+  logic cont_rsp;
+  logic pick_rsp_side;
+  logic take_req;
+  logic take_rsp;
+  logic take_ctrl;
+  logic take_first;
+  logic take_valid;
+  fclass_e take_class;
+  logic [PeerW-1:0] take_peer;
+  logic [3:0] take_slots;
+  logic [1:0] take_rsv;
+
+  logic running_q;
+  logic run_active_q;
+  fclass_e run_class_q;
+  logic [PeerW-1:0] run_peer_q;
+  logic [5:0] run_slots_q;
+  logic signed [DeficitW-1:0] deficit_q;
+
+  // control frames
+  logic [TimerW-1:0] interval_q;
+  logic tick;
+  logic [NumPeers-1:0][1:0] sess_age_q;
+  logic [NumPeers-1:0] answer_q;
+  logic [NumPeers-1:0][AckAgeW-1:0] ack_age_q;
+  logic [NumPeers-1:0] ctrl_wait_q;
+  logic [NumPeers-1:0] ctrl_due;
+  logic ctrl_pick_valid_q;
+  logic [PeerIdxW-1:0] ctrl_pick_q;
+  logic [PeerIdxW-1:0] ctrl_last_q;
+  logic ctrl_pick_valid;
+  logic [PeerIdxW-1:0] ctrl_pick;
+
+  logic [MaxPeers-1:0] peer_blocked_q;
+
+  function automatic logic [StreamW-1:0] stream_of(input logic [PeerW-1:0] peer, input logic rsp);
+    return {PeerIdxW'(peer), rsp};
+  endfunction
+
+  function automatic logic peer_in_range(input logic [PeerW-1:0] peer);
+    return int'(peer) < NumPeers;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Candidates
+  // -------------------------------------------------------------------------
+
+  assign grant_slots = grant_i.req_slots;
+  assign grant_rsv = 2'((grant_slots + 4'd4) >> 2);
+  assign rsp_slots = rsp_i.has_data ? 4'd1 + 4'(data_slots(
+      rsp_i.first_byte, rsp_i.last_byte
+  )) : 4'd1;
+  assign rsp_rsv = 2'((rsp_slots + 4'd4) >> 2);
+
+  // Nothing is taken before the first edge after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign req_ok = running_q && grant_valid_i && cfg_i.link_en && fetch_room && peer_in_range(
+      grant_i.peer
+  ) && sess_up_i[grant_i.peer] && win_ok[stream_of(
+      grant_i.peer, 1'b0
+  )] && avail[0] >= LineCountW'(grant_rsv);
+  assign rsp_ok = running_q && rsp_valid_i && cfg_i.link_en && fetch_room && peer_in_range(
+      rsp_i.peer
+  ) && sess_up_i[rsp_i.peer] && win_ok[stream_of(
+      rsp_i.peer, 1'b1
+  )] && avail[1] >= LineCountW'(rsp_rsv);
+  assign ctrl_ok = running_q && ctrl_pick_valid_q && cfg_i.link_en && fetch_room;
+
+  // -------------------------------------------------------------------------
+  // Runs and class arbitration
+  // -------------------------------------------------------------------------
+
+  assign cont_req = run_active_q && run_class_q == ClassReq && req_ok &&
+      grant_i.peer == run_peer_q && 6'(run_slots_q) + 6'(grant_slots) <= 6'(MaxRunSlots);
+  assign cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_ok &&
+      rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots);
+
+  // A due control frame goes first, even inside a run. Otherwise the response side wins a run
+  // boundary unless requests are behind in the deficit.
+  assign pick_rsp_side = rsp_ok && (!req_ok || deficit_q >= 0);
+
+  always_comb begin
+    take_req  = 1'b0;
+    take_rsp  = 1'b0;
+    take_ctrl = 1'b0;
+    if (ctrl_ok) take_ctrl = 1'b1;
+    else if (cont_req) take_req = 1'b1;
+    else if (cont_rsp) take_rsp = 1'b1;
+    else if (pick_rsp_side) take_rsp = 1'b1;
+    else if (req_ok) take_req = 1'b1;
+  end
+
+  assign take_first = ctrl_ok || !(cont_req || cont_rsp);
+  assign take_valid = take_req || take_rsp || take_ctrl;
+  assign take_class = take_req ? ClassReq : (take_rsp ? ClassRsp : ClassCtrl);
+  assign take_peer = take_req ? grant_i.peer : (take_rsp ? rsp_i.peer : PeerW'(ctrl_pick_q));
+  assign take_slots = take_req ? grant_slots : (take_rsp ? rsp_slots : 4'd0);
+  assign take_rsv = take_req ? grant_rsv : (take_rsp ? rsp_rsv : 2'd0);
+
+  assign grant_ready_o = take_req;
+  assign rsp_ready_o = take_rsp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_active_q <= 1'b0;
+      run_class_q  <= ClassReq;
+      run_peer_q   <= '0;
+      run_slots_q  <= '0;
+    end else if (take_ctrl) begin
+      run_active_q <= 1'b0;
+    end else if (take_valid) begin
+      run_active_q <= 1'b1;
+      run_class_q  <= take_class;
+      run_peer_q   <= take_peer;
+      run_slots_q  <= take_first ? 6'(take_slots) : run_slots_q + 6'(take_slots);
+    end
+  end
+
+  // byte deficit in slots, positive when requests are ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+    end else if (take_valid) begin
+      int signed cost;
+      int signed next;
+      cost = int'(take_slots) + (take_first ? int'(FrameOverheadSlots) : 0);
+      next = take_req ? int'(deficit_q) + cost : int'(deficit_q) - cost;
+      if (next > DeficitLimit) next = DeficitLimit;
+      if (next < -DeficitLimit) next = -DeficitLimit;
+      deficit_q <= DeficitW'(next);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Control frames
+  // -------------------------------------------------------------------------
+
+  assign tick = interval_q >= cfg_i.rtx_timeout;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_q <= '0;
+    end else begin
+      interval_q <= tick ? '0 : interval_q + 1'b1;
+    end
+  end
+
+  // A session frame may go once the interval has ticked twice since the last one, so two of them
+  // to one peer are always more than one interval apart.
+  for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
+    logic issued;
+    logic ack_seen;
+    logic sess_due;
+    logic ack_due;
+
+    assign issued = take_ctrl && ctrl_pick_q == PeerIdxW'(peer);
+    assign ack_seen = pack_ack_sent && pack_ack_peer == PeerW'(peer);
+    assign sess_due = sess_age_q[peer] == SessAgeReady &&
+        ((peer_wanted_i[peer] && !sess_up_i[peer]) || answer_q[peer]);
+    assign ack_due = ack_pending_i[peer] && ack_age_q[peer] >= AckAgeW'(AckTrigger);
+    assign ctrl_due[peer] = cfg_i.link_en && !ctrl_wait_q[peer] && (sess_due || ack_due);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sess_age_q[peer] <= SessAgeReady;
+        answer_q[peer] <= 1'b0;
+        ack_age_q[peer] <= '0;
+        ctrl_wait_q[peer] <= 1'b0;
+      end else begin
+        if (issued) sess_age_q[peer] <= '0;
+        else if (tick && sess_age_q[peer] != SessAgeReady)
+          sess_age_q[peer] <= sess_age_q[peer] + 1'b1;
+
+        if (sess_answer_valid_i && sess_answer_peer_i == PeerW'(peer)) answer_q[peer] <= 1'b1;
+        else if (issued) answer_q[peer] <= 1'b0;
+
+        if (!ack_pending_i[peer] || ack_seen || issued) ack_age_q[peer] <= '0;
+        else if (ack_age_q[peer] < AckAgeW'(AckTrigger)) ack_age_q[peer] <= ack_age_q[peer] + 1'b1;
+
+        // A control frame in the pipeline holds back the next one until its slot 0 is built.
+        if (issued) ctrl_wait_q[peer] <= 1'b1;
+        else if (ack_seen || !cfg_i.link_en) ctrl_wait_q[peer] <= 1'b0;
+      end
+    end
+  end
+
+  // round robin after the peer served last, without the one issued this cycle
+  always_comb begin
+    logic [NumPeers-1:0] due;
+    logic [NumPeers-1:0] upper;
+    logic [NumPeers-1:0] lowest;
+    due = ctrl_due;
+    if (take_ctrl) due[ctrl_pick_q] = 1'b0;
+    upper = due & (({NumPeers{1'b1}} << ctrl_last_q) << 1);
+    if (upper != '0) lowest = upper & (~upper + 1'b1);
+    else lowest = due & (~due + 1'b1);
+    ctrl_pick_valid = |due;
+    ctrl_pick = '0;
+    for (int unsigned peer = 0; peer < NumPeers; peer++) begin
+      if (lowest[peer]) ctrl_pick = ctrl_pick | PeerIdxW'(peer);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_pick_valid_q <= 1'b0;
+      ctrl_pick_q <= '0;
+      ctrl_last_q <= '0;
+    end else begin
+      ctrl_pick_valid_q <= ctrl_pick_valid;
+      ctrl_pick_q <= ctrl_pick;
+      if (take_ctrl) ctrl_last_q <= ctrl_pick_q;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Peers blocked at the shaper
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_blocked_q <= '1;
+    end else begin
+      for (int unsigned peer = 0; peer < MaxPeers; peer++) begin
+        if (peer < NumPeers) begin
+          peer_blocked_q[peer] <= !cfg_i.link_en || !sess_up_i[peer] ||
+              !win_ok[stream_of(PeerW'(peer), 1'b0)] || avail[0] < LineCountW'(MaxElemLines);
+        end else begin
+          peer_blocked_q[peer] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign peer_blocked_o = peer_blocked_q;
+
+  // -------------------------------------------------------------------------
+  // Units
+  // -------------------------------------------------------------------------
+
+  hsk_tx_fetch #(
+      .Depth(FetchDepth)
+  ) u_fetch (
+      .clk_i,
+      .rst_ni,
+      .take_valid_i   (take_valid),
+      .take_class_i   (take_class),
+      .take_first_i   (take_first),
+      .take_peer_i    (take_peer),
+      .take_slots_i   (take_slots),
+      .take_rsv_i     (take_rsv),
+      .take_qid_i     (grant_i.qid),
+      .take_rsp_i     (rsp_i),
+      .room_o         (fetch_room),
+      .inflight_o     (inflight),
+      .stage_valid_o  (stage_valid),
+      .stage_peer_o   (stage_peer),
+      .stage_class_o  (stage_class),
+      .stage_follows_o(stage_follows),
+      .desc_rd_valid_o,
+      .desc_rd_qid_o,
+      .desc_rd_i,
+      .wdb_rd_valid_o,
+      .wdb_rd_wtag_o,
+      .wdb_rd_data_i,
+      .rsb_rd_valid_o,
+      .rsb_rd_unit_o,
+      .rsb_rd_data_i,
+      .rsp_release_valid_o,
+      .rsp_release_unit_o,
+      .elem_valid_o   (elem_valid),
+      .elem_ready_i   (elem_ready),
+      .elem_more_o    (elem_more),
+      .elem_peer_o    (elem_peer),
+      .elem_class_o   (elem_class),
+      .elem_first_o   (elem_first),
+      .elem_slots_o   (elem_slots),
+      .elem_rsv_o     (elem_rsv),
+      .elem_data_o    (elem_data)
+  );
+
+  hsk_tx_pack #(
+      .Cfg       (Cfg),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_pack (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .sess_up_i,
+      .restart_valid_i (sess_restart_valid_i),
+      .restart_peer_i  (sess_restart_peer_i),
+      .elem_valid_i    (elem_valid),
+      .elem_ready_o    (elem_ready),
+      .elem_more_i     (elem_more),
+      .elem_peer_i     (elem_peer),
+      .elem_class_i    (elem_class),
+      .elem_first_i    (elem_first),
+      .elem_slots_i    (elem_slots),
+      .elem_rsv_i      (elem_rsv),
+      .elem_data_i     (elem_data),
+      .stage_valid_i   (stage_valid),
+      .stage_peer_i    (stage_peer),
+      .stage_class_i   (stage_class),
+      .stage_follows_i (stage_follows),
+      .link_peer_o,
+      .link_state_i,
+      .ack_sent_valid_o(pack_ack_sent),
+      .ack_sent_peer_o (pack_ack_peer),
+      .start_valid_o   (start_valid),
+      .start_stream_o  (start_stream),
+      .start_seq_i     (start_seq),
+      .beat_valid_o    (beat_valid),
+      .beat_first_o    (beat_first),
+      .beat_last_o     (beat_last),
+      .beat_data_o     (beat_data),
+      .release_valid_o (release_valid),
+      .release_rsp_o   (release_rsp),
+      .release_lines_o (release_lines),
+      .mac_tx_req_o,
+      .mac_tx_rsp_i
+  );
+
+  assign ack_sent_valid_o = pack_ack_sent;
+  assign ack_sent_peer_o  = pack_ack_peer;
+
+  hsk_tx_replay #(
+      .Cfg        (Cfg),
+      .MaxInflight(FetchDepth)
+  ) u_replay (
+      .clk_i,
+      .rst_ni,
+      .rsv_valid_i    (take_req || take_rsp),
+      .rsv_rsp_i      (take_rsp),
+      .rsv_lines_i    (take_rsv),
+      .release_valid_i(release_valid),
+      .release_rsp_i  (release_rsp),
+      .release_lines_i(release_lines),
+      .avail_o        (avail),
+      .inflight_i     (inflight),
+      .win_ok_o       (win_ok),
+      .start_valid_i  (start_valid),
+      .start_stream_i (start_stream),
+      .start_seq_o    (start_seq),
+      .beat_valid_i   (beat_valid),
+      .beat_first_i   (beat_first),
+      .beat_last_i    (beat_last),
+      .ack_in_valid_i,
+      .ack_in_i,
+      .restart_valid_i(sess_restart_valid_i),
+      .restart_peer_i (sess_restart_peer_i),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_line_i   (alloc_line),
+      .alloc_eof_o    (alloc_eof),
+      .link_valid_o   (link_valid),
+      .link_line_o    (link_line),
+      .free_valid_o   (free_valid),
+      .free_line_o    (free_line),
+      .free_count_i   (free_count),
+      .look_line_o    (look_line),
+      .look_next_i    (look_next),
+      .look_eof_i     (look_eof)
+  );
+
+  // Replay reads come with go-back-N, so the read port is idle for now.
+  /* verilator lint_off PINCONNECTEMPTY */
+  hsk_tx_replay_buf #(
+      .Cfg(Cfg)
+  ) u_replay_buf (
+      .clk_i,
+      .rst_ni,
+      .alloc_valid_i(alloc_valid),
+      .alloc_line_o (alloc_line),
+      .alloc_eof_i  (alloc_eof),
+      .alloc_data_i (beat_data),
+      .link_valid_i (link_valid),
+      .link_line_i  (link_line),
+      .free_valid_i (free_valid),
+      .free_line_i  (free_line),
+      .free_count_o (free_count),
+      .look_line_i  (look_line),
+      .look_next_o  (look_next),
+      .look_eof_o   (look_eof),
+      .rd_valid_i   (1'b0),
+      .rd_line_i    ('0),
+      .rd_data_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // not built yet: peer-down after the retry limit, local errors and faults
+  assign peer_down_valid_o = 1'b0;
+  assign peer_down_peer_o = '0;
+  assign lerr_valid_o = 1'b0;
+  assign lerr_o = '0;
+  assign fault_valid_o = 1'b0;
+  assign fault_o = '0;
+
+`ifndef SYNTHESIS
+  a_grant_in_session :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_ready_o |-> grant_valid_i && sess_up_i[grant_i.peer])
+  else $error("hsk_tx: grant accepted for a peer without session");
+  a_one_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_req, take_rsp, take_ctrl}))
+  else $error("hsk_tx: more than one element taken in a cycle");
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_i && !rsp_ready_o |=> rsp_valid_i && $stable(
+      rsp_i
+  ))
+  else $error("hsk_tx: response changed while not accepted");
+  a_no_take_link_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_valid |-> cfg_i.link_en)
+  else $error("hsk_tx: element taken with the link disabled");
+  a_run_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_active_q |-> int'(run_slots_q) <= int'(MaxRunSlots))
+  else $error("hsk_tx: run longer than a frame");
+`endif
+
 endmodule

@@ -1,0 +1,226 @@
+Transmit
+~~~~~~~~
+
+The transmitter builds one frame at a time, for one peer and one class, and streams it to the MAC
+while it is still being built. Request elements come from the shaper's grants, with their
+descriptors and write data read from ingress. Response elements come from the target, with their
+data read from the response data buffer. Every request and response frame is written to the replay
+buffer beat by beat as it leaves, and stays there until the peer acknowledges it. Control frames
+(slot 0 only) carry acknowledgements and session state when no other frame to that peer is due.
+
+The unit has four parts:
+
+.. list-table:: Parts
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``hsk_tx``
+     - front end: what to fetch next, runs, class arbitration, control-frame timers, blocked peers
+   * - ``hsk_tx_fetch``
+     - three-stage fetch of descriptors and data into a four-entry element queue
+   * - ``hsk_tx_pack``
+     - slot 0, packing element slots into beats, frame ends, output to the MAC
+   * - ``hsk_tx_replay``, ``hsk_tx_replay_buf``
+     - sequence numbers, frame chains per stream, acknowledgements, replay lines and their free list
+
+Fetch pipeline
+^^^^^^^^^^^^^^
+
+The front end takes at most one element a cycle, a grant, a response or a control frame. A grant
+reads its descriptor in the accept cycle. In the next cycle we build the element header and its
+CRC-16 from the descriptor and read the mask and the touched data slots from the write-data buffer,
+all macros at once. In the third cycle the data arrives and the whole element (up to ten slots) is
+captured into the element queue. A response follows the same three stages with its data from the
+response data buffer, and its unit is released the cycle after that read. Data slots are packed from
+the first touched block slot, so a 64-byte write to block bytes 96 to 159 carries header, mask, block
+slot 3 and block slot 4.
+
+Acceptance is credit based. An element is taken only if the elements in stages one and two plus
+those queued are fewer than four, so the queue can never overflow and the fetch never waits.
+
+Packing and frame ends
+^^^^^^^^^^^^^^^^^^^^^^
+
+A frame opens when the packer is idle and an element is queued or on its way. In the opening cycle
+we sample ``link_state_i`` for that peer and the stream's sequence number, and ``ack_sent_valid_o``
+pulses. The link state comes back combinationally through rx, so slot 0 is registered together
+with the CRC of all its other fields, and the link state's share of the CRC is added in the next
+cycle (the CRC is linear, so the shares combine by XOR). Slot 0 is the first slot of a hold register
+of up to four slots. Each cycle, up to four slots of the head element join the
+held slots. A full beat is pushed to the two-entry output queue only once a later slot of the frame
+exists, because until then the held slots may still have to become the last beat.
+
+The frame ends (the held slots are pushed with TLAST) in these cases:
+
+* the next element starts a new run (another peer or class, or the run is full);
+* the frame is not yet on the wire and nothing more is queued or being fetched for it;
+* the frame is on the wire and the beat now leaving the output queue is its last one, so TVALID
+  would drop next cycle;
+* the element is a control frame.
+
+The third rule is what keeps TVALID high inside every frame. We never wait for an element that is not
+yet fetched. If the MAC drains the output faster than elements arrive, the frame simply ends early,
+and the rest of the run goes into the next frame. The MAC can drop TREADY at any time, and the output
+queue holds the beat.
+
+At idle a read reaches the wire four cycles after its grant. The grant is taken in cycle 0. In cycle
+1 the header is built and the frame opens from the element in stage one. Slot 0 is completed in cycle
+2, and in cycle 3 the element joins it and the frame is closed because nothing else is coming. TVALID
+is high in cycle 4. A frame takes at least two packer cycles, which is about what the MAC needs for a
+one-beat frame with its FCS, preamble and gap.
+
+.. list-table:: Pipeline latency at idle
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - grant handshake to TVALID
+     - 4
+   * - response handshake to TVALID
+     - 4
+
+Runs and class arbitration
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A run is a sequence of elements for one stream (peer and class) that the front end takes while the
+shaper or the target keeps offering elements for the same peer. A run is at most 46 element slots,
+so it always fits in one frame with slot 0. A run ends when the offered element is for another
+peer, does not fit, or when a control frame is taken. A cycle with nothing on offer does not end the
+run, so a late grant can still join a frame that is on the wire.
+
+At a run boundary a deficit counter splits the link between requests and the response side
+(responses and control frames). It counts slots, plus two slots for each run to cover slot 0, FCS,
+preamble and gap. Requests add and the response side subtracts. The response side wins while the
+counter is zero or above, and requests win while it is negative. The counter saturates at plus and
+minus 64 slots, so a long stretch of one class alone buys the other class at most about one frame of
+catch-up.
+
+A control frame, when one is due, is taken ahead of everything else, even in the middle of a run.
+Control frames are short and rare, and this keeps the acknowledgement delay bounded.
+
+Replay buffer
+^^^^^^^^^^^^^
+
+The replay buffer holds 512 lines of 128 bytes in eight one-port 256 x 256 macros (two banks by the
+top line bit, four lanes). Each beat of a request or response frame takes one line. Control frames
+are never written.
+
+Free lines form a linked list. Lines are popped in list order, so the lines of one frame are already
+linked to each other when they are written. The frames of one stream are linked by rewriting the
+next pointer of the stream's last line when its next frame writes its first line, which gives each
+stream one chain from its oldest frame to the newest. A per-line end-of-frame flag marks the frame
+boundaries in the chain. The next pointers and flags are flops, because the list must be valid
+straight out of reset and is read and written in the same cycle.
+
+A cumulative acknowledgement for next sequence number n moves the frames below n from unacknowledged
+to returnable. All three ack kinds (ACK, NAK, BUSY) name the next frame the peer expects, so all three
+release the frames below it. An acknowledgement is ignored unless it advances by between 1 and the
+number of ended unacknowledged frames. A walker returns the lines of returnable frames one line a
+cycle, round robin over streams. Since at most one line is written a cycle, this keeps up.
+
+Line accounting
+"""""""""""""""
+
+Lines are counted per class as held (reserved or written). A class may use the shared half and its
+own quarter of the lines, but never the part of the other quarter that the other class has not
+taken. An element reserves ceil((s + 1) / 4) lines when it is taken, where s is its slot count. The
+packer can end a frame at any element boundary, so a run can turn into several frames, each with its
+own slot 0. Reserving per element with room for a slot 0 of its own covers every such split, since
+ceil((1 + s1 + s2) / 4) is never more than the two elements' reservations. When a frame ends the
+packer returns what its elements reserved minus the lines it wrote.
+
+For example, a run of two 256-byte writes (ten slots each) reserves 3 + 3 lines. As one frame it has
+21 slots, which is six lines, so nothing is returned. If the output runs dry between them it becomes
+two frames of 11 slots and three lines each, again six lines.
+
+Sequence numbers and windows
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each stream has its own sequence number of ``Cfg.SeqW`` bits, stamped into slot 0 when the frame
+opens and zero-extended on the wire. Control frames carry 0. A stream may have at most
+min(2^(SeqW-1), lines) frames unacknowledged. Elements still in the fetch pipeline can each become a
+frame, so an element is taken only while the stream's unacknowledged frames plus all elements in the
+pipeline stay below that limit.
+
+Sessions and control frames
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+No request or response is taken for a peer whose session is not up, and ``peer_blocked_o`` tells the
+shaper so one cycle later. ``peer_blocked_o[p]`` is also set while the request stream to p is at its
+window, while the request class has fewer than three lines available, and while the link is
+disabled.
+
+Control frames are raised per peer for three reasons:
+
+.. list-table:: Control frames
+   :header-rows: 1
+
+   * - Reason
+     - Raised when
+   * - session probe
+     - ``peer_wanted_i[p]`` and not ``sess_up_i[p]``
+   * - session answer
+     - ``sess_answer_valid_i`` named p
+   * - acknowledgement
+     - ``ack_pending_i[p]`` has been set for 12 cycles with no frame to p
+
+Probes and answers share one rate limit per peer. A free-running interval counter ticks every
+``RTX_TIMEOUT`` cycles, and a peer may send a session frame only after two ticks since its last
+control frame, so two of them are always more than one interval and at most two intervals apart.
+The acknowledgement frame is raised four cycles before the 16-cycle ack delay, so that its slot 0,
+a few cycles behind, still goes out in time at idle. While a control frame to p is in the pipeline
+no other is raised for p.
+
+A session restart for p resets both streams to p to sequence 0. Frames already ended become
+returnable at once. A frame still being built carries the old session, so it is returned as soon as
+it ends. No frame to p opens in the cycle of the restart.
+
+Special cases
+^^^^^^^^^^^^^
+
+When an element reaches the front of the queue while the packer is idle and the link has been
+disabled, or the element is sequenced and its peer's session has gone down, the element is dropped
+and its lines are returned. The requests among them end by their deadline in complete. A frame that
+is already open always finishes.
+
+Response elements echo part, tags, generations and byte range, but the response descriptor from the
+target carries no block address, so the block field of a response header is sent as zero.
+
+Reset
+^^^^^
+
+The unit has one reset. It empties the element queue, the output and the replay buffer, returns
+every stream to sequence 0 and every line to the free list, and marks every peer blocked. A frame
+on the wire is cut. Nothing is taken while ``rst_ni`` is low or in the first cycle after it, so a
+grant or response offered then is taken one cycle later.
+
+Not built yet
+^^^^^^^^^^^^^
+
+Replay (go-back-N on NAK, BUSY after its backoff, and the retransmit timers), marking a peer down
+after the retry limit, the local errors for grants to a down peer and the fault reports are not
+built. ``peer_down_valid_o``, ``lerr_valid_o`` and ``fault_valid_o`` stay low, and the read port of
+the replay buffer is idle.
+
+Assertions
+^^^^^^^^^^
+
+.. list-table:: Assertions
+   :header-rows: 1
+
+   * - Module
+     - Checks
+   * - ``hsk_tx_pack``
+     - TVALID held inside a frame, beat stable while not accepted, no output overflow, frame at most
+       47 slots, lines written within the reservation, elements packed only into their own stream
+   * - ``hsk_tx_fetch``
+     - element taken only with room, descriptor matches its grant (peer and slot count)
+   * - ``hsk_tx_replay``
+     - held lines cover the written lines, reservations within the available lines, one frame built
+       at a time, no frame started at a full window or for a restarting peer
+   * - ``hsk_tx_replay_buf``
+     - free count matches the free lines, no allocation from an empty list, no line freed twice
+   * - ``hsk_tx``
+     - one element taken a cycle, responses stable while not accepted, nothing taken with the link
+       disabled, runs within a frame
