@@ -1,0 +1,5 @@
+rtl/hsk_pkg.sv
+rtl/hsk_fifo.sv
+rtl/hsk_ram_1p.sv
+-f rtl/tx.f
+dv/unit/tx/tb_tx.sv

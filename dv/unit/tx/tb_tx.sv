@@ -1,0 +1,937 @@
+// Unit testbench of hsk_tx: shaper, ingress, target, rx and MAC models around one transmitter.
+`timescale 1ns / 1ps
+module tb_tx;
+  import hsk_pkg::*;
+
+`ifdef TB_SEQ3
+  localparam int unsigned TbSeqW = 3;
+`else
+  localparam int unsigned TbSeqW = 16;
+`endif
+`ifdef TB_FULL
+  localparam int unsigned TbPeers = 64;
+  localparam int unsigned TbLines = 512;
+`else
+  localparam int unsigned TbPeers = 4;
+  localparam int unsigned TbLines = 64;
+`endif
+
+  localparam hsk_cfg_t TbCfg = '{
+      NumPeers: TbPeers,
+      NumParts: MaxParts,
+      NumRdTags: MaxRdTags,
+      NumWrTags: MaxWrTags,
+      SeqW: TbSeqW,
+      NumFabWindows: FabWindows,
+      NumReplayLines: TbLines,
+      NumLandLines: LandLines,
+      NumRspUnits: RspUnits,
+      NumRspEntries: RspEntries,
+      NumHazardEntries: HazardEntries,
+      RdElemDepth: 64,
+      WrElemDepth: 16,
+      AckDelay: 16
+  };
+
+  localparam int unsigned OwnPeer = 9;
+  localparam int unsigned Interval = 300;
+`ifdef TB_FULL
+  localparam int unsigned AckBound = 100;
+`else
+  localparam int unsigned AckBound = 60;
+`endif
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = ~clk;
+
+  // DUT ports
+  csr_cfg_t cfg;
+  axis_req_t mac_req;
+  axis_rsp_t mac_rsp;
+  logic grant_valid;
+  logic grant_ready;
+  grant_t grant;
+  logic [MaxPeers-1:0] peer_blocked;
+  logic [MaxPeers-1:0] peer_wanted;
+  logic desc_rd_valid;
+  logic [QidW-1:0] desc_rd_qid;
+  req_desc_t desc_rd;
+  logic [SlotsPerBlock:0] wdb_rd_valid;
+  logic [SlotsPerBlock:0][WrTagW-1:0] wdb_rd_wtag;
+  logic [SlotsPerBlock:0][SlotW-1:0] wdb_rd_data;
+  logic rsp_valid;
+  logic rsp_ready;
+  rsp_desc_t rsp;
+  logic [SlotsPerBlock-1:0] rsb_rd_valid;
+  logic [SlotsPerBlock-1:0][RspUnitW-1:0] rsb_rd_unit;
+  logic [SlotsPerBlock-1:0][SlotW-1:0] rsb_rd_data;
+  logic rsp_release_valid;
+  logic [RspUnitW-1:0] rsp_release_unit;
+  logic [PeerW-1:0] link_peer;
+  link_state_t link_state;
+  logic [MaxPeers-1:0] ack_pending;
+  logic [MaxPeers-1:0] sess_up;
+  logic ack_sent_valid;
+  logic [PeerW-1:0] ack_sent_peer;
+  logic ack_in_valid;
+  ack_in_t ack_in;
+  logic sess_answer_valid;
+  logic [PeerW-1:0] sess_answer_peer;
+  logic sess_restart_valid;
+  logic [PeerW-1:0] sess_restart_peer;
+  logic peer_down_valid;
+  logic [PeerW-1:0] peer_down_peer;
+  logic lerr_valid;
+  cpl_lerr_t lerr;
+  logic fault_valid;
+  fault_t fault;
+
+  hsk_tx #(
+      .Cfg(TbCfg)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .mac_tx_req_o(mac_req),
+      .mac_tx_rsp_i(mac_rsp),
+      .grant_valid_i(grant_valid),
+      .grant_ready_o(grant_ready),
+      .grant_i(grant),
+      .peer_blocked_o(peer_blocked),
+      .peer_wanted_i(peer_wanted),
+      .desc_rd_valid_o(desc_rd_valid),
+      .desc_rd_qid_o(desc_rd_qid),
+      .desc_rd_i(desc_rd),
+      .wdb_rd_valid_o(wdb_rd_valid),
+      .wdb_rd_wtag_o(wdb_rd_wtag),
+      .wdb_rd_data_i(wdb_rd_data),
+      .rsp_valid_i(rsp_valid),
+      .rsp_ready_o(rsp_ready),
+      .rsp_i(rsp),
+      .rsb_rd_valid_o(rsb_rd_valid),
+      .rsb_rd_unit_o(rsb_rd_unit),
+      .rsb_rd_data_i(rsb_rd_data),
+      .rsp_release_valid_o(rsp_release_valid),
+      .rsp_release_unit_o(rsp_release_unit),
+      .link_peer_o(link_peer),
+      .link_state_i(link_state),
+      .ack_pending_i(ack_pending),
+      .sess_up_i(sess_up),
+      .ack_sent_valid_o(ack_sent_valid),
+      .ack_sent_peer_o(ack_sent_peer),
+      .ack_in_valid_i(ack_in_valid),
+      .ack_in_i(ack_in),
+      .sess_answer_valid_i(sess_answer_valid),
+      .sess_answer_peer_i(sess_answer_peer),
+      .sess_restart_valid_i(sess_restart_valid),
+      .sess_restart_peer_i(sess_restart_peer),
+      .peer_down_valid_o(peer_down_valid),
+      .peer_down_peer_o(peer_down_peer),
+      .lerr_valid_o(lerr_valid),
+      .lerr_o(lerr),
+      .fault_valid_o(fault_valid),
+      .fault_o(fault)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic logic [SlotW-1:0] pattern(input int a, input int b, input int c);
+    logic [SlotW-1:0] value;
+    int unsigned word;
+    word = 32'(a) * 32'd2654435761 ^ 32'(b) * 32'd40503 ^ 32'(c) * 32'd97 ^ 32'h5a5a1234;
+    for (int i = 0; i < 8; i++) begin
+      word = word ^ (word << 13);
+      word = word ^ (word >> 17);
+      word = word ^ (word << 5);
+      value[32*i+:32] = word;
+    end
+    return value;
+  endfunction
+
+  typedef logic [SlotW-1:0] slot_q_t[$];
+
+  // expected elements per stream (peer * 2 + class)
+  slot_q_t expect_q[2*TbPeers][$];
+
+  // knobs
+  int tready_pct = 70;
+  int grant_pct = 50;
+  int rsp_pct = 30;
+  bit traffic_on = 0;
+  bit restarts_on = 0;
+  bit pending_on = 0;
+  bit answers_on = 0;
+  bit ack_on = 1;
+  bit force_first = 0;
+  bit bogus_on = 0;
+  int ack_max = 200;
+
+  // ---------------------------------------------------------------------------
+  // Ingress: request table and write data
+  // ---------------------------------------------------------------------------
+
+  req_desc_t table_q[NumQids];
+  bit qid_busy[NumQids];
+  int wdb_version[MaxWrTags];
+
+  always @(posedge clk) begin
+    if (desc_rd_valid) desc_rd <= table_q[desc_rd_qid];
+    for (int m = 0; m <= SlotsPerBlock; m++) begin
+      if (wdb_rd_valid[m]) begin
+        wdb_rd_data[m] <= pattern(wdb_rd_wtag[m], m, wdb_version[wdb_rd_wtag[m]]);
+      end else begin
+        wdb_rd_data[m] <= 'x;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shaper
+  // ---------------------------------------------------------------------------
+
+  int pending_qids[$];
+  int grant_version = 0;
+
+  function automatic logic [3:0] touched(input logic [7:0] first_byte, input logic [7:0] last_byte);
+    return 4'(last_byte[7:5]) - 4'(first_byte[7:5]) + 4'd1;
+  endfunction
+
+  function automatic slot_q_t expected_request(input int qid);
+    slot_q_t slots;
+    req_desc_t d;
+    elem_hdr_t h;
+    d = table_q[qid];
+    h = '0;
+    h.kind = (d.kind == ReqRead) ? ElemRdReq : (d.kind == ReqWrite) ? ElemWrReq : ElemAtReq;
+    h.part = d.part;
+    h.wtag = d.wtag;
+    h.wgen = d.wgen;
+    h.rtag = d.rtag;
+    h.rgen = d.rgen;
+    h.block = d.block;
+    h.first_byte = d.first_byte;
+    h.last_byte = d.last_byte;
+    h.atop = d.atop;
+    h.asize = d.asize;
+    h.crc = crc16_slot(SlotW'(h));
+    slots.push_back(SlotW'(h));
+    if (d.kind != ReqRead) begin
+      slots.push_back(pattern(d.wtag, SlotsPerBlock, wdb_version[d.wtag]));
+      for (int s = d.first_byte[7:5]; s <= d.last_byte[7:5]; s++) begin
+        slots.push_back(pattern(d.wtag, s, wdb_version[d.wtag]));
+      end
+    end
+    return slots;
+  endfunction
+
+  task automatic new_request();
+    int qid;
+    req_desc_t d;
+    int kind;
+    int tries;
+    kind = $urandom_range(0, 9);
+    d = '0;
+    d.kind = (kind < 5) ? ReqRead : (kind < 9) ? ReqWrite : ReqAtomic;
+    tries = 0;
+    do begin
+      if (d.kind == ReqRead) qid = MaxWrTags + $urandom_range(0, MaxRdTags - 1);
+      else qid = $urandom_range(0, MaxWrTags - 1);
+      tries++;
+    end while (qid_busy[qid] && tries < 50);
+    if (qid_busy[qid]) return;
+    d.part = $urandom;
+    d.peer = (only_peer >= 0) ? only_peer : $urandom_range(0, TbPeers - 1);
+    d.block = {$urandom, $urandom};
+    d.first_byte = $urandom;
+    d.last_byte = d.first_byte + $urandom_range(0, 255 - d.first_byte);
+    if (d.kind == ReqAtomic) d.last_byte = d.first_byte + $urandom_range(0, 7 - d.first_byte[2:0]);
+    d.atop = (d.kind == ReqAtomic) ? AtopSwap : 6'd0;
+    d.asize = $urandom;
+    if (d.kind == ReqRead) begin
+      d.rtag = RdTagW'(qid - MaxWrTags);
+      d.rgen = $urandom;
+    end else begin
+      d.wtag = WrTagW'(qid);
+      d.wgen = $urandom;
+      if (d.kind == ReqAtomic) begin
+        d.rtag = $urandom;
+        d.rgen = $urandom;
+      end
+      wdb_version[qid] = grant_version++;
+    end
+    table_q[qid] = d;
+    qid_busy[qid] = 1;
+    pending_qids.push_back(qid);
+  endtask
+
+  function automatic grant_t grant_of(input int qid);
+    grant_t g;
+    req_desc_t d;
+    d = table_q[qid];
+    g.qid = QidW'(qid);
+    g.kind = d.kind;
+    g.part = d.part;
+    g.peer = d.peer;
+    g.req_slots = (d.kind == ReqRead) ? 4'd1 : 4'd2 + touched(d.first_byte, d.last_byte);
+    return g;
+  endfunction
+
+  int grant_pick;
+  longint req_offer, req_wait, rsp_offer, rsp_wait;
+  always @(posedge clk) begin
+    req_offer += grant_valid;
+    req_wait += grant_valid && !grant_ready;
+    rsp_offer += rsp_valid;
+    rsp_wait += rsp_valid && !rsp_ready;
+  end
+  longint granted_at;
+  // The shaper may change its pick while it is not accepted.
+  always @(posedge clk) begin
+    if (!rst_n && !force_first) begin
+      grant_valid <= 1'b0;
+    end else begin
+      if (grant_valid && grant_ready) begin
+        int qid;
+        qid = int'(grant.qid);
+        expect_q[2*int'(grant.peer)].push_back(expected_request(qid));
+        if (pending_qids[grant_pick] != qid) fail("shaper model lost its pick");
+        pending_qids.delete(grant_pick);
+        granted_at = cycle;
+      end
+      if (traffic_on && pending_qids.size() < 24 && $urandom_range(0, 99) < 60) new_request();
+      if (traffic_on && grant_pct == 100 && pending_qids.size() < 24) new_request();
+      grant_valid <= 1'b0;
+      if (pending_qids.size() != 0 && $urandom_range(0, 99) < grant_pct) begin
+        int candidates[$];
+        candidates.delete();
+        foreach (pending_qids[i]) begin
+          if ((force_first || !peer_blocked[table_q[pending_qids[i]].peer]) && i < 6) begin
+            candidates.push_back(i);
+          end
+        end
+        if (candidates.size() != 0) begin
+          grant_pick = candidates[$urandom_range(0, candidates.size() - 1)];
+          grant <= grant_of(pending_qids[grant_pick]);
+          grant_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Target: responses and response data
+  // ---------------------------------------------------------------------------
+
+  bit unit_busy[RspUnits];
+  bit unit_sent[RspUnits];
+  int unit_version[RspUnits];
+
+  always @(posedge clk) begin
+    for (int m = 0; m < SlotsPerBlock; m++) begin
+      if (rsb_rd_valid[m]) rsb_rd_data[m] <= pattern(1000 + rsb_rd_unit[m], m, unit_version[rsb_rd_unit[m]]);
+      else rsb_rd_data[m] <= 'x;
+    end
+  end
+
+  function automatic slot_q_t expected_response(input rsp_desc_t r);
+    slot_q_t slots;
+    elem_hdr_t h;
+    h = '0;
+    h.kind = r.kind;
+    h.part = r.part;
+    h.wtag = r.wtag;
+    h.wgen = r.wgen;
+    h.rtag = r.rtag;
+    h.rgen = r.rgen;
+    h.status = r.status;
+    h.first_byte = r.first_byte;
+    h.last_byte = r.last_byte;
+    h.crc = crc16_slot(SlotW'(h));
+    slots.push_back(SlotW'(h));
+    if (r.has_data) begin
+      for (int s = r.first_byte[7:5]; s <= r.last_byte[7:5]; s++) begin
+        slots.push_back(pattern(1000 + r.unit, s, unit_version[r.unit]));
+      end
+    end
+    return slots;
+  endfunction
+
+  int rsp_version = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      if (rsp_valid && rsp_ready) begin
+        expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
+        if (rsp.has_data) unit_sent[rsp.unit] = 1;
+        rsp_valid <= 1'b0;
+      end
+      if ((!rsp_valid || rsp_ready) && traffic_on && $urandom_range(0, 99) < rsp_pct) begin
+        rsp_desc_t r;
+        int unit;
+        int kind;
+        unit = $urandom_range(0, RspUnits - 1);
+        kind = $urandom_range(0, 2);
+        r = '0;
+        r.peer = $urandom_range(0, TbPeers - 1);
+        r.kind = (kind == 0) ? ElemRdRsp : (kind == 1) ? ElemWrRsp : ElemAtRsp;
+        r.part = $urandom;
+        r.wtag = $urandom;
+        r.wgen = $urandom;
+        r.rtag = $urandom;
+        r.rgen = $urandom;
+        r.status = ($urandom_range(0, 9) == 0) ? RespSlvErr : RespOkay;
+        r.first_byte = $urandom;
+        r.last_byte = r.first_byte + $urandom_range(0, 255 - r.first_byte);
+        r.has_data = r.kind != ElemWrRsp && r.status == RespOkay && !unit_busy[unit];
+        r.unit = unit;
+        if (r.has_data) begin
+          unit_busy[unit] = 1;
+          unit_sent[unit] = 0;
+          unit_version[unit] = rsp_version++;
+        end
+        if (sess_up[r.peer]) begin
+          rsp <= r;
+          rsp_valid <= 1'b1;
+        end else if (r.has_data) begin
+          unit_busy[unit] = 0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_release_valid) begin
+      if (!unit_busy[rsp_release_unit] || !unit_sent[rsp_release_unit]) begin
+        fail($sformatf("release of unit %0d that is not sent", rsp_release_unit));
+      end
+      unit_busy[rsp_release_unit] = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // rx: link state, pending acks, sessions
+  // ---------------------------------------------------------------------------
+
+  link_state_t state_table[TbPeers];
+  longint pending_since[TbPeers];
+
+  assign link_state = (int'(link_peer) < TbPeers) ? state_table[link_peer] : '0;
+
+  typedef struct {
+    int peer;
+    link_state_t state;
+    bit up;
+    longint at;
+  } sample_t;
+  sample_t samples[$];
+  longint restart_at[TbPeers];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_pending <= '0;
+      sess_answer_valid <= 1'b0;
+      sess_restart_valid <= 1'b0;
+    end else begin
+      sample_t sample;
+      if (ack_sent_valid) begin
+        sample.peer = ack_sent_peer;
+        sample.state = state_table[ack_sent_peer];
+        sample.up = sess_up[ack_sent_peer];
+        sample.at = cycle;
+        samples.push_back(sample);
+        if (link_peer != ack_sent_peer) fail("link_peer differs from ack_sent_peer");
+      end
+      for (int p = 0; p < TbPeers; p++) begin
+        logic set;
+        set = pending_on && $urandom_range(0, 250 * TbPeers - 1) < 3;
+        if (ack_pending[p] && cycle - pending_since[p] > AckBound) begin
+          fail($sformatf("ack pending for peer %0d since %0d", p, pending_since[p]));
+          pending_since[p] = cycle;
+        end
+        if (set && (!ack_pending[p] || (ack_sent_valid && ack_sent_peer == p))) pending_since[p] = cycle;
+        if (set) ack_pending[p] <= 1'b1;
+        else if (ack_sent_valid && ack_sent_peer == p) ack_pending[p] <= 1'b0;
+        if ($urandom_range(0, 99) == 0) begin
+          state_table[p].req_kind <= ack_kind_e'($urandom);
+          state_table[p].req_seq <= $urandom;
+          state_table[p].rsp_kind <= ack_kind_e'($urandom);
+          state_table[p].rsp_seq <= $urandom;
+          state_table[p].peer_sess <= $urandom;
+          state_table[p].peer_sess_valid <= $urandom;
+        end
+      end
+      sess_answer_valid <= answers_on && $urandom_range(0, 9) == 0;
+      sess_answer_peer <= $urandom_range(0, TbPeers - 1);
+      sess_restart_valid <= 1'b0;
+      if (restarts_on && $urandom_range(0, 1999) == 0) begin
+        int p;
+        p = $urandom_range(0, TbPeers - 1);
+        sess_restart_valid <= 1'b1;
+        sess_restart_peer <= p;
+      end
+      if (sess_restart_valid) begin
+        restart_at[sess_restart_peer] = cycle;
+        flush_acks(sess_restart_peer);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Acknowledgements returned by the far end
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint due;
+    int peer;
+    int cls;
+    int next;
+  } ack_t;
+  ack_t acks[$];
+
+  task automatic flush_acks(input int peer);
+    for (int i = acks.size() - 1; i >= 0; i--) begin
+      if (acks[i].peer == peer) acks.delete(i);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_in_valid <= 1'b0;
+    end else begin
+      ack_in_valid <= 1'b0;
+      if (bogus_on && TbSeqW > 3 && $urandom_range(0, 99) == 0 && !sess_restart_valid) begin
+        // an acknowledgement of frames never sent, or of frames long gone, must be ignored
+        ack_in_t a;
+        int s;
+        s = $urandom_range(0, 2 * TbPeers - 1);
+        a = '0;
+        a.peer = s / 2;
+        if (s % 2 == 0) begin
+          a.req_kind = AckAck;
+          a.req_seq = ($urandom_range(0, 1) == 0) ? exp_seq[s] + $urandom_range(4, 9) : exp_seq[s] - 1 - 16 * TbLines;
+        end else begin
+          a.rsp_kind = AckAck;
+          a.rsp_seq = ($urandom_range(0, 1) == 0) ? exp_seq[s] + $urandom_range(4, 9) : exp_seq[s] - 1 - 16 * TbLines;
+        end
+        ack_in <= a;
+        ack_in_valid <= 1'b1;
+      end else if (acks.size() != 0 && acks[0].due <= cycle && !sess_restart_valid) begin
+        ack_in_t a;
+        a = '0;
+        a.peer = acks[0].peer;
+        if (acks[0].cls == 0) begin
+          a.req_kind = ack_kind_e'($urandom_range(1, 3));
+          a.req_seq = acks[0].next;
+        end else begin
+          a.rsp_kind = ack_kind_e'($urandom_range(1, 3));
+          a.rsp_seq = acks[0].next;
+        end
+        ack_in <= a;
+        ack_in_valid <= 1'b1;
+        acks.pop_front();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MAC and frame checker
+  // ---------------------------------------------------------------------------
+
+  logic [SlotW-1:0] frame_slots[$];
+  bit in_frame = 0;
+  int exp_seq[2*TbPeers];
+  longint frames_seen[3];
+  int ctrl_frames[TbPeers];
+  longint last_ctrl_at[TbPeers];
+  longint first_tvalid_at;
+  longint restart_seen[2*TbPeers];
+  int elements_seen = 0;
+  longint slots_seen[3];
+  int max_slots = 0;
+  int only_peer = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) mac_rsp.tready <= 1'b0;
+    else mac_rsp.tready <= $urandom_range(0, 99) < tready_pct;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && (mac_req.tvalid || grant_ready || rsp_ready)) fail("transfer during reset");
+    if (rst_n) begin
+      if (in_frame && !mac_req.tvalid) fail("TVALID low inside a frame");
+      if (mac_req.tvalid && first_tvalid_at < 0) first_tvalid_at = cycle;
+      if (mac_req.tvalid && mac_req.t.user) fail("TUSER set");
+      if (!cfg.link_en && mac_req.tvalid && !in_frame) fail("frame started with the link disabled");
+      if (mac_req.tvalid && mac_rsp.tready) begin
+        int kept;
+        kept = 0;
+        for (int s = 0; s < SlotsPerBeat; s++) begin
+          logic [SlotBytes-1:0] k;
+          k = mac_req.t.keep[s*SlotBytes+:SlotBytes];
+          if (k == '1 && kept == s) kept++;
+          else if (k != '0) fail("TKEEP does not mark whole leading slots");
+        end
+        if (kept == 0) fail("beat with no slots");
+        if (!mac_req.t.last && kept != SlotsPerBeat) fail("partial beat before the last");
+        for (int s = 0; s < kept; s++) frame_slots.push_back(mac_req.t.data[s*SlotW+:SlotW]);
+        in_frame = !mac_req.t.last;
+        if (mac_req.t.last) begin
+          check_frame();
+          frame_slots.delete();
+        end
+      end
+    end
+  end
+
+  task automatic check_frame();
+    eth_hdr_t eth;
+    link_hdr_t link;
+    sample_t sample;
+    int peer;
+    int cls;
+    int stream;
+    int index;
+    eth = unpack_eth(frame_slots[0]);
+    link = unpack_link(frame_slots[0]);
+    peer = link.dst_peer;
+    cls = link.fclass;
+    if (frame_slots.size() > MaxFrameSlots) fail("frame too long");
+    if (link.crc != crc16_slot(frame_slots[0])) fail("slot 0 CRC");
+    if (eth.dst != peer_mac(cfg.mac_prefix, link.dst_peer)) fail("destination MAC");
+    if (eth.src != peer_mac(cfg.mac_prefix, cfg.own_peer)) fail("source MAC");
+    if (eth.etype != cfg.etype) fail("EtherType");
+    if (link.version != LinkVersion || link.src_peer != cfg.own_peer) fail("link header constants");
+    if (link.rsvd != 0) fail("link header reserved bits");
+    if (samples.size() == 0) begin
+      fail("frame without an ack_sent pulse");
+      return;
+    end
+    sample = samples.pop_front();
+    if (sample.peer != peer) fail($sformatf("ack_sent peer %0d, frame to %0d", sample.peer, peer));
+    if (link.src_sess != sample.state.own_sess || link.echo_sess != sample.state.peer_sess ||
+        link.echo_valid != sample.state.peer_sess_valid ||
+        link.req_ack_kind != sample.state.req_kind || link.req_ack_seq != sample.state.req_seq ||
+        link.rsp_ack_kind != sample.state.rsp_kind || link.rsp_ack_seq != sample.state.rsp_seq) begin
+      fail("slot 0 link state differs from the state sampled at ack_sent");
+    end
+    frames_seen[cls]++;
+    slots_seen[cls] += frame_slots.size();
+    if (frame_slots.size() > max_slots) max_slots = frame_slots.size();
+    if (cls == ClassCtrl) begin
+      if (frame_slots.size() != 1) fail("control frame longer than slot 0");
+      if (link.seq != 0) fail("control frame sequence");
+      ctrl_frames[peer]++;
+      last_ctrl_at[peer] = cycle;
+      return;
+    end
+    if (!sample.up) fail($sformatf("sequenced frame to peer %0d without session", peer));
+    stream = 2 * peer + cls;
+    if (sample.at > restart_at[peer] && restart_seen[stream] != restart_at[peer]) begin
+      restart_seen[stream] = restart_at[peer];
+      exp_seq[stream] = 0;
+    end
+    if (link.seq != SeqWireW'(exp_seq[stream])) begin
+      fail($sformatf("stream %0d sequence %0d, expected %0d", stream, link.seq, exp_seq[stream]));
+    end
+    exp_seq[stream] = (exp_seq[stream] + 1) % (1 << TbSeqW);
+    if (ack_on) begin
+      ack_t a;
+      a.due = cycle + $urandom_range(10, ack_max);
+      if (acks.size() != 0 && acks[$].due > a.due) a.due = acks[$].due;
+      a.peer = peer;
+      a.cls = cls;
+      a.next = exp_seq[stream];
+      if (sample.at > restart_at[peer]) acks.push_back(a);
+    end
+    index = 1;
+    while (index < frame_slots.size()) begin
+      slot_q_t want;
+      if (expect_q[stream].size() == 0) begin
+        fail($sformatf("unexpected element in stream %0d", stream));
+        return;
+      end
+      want = expect_q[stream].pop_front();
+      elements_seen++;
+      foreach (want[i]) begin
+        if (index + i >= frame_slots.size()) begin
+          fail("element cut by the frame end");
+          return;
+        end
+        if (frame_slots[index+i] !== want[i]) begin
+          fail($sformatf("stream %0d element slot %0d differs", stream, i));
+        end
+      end
+      if (cls == ClassReq) begin
+        elem_hdr_t h;
+        h = elem_hdr_t'(want[0]);
+        if (h.kind == ElemRdReq) qid_busy[MaxWrTags+h.rtag] = 0;
+        else qid_busy[h.wtag] = 0;
+      end
+      index += want.size();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    int guard;
+    traffic_on = 0;
+    pending_on = 0;
+    answers_on = 0;
+    restarts_on = 0;
+    guard = 0;
+    while (guard < 20000) begin
+      int left;
+      left = pending_qids.size() + acks.size() + int'(rsp_valid);
+      foreach (expect_q[s]) left += expect_q[s].size();
+      if (left == 0 && !in_frame && !mac_req.tvalid) break;
+      @(negedge clk);
+      guard++;
+    end
+    wait_cycles(200);
+    if (pending_qids.size() != 0) fail("grants left pending");
+    foreach (expect_q[s]) begin
+      if (expect_q[s].size() != 0) fail($sformatf("stream %0d has %0d elements not sent", s, expect_q[s].size()));
+    end
+  endtask
+
+  task automatic check_lines_returned();
+    if (dut.u_replay_buf.count_q != TbLines) begin
+      fail($sformatf("%0d replay lines free, %0d expected", dut.u_replay_buf.count_q, TbLines));
+    end
+    if (dut.u_replay.held_q[0] != 0 || dut.u_replay.held_q[1] != 0) fail("lines still held");
+  endtask
+
+  initial begin
+    int latency;
+    longint release_at;
+    int seed;
+    longint start;
+    cfg = '0;
+    cfg.own_peer = OwnPeer;
+    cfg.mac_prefix = 42'h00_8000_1234;
+    cfg.etype = 16'h88B5;
+    cfg.rtx_timeout = Interval;
+    cfg.incarnation = 16'h1234;
+    peer_wanted = '0;
+    sess_up = '0;
+    for (int p = 0; p < TbPeers; p++) begin
+      state_table[p] = '0;
+      state_table[p].own_sess = {16'h1234, 4'(p)};
+      state_table[p].peer_sess = {16'h4321, 4'(p)};
+      state_table[p].peer_sess_valid = 1'b1;
+      restart_at[p] = -1;
+      last_ctrl_at[p] = -1;
+    end
+    foreach (restart_seen[s]) restart_seen[s] = -1;
+    first_tvalid_at = -1;
+    grant_valid = 1'b0;
+    rsp_valid = 1'b0;
+    ack_in_valid = 1'b0;
+    ack_pending = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    wait_cycles(5);
+    rst_n = 1'b1;
+
+    // link disabled: nothing taken, nothing sent
+    sess_up[TbPeers-1:0] = '1;
+    traffic_on = 1;
+    wait_cycles(300);
+    traffic_on = 0;
+    if (frames_seen[0] + frames_seen[1] + frames_seen[2] != 0) fail("frames sent with the link disabled");
+    if (first_tvalid_at >= 0) fail("TVALID with the link disabled");
+    cfg.link_en = 1'b1;
+    wait_cycles(300);
+    drain();
+
+    // idle latency, grant handshake to TVALID
+    tready_pct = 100;
+    wait_cycles(50);
+    first_tvalid_at = -1;
+    grant_pct = 100;
+    pending_qids.delete();
+    new_request();
+    while (first_tvalid_at < 0) @(negedge clk);
+    latency = int'(first_tvalid_at - granted_at);
+    $display("MEASURE tx_grant_to_tvalid=%0d", latency);
+    if (latency > 4) fail($sformatf("grant to TVALID %0d cycles, target 4", latency));
+    drain();
+
+    // random traffic with acknowledgements, restarts, pending acks and session answers
+    tready_pct = 60;
+    grant_pct = 70;
+    rsp_pct = 40;
+    traffic_on = 1;
+    pending_on = 1;
+    answers_on = 1;
+    restarts_on = 1;
+    bogus_on = 1;
+    wait_cycles(20000);
+    bogus_on = 0;
+    drain();
+    wait_cycles(500);
+    check_lines_returned();
+
+    // no acknowledgements: replay space runs out and grants stop, then acks free it all
+    ack_on = 0;
+    traffic_on = 1;
+    tready_pct = 90;
+    wait_cycles(3000);
+    traffic_on = 0;
+    wait_cycles(500);
+    if (dut.u_replay_buf.count_q > TbLines / 4 + 4) begin
+      $display("note: %0d lines free with no acks", dut.u_replay_buf.count_q);
+    end
+    ack_on = 1;
+    for (int s = 0; s < 2 * TbPeers; s++) begin
+      ack_t a;
+      a.due = cycle + 5;
+      a.peer = s / 2;
+      a.cls = s % 2;
+      a.next = exp_seq[s];
+      acks.push_back(a);
+    end
+    drain();
+    wait_cycles(500);
+    check_lines_returned();
+
+    // one peer at full grant rate with the MAC at 200 Gb/s
+    begin
+      longint frames0;
+      longint slots0;
+      longint start_cycle;
+      frames0 = frames_seen[0];
+      slots0 = slots_seen[0];
+      only_peer = 1;
+      grant_pct = 100;
+      rsp_pct = 0;
+      tready_pct = 59;
+      traffic_on = 1;
+      start_cycle = cycle;
+      wait_cycles(4000);
+      $display("MEASURE tx_req_slots_per_frame_x100=%0d req_bytes_per_cycle_x100=%0d",
+               100 * (slots_seen[0] - slots0) / (frames_seen[0] - frames0),
+               100 * 32 * (slots_seen[0] - slots0) / (cycle - start_cycle));
+      only_peer = -1;
+      rsp_pct = 40;
+      drain();
+    end
+
+    // both classes backlogged: each gets about half the slots
+    begin
+      longint req0;
+      longint rsp0;
+      grant_pct = 100;
+      rsp_pct = 100;
+      tready_pct = 100;
+      ack_max = 30;
+      traffic_on = 1;
+      wait_cycles(500);
+      req0 = slots_seen[0];
+      req_offer = 0; req_wait = 0; rsp_offer = 0; rsp_wait = 0;
+      rsp0 = slots_seen[1];
+      wait_cycles(4000);
+      $display("req offered %0d waited %0d, rsp offered %0d waited %0d, lines free %0d", req_offer, req_wait, rsp_offer, rsp_wait, dut.u_replay_buf.count_q);
+      $display("MEASURE tx_req_share_pct=%0d",
+               100 * (slots_seen[0] - req0) / (slots_seen[0] - req0 + slots_seen[1] - rsp0));
+      if (100 * (slots_seen[0] - req0) < 40 * (slots_seen[0] - req0 + slots_seen[1] - rsp0) ||
+          100 * (slots_seen[1] - rsp0) < 40 * (slots_seen[0] - req0 + slots_seen[1] - rsp0)) begin
+        fail("class share below 40 percent");
+      end
+      rsp_pct = 40;
+      ack_max = 200;
+      drain();
+    end
+
+    // reset in mid-traffic, then a grant in the first cycle after it
+    grant_pct = 70;
+    tready_pct = 60;
+    traffic_on = 1;
+    pending_on = 1;
+    wait_cycles(2000);
+    traffic_on = 0;
+    pending_on = 0;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    foreach (expect_q[s]) expect_q[s].delete();
+    pending_qids.delete();
+    foreach (qid_busy[q]) qid_busy[q] = 0;
+    foreach (unit_busy[u]) unit_busy[u] = 0;
+    foreach (exp_seq[s]) exp_seq[s] = 0;
+    acks.delete();
+    samples.delete();
+    frame_slots.delete();
+    in_frame = 0;
+    new_request();
+    force_first = 1;
+    grant_pct = 100;
+    wait_cycles(2);
+    @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    release_at = cycle;
+    repeat (2) @(posedge clk);
+    #0.1 force_first = 0;
+    if (granted_at < release_at || granted_at > release_at + 1) begin
+      fail("grant offered from the first cycle after reset not taken in two cycles");
+    end
+    grant_pct = 70;
+    traffic_on = 1;
+    wait_cycles(2000);
+    drain();
+    wait_cycles(500);
+    check_lines_returned();
+
+    // session probes and answers to a peer without session
+    sess_up[TbPeers-1] = 1'b0;
+    peer_wanted[TbPeers-1] = 1'b1;
+    ctrl_frames[TbPeers-1] = 0;
+    start = cycle;
+    wait_cycles(10 * Interval);
+    $display("MEASURE tx_probe_frames_in_10_intervals=%0d", ctrl_frames[TbPeers-1]);
+    if (ctrl_frames[TbPeers-1] < 4 || ctrl_frames[TbPeers-1] > 10) fail("session probe rate");
+    peer_wanted[TbPeers-1] = 1'b0;
+    answers_on = 1;
+    ctrl_frames[TbPeers-1] = 0;
+    wait_cycles(10 * Interval);
+    answers_on = 0;
+    $display("MEASURE tx_answer_frames_in_10_intervals=%0d", ctrl_frames[TbPeers-1]);
+    if (ctrl_frames[TbPeers-1] > 10) fail("session answers not rate limited");
+    sess_up[TbPeers-1] = 1'b1;
+    drain();
+
+    $display("frames req=%0d rsp=%0d ctrl=%0d elements=%0d slots req=%0d rsp=%0d longest=%0d",
+             frames_seen[0], frames_seen[1], frames_seen[2], elements_seen, slots_seen[0],
+             slots_seen[1], max_slots);
+    if (errors == 0) $display("TEST PASSED tb_tx");
+    else $fatal(1, "TEST FAILED tb_tx: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(3ns * 200000);
+    $fatal(1, "TEST FAILED tb_tx: watchdog");
+  end
+
+endmodule
