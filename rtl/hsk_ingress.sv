@@ -1,10 +1,11 @@
 // Fabric AXI4 slave. AW and AR accepted in one cycle travel together as one bundle
-// through a window lookup stage and an issue stage, which hands out tags, writes the
-// request table and reports the allocation to complete, one request a cycle and the
-// write first. Mapped requests then wait in a short queue for the shaper. W beats
+// through a window lookup stage and an issue stage, which checks the source ACL and the
+// partition's tag caps, hands out tags, writes the request table and reports the
+// allocation to complete, one request a cycle and the write first. Mapped requests then wait in a short queue for the shaper. W beats
 // are assembled per write tag and written into the write-data buffer.
 module hsk_ingress
   import hsk_pkg::*;
+  import hsk_shaper_pkg::*;
 #(
     parameter hsk_cfg_t Cfg = DefaultCfg,
     parameter type fab_req_t = hsk_pkg::fab_req_t,
@@ -45,7 +46,10 @@ module hsk_ingress
     output logic        [SlotsPerBlock:0][ SlotW-1:0] wdb_rd_data_o,
     // fault log
     output logic                                      fault_valid_o,
-    output fault_t                                    fault_o
+    output fault_t                                    fault_o,
+    // source ACL rows and tag caps from the CSR
+    input  acl_commit_t                               acl_commit_i,
+    input  cap_commit_t                               cap_commit_i
 );
 
   localparam int unsigned NumLanes = 2;
@@ -109,6 +113,9 @@ module hsk_ingress
   lookup_t cur;
   logic cur_write;
   logic cur_mapped;
+  logic cur_allowed;
+  logic cur_sent;
+  logic [1:0] cur_status;
   logic [SlotIdxW:0] cur_slots;
   logic [HbmAddrW-ByteIdxW-1:0] cur_block;
   logic issue;
@@ -121,6 +128,12 @@ module hsk_ingress
   logic [GenW-1:0] rgen;
   logic need_wtag;
   logic need_rtag;
+  logic acl_busy;
+  logic [NumLanes-1:0] allow;
+  logic [NumLanes-1:0] rd_room;
+  logic [NumLanes-1:0] wr_room;
+  logic cur_rd_room;
+  logic cur_wr_room;
   logic enq_push_ready;
   logic info_ready;
   req_desc_t desc;
@@ -235,10 +248,33 @@ module hsk_ingress
       .delta_o(delta)
   );
 
+  // source ACL, read as the bundle enters the issue stage
+  hsk_ingress_acl #(
+      .NumLanes (NumLanes),
+      .WriteLane(WriteLane),
+      .ReadLane (ReadLane)
+  ) u_acl (
+      .clk_i,
+      .rst_ni,
+      .commit_i       (acl_commit_i),
+      .busy_o         (acl_busy),
+      .head_valid_i   (accept_valid),
+      .lookup_i       (accept_pop),
+      .lookup_part_i  ({accept_head[ReadLane].part, accept_head[WriteLane].part}),
+      .lookup_atomic_i(accept_head[WriteLane].atop != '0),
+      .peer_i         ({lookup_q[ReadLane].peer, lookup_q[WriteLane].peer}),
+      .allow_o        (allow)
+  );
+
   // issue stage: the write lane of a bundle goes first
   assign cur_write = pending_q[WriteLane];
   assign cur = cur_write ? lookup_q[WriteLane] : lookup_q[ReadLane];
   assign cur_mapped = (cur.status == RespOkay);
+  assign cur_allowed = cur_write ? allow[WriteLane] : allow[ReadLane];
+
+  // A denied request takes the local error path of a failed burst, after DECERR and SLVERR.
+  assign cur_sent = cur_mapped && cur_allowed;
+  assign cur_status = !cur_mapped ? cur.status : cur_allowed ? RespOkay : RespSlvErr;
   assign cur_slots = data_slots(cur.first_byte, cur.last_byte);
   assign cur_block = {
     RemotePageW'(cur.addr[HbmAddrW-1:WinShift] + cur.delta), cur.addr[WinShift-1:ByteIdxW]
@@ -246,15 +282,18 @@ module hsk_ingress
 
   assign need_wtag = cur_write;
   assign need_rtag = cur.returns_data;
-  assign issue = (pending_q != '0) && (!need_wtag || wtag_avail) && (!need_rtag || rtag_avail) &&
-      (!cur_mapped || enq_push_ready) && (!cur_write || info_ready);
+  assign cur_wr_room = wr_room[WriteLane];
+  assign cur_rd_room = cur_write ? rd_room[WriteLane] : rd_room[ReadLane];
+  assign issue = (pending_q != '0) && (!need_wtag || (wtag_avail && cur_wr_room)) &&
+      (!need_rtag || (rtag_avail && cur_rd_room)) && (!cur_mapped || enq_push_ready) &&
+      (!cur_write || info_ready);
 
   always_comb begin
     pending_next[WriteLane] = pending_q[WriteLane] && !(issue && cur_write);
     pending_next[ReadLane]  = pending_q[ReadLane] && !(issue && !cur_write);
   end
 
-  assign accept_pop = accept_valid && (pending_next == '0);
+  assign accept_pop = accept_valid && (pending_next == '0) && !acl_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,6 +338,28 @@ module hsk_ingress
       .free_valid_i(tag_free_rd_valid_i),
       .free_tag_i  (tag_free_rd_tag_i),
       .free_count_o()
+  );
+
+  // A partition at its cap waits here, and so does every request behind it.
+  hsk_ingress_caps #(
+      .Cfg(Cfg),
+      .NumLanes(NumLanes)
+  ) u_caps (
+      .clk_i,
+      .rst_ni,
+      .commit_i     (cap_commit_i),
+      .lane_part_i  ({lookup_q[ReadLane].part, lookup_q[WriteLane].part}),
+      .rd_room_o    (rd_room),
+      .wr_room_o    (wr_room),
+      .take_rd_i    (issue && need_rtag),
+      .take_rd_tag_i(rtag),
+      .take_wr_i    (issue && need_wtag),
+      .take_wr_tag_i(wtag),
+      .take_part_i  (cur.part),
+      .free_rd_i    (tag_free_rd_valid_i),
+      .free_rd_tag_i(tag_free_rd_tag_i),
+      .free_wr_i    (tag_free_wr_valid_i),
+      .free_wr_tag_i(tag_free_wr_tag_i)
   );
 
   // request table
@@ -348,7 +409,7 @@ module hsk_ingress
   ) u_enq (
       .clk_i,
       .rst_ni,
-      .push_valid_i(issue && cur_mapped),
+      .push_valid_i(issue && cur_sent),
       .push_ready_o(enq_push_ready),
       .push_data_i (enq_entry),
       .pop_valid_o (enq_valid_o),
@@ -372,7 +433,7 @@ module hsk_ingress
         size: cur.size,
         burst: cur.burst,
         addr_lo: cur.addr[ByteIdxW-1:0],
-        status: cur.status
+        status: cur_status
     };
   end
 
@@ -384,14 +445,23 @@ module hsk_ingress
     end else begin
       cpl_rd_alloc_valid_q <= issue && !cur_write;
       cpl_wr_alloc_valid_q <= issue && cur_write;
-      fault_valid_q <= issue && (cur.status == RespDecErr);
+      fault_valid_q <= issue && ((cur.status == RespDecErr) || (cur_mapped && !cur_allowed));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
       cpl_alloc_q <= alloc;
-      fault_q <= '{code: FaultDecErr, part: cur.part, peer: '0, addr: cur.addr};
+      if (cur_mapped) begin
+        fault_q <= '{
+            code: FaultAcl,
+            part: cur.part,
+            peer: cur.peer,
+            addr: FabAddrW'({cur_block, cur.first_byte})
+        };
+      end else begin
+        fault_q <= '{code: FaultDecErr, part: cur.part, peer: '0, addr: cur.addr};
+      end
     end
   end
 
@@ -416,7 +486,7 @@ module hsk_ingress
       .info_valid_i     (issue && cur_write),
       .info_ready_o     (info_ready),
       .info_wtag_i      (wtag),
-      .info_drop_i      (!cur_mapped),
+      .info_drop_i      (!cur_sent),
       .info_addr_i      (cur.addr[ByteIdxW-1:0]),
       .info_len_i       (cur.len),
       .info_size_i      (cur.size),
@@ -459,10 +529,13 @@ module hsk_ingress
   a_read_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue && !cur_write |-> !pending_q[WriteLane]);
-  a_fault_decerr :
+  a_fault_with_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fault_valid_o |-> (cpl_rd_alloc_valid_o || cpl_wr_alloc_valid_o) &&
-      cpl_alloc_q.status == RespDecErr);
+      cpl_alloc_q.status == ((fault_o.code == FaultAcl) ? RespSlvErr : RespDecErr));
+  a_denied_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && cur_mapped && !cur_allowed |=> fault_valid_o && fault_o.code == FaultAcl);
 `endif
 
 endmodule

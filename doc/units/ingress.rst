@@ -36,8 +36,9 @@ channels is kept without any sequence numbers. A read at idle goes through it li
 
 The issue stage handles one request a cycle, the write lane of a bundle first. A bundle holding both
 an AW and an AR therefore spends two cycles there, which is the shaper's rate anyway. A request
-waits in the issue stage while its tag pool is empty, while the two-entry shaper queue is full, or
-(for a write) while the AW queue of the W side is full. Because the two channels share the accept
+waits in the issue stage while its tag pool is empty, while its partition is at its cap in that
+pool, while the two-entry shaper queue is full, or (for a write) while the AW queue of the W side is
+full. Because the two channels share the accept
 queue, a waiting request soon holds AWREADY and ARREADY low together. AWREADY and ARREADY come from
 flops (the accept queue's count and a flop that rises in the first cycle after reset), so no
 combinational path runs from another unit to the fabric.
@@ -125,8 +126,52 @@ flops one cycle after the issue, at most one of them in a cycle. Both carry the 
 start address within the block, status and tags. A fault report (FaultDecErr, partition, address,
 peer 0) goes out in the same cycle as the DECERR allocation.
 
-Per-partition tag caps are not built yet, because the unit has no CSR input for them. Until they
-are, one partition can hold every tag of a pool.
+Tag caps
+^^^^^^^^
+
+Each partition has a cap in each pool, written by ``cap_commit_i`` (read and write cap of one
+partition at once) and equal to the whole pool after reset. ``hsk_ingress_caps`` counts the tags
+every partition holds in each pool. A tag is charged to the partition that took it, and a flop per
+tag records that partition so that a free from complete can be charged back. Every tag counts,
+those of locally failed requests included, and an atomic that returns data holds one of each.
+
+The issue stage must not wait for a count and a compare, so a room bit per partition and pool is
+kept in flops. It is computed for the next cycle from the count after this cycle's free and take,
+with both outcomes of the take worked out ahead and the issue decision selecting between them. A
+lane then needs only a 64-to-1 select of room bits by its partition. A commit takes effect for the
+room bits at its clock edge.
+
+A request from a partition at its cap waits in the issue stage, and AW and AR share the accept
+queue, so it also stops every request behind it on both channels. Caps protect other partitions
+only when the fabric keeps each partition within its caps, which the interface specification
+requires. For example, with a write cap of 2 for partition 4, a third AW from partition 4 stops
+the channels until one of its two write tags comes back, while the fabric should have held that AW
+back. A cap of zero stops the channels at the partition's next request.
+
+Source ACL
+^^^^^^^^^^
+
+The source ACL holds, per partition, one permission bit per peer for reads, writes and atomics. It
+lives in ``hsk_ingress_acl`` as two one-port RAMs of 64 rows: one of 64 bits with the read bits for
+the read lane, and one of 128 bits with the write and atomic bits for the write lane. Both lanes of
+a bundle are looked up in the cycle the bundle moves into the issue stage, with the partition from
+AxUSER, and the row comes out in the first issue cycle, where the window lookup has produced the
+peer. The peer's bit of the row (the atomic bits when AWATOP is not zero) decides. Because a lane
+can wait in the issue stage, the row is copied into flops after its first cycle and used from
+there. The check therefore costs no cycle, and AR accepted to ``enq_valid_o`` stays at 3 cycles.
+
+A denied request is treated like an unsupported burst: it keeps its tag, its allocation goes to
+complete with SLVERR, it is not enqueued, its W beats are taken and dropped (``wdone_mapped_o`` is
+low), and a fault report (FaultAcl, partition, peer, remote address of the first byte) goes out with
+the allocation. DECERR and an unsupported burst take precedence, so such a request is neither
+checked nor reported as an ACL denial.
+
+RAM contents are not reset. A flop per partition records whether its row has ever been committed,
+and a partition without a committed row allows everything, so the ACL allows every access after
+reset. ``acl_commit_i`` carries a whole row. It is held for one cycle and then written into both
+RAMs, and in that cycle no bundle enters the issue stage. A request accepted at the fabric in the
+cycle of the commit pulse or later is checked against the new row. One accepted earlier that is
+still in the accept queue can see either row.
 
 Request table
 ^^^^^^^^^^^^^
@@ -178,11 +223,19 @@ dropped, and its wdone still pulses at WLAST.
    * - Request table, read qids
      - 2 banks x 256 words x 90 bits
      - read tag
+   * - Source ACL, read lane
+     - 64 words x 64 bits
+     - partition
+   * - Source ACL, write lane
+     - 64 words x 128 bits (write bits, then atomic bits)
+     - partition
 
 Assertions
 ^^^^^^^^^^
 
-The unit checks that AW, AR, W and the shaper handshake hold their data while waiting, that no ready
+The unit checks that AW, AR, W and the shaper handshake hold their data while waiting, that no
+partition takes a tag at its cap and no free is charged to a partition holding none, that the ACL
+RAMs are never looked up while a commit writes them, that every ACL denial is reported, that no ready
 is high in reset or in the first cycle after it, that no tag is handed out twice and no tag is freed
 unless it is allocated, that the pool counts stay in range and add up, that WLAST comes exactly at
 AWLEN, that a buffer write never meets a tx read of the same macro, and that tx never reads a
@@ -193,8 +246,11 @@ Measured
 
 These figures come from a unit-level testbench run during development. It drives random bursts of
 every form, atomics, unmapped addresses, tx reads that collide with buffer writes, shaper
-backpressure, tag frees in any order and a reset in mid-traffic. Expected values come from its own
-AXI beat model.
+backpressure, tag frees in any order and a reset in mid-traffic. Later runs add random ACL rows
+and small tag caps for every partition, a row committed in the cycle before a request, and a
+partition held at its cap while its tags are kept. The bench predicts each request's status from
+its own copy of the ACL and counts the tags each partition holds as the issue stage sees them.
+Expected values come from its own AXI beat model.
 
 .. list-table:: Unit results
    :header-rows: 1
@@ -207,6 +263,10 @@ AXI beat model.
      - 1,000 requests in 1,000 cycles
    * - Back-to-back single-beat full-line writes, no tx reads
      - 997 W beats in 1,000 cycles
+   * - Partition with a read cap of 2 and its tags held, 200 cycles of ARs
+     - 2 read tags taken, AR stopped
+   * - Tags held above a partition's cap, random traffic with caps of 1 to 8
+     - never
    * - Synthesis of the unit alone at 3.0 ns, RAMs as black boxes
      - met by the layout estimate, with the issue stage to the request table's write data as the
        worst path
