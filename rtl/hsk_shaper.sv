@@ -5,29 +5,32 @@
 // peer not blocked, bucket holding the charge) and charges the winner only at the handshake.
 module hsk_shaper
   import hsk_pkg::*;
+  import hsk_shaper_pkg::*;
 #(
     parameter hsk_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // ingress
-    input  logic                     enq_valid_i,
-    output logic                     enq_ready_o,
-    input  shp_enq_t                 enq_i,
-    input  logic                     wdone_valid_i,
-    input  logic      [  WrTagW-1:0] wdone_wtag_i,
+    input  logic                          enq_valid_i,
+    output logic                          enq_ready_o,
+    input  shp_enq_t                      enq_i,
+    input  logic                          wdone_valid_i,
+    input  logic           [  WrTagW-1:0] wdone_wtag_i,
     // tx
-    output logic                     grant_valid_o,
-    input  logic                     grant_ready_i,
-    output grant_t                   grant_o,
-    input  logic      [MaxPeers-1:0] peer_blocked_i,
-    output logic      [MaxPeers-1:0] peer_wanted_o,
+    output logic                          grant_valid_o,
+    input  logic                          grant_ready_i,
+    output grant_t                        grant_o,
+    input  logic           [MaxPeers-1:0] peer_blocked_i,
+    output logic           [MaxPeers-1:0] peer_wanted_o,
     // complete
-    output logic                     lerr_valid_o,
-    output cpl_lerr_t                lerr_o,
+    output logic                          lerr_valid_o,
+    output cpl_lerr_t                     lerr_o,
     // fault log
-    output logic                     fault_valid_o,
-    output fault_t                   fault_o
+    output logic                          fault_valid_o,
+    output fault_t                        fault_o,
+    // bucket and quantum settings from the CSR
+    input  bucket_commit_t                bucket_commit_i
 );
 
   localparam int unsigned NumParts = Cfg.NumParts;
@@ -36,16 +39,8 @@ module hsk_shaper
 
   // costs and deficits in bytes
   localparam int unsigned CostW = 11;
-  localparam int unsigned QuantumW = 12;
   localparam int unsigned DeficitW = QuantumW + 1;
   localparam int unsigned CountW = QidW + 1;
-  localparam logic [QuantumW-1:0] DefaultQuantum = QuantumW'(640);
-
-  // bucket settings until the shaping registers exist
-  localparam int unsigned RateW = 24;
-  localparam int unsigned BurstW = 17;
-  localparam logic [RateW-1:0] DefaultRate = '1;
-  localparam logic [BurstW-1:0] DefaultBurst = BurstW'(65536);
 
   typedef struct packed {
     logic [QidW-1:0] qid;
@@ -142,6 +137,42 @@ module hsk_shaper
   logic [PartW-1:0] turn_d;
 
   // -------------------------------------------------------------------------
+  // Per-partition settings
+  // -------------------------------------------------------------------------
+
+  logic [NumParts-1:0] bucket_enable_q;
+  logic [RateW-1:0] rate_q[NumParts];
+  logic [BurstW-1:0] burst_q[NumParts];
+  logic [QuantumW-1:0] quantum_q[NumParts];
+  logic [BurstW-1:0] burst_next[NumParts];
+
+  // A bucket limits nothing until its partition's first commit with the enable set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bucket_enable_q <= '0;
+      for (int p = 0; p < NumParts; p++) begin
+        rate_q[p] <= ResetRate;
+        burst_q[p] <= ResetBurst;
+        quantum_q[p] <= ResetQuantum;
+      end
+    end else if (bucket_commit_i.valid && (int'(bucket_commit_i.part) < NumParts)) begin
+      bucket_enable_q[bucket_commit_i.part] <= bucket_commit_i.enable;
+      rate_q[bucket_commit_i.part] <= bucket_commit_i.rate;
+      burst_q[bucket_commit_i.part] <= bucket_commit_i.burst;
+      quantum_q[bucket_commit_i.part] <= bucket_commit_i.quantum;
+    end
+  end
+
+  // A bucket clamps to a new burst at the commit edge, so its level never exceeds the burst in
+  // force when it is compared with a charge.
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      burst_next[p] = (bucket_commit_i.valid && (bucket_commit_i.part == PartW'(p))) ?
+          bucket_commit_i.burst : burst_q[p];
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Eligibility
   // -------------------------------------------------------------------------
 
@@ -162,20 +193,21 @@ module hsk_shaper
     assign eligible[p] = head_ready[p] && !peer_blocked_i[head_q[p].peer] && bucket_ok[p];
 
     // DRR compares, one per partition ahead of the pick
-    assign visit_deficit[p] = deficit_q[p] + DeficitW'(DefaultQuantum);
+    assign visit_deficit[p] = deficit_q[p] + DeficitW'(quantum_q[p]);
     assign keep_ok[p] = deficit_q[p] >= DeficitW'(head_q[p].cost);
     assign visit_ok[p] = visit_deficit[p] >= DeficitW'(head_q[p].cost);
 
     hsk_token_bucket #(
         .CostW (CostW),
+        .FracW (RateFracW),
         .RateW (RateW),
         .BurstW(BurstW)
     ) u_bucket (
         .clk_i,
         .rst_ni,
-        .enable_i(1'b0),
-        .rate_i  (DefaultRate),
-        .burst_i (DefaultBurst),
+        .enable_i(bucket_enable_q[p]),
+        .rate_i  (rate_q[p]),
+        .burst_i (burst_next[p]),
         .cost_i  (head_q[p].cost),
         .take_i  (grant_fire && (pick == PartW'(p))),
         .ok_o    (bucket_ok[p])
@@ -428,7 +460,8 @@ module hsk_shaper
     end
   end
 
-  // The source ACL is not built yet, so no request completes locally.
+  // The source ACL is checked in ingress, where the peer is known a cycle before the enqueue, and a
+  // denied request never reaches us. Tx reports its own local errors.
   assign lerr_valid_o  = 1'b0;
   assign lerr_o        = '0;
   assign fault_valid_o = 1'b0;

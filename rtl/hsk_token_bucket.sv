@@ -26,20 +26,23 @@ module hsk_token_bucket #(
   logic [LevelW-1:0] burst_level;
   logic [  SumW-1:0] refill;
   logic [  SumW-1:0] refill_after_take;
-  logic [  SumW-1:0] next_level;
+  logic [LevelW-1:0] keep_level;
+  logic [LevelW-1:0] take_level;
 
   assign cost_level = {{(LevelW - CostW - FracW) {1'b0}}, cost_i, {FracW{1'b0}}};
   assign burst_level = {burst_i, {FracW{1'b0}}};
 
-  // both candidates ahead of the take
+  // Both candidates are saturated before the take arrives, so the late grant only drives the
+  // final select.
   assign refill = {1'b0, level_q} + SumW'(rate_i);
   assign refill_after_take = (level_q >= cost_level) ? refill - SumW'(cost_level) : SumW'(rate_i);
+  assign keep_level = (refill > SumW'(burst_level)) ? burst_level : refill[LevelW-1:0];
+  assign take_level = (refill_after_take > SumW'(burst_level)) ?
+      burst_level : refill_after_take[LevelW-1:0];
 
-  assign next_level = take_i ? refill_after_take : refill;
-  assign level_d = (next_level > SumW'(burst_level)) ? burst_level : next_level[LevelW-1:0];
+  assign level_d = take_i ? take_level : keep_level;
 
-  // The bucket starts full at the largest burst and is clamped to the configured one from the
-  // first cycle, because the burst is a register whose value is not known at reset.
+  // The bucket starts full at the largest burst. A smaller burst clamps it at the next edge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q <= FullLevel;
@@ -54,9 +57,7 @@ module hsk_token_bucket #(
   a_take_only_when_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i && enable_i |-> level_q >= cost_level);
   a_level_within_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(
-      burst_i
-  ) |=> level_q <= burst_level);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> level_q <= $past(burst_level));
 `endif
 
 endmodule

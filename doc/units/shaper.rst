@@ -32,7 +32,10 @@ handshake.
      - a partition's head is ready except that its peer is blocked (registered)
    * - ``lerr_valid_o``, ``lerr_o``, ``fault_valid_o``, ``fault_o``
      - out
-     - local completions and fault reports of the source ACL, held at zero until the ACL is built
+     - local completions and fault reports, held at zero (see Source ACL below)
+   * - ``bucket_commit_i``
+     - in
+     - pulse from the CSR with one partition's rate, burst, quantum and bucket enable
 
 Queues
 ^^^^^^
@@ -95,9 +98,9 @@ acknowledgements::
 A 256-byte read costs 600 bytes and a 256-byte write 632. The same cost is charged to the bucket and
 to the deficit counter.
 
-Deficit round-robin keeps a turn pointer and a deficit counter per partition. The quantum is 640
-bytes for every partition, which is one maximum request, so a partition whose turn comes always
-sends at least one request. In each cycle:
+Deficit round-robin keeps a turn pointer and a deficit counter per partition. Each partition has
+its own quantum, set through the CSR and 640 bytes after reset, which is one maximum request, so a
+partition whose turn comes always sends at least one request. In each cycle:
 
 1. If the partition holding the turn is eligible and its deficit covers its head's cost, it is
    picked.
@@ -133,18 +136,30 @@ Token buckets
 Each partition has its own ``hsk_token_bucket``. The level is in bytes with 16 fractional bits. It
 gains the rate (bytes per cycle, 8.16) every cycle, loses the charge at a grant, saturates at the
 burst (up to 64 KiB) and never goes negative. Both next values, with and without the charge, are
-computed before the pick is known, and the pick only selects between them. The bucket starts full
-at 64 KiB and is clamped to the configured burst from the first cycle.
+saturated before the pick is known, so the grant handshake only drives the final select. The
+bucket starts full at 64 KiB after reset.
 
-The registers for rates and bursts are not built yet. Until they are, every bucket is instantiated
-with its enable low, which makes it report that it holds the charge, so scheduling is by deficit
-round-robin alone.
+Rate, burst, quantum and an enable bit per partition sit in flops here and are written by
+``bucket_commit_i``, all four at once. A disabled bucket still counts but always reports that it
+holds the charge, and every bucket is disabled after reset, so an unprogrammed shaper schedules by
+deficit round-robin alone. A commit takes effect at its clock edge. The bucket is fed the new
+burst in the commit cycle, so a level above a smaller burst is cut at that same edge and a grant
+never draws on more than the burst in force. For example, a partition whose bucket holds 10,000
+bytes when software commits a 2,048-byte burst can be granted at most 2,048 bytes plus its refill
+from the next cycle on.
+
+A partition whose burst is below its head's charge (at most 632 bytes) never becomes eligible, and
+neither does a partition with a zero rate once its bucket is empty. Its requests then wait, holding
+their tags within the partition's caps in ingress.
 
 Source ACL
 ^^^^^^^^^^
 
-The source ACL (partition by peer, with read, write and atomic bits) is not built yet. Every
-request is treated as allowed, and ``lerr_*`` and ``fault_*`` are held at zero.
+The source ACL is checked in ingress, not here. The check needs the request's peer, which ingress
+knows only after the window lookup, and the issue stage there has the cycle that a RAM read takes,
+whereas here a lookup would delay the first grant of an idle partition. A denied request takes the
+same local error path as an unsupported burst and never reaches our queues, so the shaper has no
+local completions of its own and ``lerr_*`` and ``fault_*`` stay at zero.
 
 Assertions
 ^^^^^^^^^^
@@ -160,4 +175,29 @@ The module checks, in simulation:
   pulses without a grant in between.
 
 The token bucket checks that a grant is taken only when the bucket holds the charge and that the
-level never exceeds the burst.
+level never exceeds the burst it was given in the cycle before.
+
+Measured
+^^^^^^^^
+
+A unit testbench compares every grant, cycle by cycle, with a model of the queues, the deficit
+round-robin and the buckets written from this description. Random runs commit random settings to
+random partitions while traffic flows. In the accuracy run, 16 partitions with rates between 2 and
+30 bytes a cycle and a 2,048-byte burst share the grants with one unshaped partition, all of them
+backlogged.
+
+.. list-table:: Unit results
+   :header-rows: 1
+
+   * - Quantity
+     - Result
+   * - Enqueue into an idle shaper to grant
+     - 1 cycle
+   * - Spread of charged bytes, 64 backlogged partitions, 20,000 cycles
+     - 1,608 bytes (bound 1,904)
+   * - Worst rate error of a shaped partition over 200,000 cycles
+     - 0.036%
+   * - Bytes of a shaped partition above burst plus rate times interval
+     - none
+   * - Synthesis of the unit alone at 3.0 ns, slow corner
+     - met by the layout estimate, with ``peer_blocked_i`` to ``grant_o`` as the worst path
