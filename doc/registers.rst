@@ -8,8 +8,8 @@ low. A C header with the offsets, fields and fault codes is delivered with the b
 (``sw/hsk_regs.h``).
 
 A write updates only the byte lanes whose PSTRB bit is set. For command registers (``WIN_COMMIT``,
-``FAULT_POP``, the write side of ``GUARD_COMMIT`` and ``IRQ_STATUS``) a lane without its strobe is
-taken as zero. Bits that no field defines read as zero and ignore writes. The transfer answers
+``FAULT_POP``, the write side of ``GUARD_COMMIT``, ``IRQ_STATUS``, ``ACL_COMMIT``,
+``BUCKET_COMMIT`` and ``TAG_CAP_COMMIT``) a lane without its strobe is taken as zero. Bits that no field defines read as zero and ignore writes. The transfer answers
 PSLVERR, and has no effect, for an offset not in the table below, a write to an RO register, and a
 read of a WO register.
 
@@ -182,6 +182,76 @@ read of a WO register.
      - RO
      - 0
      - bit p - 32: session with peer p is up, peers 63 to 32
+   * - 0x300
+     - ``ACL_READ_LO``
+     - RW
+     - 0xFFFFFFFF
+     - staged read permission, bit p for peer p, peers 31 to 0
+   * - 0x304
+     - ``ACL_READ_HI``
+     - RW
+     - 0xFFFFFFFF
+     - staged read permission, bit p - 32 for peer p, peers 63 to 32
+   * - 0x308
+     - ``ACL_WRITE_LO``
+     - RW
+     - 0xFFFFFFFF
+     - staged write permission, peers 31 to 0
+   * - 0x30C
+     - ``ACL_WRITE_HI``
+     - RW
+     - 0xFFFFFFFF
+     - staged write permission, peers 63 to 32
+   * - 0x310
+     - ``ACL_ATOMIC_LO``
+     - RW
+     - 0xFFFFFFFF
+     - staged atomic permission, peers 31 to 0
+   * - 0x314
+     - ``ACL_ATOMIC_HI``
+     - RW
+     - 0xFFFFFFFF
+     - staged atomic permission, peers 63 to 32
+   * - 0x318
+     - ``ACL_COMMIT``
+     - WO
+     - none
+     - [5:0] partition: writes the staged row into that partition's ACL
+   * - 0x340
+     - ``BUCKET_RATE``
+     - RW
+     - 0x00FFFFFF
+     - [23:0] staged rate in bytes per cycle, 8 integer and 16 fractional bits
+   * - 0x344
+     - ``BUCKET_BURST``
+     - RW
+     - 65536
+     - [16:0] staged burst in bytes, values above 65,536 are taken as 65,536
+   * - 0x348
+     - ``DRR_QUANTUM``
+     - RW
+     - 640
+     - [11:0] staged deficit round-robin quantum in bytes
+   * - 0x34C
+     - ``BUCKET_COMMIT``
+     - WO
+     - none
+     - [5:0] partition, [16] enable: writes the staged rate, burst and quantum
+   * - 0x380
+     - ``TAG_CAP_RD``
+     - RW
+     - 256
+     - [8:0] staged read tag cap
+   * - 0x384
+     - ``TAG_CAP_WR``
+     - RW
+     - 128
+     - [7:0] staged write tag cap
+   * - 0x388
+     - ``TAG_CAP_COMMIT``
+     - WO
+     - none
+     - [5:0] partition: writes the staged caps
 
 Configuration
 ~~~~~~~~~~~~~
@@ -232,6 +302,69 @@ Software writes all eight windows of the staging row and then the partition numb
 and every access checked under the old row has been answered by HBM. Software must wait for BUSY to
 read 0 before it gives memory removed from a window to anyone else.
 
+Source ACL
+~~~~~~~~~~
+
+Every request that a fabric window maps is checked against its partition's source ACL, one bit
+per peer for each of reads, writes and atomics (any nonzero AWATOP counts as an atomic). A denied
+request completes at the fabric with SLVERR (all beats of a read, or the B of a write, and both for
+an atomic that returns data), its W data is taken and discarded, it is never sent, and it leaves a
+fault log entry. DECERR and an unsupported burst are reported instead when they apply.
+
+After reset no partition has a row and every access is allowed. Software writes the six staging
+registers and then the partition number into ``ACL_COMMIT``, which replaces the whole row of that
+partition. From then on the row alone decides, and committing an all-ones row allows everything
+again. The staging registers reset to all ones and keep their values after a commit. A request
+accepted at the fabric in any cycle after the ``ACL_COMMIT`` access is checked against the new
+row. A request accepted in that cycle or earlier may be checked against the old or the new row.
+
+For example, to let partition 12 read from every peer and write only to peers 3 and 40, with no
+atomics, software writes 0xFFFFFFFF to both ``ACL_READ`` registers, 0x00000008 to ``ACL_WRITE_LO``,
+0x00000100 to ``ACL_WRITE_HI``, zero to both ``ACL_ATOMIC`` registers and then 12 to
+``ACL_COMMIT``.
+
+Token buckets and deficit round-robin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each partition has a token bucket and a deficit round-robin quantum. A request costs its charge,
+which is 32 bytes for every wire slot of its request and expected response element plus 280 bytes
+(see Shaping). A partition is granted a request only when its bucket holds at least the charge.
+The bucket gains ``rate`` every cycle, loses the charge at each grant, never holds more than
+``burst`` and never goes negative. Over any interval of n cycles a partition with an enabled bucket
+is therefore granted at most burst + rate x n bytes of charge. The deficit round-robin among
+eligible partitions counts the same charges and gives each partition its quantum per round.
+
+Software writes ``BUCKET_RATE``, ``BUCKET_BURST`` and ``DRR_QUANTUM`` and then ``BUCKET_COMMIT``
+with the partition and the enable bit. All four settings of that partition change together. A
+commit with the enable clear turns the bucket off, and the partition is then limited by the
+deficit round-robin alone. A new burst smaller than the bucket's content cuts the content at once.
+The bucket content itself is not reset by a commit.
+
+After reset every bucket is disabled and full, and every quantum is 640 bytes, so no partition is
+rate limited until software commits its settings. For example, 1.5 bytes per cycle (500 MB/s of
+charge at 333 MHz) with a 4 KiB burst is a rate of 0x018000 and a burst of 4096.
+
+A burst smaller than a request's charge (632 bytes at most), a zero rate or a zero quantum stops
+the partition. Its requests wait in the queue and hold their tags. The shaping accuracy of the
+specification holds for rates whose sum is at most the link rate.
+
+Tag caps
+~~~~~~~~
+
+Each partition may hold at most ``TAG_CAP_RD`` of the 256 read tags and ``TAG_CAP_WR`` of the 128
+write tags. A read takes a read tag, a write or AtomicStore a write tag, and any other atomic one
+of each, including requests that fail at the fabric. A tag is held until its response has been
+returned. Software writes both staging registers and then the partition number into
+``TAG_CAP_COMMIT``. After reset every cap is the whole pool, so one partition alone gets the full
+throughput. Software sets the shares, keeping the sum of the caps of each pool within the pool so
+that no partition can be starved of tags by another.
+
+A request from a partition at its cap waits at the fabric port until one of that partition's tags
+is returned. AW and AR are accepted into one queue, so while it waits it also stops every later AW
+and AR, of every partition. The fabric must therefore keep each partition within its caps: at most
+``TAG_CAP_RD`` reads and data-returning atomics, and at most ``TAG_CAP_WR`` writes and atomics,
+outstanding per partition. A cap of zero stops the port at that partition's next request.
+
 Fault log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -260,8 +393,10 @@ in the same cycle counts as room. A report that does not fit is dropped, counted
    * - 6
      - session restart
 
-A DECERR entry carries the initiating partition and the fabric address, with peer 0. A guard
-violation carries the partition, the source peer and the remote address of the refused access.
+A DECERR entry carries the initiating partition and the fabric address, with peer 0. An ACL
+denial carries the initiating partition, the peer that the window maps to, and the remote address
+of the first byte of the access. A guard violation carries the partition, the source peer and the
+remote address of the refused access.
 
 ``IRQ_STATUS.FAULT`` is set in every cycle in which the log holds an entry. Writing 1 clears it only
 when the log is empty, so software drains the log and then clears the bit once. ``OVERFLOW`` is

@@ -1,4 +1,5 @@
 rtl/hsk_pkg.sv
+rtl/hsk_shaper_pkg.sv
 rtl/hsk_fifo.sv
 rtl/hsk_ram_1p.sv
 -f rtl/csr.f

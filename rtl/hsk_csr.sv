@@ -4,35 +4,40 @@
 // never sees a half-written entry.
 module hsk_csr
   import hsk_pkg::*;
+  import hsk_shaper_pkg::*;
 #(
     parameter hsk_cfg_t Cfg = DefaultCfg,
     parameter type apb_req_t = hsk_pkg::apb_req_t,
     parameter type apb_rsp_t = hsk_pkg::apb_rsp_t
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // APB4 slave
-    input  apb_req_t                     apb_req_i,
-    output apb_rsp_t                     apb_rsp_o,
-    output logic                         irq_o,
+    input  apb_req_t                      apb_req_i,
+    output apb_rsp_t                      apb_rsp_o,
+    output logic                          irq_o,
     // configuration
-    output csr_cfg_t                     cfg_o,
-    output fab_win_wr_t                  win_wr_o,
-    output guard_commit_t                guard_commit_o,
-    input  logic                         guard_busy_i,
+    output csr_cfg_t                      cfg_o,
+    output fab_win_wr_t                   win_wr_o,
+    output guard_commit_t                 guard_commit_o,
+    input  logic                          guard_busy_i,
     // status
-    input  logic          [MaxPeers-1:0] sess_up_i,
+    input  logic           [MaxPeers-1:0] sess_up_i,
     // fault reports
-    input  logic                         ingress_fault_valid_i,
-    input  fault_t                       ingress_fault_i,
-    input  logic                         shaper_fault_valid_i,
-    input  fault_t                       shaper_fault_i,
-    input  logic                         guard_fault_valid_i,
-    input  fault_t                       guard_fault_i,
-    input  logic                         complete_fault_valid_i,
-    input  fault_t                       complete_fault_i,
-    input  logic                         tx_fault_valid_i,
-    input  fault_t                       tx_fault_i
+    input  logic                          ingress_fault_valid_i,
+    input  fault_t                        ingress_fault_i,
+    input  logic                          shaper_fault_valid_i,
+    input  fault_t                        shaper_fault_i,
+    input  logic                          guard_fault_valid_i,
+    input  fault_t                        guard_fault_i,
+    input  logic                          complete_fault_valid_i,
+    input  fault_t                        complete_fault_i,
+    input  logic                          tx_fault_valid_i,
+    input  fault_t                        tx_fault_i,
+    // shaping settings
+    output acl_commit_t                   acl_commit_o,
+    output bucket_commit_t                bucket_commit_o,
+    output cap_commit_t                   cap_commit_o
 );
 
   // word offsets (byte offset / 4)
@@ -67,6 +72,20 @@ module hsk_csr
   localparam word_addr_t RegGuardCommit = word_addr_t'('h180 >> 2);
   localparam word_addr_t RegSessUpLo = word_addr_t'('h200 >> 2);
   localparam word_addr_t RegSessUpHi = word_addr_t'('h204 >> 2);
+  localparam word_addr_t RegAclReadLo = word_addr_t'('h300 >> 2);
+  localparam word_addr_t RegAclReadHi = word_addr_t'('h304 >> 2);
+  localparam word_addr_t RegAclWriteLo = word_addr_t'('h308 >> 2);
+  localparam word_addr_t RegAclWriteHi = word_addr_t'('h30C >> 2);
+  localparam word_addr_t RegAclAtomicLo = word_addr_t'('h310 >> 2);
+  localparam word_addr_t RegAclAtomicHi = word_addr_t'('h314 >> 2);
+  localparam word_addr_t RegAclCommit = word_addr_t'('h318 >> 2);
+  localparam word_addr_t RegBucketRate = word_addr_t'('h340 >> 2);
+  localparam word_addr_t RegBucketBurst = word_addr_t'('h344 >> 2);
+  localparam word_addr_t RegDrrQuantum = word_addr_t'('h348 >> 2);
+  localparam word_addr_t RegBucketCommit = word_addr_t'('h34C >> 2);
+  localparam word_addr_t RegTagCapRd = word_addr_t'('h380 >> 2);
+  localparam word_addr_t RegTagCapWr = word_addr_t'('h384 >> 2);
+  localparam word_addr_t RegTagCapCommit = word_addr_t'('h388 >> 2);
 
   // guard staging row: 0x100 + 16 * window + 4 * field
   localparam logic [WordW-1:0] GuardRowBase = WordW'('h100 >> 2);
@@ -153,12 +172,15 @@ module hsk_csr
         RegCtrl, RegOwnPeer, RegMacLo, RegMacHi, RegEtype, RegIncarnation, RegRtxTimeout,
         RegRetryLimit, RegBusyBackoff, RegE2eTimeout, RegIrqStatus, RegIrqEnable,
         RegWinBaseLo, RegWinBaseHi, RegWinLimitLo, RegWinLimitHi, RegWinRemoteLo,
-        RegWinRemoteHi, RegGuardCommit:
+        RegWinRemoteHi, RegGuardCommit, RegAclReadLo, RegAclReadHi, RegAclWriteLo, RegAclWriteHi,
+        RegAclAtomicLo, RegAclAtomicHi, RegBucketRate, RegBucketBurst, RegDrrQuantum,
+        RegTagCapRd, RegTagCapWr:
         reg_access = AccessRw;
         RegId, RegFaultStatus, RegFaultInfo, RegFaultAddrLo, RegFaultAddrHi, RegSessUpLo,
         RegSessUpHi:
         reg_access = AccessRo;
-        RegWinCommit, RegFaultPop: reg_access = AccessWo;
+        RegWinCommit, RegFaultPop, RegAclCommit, RegBucketCommit, RegTagCapCommit:
+        reg_access = AccessWo;
         default: reg_access = AccessNone;
       endcase
     end
@@ -325,6 +347,67 @@ module hsk_csr
   end
 
   // -------------------------------------------------------------------------
+  // Shaping staging registers
+  // -------------------------------------------------------------------------
+
+  localparam logic [ApbDataW-1:0] AllBits = '1;
+  localparam logic [ApbDataW-1:0] BurstBits = 32'h0001_FFFF;
+  localparam logic [ApbDataW-1:0] QuantumBits = 32'h0000_0FFF;
+  localparam logic [ApbDataW-1:0] RdCapBits = 32'h0000_01FF;
+  localparam logic [ApbDataW-1:0] WrCapBits = 32'h0000_00FF;
+
+  logic [1:0][ApbDataW-1:0] acl_read_q;
+  logic [1:0][ApbDataW-1:0] acl_write_q;
+  logic [1:0][ApbDataW-1:0] acl_atomic_q;
+  logic [ApbDataW-1:0] bucket_rate_q;
+  logic [ApbDataW-1:0] bucket_burst_q;
+  logic [ApbDataW-1:0] drr_quantum_q;
+  logic [ApbDataW-1:0] tag_cap_rd_q;
+  logic [ApbDataW-1:0] tag_cap_wr_q;
+
+  // The ACL staging row resets to all ones and the bucket staging to the reset settings, so a
+  // commit of untouched staging changes nothing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acl_read_q <= '1;
+      acl_write_q <= '1;
+      acl_atomic_q <= '1;
+      bucket_rate_q <= ApbDataW'(ResetRate);
+      bucket_burst_q <= ApbDataW'(ResetBurst);
+      drr_quantum_q <= ApbDataW'(ResetQuantum);
+      tag_cap_rd_q <= ApbDataW'(Cfg.NumRdTags);
+      tag_cap_wr_q <= ApbDataW'(Cfg.NumWrTags);
+    end else if (write_ok) begin
+      unique case (word_addr)
+        RegAclReadLo: acl_read_q[0] <= merge(acl_read_q[0], apb_req_i.pwdata, byte_mask & AllBits);
+        RegAclReadHi: acl_read_q[1] <= merge(acl_read_q[1], apb_req_i.pwdata, byte_mask & AllBits);
+        RegAclWriteLo:
+        acl_write_q[0] <= merge(acl_write_q[0], apb_req_i.pwdata, byte_mask & AllBits);
+        RegAclWriteHi:
+        acl_write_q[1] <= merge(acl_write_q[1], apb_req_i.pwdata, byte_mask & AllBits);
+        RegAclAtomicLo:
+        acl_atomic_q[0] <= merge(acl_atomic_q[0], apb_req_i.pwdata, byte_mask & AllBits);
+        RegAclAtomicHi:
+        acl_atomic_q[1] <= merge(acl_atomic_q[1], apb_req_i.pwdata, byte_mask & AllBits);
+        RegBucketRate: bucket_rate_q <= merge(bucket_rate_q, apb_req_i.pwdata, byte_mask & Bits24);
+        RegBucketBurst:
+        bucket_burst_q <= merge(bucket_burst_q, apb_req_i.pwdata, byte_mask & BurstBits);
+        RegDrrQuantum:
+        drr_quantum_q <= merge(drr_quantum_q, apb_req_i.pwdata, byte_mask & QuantumBits);
+        RegTagCapRd: tag_cap_rd_q <= merge(tag_cap_rd_q, apb_req_i.pwdata, byte_mask & RdCapBits);
+        RegTagCapWr: tag_cap_wr_q <= merge(tag_cap_wr_q, apb_req_i.pwdata, byte_mask & WrCapBits);
+        default: ;
+      endcase
+    end
+  end
+
+  // bursts above 64 KiB are taken as 64 KiB
+  logic [BurstW-1:0] burst_clamped;
+
+  assign burst_clamped = (bucket_burst_q[BurstW-1:0] > ResetBurst) ?
+      ResetBurst : bucket_burst_q[BurstW-1:0];
+
+  // -------------------------------------------------------------------------
   // Commits
   // -------------------------------------------------------------------------
 
@@ -333,8 +416,47 @@ module hsk_csr
   logic [PartW-1:0] guard_last_part_q;
   logic guard_commit_seen_q;
 
-  assign win_commit   = write_to(write_ok, word_addr, RegWinCommit);
+  logic acl_commit;
+  logic bucket_commit;
+  logic cap_commit;
+
+  assign win_commit = write_to(write_ok, word_addr, RegWinCommit);
   assign guard_commit = write_to(write_ok, word_addr, RegGuardCommit);
+  assign acl_commit = write_to(write_ok, word_addr, RegAclCommit);
+  assign bucket_commit = write_to(write_ok, word_addr, RegBucketCommit);
+  assign cap_commit = write_to(write_ok, word_addr, RegTagCapCommit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acl_commit_o <= '0;
+      bucket_commit_o <= '0;
+      cap_commit_o <= '0;
+    end else begin
+      acl_commit_o.valid <= acl_commit;
+      if (acl_commit) begin
+        acl_commit_o.part   <= wdata[PartW-1:0];
+        acl_commit_o.read   <= acl_read_q;
+        acl_commit_o.write  <= acl_write_q;
+        acl_commit_o.atomic <= acl_atomic_q;
+      end
+
+      bucket_commit_o.valid <= bucket_commit;
+      if (bucket_commit) begin
+        bucket_commit_o.part <= wdata[PartW-1:0];
+        bucket_commit_o.enable <= wdata[16];
+        bucket_commit_o.rate <= bucket_rate_q[RateW-1:0];
+        bucket_commit_o.burst <= burst_clamped;
+        bucket_commit_o.quantum <= drr_quantum_q[QuantumW-1:0];
+      end
+
+      cap_commit_o.valid <= cap_commit;
+      if (cap_commit) begin
+        cap_commit_o.part   <= wdata[PartW-1:0];
+        cap_commit_o.rd_cap <= tag_cap_rd_q[RdCapW-1:0];
+        cap_commit_o.wr_cap <= tag_cap_wr_q[WrCapW-1:0];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,6 +596,17 @@ module hsk_csr
         RegWinRemoteLo: rdata = win_remote_lo_q;
         RegWinRemoteHi: rdata = win_remote_hi_q;
         RegGuardCommit: rdata = {18'b0, guard_last_part_q, 7'b0, guard_busy};
+        RegAclReadLo: rdata = acl_read_q[0];
+        RegAclReadHi: rdata = acl_read_q[1];
+        RegAclWriteLo: rdata = acl_write_q[0];
+        RegAclWriteHi: rdata = acl_write_q[1];
+        RegAclAtomicLo: rdata = acl_atomic_q[0];
+        RegAclAtomicHi: rdata = acl_atomic_q[1];
+        RegBucketRate: rdata = bucket_rate_q;
+        RegBucketBurst: rdata = bucket_burst_q;
+        RegDrrQuantum: rdata = drr_quantum_q;
+        RegTagCapRd: rdata = tag_cap_rd_q;
+        RegTagCapWr: rdata = tag_cap_wr_q;
         RegSessUpLo: rdata = sess_up_i[31:0];
         RegSessUpHi: rdata = sess_up_i[63:32];
         default: ;
@@ -509,6 +642,14 @@ module hsk_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel);
   a_win_commit_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_wr_o.valid |-> $past(win_commit));
+  a_shaping_commit_pulses :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (acl_commit_o.valid -> $past(
+      acl_commit
+  )) && (bucket_commit_o.valid -> $past(
+      bucket_commit
+  )) && (cap_commit_o.valid -> $past(
+      cap_commit
+  )));
   a_guard_commit_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_commit_o.valid |-> $past(
       guard_commit

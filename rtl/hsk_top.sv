@@ -53,6 +53,11 @@ module hsk_top
   logic tx_fault_valid;
   fault_t tx_fault;
 
+  // shaping settings from the CSR
+  hsk_shaper_pkg::acl_commit_t acl_commit;
+  hsk_shaper_pkg::bucket_commit_t bucket_commit;
+  hsk_shaper_pkg::cap_commit_t cap_commit;
+
   // ingress to shaper
   logic enq_valid;
   logic enq_ready;
@@ -182,7 +187,10 @@ module hsk_top
       .complete_fault_valid_i(complete_fault_valid),
       .complete_fault_i(complete_fault),
       .tx_fault_valid_i(tx_fault_valid),
-      .tx_fault_i(tx_fault)
+      .tx_fault_i(tx_fault),
+      .acl_commit_o(acl_commit),
+      .bucket_commit_o(bucket_commit),
+      .cap_commit_o(cap_commit)
   );
 
   hsk_ingress #(
@@ -216,7 +224,9 @@ module hsk_top
       .wdb_rd_wtag_i(wdb_rd_wtag),
       .wdb_rd_data_o(wdb_rd_data),
       .fault_valid_o(ingress_fault_valid),
-      .fault_o(ingress_fault)
+      .fault_o(ingress_fault),
+      .acl_commit_i(acl_commit),
+      .cap_commit_i(cap_commit)
   );
 
   hsk_shaper #(
@@ -237,7 +247,8 @@ module hsk_top
       .lerr_valid_o(shaper_lerr_valid),
       .lerr_o(shaper_lerr),
       .fault_valid_o(shaper_fault_valid),
-      .fault_o(shaper_fault)
+      .fault_o(shaper_fault),
+      .bucket_commit_i(bucket_commit)
   );
 
   hsk_tx #(

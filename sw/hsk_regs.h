@@ -35,6 +35,20 @@
 #define HSK_REG_GUARD_COMMIT    0x180u
 #define HSK_REG_SESS_UP_LO      0x200u
 #define HSK_REG_SESS_UP_HI      0x204u
+#define HSK_REG_ACL_READ_LO     0x300u
+#define HSK_REG_ACL_READ_HI     0x304u
+#define HSK_REG_ACL_WRITE_LO    0x308u
+#define HSK_REG_ACL_WRITE_HI    0x30Cu
+#define HSK_REG_ACL_ATOMIC_LO   0x310u
+#define HSK_REG_ACL_ATOMIC_HI   0x314u
+#define HSK_REG_ACL_COMMIT      0x318u
+#define HSK_REG_BUCKET_RATE     0x340u
+#define HSK_REG_BUCKET_BURST    0x344u
+#define HSK_REG_DRR_QUANTUM     0x348u
+#define HSK_REG_BUCKET_COMMIT   0x34Cu
+#define HSK_REG_TAG_CAP_RD      0x380u
+#define HSK_REG_TAG_CAP_WR      0x384u
+#define HSK_REG_TAG_CAP_COMMIT  0x388u
 
 /* Sizes */
 #define HSK_ID_VALUE            0x48534B01u
@@ -44,6 +58,8 @@
 #define HSK_NUM_GUARD_WINDOWS   8u
 #define HSK_FAULT_LOG_DEPTH     16u
 #define HSK_PAGE_SHIFT          12u
+#define HSK_NUM_RD_TAGS         256u
+#define HSK_NUM_WR_TAGS         128u
 
 /* CTRL */
 #define HSK_CTRL_LINK_EN        0x00000001u
@@ -123,5 +139,32 @@
 #define HSK_GUARD_COMMIT_BUSY            0x00000001u
 #define HSK_GUARD_COMMIT_LAST_MASK       0x00003F00u
 #define HSK_GUARD_COMMIT_LAST_SHIFT      8u
+
+/* ACL_COMMIT, TAG_CAP_COMMIT */
+#define HSK_COMMIT_PART_MASK             0x0000003Fu
+#define HSK_COMMIT_PART_SHIFT            0u
+
+/* BUCKET_RATE: bytes per cycle with 16 fractional bits */
+#define HSK_BUCKET_RATE_MASK             0x00FFFFFFu
+#define HSK_BUCKET_RATE_FRAC_BITS        16u
+
+/* BUCKET_BURST, DRR_QUANTUM: bytes */
+#define HSK_BUCKET_BURST_MASK            0x0001FFFFu
+#define HSK_BUCKET_BURST_MAX             65536u
+#define HSK_DRR_QUANTUM_MASK             0x00000FFFu
+
+/* BUCKET_COMMIT */
+#define HSK_BUCKET_COMMIT_PART_MASK      0x0000003Fu
+#define HSK_BUCKET_COMMIT_PART_SHIFT     0u
+#define HSK_BUCKET_COMMIT_ENABLE         0x00010000u
+
+/* TAG_CAP_RD, TAG_CAP_WR */
+#define HSK_TAG_CAP_RD_MASK              0x000001FFu
+#define HSK_TAG_CAP_WR_MASK              0x000000FFu
+
+/* Reset settings */
+#define HSK_BUCKET_RATE_RESET            0x00FFFFFFu
+#define HSK_BUCKET_BURST_RESET           65536u
+#define HSK_DRR_QUANTUM_RESET            640u
 
 #endif /* HSK_REGS_H */

@@ -2,7 +2,8 @@ hsk_csr
 ~~~~~~~
 
 The CSR unit is the APB4 slave. It holds the global configuration, the staging registers for the
-fabric window table and the guard table, the fault log and the interrupt. The register map itself is
+fabric window table, the guard table, the source ACL, the token buckets and the tag caps, the fault
+log and the interrupt. The register map itself is
 in the interface specification.
 
 Every transfer completes in its access cycle (PREADY high), so read data and PSLVERR are decoded
@@ -27,6 +28,18 @@ setup phase in the first cycle after reset is served normally.
      - pulse
      - a partition number and all eight staged guard windows, the cycle after a write to
        ``GUARD_COMMIT``
+   * - ``acl_commit_o``
+     - pulse
+     - a partition number and its whole staged ACL row (read, write and atomic bits of 64 peers),
+       the cycle after a write to ``ACL_COMMIT``
+   * - ``bucket_commit_o``
+     - pulse
+     - a partition number, enable, rate, burst (clamped to 65,536) and quantum, the cycle after a
+       write to ``BUCKET_COMMIT``
+   * - ``cap_commit_o``
+     - pulse
+     - a partition number with its read and write tag caps, the cycle after a write to
+       ``TAG_CAP_COMMIT``
    * - ``irq_o``
      - level
      - OR of the enabled interrupt status bits
@@ -39,6 +52,11 @@ and then writes a commit register. The commit copies the staging registers into 
 so the unit that owns the table sees one complete entry in one cycle and never a half-written one.
 The staging registers keep their values after a commit, which lets software commit the same row to
 several partitions, or change one field and commit again.
+
+The shaping staging registers reset to values whose commit changes nothing: an all-ones ACL row,
+the largest rate and burst with the quantum of 640 bytes, and caps of the whole pool. The units
+keep the committed settings themselves (the ACL and caps in ingress, buckets and quanta in the
+shaper), so nothing here holds 64 copies, and committed settings cannot be read back.
 
 The guard swaps a committed row in at the next request frame boundary and keeps ``guard_busy_i``
 high until no access checked under the old row is in flight. Because the guard raises that flag a
