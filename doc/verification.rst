@@ -24,7 +24,7 @@ Testbench
      - Drives AW, W and AR from per-node stimulus queues with random valid delays, and random
        RREADY and BREADY. W beats follow the AW order. An atomic waits until its AXI ID is idle,
        and no request joins the ID of an open atomic. Each partition is kept within its tag caps
-       (4 reads and 2 writes by default, the reset share of each pool).
+       (4 reads and 2 writes by default, an equal share of each pool; the caps themselves reset to the whole pool).
    * - HBM model
      - AXI5 slave over a sparse byte memory. Random ready on AW, W and AR, random latency per
        request, and responses reordered across IDs but kept in order per ID. It executes
