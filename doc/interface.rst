@@ -1,0 +1,432 @@
+Hornshark-SUL interface specification
+=====================================
+
+Hornshark-SUL carries AXI loads, stores and atomics from an accelerator's fabric to the HBM of a
+peer node over Ethernet, and serves the peers' accesses to local HBM. One instance serves one
+Ethernet port and talks to up to 64 peers. Every access is checked twice: the initiator maps it
+through its fabric window table, and the target checks it against the windows of its partition
+before it reaches HBM. This document gives everything that is seen at the ports and registers. The
+microarchitecture is in the design document.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i`` (333 MHz in the reference flow), for all ports, and one
+active-low asynchronous reset, ``rst_ni``, for all logic including the APB port. While ``rst_ni`` is
+low no port accepts a transfer: every ready output (AWREADY, WREADY, ARREADY on the fabric, BREADY
+and RREADY on HBM, TREADY on MAC RX, PREADY on APB) and every valid output is low. Reset is released
+synchronously to ``clk_i`` by the system.
+
+After reset every table is empty and the link is disabled. Every fabric access gets DECERR until
+software writes fabric windows, every remote access is refused by the guard until software commits
+guard windows, and nothing is sent or received until software has written the incarnation and set
+``CTRL.LINK_EN``. A node that resets is seen by its peers as a node with a newer session (see
+Sessions): their requests outstanding to it end with SLVERR by their deadline, and traffic resumes
+without software action at the peers.
+
+The first cycle after ``rst_ni`` rises is an ordinary cycle. A transfer offered in it on any port is
+handled as in any later cycle (a fabric request then gets DECERR, because the tables are empty).
+
+Ports
+-----
+
+The port structs are type parameters of ``hsk_top`` (``fab_req_t``, ``fab_rsp_t``, ``hbm_req_t``,
+``hbm_rsp_t``, ``axis_req_t``, ``axis_rsp_t``, ``apb_req_t``, ``apb_rsp_t``) with defaults in
+``hsk_pkg``. Field names follow the AMBA names without the channel prefix.
+
+.. list-table:: Ports of hsk_top
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Protocol
+     - Notes
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock, reset
+     - one clock, asynchronous active-low reset
+   * - ``fab_req_i``, ``fab_rsp_o``
+     - slave
+     - AXI4 with AWATOP
+     - 1024-bit data, 48-bit address, 8-bit ID, AxUSER[5:0] = partition
+   * - ``hbm_req_o``, ``hbm_rsp_i``
+     - master
+     - AXI5
+     - 1024-bit data, 40-bit address, 8-bit ID, AWATOP, AxUSER[11:0] = {source peer, partition}
+   * - ``mac_tx_req_o``, ``mac_tx_rsp_i``
+     - master
+     - AXI4-Stream
+     - 1024-bit TDATA, TKEEP, TLAST; TUSER is 0
+   * - ``mac_rx_req_i``, ``mac_rx_rsp_o``
+     - slave
+     - AXI4-Stream
+     - 1024-bit TDATA, TKEEP, TLAST, TUSER = bad frame on the last beat
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - slave
+     - APB4
+     - 16-bit address, 32-bit data, PSTRB, PPROT
+   * - ``irq_o``
+     - out
+     - level
+     - high while an enabled interrupt status bit is set
+
+Fabric port
+-----------
+
+The fabric port accepts reads on AR, writes and atomics on AW and W, and answers on R and B. A
+request is confined to one naturally aligned 256-byte block. The accepted forms are INCR and WRAP
+bursts of any legal length and size, including narrow sizes, and FIXED bursts of one beat. A burst
+that crosses a 256-byte block, a FIXED burst longer than one beat, or any other form gets SLVERR.
+An atomic (AWATOP not zero) must be one beat of 1 to 32 bytes, aligned to its size, or it gets
+SLVERR. AWATOP follows AXI5: AtomicStore and AtomicLoad with the eight operations, AtomicSwap and
+AtomicCompare. As AXI5 requires, the fabric must not give an atomic the ID of any outstanding
+transaction; its R and B are returned under its AWID. W data is taken in AW order, and W is accepted only for an accepted AW.
+
+The partition is AxUSER[5:0]. The address is mapped through the 64-entry fabric window table: the
+lowest-numbered valid entry whose 4 KiB pages include the address gives the peer and the remote
+address (remote page plus the offset from the window base). An address that no entry maps gets
+DECERR and a fault-log entry.
+
+Each request holds a tag from the read pool (256 tags) or the write pool (128 tags) from acceptance
+until its response has been handshaken. A read takes a read tag, a write or AtomicStore a write tag,
+and an atomic that returns data one of each. A request whose pool is empty waits, and because AW and AR
+share one acceptance queue, AWREADY and ARREADY can both be low while it waits. Locally failed requests take a tag too, so their responses keep their
+place in the AXI ID order.
+
+R and B are returned in acceptance order per AXI ID (reads and writes ordered separately, as in
+AXI). Order between different IDs is free, and so is order between partitions, even under one ID.
+R beats of one burst are never interleaved with beats of another. A B is never returned before the
+last W beat of its write. A data-returning atomic gets its B and its R, each in its own channel's ID
+order.
+
+Network frames
+--------------
+
+Frames are standard Ethernet frames without FCS on the streams: the MAC appends the FCS and pads
+short frames on transmit, and strips the FCS on receive, reporting its status in TUSER on the last
+beat. Byte k of a frame is ``TDATA[8k+7:8k]`` of its beat. A frame is built of 32-byte slots, four
+to a beat. TKEEP marks whole slots on transmit. TVALID never drops between the first and the last
+beat of a transmitted frame. The receive path never applies backpressure: TREADY is high whenever
+the block is out of reset.
+
+A frame has at most 47 slots (1,504 bytes). Slot 0 holds the 14-byte Ethernet header and the
+18-byte link header. The remaining slots hold elements. An element kind of zero ends the elements,
+so MAC padding is ignored.
+
+Ethernet header
+~~~~~~~~~~~~~~~
+
+Bytes 0 to 5 hold the destination MAC address, 6 to 11 the source MAC address and 12 to 13 the
+EtherType (``ETYPE`` register), each in network byte order. Node p's MAC address is the 42-bit MAC
+prefix (``MAC_HI``, ``MAC_LO``) followed by the 6-bit peer number p. Frames whose destination or
+EtherType is not this node's are dropped and counted.
+
+Link header
+~~~~~~~~~~~
+
+Bytes 14 to 31 of slot 0 hold the link header. Fields are little-endian; the bit numbers below count
+from bit 0 of byte 14 (slot bit 112).
+
+.. list-table:: Link header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - version
+     - 1
+   * - 5:4
+     - class
+     - 0 request, 1 response, 2 control
+   * - 11:6
+     - src_peer
+     - sender's peer number
+   * - 17:12
+     - dst_peer
+     - receiver's peer number
+   * - 37:18
+     - src_sess
+     - sender's session for this receiver: {incarnation[15:0], restart count[3:0]}
+   * - 57:38
+     - echo_sess
+     - the session the sender holds for the receiver
+   * - 58
+     - echo_valid
+     - the sender holds a session for the receiver
+   * - 74:59
+     - seq
+     - sequence number of this frame in its class's stream (0 in control frames)
+   * - 76:75
+     - req_ack_kind
+     - acknowledgement of the receiver's request stream: 0 none, 1 ACK, 2 NAK, 3 BUSY
+   * - 92:77
+     - req_ack_seq
+     - sequence number that the acknowledgement names
+   * - 94:93
+     - rsp_ack_kind
+     - acknowledgement of the receiver's response stream
+   * - 110:95
+     - rsp_ack_seq
+     - sequence number that the acknowledgement names
+   * - 127:111
+     - reserved
+     - 0
+   * - 143:128
+     - crc
+     - CRC-16 of slot 0 bytes 0 to 29
+
+The CRC-16 of a slot uses the polynomial 0x1021 with initial value 0xFFFF, no reflection and no final
+XOR (CRC-16/CCITT-FALSE). It is computed over bytes 0 to 29 of the slot in order, most significant
+bit of each byte first, and stored in bytes 30 (low byte) and 31 (high byte). The same CRC protects
+slot 0 and every element header slot.
+
+Element header
+~~~~~~~~~~~~~~
+
+Every element begins with a header slot. Fields are little-endian, bit 0 being bit 0 of the slot's
+byte 0.
+
+.. list-table:: Element header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - kind
+     - 0 end, 1 read request, 2 write request, 3 atomic request, 4 read response, 5 write
+       response, 6 atomic response
+   * - 9:4
+     - part
+     - partition of the initiator
+   * - 16:10
+     - wtag
+     - initiator's write tag (writes and atomics)
+   * - 18:17
+     - wgen
+     - generation of the write tag
+   * - 26:19
+     - rtag
+     - initiator's read tag (reads and data-returning atomics)
+   * - 28:27
+     - rgen
+     - generation of the read tag
+   * - 60:29
+     - block
+     - remote address bits 39:8 (the 256-byte block)
+   * - 68:61
+     - first_byte
+     - first byte touched within the block
+   * - 76:69
+     - last_byte
+     - last byte touched within the block (inclusive)
+   * - 82:77
+     - atop
+     - AWATOP of an atomic
+   * - 85:83
+     - asize
+     - AWSIZE of an atomic
+   * - 87:86
+     - status
+     - response status: 0 OKAY, 2 SLVERR
+   * - 239:88
+     - reserved
+     - 0
+   * - 255:240
+     - crc
+     - CRC-16 of header bytes 0 to 29
+
+The touched slots of a request are the block slots ``first_byte / 32`` to ``last_byte / 32``. The
+slots that follow a header are:
+
+.. list-table:: Element bodies
+   :header-rows: 1
+
+   * - Element
+     - Class
+     - Slots after the header
+   * - read request
+     - request
+     - none
+   * - write request
+     - request
+     - a 256-bit byte mask (bit i set when block byte i is written), then the touched data slots
+   * - atomic request
+     - request
+     - a byte mask of the operand bytes, then the touched data slots (operands)
+   * - read response
+     - response
+     - the touched data slots when the status is OKAY, none otherwise
+   * - write response
+     - response
+     - none
+   * - atomic response
+     - response
+     - the touched data slots (the old value) when the status is OKAY and the atomic returns data,
+       none otherwise
+
+A data slot carries a whole 32-byte block slot. Responses echo the partition, tags, generations,
+first byte and last byte of their request; their block field is zero. For example, a 64-byte write at block offset 0x30
+touches bytes 0x30 to 0x6F, so it carries the header, the mask and block slots 1 to 3, five slots in
+all; its read twin needs one slot and its read response four.
+
+Streams and acknowledgements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each pair of nodes runs two independent go-back-N streams in each direction, one for the request
+class and one for the response class, each with its own 16-bit sequence space. Control frames carry
+only slot 0 and are never sequenced or replayed.
+
+A receiver takes a request or response frame whose sequence number equals the next expected value
+of its (source, class) stream, and only when the whole frame is good: good FCS, every element CRC
+good, no element cut short by the frame's end, and, for request frames, every element able to
+reserve its resources at the target. An older frame is a duplicate: it is dropped and acknowledged
+again. A newer frame shows a gap: it is dropped and the gap is answered with one NAK. A frame that
+ends in any other way is discarded whole, and all its early effects are undone.
+
+Every frame (control frames too) carries one acknowledgement for each class of the receiver's
+streams. ACK(n) acknowledges every frame before n. NAK(n) asks for a replay from n. BUSY(n) says that
+frame n was refused for lack of resources at the target: the sender replays from n after the
+``BUSY_BACKOFF`` interval, and the receiver sends no gap NAK on that stream until frame n arrives
+again. Acknowledgements reach the wire within 16 cycles of the end of the frame they answer,
+piggybacked on a frame to that peer or in a control frame. Acknowledgement fields are used only from
+frames with a good link-header CRC, current sessions and good FCS.
+
+A sender replays from the named frame on NAK, after the backoff on BUSY, and from the oldest
+unacknowledged frame when the stream's retransmit timer (``RTX_TIMEOUT``) expires. After
+``RETRY_LIMIT`` expiries without progress the peer is marked down.
+
+Sessions
+~~~~~~~~
+
+A node's session with peer p is {incarnation, restart count}. Software writes a new incarnation,
+newer as a 20-bit serial number than the one of the previous boot (incrementing it is enough), before
+it sets ``CTRL.LINK_EN``. The restart count (per peer) advances whenever this node abandons its
+streams with p. Sessions are compared as 20-bit serial numbers.
+
+A frame whose source session is older than the one recorded for its sender is stale and dropped. A
+newer one means that the peer has abandoned its streams: the receiver records it, restarts its
+receive streams from that peer and its own send streams to it at sequence zero, and drops every
+response it still holds for that peer, without advancing its own restart count. A frame whose echo
+is not this node's current session for the sender (or that has no echo) carries no elements that are
+taken, and is answered with a control frame, at most once per retransmit interval per peer. A session
+is up once the peer's frames echo the current session. Until then only control frames are sent to
+that peer, once per retransmit interval while requests for it wait. The first frame from a peer that
+this node holds no session for is taken as a newer session.
+
+HBM port
+--------
+
+A peer's read is issued to HBM as soon as its element header has checked and the guard has passed
+it, before its frame ends, unless an older write or atomic from the same source that overlaps one of
+its 64-byte lines is still held or outstanding; then it waits for that write's B. If the frame is
+later discarded, the read's data is dropped and it is not answered. Writes and atomics are issued only
+after their frame has been accepted, in frame order per source.
+
+All writes from one source peer use HBM ID {2'b00, source}, atomics use {2'b01, source}, and reads use
+{1'b1, response unit}. An atomic waits until its source has no write outstanding, and later writes
+from that source wait for the atomic's B. Every HBM request has AxUSER = {source peer, partition},
+burst INCR, size 128 bytes and one or two beats covering the lines the access touches; writes carry
+byte strobes for exactly the touched bytes.
+
+The HBM network must provide ordered write observation for writes of one ID (the AXI5
+Ordered_Write_Observation property): the block relies on it for writes from one initiator to take
+effect in send order.
+
+Guard
+-----
+
+The target checks every access against its partition's eight guard windows. An access is allowed
+when it lies wholly inside one valid window (its first and last byte pages between base and limit,
+inclusive) whose permission bit for the access kind (read, write, atomic) is set. The HBM address is
+the window's relocation page plus the offset from its base. A refused access is answered with SLVERR
+and logged (partition, source peer, remote address) when its frame is accepted, and it never reaches
+HBM.
+
+Software changes a partition's windows by writing all eight into the staging row and then the
+partition number into ``GUARD_COMMIT``. The new row takes effect at the next request frame boundary,
+so every frame is checked against one table. ``GUARD_COMMIT.BUSY`` reads 1 until the row is in force
+and every access checked under the old row has been answered by HBM. Software must wait for BUSY to
+clear before it gives memory removed from a window to anyone else.
+
+Shaping
+-------
+
+Each partition's requests pass the source ACL (partition by peer, with read, write and atomic bits)
+and a token bucket before they are sent. A denied request completes with SLVERR and a fault-log
+entry. The bytes moved by a request, which the bucket and the deficit round-robin both count, are its
+charge: the wire bytes of its request element and of its expected response element, plus an allowance
+of 140 bytes for each. The allowance covers the 56 bytes of framing of a frame of its own (slot 0,
+FCS, preamble and inter-frame gap) and an 84-byte acknowledgement frame. A read of 256 bytes is
+therefore charged 32 + 140 + 288 + 140 = 600 bytes, and a write of 256 bytes 320 + 140 + 32 + 140 =
+632 bytes.
+
+The shaping target holds for backlogged partitions whose rates sum to at most the link rate, with
+mixed reads and writes. A write-only load is bounded by the 128 write tags at the round trip: at the
+pod's 2.5 µs round trip it carries about 54 charged bytes per cycle, so it cannot reach the line
+rate, and the accuracy target does not apply above that.
+
+Where requests meet
+-------------------
+
+.. list-table:: Outcome of requests that meet on one address or resource
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two requests with the same AXI ID, same channel
+     - responses in acceptance order
+   * - Read and write with the same AXI ID
+     - free (separate channels)
+   * - Write, then read of an overlapping byte, same initiator (node and partition), same peer
+     - the read returns the write's data
+   * - Read, then write of an overlapping byte, same initiator
+     - free: the write may pass the read
+   * - Two writes from one initiator to one peer
+     - executed once each, in send order
+   * - Atomic and write from one initiator to one peer
+     - executed in send order
+   * - Accesses from different initiators (other partition or other node) to the same bytes
+     - order free; each access is executed whole (a 1024-bit HBM beat is not split)
+   * - Requests from different partitions for the same tags
+     - a partition at its tag cap waits at the channel; the fabric keeps each partition within its
+       caps, so one partition never blocks another's requests
+
+Errors
+------
+
+.. list-table:: Errors
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Unmapped fabric address
+     - DECERR, fault log
+   * - Burst crossing a 256-byte block, FIXED longer than one beat, bad atomic
+     - SLVERR
+   * - ACL denies
+     - SLVERR, fault log
+   * - Guard denies
+     - SLVERR at the initiator, fault log at the target
+   * - No target resources
+     - frame refused BUSY and replayed after the backoff
+   * - Bad FCS, truncation, element CRC error
+     - frame discarded, early effects undone, replayed after NAK or timer
+   * - Lost frame or acknowledgement
+     - NAK on the next gap, or retransmit timer
+   * - Peer down
+     - session restarted, outstanding requests to it end with SLVERR by their deadline, new requests
+       to it complete with SLVERR while it stays down, responses to it dropped
+   * - Peer reset or peer restart
+     - streams with that peer restart at zero, requests lost with the old streams end with SLVERR by
+       their deadline
+   * - Stale session or stale echo
+     - frame dropped
+   * - End-to-end deadline passes
+     - SLVERR; a late response is dropped
+
+A request that ends with SLVERR after it left the node may or may not have executed. Every other
+request executes exactly once.
+
+.. include:: registers.rst
