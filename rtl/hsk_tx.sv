@@ -4,7 +4,9 @@
 // The front end keeps a run going for one stream while the shaper or the target offers more for
 // the same peer, and at a run boundary a deficit counter splits the link between requests and the
 // response side (responses and control frames). Every sequenced frame is kept in the replay buffer
-// until its stream is acknowledged.
+// until its stream is acknowledged, and replayed from there go-back-N. A peer whose streams or
+// session probes go unanswered for the retry limit is marked down, and its grants then complete
+// here with SLVERR until its session comes up again.
 module hsk_tx
   import hsk_pkg::*;
 #(
@@ -81,9 +83,10 @@ module hsk_tx
   localparam int unsigned FrameOverheadSlots = 2;
   localparam int signed DeficitLimit = 64;
   localparam int unsigned DeficitW = 8;
-  // The ack control frame is raised this many cycles early so that its slot 0, a few cycles
-  // behind the request, is still built within the ack delay.
-  localparam int unsigned AckLead = 4;
+  // The ack control frame is raised this many cycles before the ack delay runs out. At idle it
+  // reaches TVALID six cycles after it is raised, and rx takes up to three cycles from the frame
+  // end to ack_pending.
+  localparam int unsigned AckLead = 9;
   localparam int unsigned AckTrigger = (Cfg.AckDelay > AckLead) ? Cfg.AckDelay - AckLead : 1;
   localparam int unsigned AckAgeW = $clog2(AckTrigger + 1);
   localparam logic [1:0] SessAgeReady = 2'd2;
@@ -106,6 +109,46 @@ module hsk_tx
   logic release_valid;
   logic release_rsp;
   logic [6:0] release_lines;
+  logic [1:0] beat_slots;
+  logic [NumStreams-1:0] hold;
+  logic [NumPeers-1:0] expired;
+  logic restart_valid;
+  logic [PeerW-1:0] restart_peer;
+
+  // replay frames
+  logic rp_active;
+  logic [StreamW-1:0] rp_stream;
+  logic rp_valid;
+  logic [Cfg.SeqW-1:0] rp_seq;
+  logic [LineW-1:0] rp_line;
+  logic rp_start;
+  logic rp_read;
+  logic [LineW-1:0] rp_next;
+  logic rp_eof;
+  logic [1:0] rp_slots;
+  logic [DataW-1:0] rp_data;
+
+  // timers
+  logic [TimerW-1:0] rtx_quarter_q;
+  logic [TimerW-1:0] backoff_quarter_q;
+  logic rtx_tick;
+  logic backoff_tick;
+
+  // peers down
+  logic [NumPeers-1:0] sess_ok;
+  logic [MaxPeers-1:0] sess_ok_wide;
+  logic [NumPeers-1:0] down_q;
+  logic [NumPeers-1:0] up_seen_q;
+  logic [NumPeers-1:0][RetryW-1:0] probes_q;
+  logic [NumPeers-1:0] probes_out_q;
+  logic [NumPeers-1:0] down_want;
+  logic down_fire;
+  logic [PeerIdxW-1:0] down_peer;
+  logic take_lerr;
+  logic lerr_valid_q;
+  cpl_lerr_t lerr_q;
+  logic fault_valid_q;
+  fault_t fault_q;
 
   // replay buffer
   logic alloc_valid;
@@ -210,16 +253,35 @@ module hsk_tx
     end
   end
 
+  // A peer that is down counts as out of session until its session comes up again.
+  assign sess_ok = sess_up_i[NumPeers-1:0] & ~down_q;
+  always_comb begin
+    sess_ok_wide = '0;
+    sess_ok_wide[NumPeers-1:0] = sess_ok;
+  end
+
   assign req_ok = running_q && grant_valid_i && cfg_i.link_en && fetch_room && peer_in_range(
       grant_i.peer
-  ) && sess_up_i[grant_i.peer] && win_ok[stream_of(
+  ) && sess_ok_wide[grant_i.peer] && win_ok[stream_of(
+      grant_i.peer, 1'b0
+  )] && !hold[stream_of(
       grant_i.peer, 1'b0
   )] && avail[0] >= LineCountW'(grant_rsv);
+
+  // A response to a peer that is down is taken and then dropped at the packer, which releases its
+  // data unit.
   assign rsp_ok = running_q && rsp_valid_i && cfg_i.link_en && fetch_room && peer_in_range(
       rsp_i.peer
-  ) && sess_up_i[rsp_i.peer] && win_ok[stream_of(
+  ) && (sess_ok_wide[rsp_i.peer] || down_q[PeerIdxW'(rsp_i.peer)]) && win_ok[stream_of(
+      rsp_i.peer, 1'b1
+  )] && !hold[stream_of(
       rsp_i.peer, 1'b1
   )] && avail[1] >= LineCountW'(rsp_rsv);
+
+  // grants to a peer that is down complete here
+  assign take_lerr = running_q && grant_valid_i && cfg_i.link_en && peer_in_range(
+      grant_i.peer
+  ) && down_q[PeerIdxW'(grant_i.peer)];
   assign ctrl_ok = running_q && ctrl_pick_valid_q && cfg_i.link_en && fetch_room;
 
   // -------------------------------------------------------------------------
@@ -253,7 +315,7 @@ module hsk_tx
   assign take_slots = take_req ? grant_slots : (take_rsp ? rsp_slots : 4'd0);
   assign take_rsv = take_req ? grant_rsv : (take_rsp ? rsp_rsv : 2'd0);
 
-  assign grant_ready_o = take_req;
+  assign grant_ready_o = take_req || take_lerr;
   assign rsp_ready_o = take_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,11 +338,15 @@ module hsk_tx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
-    end else if (take_valid) begin
+    end else if (take_valid || rp_start || rp_read) begin
       int signed cost;
+      int signed replay_cost;
       int signed next;
-      cost = int'(take_slots) + (take_first ? int'(FrameOverheadSlots) : 0);
+      cost = take_valid ? int'(take_slots) + (take_first ? int'(FrameOverheadSlots) : 0) : 0;
       next = take_req ? int'(deficit_q) + cost : int'(deficit_q) - cost;
+      // replayed frames count for their class, a whole line at a time
+      replay_cost = (rp_start ? int'(FrameOverheadSlots) : 0) + (rp_read ? int'(SlotsPerBeat) : 0);
+      next = rp_stream[0] ? next - replay_cost : next + replay_cost;
       if (next > DeficitLimit) next = DeficitLimit;
       if (next < -DeficitLimit) next = -DeficitLimit;
       deficit_q <= DeficitW'(next);
@@ -292,6 +358,20 @@ module hsk_tx
   // -------------------------------------------------------------------------
 
   assign tick = interval_q >= cfg_i.rtx_timeout;
+
+  // quarter-interval ticks for the stream timers and the BUSY backoff
+  assign rtx_tick = rtx_quarter_q >= (cfg_i.rtx_timeout >> 2);
+  assign backoff_tick = backoff_quarter_q >= (cfg_i.busy_backoff >> 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rtx_quarter_q <= '0;
+      backoff_quarter_q <= '0;
+    end else begin
+      rtx_quarter_q <= rtx_tick ? '0 : rtx_quarter_q + 1'b1;
+      backoff_quarter_q <= backoff_tick ? '0 : backoff_quarter_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,11 +388,14 @@ module hsk_tx
     logic ack_seen;
     logic sess_due;
     logic ack_due;
+    logic probing;
 
+    // A peer that is down is probed even with nothing waiting for it, so that its return is seen.
     assign issued = take_ctrl && ctrl_pick_q == PeerIdxW'(peer);
     assign ack_seen = pack_ack_sent && pack_ack_peer == PeerW'(peer);
+    assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_q[peer];
     assign sess_due = sess_age_q[peer] == SessAgeReady &&
-        ((peer_wanted_i[peer] && !sess_up_i[peer]) || answer_q[peer]);
+        (((peer_wanted_i[peer] || down_q[peer]) && !sess_up_i[peer]) || answer_q[peer]);
     assign ack_due = ack_pending_i[peer] && ack_age_q[peer] >= AckAgeW'(AckTrigger);
     assign ctrl_due[peer] = cfg_i.link_en && !ctrl_wait_q[peer] && (sess_due || ack_due);
 
@@ -336,6 +419,21 @@ module hsk_tx
         // A control frame in the pipeline holds back the next one until its slot 0 is built.
         if (issued) ctrl_wait_q[peer] <= 1'b1;
         else if (ack_seen || !cfg_i.link_en) ctrl_wait_q[peer] <= 1'b0;
+      end
+    end
+
+    // unanswered session probes
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        probes_q[peer] <= '0;
+        probes_out_q[peer] <= 1'b0;
+      end else if (sess_up_i[peer] || down_q[peer] ||
+                   (down_fire && down_peer == PeerIdxW'(peer))) begin
+        probes_q[peer] <= '0;
+        probes_out_q[peer] <= 1'b0;
+      end else if (issued && probing) begin
+        if (probes_q[peer] == cfg_i.retry_limit) probes_out_q[peer] <= 1'b1;
+        else probes_q[peer] <= probes_q[peer] + 1'b1;
       end
     end
   end
@@ -370,17 +468,86 @@ module hsk_tx
   end
 
   // -------------------------------------------------------------------------
+  // Peers down
+  // -------------------------------------------------------------------------
+
+  // One peer is given up a cycle, never in a cycle with a session restart from rx, because both
+  // reach the replay control through its one restart port.
+  assign down_want = (expired | probes_out_q) & ~down_q;
+
+  always_comb begin
+    down_fire = 1'b0;
+    down_peer = '0;
+    for (int peer = NumPeers - 1; peer >= 0; peer--) begin
+      if (down_want[peer]) begin
+        down_fire = 1'b1;
+        down_peer = PeerIdxW'(peer);
+      end
+    end
+    if (sess_restart_valid_i) down_fire = 1'b0;
+  end
+
+  assign restart_valid = sess_restart_valid_i || down_fire;
+  assign restart_peer  = sess_restart_valid_i ? sess_restart_peer_i : PeerW'(down_peer);
+
+  // A peer stays down until its session comes up again, which rx shows as a rising sess_up.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_q <= '0;
+      up_seen_q <= '0;
+    end else begin
+      up_seen_q <= sess_up_i[NumPeers-1:0];
+      for (int unsigned peer = 0; peer < NumPeers; peer++) begin
+        if (down_fire && down_peer == PeerIdxW'(peer)) down_q[peer] <= 1'b1;
+        else if (sess_up_i[peer] && !up_seen_q[peer]) down_q[peer] <= 1'b0;
+      end
+    end
+  end
+
+  assign peer_down_valid_o = down_fire;
+  assign peer_down_peer_o  = PeerW'(down_peer);
+
+  // local errors and fault reports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lerr_valid_q <= 1'b0;
+      lerr_q <= '0;
+      fault_valid_q <= 1'b0;
+      fault_q <= '0;
+    end else begin
+      lerr_valid_q <= take_lerr;
+      if (take_lerr) begin
+        lerr_q.qid <= grant_i.qid;
+        lerr_q.status <= RespSlvErr;
+      end
+      fault_valid_q <= restart_valid;
+      if (restart_valid) begin
+        fault_q <= '0;
+        fault_q.code <= sess_restart_valid_i ? FaultSessRestart : FaultPeerDown;
+        fault_q.peer <= restart_peer;
+      end
+    end
+  end
+
+  assign lerr_valid_o = lerr_valid_q;
+  assign lerr_o = lerr_q;
+  assign fault_valid_o = fault_valid_q;
+  assign fault_o = fault_q;
+
+  // -------------------------------------------------------------------------
   // Peers blocked at the shaper
   // -------------------------------------------------------------------------
 
+  // Grants to a peer that is down are taken at once, so that peer is not blocked.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_blocked_q <= '1;
     end else begin
       for (int unsigned peer = 0; peer < MaxPeers; peer++) begin
         if (peer < NumPeers) begin
-          peer_blocked_q[peer] <= !cfg_i.link_en || !sess_up_i[peer] ||
-              !win_ok[stream_of(PeerW'(peer), 1'b0)] || avail[0] < LineCountW'(MaxElemLines);
+          peer_blocked_q[peer] <= !cfg_i.link_en || (!down_q[peer] && (!sess_up_i[peer] ||
+              !win_ok[stream_of(PeerW'(peer), 1'b0)] || hold[stream_of(PeerW'(peer), 1'b0)] ||
+              avail[0] < LineCountW'(MaxElemLines)));
         end else begin
           peer_blocked_q[peer] <= 1'b1;
         end
@@ -443,9 +610,9 @@ module hsk_tx
       .clk_i,
       .rst_ni,
       .cfg_i,
-      .sess_up_i,
-      .restart_valid_i (sess_restart_valid_i),
-      .restart_peer_i  (sess_restart_peer_i),
+      .sess_up_i       (sess_ok_wide),
+      .restart_valid_i (restart_valid),
+      .restart_peer_i  (restart_peer),
       .elem_valid_i    (elem_valid),
       .elem_ready_o    (elem_ready),
       .elem_more_i     (elem_more),
@@ -473,6 +640,17 @@ module hsk_tx
       .release_valid_o (release_valid),
       .release_rsp_o   (release_rsp),
       .release_lines_o (release_lines),
+      .beat_slots_o    (beat_slots),
+      .rp_active_i     (rp_active),
+      .rp_stream_i     (rp_stream),
+      .rp_valid_i      (rp_valid),
+      .rp_seq_i        (rp_seq),
+      .rsp_first_i     (deficit_q >= 0),
+      .rp_start_o      (rp_start),
+      .rp_read_o       (rp_read),
+      .rp_eof_i        (rp_eof),
+      .rp_slots_i      (rp_slots),
+      .rp_data_i       (rp_data),
       .mac_tx_req_o,
       .mac_tx_rsp_i
   );
@@ -503,8 +681,22 @@ module hsk_tx
       .beat_last_i    (beat_last),
       .ack_in_valid_i,
       .ack_in_i,
-      .restart_valid_i(sess_restart_valid_i),
-      .restart_peer_i (sess_restart_peer_i),
+      .restart_valid_i(restart_valid),
+      .restart_peer_i (restart_peer),
+      .rtx_tick_i     (rtx_tick),
+      .backoff_tick_i (backoff_tick),
+      .retry_limit_i  (cfg_i.retry_limit),
+      .hold_o         (hold),
+      .expired_o      (expired),
+      .rp_active_o    (rp_active),
+      .rp_stream_o    (rp_stream),
+      .rp_valid_o     (rp_valid),
+      .rp_seq_o       (rp_seq),
+      .rp_line_o      (rp_line),
+      .rp_start_i     (rp_start),
+      .rp_read_i      (rp_read),
+      .rp_next_i      (rp_next),
+      .rp_eof_i       (rp_eof),
       .alloc_valid_o  (alloc_valid),
       .alloc_line_i   (alloc_line),
       .alloc_eof_o    (alloc_eof),
@@ -518,8 +710,6 @@ module hsk_tx
       .look_eof_i     (look_eof)
   );
 
-  // Replay reads come with go-back-N, so the read port is idle for now.
-  /* verilator lint_off PINCONNECTEMPTY */
   hsk_tx_replay_buf #(
       .Cfg(Cfg)
   ) u_replay_buf (
@@ -528,6 +718,7 @@ module hsk_tx
       .alloc_valid_i(alloc_valid),
       .alloc_line_o (alloc_line),
       .alloc_eof_i  (alloc_eof),
+      .alloc_slots_i(beat_slots),
       .alloc_data_i (beat_data),
       .link_valid_i (link_valid),
       .link_line_i  (link_line),
@@ -537,24 +728,18 @@ module hsk_tx
       .look_line_i  (look_line),
       .look_next_o  (look_next),
       .look_eof_o   (look_eof),
-      .rd_valid_i   (1'b0),
-      .rd_line_i    ('0),
-      .rd_data_o    ()
+      .rd_valid_i   (rp_read),
+      .rd_line_i    (rp_line),
+      .rd_next_o    (rp_next),
+      .rd_eof_o     (rp_eof),
+      .rd_slots_o   (rp_slots),
+      .rd_data_o    (rp_data)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // not built yet: peer-down after the retry limit, local errors and faults
-  assign peer_down_valid_o = 1'b0;
-  assign peer_down_peer_o = '0;
-  assign lerr_valid_o = 1'b0;
-  assign lerr_o = '0;
-  assign fault_valid_o = 1'b0;
-  assign fault_o = '0;
 
 `ifndef SYNTHESIS
   a_grant_in_session :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_ready_o |-> grant_valid_i && sess_up_i[grant_i.peer])
+      grant_ready_o && !take_lerr |-> grant_valid_i && sess_up_i[grant_i.peer])
   else $error("hsk_tx: grant accepted for a peer without session");
   a_one_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_req, take_rsp, take_ctrl}))
@@ -568,6 +753,19 @@ module hsk_tx
   a_no_take_link_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_valid |-> cfg_i.link_en)
   else $error("hsk_tx: element taken with the link disabled");
+  a_lerr_only_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_lerr |-> !take_req)
+  else $error("hsk_tx: grant both sent and completed locally");
+  a_down_not_with_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(down_fire && sess_restart_valid_i))
+  else $error("hsk_tx: peer given up in a cycle with a session restart");
+  a_no_take_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && hold[stream_of(
+      grant_i.peer, 1'b0
+  )]) && !(take_rsp && hold[stream_of(
+      rsp_i.peer, 1'b1
+  )]))
+  else $error("hsk_tx: element taken for a stream waiting for its replay");
   a_run_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       run_active_q |-> int'(run_slots_q) <= int'(MaxRunSlots))

@@ -4,7 +4,8 @@
 // head element join the held slots, and a full beat is pushed only once a later slot of the frame
 // exists, so the held slots can still become the last beat. Once a frame is on the wire we close
 // it whenever the output would run dry, which keeps TVALID high inside every frame without ever
-// waiting for data that is not yet fetched.
+// waiting for data that is not yet fetched. A replayed frame gets a fresh slot 0 and reads the
+// rest of its lines from the replay buffer, one a cycle, as fast as the output drains.
 module hsk_tx_pack
   import hsk_pkg::*;
 #(
@@ -59,6 +60,18 @@ module hsk_tx_pack
     output logic                                   release_valid_o,
     output logic                                   release_rsp_o,
     output logic        [          6:0]            release_lines_o,
+    output logic        [          1:0]            beat_slots_o,
+    // replay frames
+    input  logic                                   rp_active_i,
+    input  logic        [  StreamW-1:0]            rp_stream_i,
+    input  logic                                   rp_valid_i,
+    input  logic        [     SeqW-1:0]            rp_seq_i,
+    input  logic                                   rsp_first_i,
+    output logic                                   rp_start_o,
+    output logic                                   rp_read_o,
+    input  logic                                   rp_eof_i,
+    input  logic        [          1:0]            rp_slots_i,
+    input  logic        [    DataW-1:0]            rp_data_i,
     // MAC TX
     output axis_req_t                              mac_tx_req_o,
     input  axis_rsp_t                              mac_tx_rsp_i
@@ -115,6 +128,28 @@ module hsk_tx_pack
   fclass_e cand_class;
   logic cand_drop;
   logic cand_blocked;
+  logic cand_ok;
+
+  // replay frame
+  logic [PeerW-1:0] rp_peer;
+  fclass_e rp_class;
+  logic rp_wins;
+  logic rp_last_q;
+  logic rp_go;
+  logic rp_start;
+  logic rp_read;
+  logic rp_room;
+  logic rp_push;
+  axis_t rp_beat;
+  logic rp_frame_q;
+  logic rp_more_q;
+  logic rp_read_done_q;
+  logic rp_pend_q;
+  logic rp_pend_first_q;
+  logic rp_pend_last_q;
+  logic [1:0] rp_pend_slots_q;
+  logic [PeerW-1:0] s0_peer;
+  fclass_e s0_class;
 
   // slots of this cycle
   logic [3:0] remaining;
@@ -152,24 +187,39 @@ module hsk_tx_pack
   assign cand_peer = elem_valid_i ? elem_peer_i : stage_peer_i;
   assign cand_class = elem_valid_i ? elem_class_i : stage_class_i;
   assign cand_drop = !cfg_i.link_en || (cand_class != ClassCtrl && !sess_up_i[cand_peer]);
-  assign cand_blocked = restart_valid_i && restart_peer_i == cand_peer;
+  assign cand_blocked = (restart_valid_i && restart_peer_i == cand_peer) ||
+      (rp_active_i && cand_class != ClassCtrl && rp_peer == cand_peer && rp_class == cand_class);
+  assign cand_ok = cand_valid && !cand_drop && !cand_blocked;
+
+  // A replayed frame goes ahead of a new frame of its own side of the link, and of the other side
+  // when its side is behind. A due control frame still goes first, and replayed and new frames
+  // alternate while both wait, so a long replay never holds up the element queue for more than
+  // one frame.
+  assign rp_peer = PeerW'(rp_stream_i[StreamW-1:1]);
+  assign rp_class = rp_stream_i[0] ? ClassRsp : ClassReq;
+  assign rp_wins = !cand_ok || (!rp_last_q && cand_class != ClassCtrl &&
+      ((cand_class != ClassReq) == rp_stream_i[0] || rp_stream_i[0] == rsp_first_i));
+  assign rp_go = rp_valid_i && rp_wins && !slot0_pending_q;
+  assign s0_peer = rp_go ? rp_peer : cand_peer;
+  assign s0_class = rp_go ? rp_class : cand_class;
 
   // slot 0
   always_comb begin
     eth_hdr_t  eth;
     link_hdr_t link;
-    eth.dst = peer_mac(cfg_i.mac_prefix, cand_peer);
+    eth.dst = peer_mac(cfg_i.mac_prefix, s0_peer);
     eth.src = peer_mac(cfg_i.mac_prefix, cfg_i.own_peer);
     eth.etype = cfg_i.etype;
     link = '0;
     link.version = 4'(LinkVersion);
-    link.fclass = cand_class;
+    link.fclass = s0_class;
     link.src_peer = cfg_i.own_peer;
-    link.dst_peer = cand_peer;
+    link.dst_peer = s0_peer;
     link.src_sess = link_state_i.own_sess;
     link.echo_sess = link_state_i.peer_sess;
     link.echo_valid = link_state_i.peer_sess_valid;
-    link.seq = (cand_class == ClassCtrl) ? '0 : SeqWireW'(start_seq_i);
+    if (rp_go) link.seq = SeqWireW'(rp_seq_i);
+    else link.seq = (cand_class == ClassCtrl) ? '0 : SeqWireW'(start_seq_i);
     link.req_ack_kind = link_state_i.req_kind;
     link.req_ack_seq = link_state_i.req_seq;
     link.rsp_ack_kind = link_state_i.rsp_kind;
@@ -187,9 +237,9 @@ module hsk_tx_pack
   };
 
 
-  assign link_peer_o = cand_peer;
-  assign ack_sent_valid_o = start;
-  assign ack_sent_peer_o = cand_peer;
+  assign link_peer_o = s0_peer;
+  assign ack_sent_valid_o = start || rp_start;
+  assign ack_sent_peer_o = s0_peer;
   assign start_valid_o = start && cand_class != ClassCtrl;
   assign start_stream_o = {PeerIdxW'(cand_peer), cand_class == ClassRsp};
 
@@ -229,13 +279,21 @@ module hsk_tx_pack
     close = 1'b0;
     hold_load = 1'b0;
     hold_shift = 1'b0;
+    rp_start = 1'b0;
+    rp_read = 1'b0;
 
-    if (!open_q) begin
-      // idle: drop what may not be sent, else open a frame for the next element
+    if (rp_frame_q) begin
+      // replayed frame: next line while the output keeps room for the line in flight
+      rp_read = rp_more_q && rp_room;
+    end else if (!open_q) begin
+      // idle: drop what may not be sent, else open a replayed frame or one for the next element
       if (elem_valid_i && cand_drop) begin
         drop = 1'b1;
         pop  = 1'b1;
-      end else if (cand_valid && !cand_drop && !cand_blocked) begin
+      end else if (rp_go) begin
+        rp_start = 1'b1;
+        rp_read  = rp_room;
+      end else if (cand_ok) begin
         start = 1'b1;
       end
     end else if (quad_q != '0 || (elem_valid_i && (fresh_q || !elem_first_i))) begin
@@ -268,7 +326,7 @@ module hsk_tx_pack
         push_count = hold_count_q;
         push_from_hold = 1'b1;
         close = 1'b1;
-        start = !cand_drop && !cand_blocked;
+        start = cand_ok && !(rp_valid_i && rp_wins);
       end
     end else if (!fresh_q && (must_push || (!on_wire_q && !stage_follows_i)) && out_room) begin
       // nothing more for this frame in time
@@ -281,6 +339,61 @@ module hsk_tx_pack
   end
 
   assign elem_ready_o = pop;
+
+  // -------------------------------------------------------------------------
+  // Replayed frames
+  // -------------------------------------------------------------------------
+
+  // A line read now is pushed next cycle, so it needs room after this cycle's push and pop. Once
+  // the first line is out, this keeps a line in the output or in flight until the last one, and
+  // TVALID stays high.
+  assign rp_room = int'(out_count) + int'(rp_pend_q) - int'(out_leaving) < int'(OutDepth);
+  assign rp_push = rp_pend_q;
+  assign rp_start_o = rp_start;
+  assign rp_read_o = rp_read;
+
+  always_comb begin
+    int unsigned count;
+    count = (rp_pend_last_q && rp_pend_slots_q != '0) ? int'(rp_pend_slots_q) : SlotsPerBeat;
+    rp_beat = '0;
+    rp_beat.data = rp_data_i;
+    if (rp_pend_first_q) rp_beat.data[SlotW-1:0] = slot0_pending_q ? slot0_built : hold_q[0];
+    for (int unsigned lane = 0; lane < SlotsPerBeat; lane++) begin
+      if (lane < count) rp_beat.keep[lane*SlotBytes+:SlotBytes] = '1;
+    end
+    rp_beat.last = rp_pend_last_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rp_last_q <= 1'b0;
+      rp_frame_q <= 1'b0;
+      rp_more_q <= 1'b0;
+      rp_read_done_q <= 1'b0;
+      rp_pend_q <= 1'b0;
+      rp_pend_first_q <= 1'b0;
+      rp_pend_last_q <= 1'b0;
+      rp_pend_slots_q <= '0;
+    end else begin
+      rp_pend_q <= rp_read;
+      if (rp_start) rp_last_q <= 1'b1;
+      else if (start) rp_last_q <= 1'b0;
+      if (rp_read) begin
+        rp_pend_first_q <= rp_start || !rp_read_done_q;
+        rp_pend_last_q  <= rp_eof_i;
+        rp_pend_slots_q <= rp_slots_i;
+      end
+      if (rp_start) begin
+        rp_frame_q <= 1'b1;
+        rp_more_q <= !(rp_read && rp_eof_i);
+        rp_read_done_q <= rp_read;
+      end else begin
+        if (rp_read) rp_read_done_q <= 1'b1;
+        if (rp_read && rp_eof_i) rp_more_q <= 1'b0;
+        if (rp_push && rp_pend_last_q) rp_frame_q <= 1'b0;
+      end
+    end
+  end
 
   // beat to the output
   always_comb begin
@@ -312,7 +425,7 @@ module hsk_tx_pack
       frame_beats_q <= '0;
       slot0_pending_q <= 1'b0;
     end else begin
-      slot0_pending_q <= start;
+      slot0_pending_q <= start || rp_start;
       if (take) begin
         fresh_q <= 1'b0;
         quad_q  <= pop ? '0 : quad_q + 1'b1;
@@ -345,7 +458,7 @@ module hsk_tx_pack
   end
 
   always_ff @(posedge clk_i) begin
-    if (start) begin
+    if (start || rp_start) begin
       hold_q <= '0;
       slot0_raw_q <= slot0_raw;
       crc_fixed_q <= crc_fixed;
@@ -364,6 +477,7 @@ module hsk_tx_pack
   assign beat_first_o = frame_beats_q == '0;
   assign beat_last_o  = push_last;
   assign beat_data_o  = out_beat.data;
+  assign beat_slots_o = push_count[1:0];
 
   always_comb begin
     release_valid_o = 1'b0;
@@ -391,9 +505,9 @@ module hsk_tx_pack
   ) u_out (
       .clk_i,
       .rst_ni,
-      .push_valid_i(push),
+      .push_valid_i(push || rp_push),
       .push_ready_o(out_push_ready),
-      .push_data_i (out_beat),
+      .push_data_i (rp_push ? rp_beat : out_beat),
       .pop_valid_o (out_valid),
       .pop_ready_i (mac_tx_rsp_i.tready),
       .pop_data_o  (out_head),
@@ -414,6 +528,13 @@ module hsk_tx_pack
     else if (out_leaving) wire_in_frame_q <= !out_head.last;
   end
 
+  a_replay_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_frame_q |-> !open_q && !start && !push && !drop)
+  else $error("hsk_tx_pack: new frame activity inside a replayed frame");
+  a_replay_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_push |-> out_push_ready)
+  else $error("hsk_tx_pack: replayed beat without room");
   a_tvalid_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wire_in_frame_q |-> out_valid)
   else $error("hsk_tx_pack: TVALID dropped inside a frame");

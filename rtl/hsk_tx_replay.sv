@@ -1,9 +1,12 @@
-// Replay control: sequence numbers, per-stream frame chains, acknowledgements and line accounting.
+// Replay control: sequence numbers, frame chains, acknowledgements, go-back-N and line accounting.
 //
 // Each (peer, class) stream keeps its next sequence number, the frames sent but not acknowledged,
 // and the frames acknowledged whose lines are still to be returned. A stream's lines form one
 // chain from its oldest unreturned frame to the frame being built. A cumulative acknowledgement
 // moves frames from unacknowledged to returnable, and a walker hands their lines back one a cycle.
+// A NAK, a BUSY after its backoff or a timer expiry marks the stream for replay, and one replay
+// engine at a time locks a stream and hands its chain to the packer from the oldest unacknowledged
+// frame to the newest.
 module hsk_tx_replay
   import hsk_pkg::*;
 #(
@@ -45,6 +48,22 @@ module hsk_tx_replay
     input  ack_in_t                              ack_in_i,
     input  logic                                 restart_valid_i,
     input  logic    [     PeerW-1:0]             restart_peer_i,
+    // retransmit timers and backoff, ticking every quarter interval
+    input  logic                                 rtx_tick_i,
+    input  logic                                 backoff_tick_i,
+    input  logic    [    RetryW-1:0]             retry_limit_i,
+    output logic    [NumStreams-1:0]             hold_o,
+    output logic    [  NumPeers-1:0]             expired_o,
+    // replay frames to the packer
+    output logic                                 rp_active_o,
+    output logic    [   StreamW-1:0]             rp_stream_o,
+    output logic                                 rp_valid_o,
+    output logic    [      SeqW-1:0]             rp_seq_o,
+    output logic    [     LineW-1:0]             rp_line_o,
+    input  logic                                 rp_start_i,
+    input  logic                                 rp_read_i,
+    input  logic    [     LineW-1:0]             rp_next_i,
+    input  logic                                 rp_eof_i,
     // replay buffer
     output logic                                 alloc_valid_o,
     input  logic    [     LineW-1:0]             alloc_line_i,
@@ -64,6 +83,10 @@ module hsk_tx_replay
   // a stream never holds more frames than lines
   localparam int unsigned MaxFrames = (Window < NumLines) ? Window : NumLines;
   localparam int unsigned FrameCntW = $clog2(MaxFrames + 1);
+  // Timers count quarter intervals from a free-running tick, so an expiry comes between 1 and 1.25
+  // intervals after the timer was restarted.
+  localparam int unsigned ExpiryTicks = 5;
+  localparam int unsigned AgeW = $clog2(ExpiryTicks + 1);
 
   // per-stream state
   logic [SeqW-1:0] seq_q[NumStreams];
@@ -95,6 +118,33 @@ module hsk_tx_replay
   logic [1:0] ack_hit;
   logic [1:0][StreamW-1:0] ack_stream;
   logic [1:0][FrameCntW-1:0] ack_count;
+
+  // go-back-N per stream
+  logic [NumStreams-1:0] want_q;
+  logic [NumStreams-1:0] backoff_q;
+  logic [AgeW-1:0] age_q[NumStreams];
+  logic [AgeW-1:0] backoff_age_q[NumStreams];
+  logic [RetryW-1:0] tries_q[NumStreams];
+  logic [NumStreams-1:0] expired_q;
+  logic [1:0] ack_nak;
+  logic [1:0] ack_busy;
+  logic [NumStreams-1:0] restarting;
+  logic [NumStreams-1:0] ended_any;
+
+  // replay engine
+  logic rp_active_q;
+  logic [StreamW-1:0] rp_stream_q;
+  logic [LineW-1:0] rp_line_q;
+  logic [SeqW-1:0] rp_seq_q;
+  logic rp_in_frame_q;
+  logic rp_abort_q;
+  logic [NumStreams-1:0] rp_ready;
+  logic [StreamW-1:0] rp_pick;
+  logic [StreamW-1:0] rp_last_q;
+  logic rp_pick_valid;
+  logic rp_frame_end;
+  logic rp_done;
+  logic [NumStreams-1:0] locked;
 
   // appends, always to the stream being built
   logic append_to_chain;
@@ -153,7 +203,7 @@ module hsk_tx_replay
     logic [SeqW-1:0] base;
     logic [SeqW-1:0] advance;
     logic [FrameCntW-1:0] ended;
-    logic restarting;
+    logic peer_restarts;
 
     assign kind = (cls == 0) ? ack_in_i.req_kind : ack_in_i.rsp_kind;
     assign next_expected = (cls == 0) ? SeqW'(ack_in_i.req_seq) : SeqW'(ack_in_i.rsp_seq);
@@ -162,18 +212,25 @@ module hsk_tx_replay
     assign advance = next_expected - base;
     assign ended = unacked_q[ack_stream[cls]] -
         FrameCntW'(building_q && build_stream_q == ack_stream[cls]);
-    assign restarting = restart_valid_i && restart_peer_i == ack_in_i.peer;
-    assign ack_hit[cls] = ack_in_valid_i && kind != AckNone && !restarting &&
-        int'(ack_in_i.peer) < NumPeers && advance != '0 && int'(advance) <= int'(ended);
+    assign peer_restarts = restart_valid_i && restart_peer_i == ack_in_i.peer;
+    logic usable;
+    // An acknowledgement naming a frame outside the outstanding window is ignored.
+    assign usable = ack_in_valid_i && kind != AckNone && !peer_restarts &&
+        int'(ack_in_i.peer) < NumPeers && int'(advance) <= int'(ended);
+    assign ack_hit[cls] = usable && advance != '0;
     assign ack_count[cls] = FrameCntW'(advance);
+    assign ack_nak[cls] = usable && kind == AckNak && int'(advance) < int'(ended);
+    assign ack_busy[cls] = usable && kind == AckBusy && int'(advance) < int'(ended);
   end
 
   // -------------------------------------------------------------------------
   // Walker
   // -------------------------------------------------------------------------
 
+  // The walker stays off a stream while it is replayed, because the replay reads its chain.
   for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_returnable
-    assign returnable_any[stream] = returnable_q[stream] != '0;
+    assign locked[stream] = rp_active_q && rp_stream_q == StreamW'(stream);
+    assign returnable_any[stream] = returnable_q[stream] != '0 && !locked[stream];
   end
 
   // round robin after the stream walked last, as two lowest-set-bit picks
@@ -189,7 +246,7 @@ module hsk_tx_replay
     end
   end
 
-  assign walk_valid = returnable_q[walk_stream_q] != '0;
+  assign walk_valid = returnable_any[walk_stream_q];
   assign walk_line = head_q[walk_stream_q];
   assign walk_empties = walk_line == tail_q[walk_stream_q];
   assign walk_eof = look_eof_i;
@@ -204,6 +261,155 @@ module hsk_tx_replay
     end else if (!walk_valid) begin
       walk_stream_q <= walk_pick;
     end
+  end
+
+  // -------------------------------------------------------------------------
+  // Replay engine
+  // -------------------------------------------------------------------------
+
+  // A stream can be replayed once the walker has returned its acknowledged frames, so that the
+  // head of its chain is the first line of its oldest unacknowledged frame.
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_rp_ready
+    assign restarting[stream] = restart_valid_i && int'(restart_peer_i) < NumPeers &&
+        PeerIdxW'(restart_peer_i) == PeerIdxW'(stream >> 1);
+    assign ended_any[stream] = int'(unacked_q[stream]) >
+        int'(building_q && build_stream_q == StreamW'(stream));
+    assign rp_ready[stream] = want_q[stream] && !backoff_q[stream] && ended_any[stream] &&
+        returnable_q[stream] == '0 && !restarting[stream];
+  end
+
+  always_comb begin
+    logic [NumStreams-1:0] upper;
+    logic [NumStreams-1:0] lowest;
+    upper = rp_ready & (({NumStreams{1'b1}} << rp_last_q) << 1);
+    if (upper != '0) lowest = upper & (~upper + 1'b1);
+    else lowest = rp_ready & (~rp_ready + 1'b1);
+    rp_pick_valid = !rp_active_q && rp_ready != '0;
+    rp_pick = '0;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      if (lowest[stream]) rp_pick = rp_pick | StreamW'(stream);
+    end
+  end
+
+  assign rp_frame_end = rp_read_i && rp_eof_i;
+  assign rp_done = rp_active_q && ((rp_frame_end && (rp_seq_q + 1'b1 == seq_q[rp_stream_q] ||
+      rp_abort_q || restarting[rp_stream_q])) ||
+      (!rp_in_frame_q && !rp_start_i && rp_abort_q));
+
+  assign rp_active_o = rp_active_q;
+  assign rp_stream_o = rp_stream_q;
+  assign rp_valid_o = rp_active_q && !rp_in_frame_q && !rp_abort_q && !restarting[rp_stream_q];
+  assign rp_seq_o = rp_seq_q;
+  assign rp_line_o = rp_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rp_active_q <= 1'b0;
+      rp_stream_q <= '0;
+      rp_line_q <= '0;
+      rp_seq_q <= '0;
+      rp_in_frame_q <= 1'b0;
+      rp_abort_q <= 1'b0;
+      rp_last_q <= '0;
+    end else begin
+      if (rp_pick_valid) begin
+        rp_active_q <= 1'b1;
+        rp_stream_q <= rp_pick;
+        rp_last_q <= rp_pick;
+        rp_line_q <= head_q[rp_pick];
+        rp_seq_q <= seq_q[rp_pick] - SeqW'(unacked_q[rp_pick]);
+        rp_abort_q <= 1'b0;
+      end else begin
+        if (rp_start_i) rp_in_frame_q <= 1'b1;
+        if (rp_read_i) rp_line_q <= rp_next_i;
+        if (rp_frame_end) begin
+          rp_in_frame_q <= 1'b0;
+          rp_seq_q <= rp_seq_q + 1'b1;
+        end
+        // A BUSY or a restart stops the replay at the next frame boundary.
+        if (rp_active_q && (restarting[rp_stream_q] ||
+                            ack_busy[rp_stream_q[0]] && ack_stream[rp_stream_q[0]] == rp_stream_q))
+          rp_abort_q <= 1'b1;
+        if (rp_done) rp_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Timers, backoff and retries
+  // -------------------------------------------------------------------------
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_timer
+    logic nak;
+    logic busy;
+    logic progress;
+    logic expiry;
+    logic backoff_over;
+    logic replay_over;
+    logic timing;
+
+    assign nak = ack_nak[stream%2] && ack_stream[stream%2] == StreamW'(stream);
+    assign busy = ack_busy[stream%2] && ack_stream[stream%2] == StreamW'(stream);
+    assign progress = busy || (ack_hit[stream%2] && ack_stream[stream%2] == StreamW'(stream));
+    assign replay_over = rp_done && rp_stream_q == StreamW'(stream);
+    assign timing = ended_any[stream] && !want_q[stream] && !backoff_q[stream] && !locked[stream];
+    assign expiry = timing && rtx_tick_i && age_q[stream] == AgeW'(ExpiryTicks - 1);
+    assign backoff_over = backoff_q[stream] && backoff_tick_i &&
+        backoff_age_q[stream] == AgeW'(ExpiryTicks - 1);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        want_q[stream] <= 1'b0;
+        backoff_q[stream] <= 1'b0;
+        age_q[stream] <= '0;
+        backoff_age_q[stream] <= '0;
+        tries_q[stream] <= '0;
+        expired_q[stream] <= 1'b0;
+      end else if (restarting[stream]) begin
+        want_q[stream] <= 1'b0;
+        backoff_q[stream] <= 1'b0;
+        age_q[stream] <= '0;
+        backoff_age_q[stream] <= '0;
+        tries_q[stream] <= '0;
+        expired_q[stream] <= 1'b0;
+      end else begin
+        // replay requests
+        if (busy) want_q[stream] <= 1'b0;
+        else if (nak || backoff_over || (expiry && tries_q[stream] != retry_limit_i))
+          want_q[stream] <= 1'b1;
+        else if (rp_pick_valid && rp_pick == StreamW'(stream)) want_q[stream] <= 1'b0;
+        else if (!ended_any[stream]) want_q[stream] <= 1'b0;
+
+        // BUSY backoff
+        if (busy) begin
+          backoff_q[stream] <= 1'b1;
+          backoff_age_q[stream] <= '0;
+        end else if (backoff_over) begin
+          backoff_q[stream] <= 1'b0;
+        end else if (backoff_q[stream] && backoff_tick_i) begin
+          backoff_age_q[stream] <= backoff_age_q[stream] + 1'b1;
+        end
+
+        // retransmit timer
+        if (progress || replay_over || !timing) age_q[stream] <= '0;
+        else if (expiry) age_q[stream] <= '0;
+        else if (rtx_tick_i) age_q[stream] <= age_q[stream] + 1'b1;
+
+        // expiries without progress
+        if (progress) tries_q[stream] <= '0;
+        else if (expiry && tries_q[stream] != retry_limit_i)
+          tries_q[stream] <= tries_q[stream] + 1'b1;
+        if (expiry && tries_q[stream] == retry_limit_i) expired_q[stream] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_expired
+    assign expired_o[peer] = expired_q[2*peer] || expired_q[2*peer+1];
+  end
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_hold
+    assign hold_o[stream] = want_q[stream] || backoff_q[stream] || locked[stream];
   end
 
   // -------------------------------------------------------------------------
@@ -352,6 +558,24 @@ module hsk_tx_replay
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i && restart_valid_i |-> start_stream_i[StreamW-1:1] != PeerIdxW'(restart_peer_i))
   else $error("hsk_tx_replay: frame started for a peer that restarts");
+  a_replay_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_start_i |-> rp_valid_o)
+  else $error("hsk_tx_replay: replay frame started while none is ready");
+  a_replay_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_read_i |-> rp_active_q && (rp_in_frame_q || rp_start_i))
+  else $error("hsk_tx_replay: replay line read outside a replay frame");
+  a_replay_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rp_read_i && beat_valid_i))
+  else $error("hsk_tx_replay: replay read and frame write in one cycle");
+  a_no_new_frame_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i |-> !locked[start_stream_i])
+  else $error("hsk_tx_replay: new frame started on a stream being replayed");
+  a_replay_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_start_i |-> int'(SeqW'(seq_q[rp_stream_q] - rp_seq_q - 1'b1)) <
+                     int'(unacked_q[rp_stream_q]) + int'(returnable_q[rp_stream_q]))
+  else $error("hsk_tx_replay: replay frame outside the sent frames");
   a_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> int'(unacked_q[start_stream_i]) < int'(MaxFrames))

@@ -18,6 +18,7 @@ module hsk_tx_replay_buf
     input  logic              alloc_valid_i,
     output logic [ LineW-1:0] alloc_line_o,
     input  logic              alloc_eof_i,
+    input  logic [       1:0] alloc_slots_i,
     input  logic [ DataW-1:0] alloc_data_i,
     input  logic              link_valid_i,
     input  logic [ LineW-1:0] link_line_i,
@@ -29,9 +30,12 @@ module hsk_tx_replay_buf
     input  logic [ LineW-1:0] look_line_i,
     output logic [ LineW-1:0] look_next_o,
     output logic              look_eof_o,
-    // line read, data on the next cycle
+    // line read for a replay, data on the next cycle
     input  logic              rd_valid_i,
     input  logic [ LineW-1:0] rd_line_i,
+    output logic [ LineW-1:0] rd_next_o,
+    output logic              rd_eof_o,
+    output logic [       1:0] rd_slots_o,
     output logic [ DataW-1:0] rd_data_o
 );
 
@@ -44,6 +48,8 @@ module hsk_tx_replay_buf
   // in the same cycle, so they are kept in flops and not in a macro.
   logic [LineW-1:0] next_q[NumLines];
   logic [NumLines-1:0] eof_q;
+  // slots in a frame's last line, 0 for four
+  logic [1:0] slots_q[NumLines];
   logic [LineW-1:0] head_q;
   logic [LineW-1:0] tail_q;
   logic [CountW-1:0] count_q;
@@ -59,6 +65,9 @@ module hsk_tx_replay_buf
   assign free_count_o = count_q;
   assign look_next_o  = next_q[look_line_i];
   assign look_eof_o   = eof_q[look_line_i];
+  assign rd_next_o    = next_q[rd_line_i];
+  assign rd_eof_o     = eof_q[rd_line_i];
+  assign rd_slots_o   = slots_q[rd_line_i];
 
   // free list
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,6 +96,12 @@ module hsk_tx_replay_buf
       if (free_valid_i) tail_q <= free_line_i;
       count_q <= count_q + CountW'(free_valid_i) - CountW'(alloc_valid_i);
     end
+  end
+
+  // Only the last line of a frame needs its count, which is not reset because it is written with
+  // the end-of-frame flag.
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) slots_q[head_q] <= alloc_slots_i;
   end
 
   // line storage
@@ -162,6 +177,9 @@ module hsk_tx_replay_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       link_valid_i |-> alloc_valid_i && !shadow_free_q[link_line_i])
   else $error("hsk_tx_replay_buf: link written into a free line");
+  a_read_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> !shadow_free_q[rd_line_i])
+  else $error("hsk_tx_replay_buf: replay read of a free line");
   a_read_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_valid_i && alloc_valid_i |-> rd_bank != wr_bank)

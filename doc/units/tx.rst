@@ -5,8 +5,9 @@ The transmitter builds one frame at a time, for one peer and one class, and stre
 while it is still being built. Request elements come from the shaper's grants, with their
 descriptors and write data read from ingress. Response elements come from the target, with their
 data read from the response data buffer. Every request and response frame is written to the replay
-buffer beat by beat as it leaves, and stays there until the peer acknowledges it. Control frames
-(slot 0 only) carry acknowledgements and session state when no other frame to that peer is due.
+buffer beat by beat as it leaves, and stays there until the peer acknowledges it. Frames that the
+peer asks for again, or that time out, are replayed go-back-N from there. Control frames (slot 0
+only) carry acknowledgements and session state when no other frame to that peer is due.
 
 The unit has four parts:
 
@@ -22,7 +23,8 @@ The unit has four parts:
    * - ``hsk_tx_pack``
      - slot 0, packing element slots into beats, frame ends, output to the MAC
    * - ``hsk_tx_replay``, ``hsk_tx_replay_buf``
-     - sequence numbers, frame chains per stream, acknowledgements, replay lines and their free list
+     - sequence numbers, frame chains per stream, acknowledgements, go-back-N replay, retransmit
+       timers, replay lines and their free list
 
 Fetch pipeline
 ^^^^^^^^^^^^^^
@@ -159,17 +161,20 @@ Control frames are raised per peer for three reasons:
    * - Reason
      - Raised when
    * - session probe
-     - ``peer_wanted_i[p]`` and not ``sess_up_i[p]``
+     - not ``sess_up_i[p]``, and ``peer_wanted_i[p]`` or p is down
    * - session answer
      - ``sess_answer_valid_i`` named p
    * - acknowledgement
-     - ``ack_pending_i[p]`` has been set for 12 cycles with no frame to p
+     - ``ack_pending_i[p]`` has been set for 7 cycles with no frame to p
 
 Probes and answers share one rate limit per peer. A free-running interval counter ticks every
 ``RTX_TIMEOUT`` cycles, and a peer may send a session frame only after two ticks since its last
 control frame, so two of them are always more than one interval and at most two intervals apart.
-The acknowledgement frame is raised four cycles before the 16-cycle ack delay, so that its slot 0,
-a few cycles behind, still goes out in time at idle. While a control frame to p is in the pipeline
+The acknowledgement frame is raised nine cycles before the 16-cycle ack delay. At idle it reaches
+TVALID six cycles after it is raised (13 cycles after ``ack_pending_i`` rises), which leaves three
+cycles for rx between the frame end and ``ack_pending_i``. Under load a control frame still waits
+for the frame on the wire and at most one replayed frame, so the delay from ``ack_pending_i`` to
+slot 0 grows with the MAC's backpressure (see Results). While a control frame to p is in the pipeline
 no other is raised for p.
 
 A session restart for p resets both streams to p to sequence 0. Frames already ended become
@@ -191,17 +196,149 @@ Reset
 ^^^^^
 
 The unit has one reset. It empties the element queue, the output and the replay buffer, returns
-every stream to sequence 0 and every line to the free list, and marks every peer blocked. A frame
+every stream to sequence 0 and every line to the free list, clears every replay mark, timer, retry
+count and down peer, and marks every peer blocked. A frame
 on the wire is cut. Nothing is taken while ``rst_ni`` is low or in the first cycle after it, so a
 grant or response offered then is taken one cycle later.
 
-Not built yet
-^^^^^^^^^^^^^
+Go-back-N replay
+^^^^^^^^^^^^^^^^
 
-Replay (go-back-N on NAK, BUSY after its backoff, and the retransmit timers), marking a peer down
-after the retry limit, the local errors for grants to a down peer and the fault reports are not
-built. ``peer_down_valid_o``, ``lerr_valid_o`` and ``fault_valid_o`` stay low, and the read port of
-the replay buffer is idle.
+Every acknowledgement names the next frame the peer expects, so NAK(n) and BUSY(n) also
+acknowledge the frames below n, and a replay always starts at the stream's oldest unacknowledged
+frame. An acknowledgement is used only if n lies between the oldest unacknowledged frame and the
+last frame that has ended. Anything else (a stale or corrupted number) is ignored. Within that
+window a stream is marked for replay by:
+
+* NAK(n), when frames from n onwards have been sent;
+* BUSY(n), after the backoff, when frames from n onwards have been sent;
+* its retransmit timer, when it has ended frames that are not acknowledged.
+
+A stream marked for replay, waiting out a backoff or being replayed is held: ``peer_blocked_o`` is
+set for its peer (request streams), and the front end takes no new grant or response for it. New
+frames already in the fetch pipeline may still go out, and the replay covers them too.
+
+One replay engine serves all streams. It picks a marked stream round robin once the walker has
+returned that stream's acknowledged lines, so that the head of the chain is the first line of the
+oldest unacknowledged frame, and locks it. While a stream is locked the walker leaves its chain
+alone and the packer opens no new frame for it. The engine hands the packer one frame at a time
+from the chain, with its sequence number, until it has sent the newest frame of the stream. Acks
+that arrive meanwhile free nothing until the lock is released, and the frames they cover are
+still sent (the peer drops them as duplicates). A BUSY or a session restart for the locked stream
+ends the replay at the next frame boundary.
+
+The packer opens a replayed frame like a new one: it samples ``link_state_i``, pulses
+``ack_sent_valid_o`` and builds a new slot 0 with current acknowledgements and sessions, the
+replayed sequence number and a new CRC. Lane 0 of the first line is replaced by that slot 0, and
+the remaining lines are read from the replay buffer one a cycle. A line is read only when the
+output queue will have room for it a cycle later, counting the line already in flight, so once the
+first line is out the queue never runs dry and TVALID stays high to the last beat. The buffer
+keeps the slot count of every frame's last line, so the replayed frame carries exactly the
+original TKEEP. Replays never write the buffer, and new frames never read it, so the one-port
+macros see one access a cycle.
+
+Replayed and new frames share the link. At a frame boundary a waiting replay goes before a new
+frame of its own side (requests, or responses and control) and before the other side when its
+own side is behind in the deficit counter, and replayed slots are counted in that counter. A due
+control frame always goes first, and replayed and new frames alternate while both wait, so the
+element queue waits for at most one replayed frame.
+
+Timers, backoff and retries
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The stream timers run on a tick every ``RTX_TIMEOUT / 4`` cycles, and the BUSY backoff on a tick
+every ``BUSY_BACKOFF / 4`` cycles. A timer or backoff expires on the fifth tick after it was
+started, so between 1 and 1.25 times the configured value later. This keeps three bits per stream
+instead of a 24-bit counter.
+
+A stream's timer runs while the stream has ended frames that are not acknowledged and it is not
+marked, backing off or being replayed. It restarts when an acknowledgement advances, when a BUSY
+arrives and when a replay of the stream has been sent. Each expiry without progress is counted.
+Progress is an advancing acknowledgement or a BUSY, because a target that keeps refusing a large
+frame is alive. When a timer expires with the count already at ``RETRY_LIMIT``, the stream is not
+replayed and its peer is given up.
+
+For example, with ``RTX_TIMEOUT`` = 2048 and ``RETRY_LIMIT`` = 8, a peer that stops answering in
+mid-traffic is replayed eight times and given up between about 18,400 and 23,000 cycles later.
+
+Session probes count the same way. Each probe sent while ``peer_wanted_i[p]`` is set and the
+session is not up counts, and the probe after ``RETRY_LIMIT`` unanswered ones gives the peer up.
+The count clears when the session comes up.
+
+Peers down
+^^^^^^^^^^
+
+A peer is given up in a cycle with no ``sess_restart_valid_i``, one peer a cycle, because both
+reach the replay control through one restart port. In that cycle ``peer_down_valid_o`` pulses, both
+streams to the peer are reset to sequence 0 and their lines freed (as for a session restart), and a
+fault report with ``FaultPeerDown`` follows on the next cycle.
+
+While a peer is down:
+
+* grants to it are accepted at once and completed with a ``lerr_o`` pulse (its qid and SLVERR) on
+  the next cycle, so ``peer_blocked_o`` is clear for it;
+* responses to it are accepted and dropped at the packer, which releases their data units;
+* elements for it still in the fetch pipeline are dropped at the packer;
+* session probes go to it every one to two retransmit intervals, with or without
+  ``peer_wanted_i``, so that its return is seen.
+
+The peer stays down until ``sess_up_i[p]`` rises again. A session restart from rx resets the
+streams in the same way and is reported as ``FaultSessRestart``.
+
+Replay control ports
+^^^^^^^^^^^^^^^^^^^^
+
+``hsk_tx_replay`` runs at any ``Cfg.NumPeers`` and ``Cfg.SeqW`` (two peers and 3-bit sequence
+numbers for the proofs). Its ports are these.
+
+.. list-table:: hsk_tx_replay ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``rsv_*``, ``release_*``, ``avail_o``
+     - in, out
+     - line reservations per class and the lines still available to each
+   * - ``inflight_i``, ``win_ok_o``
+     - in, out
+     - elements in the fetch pipeline, and per stream whether one more frame fits the window
+   * - ``start_valid_i``, ``start_stream_i``, ``start_seq_o``
+     - in, out
+     - a new frame opens, and the sequence number it gets
+   * - ``beat_valid_i``, ``beat_first_i``, ``beat_last_i``
+     - in
+     - a beat of the new frame is written (first, last line of the frame)
+   * - ``ack_in_valid_i``, ``ack_in_i``
+     - in
+     - acknowledgement fields of a received frame
+   * - ``restart_valid_i``, ``restart_peer_i``
+     - in
+     - both streams to the peer restart at 0 (session restart or peer given up)
+   * - ``rtx_tick_i``, ``backoff_tick_i``, ``retry_limit_i``
+     - in
+     - quarter-interval ticks and the retry limit
+   * - ``hold_o``
+     - out
+     - per stream: marked for replay, backing off or locked
+   * - ``expired_o``
+     - out
+     - per peer: a stream ran out of retries (level, until the restart)
+   * - ``rp_active_o``, ``rp_stream_o``
+     - out
+     - the engine holds a locked stream
+   * - ``rp_valid_o``, ``rp_seq_o``, ``rp_line_o``
+     - out
+     - a replayed frame may open, its sequence number, and the next line to read
+   * - ``rp_start_i``, ``rp_read_i``
+     - in
+     - the packer opened the replayed frame, and read the line ``rp_line_o``
+   * - ``rp_next_i``, ``rp_eof_i``
+     - in
+     - next pointer and end-of-frame flag of ``rp_line_o``
+   * - ``alloc_*``, ``link_*``, ``free_*``, ``look_*``
+     - out, in
+     - free list and chain updates in the replay buffer
 
 Assertions
 ^^^^^^^^^^
@@ -212,15 +349,52 @@ Assertions
    * - Module
      - Checks
    * - ``hsk_tx_pack``
-     - TVALID held inside a frame, beat stable while not accepted, no output overflow, frame at most
+     - nothing else on the output inside a replayed frame, TVALID held inside a frame, beat stable while not accepted, no output overflow, frame at most
        47 slots, lines written within the reservation, elements packed only into their own stream
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
      - held lines cover the written lines, reservations within the available lines, one frame built
-       at a time, no frame started at a full window or for a restarting peer
+       at a time, no frame started at a full window or for a restarting peer, replayed frames only
+       when ready and within the sent frames, no new frame on a locked stream, no replay read in a
+       cycle with a write
    * - ``hsk_tx_replay_buf``
-     - free count matches the free lines, no allocation from an empty list, no line freed twice
+     - free count matches the free lines, no allocation from an empty list, no line freed twice, no
+       replay read of a free line
    * - ``hsk_tx``
      - one element taken a cycle, responses stable while not accepted, nothing taken with the link
-       disabled, runs within a frame
+       disabled, runs within a frame, nothing taken for a held stream, a grant never both sent and
+       completed locally, no peer given up in a cycle with a session restart
+
+Results
+^^^^^^^
+
+The unit testbench (``dv/unit/tx/tb_tx.sv``) models the shaper, ingress, target, rx and MAC, and a
+switch with a go-back-N receiver behind it that loses frames and acknowledgements, refuses frames
+BUSY and can stop answering. It checks every frame against the receiver's own model: new frames
+carry the granted elements in order, a replayed frame matches its original beyond slot 0, every
+frame is delivered once, lines all return, grants to a peer that is down end in SLVERR, and every
+restart and give-up is reported. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the
+sequence space many times with lost acknowledgements. Figures below are from four seeds of the
+default build (four peers, 64 lines), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` = 200 and
+``RETRY_LIMIT`` = 4.
+
+.. list-table:: Measured
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - NAK delivered to the replayed frame's slot 0
+     - 3 cycles
+   * - BUSY delivered to the replayed frame's slot 0
+     - 215 to 255 cycles (backoff 200 to 250, plus the frame in progress)
+   * - every acknowledgement lost to the first timer replay
+     - 319 to 385 cycles (interval 300)
+   * - peer stops answering to peer given up
+     - 1,852 to 1,908 cycles (five expiries of 300 to 375 cycles)
+   * - requests wait for a peer without session to peer given up
+     - 2,153 to 2,331 cycles (five probes one to two intervals apart)
+   * - ``ack_pending_i`` to TVALID of the control frame at idle
+     - 13 cycles
+   * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
+     - 26 to 36 cycles

@@ -142,11 +142,11 @@ module tb_tx;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic fail(input string msg);
+  function automatic void fail(input string msg);
     errors++;
     $error("[%0d] %s", cycle, msg);
     if (errors > 20) $fatal(1, "too many errors");
-  endtask
+  endfunction
 
   function automatic logic [SlotW-1:0] pattern(input int a, input int b, input int c);
     logic [SlotW-1:0] value;
@@ -178,6 +178,57 @@ module tb_tx;
   bit force_first = 0;
   bit bogus_on = 0;
   int ack_max = 200;
+  int only_peer = -1;
+
+  // switch and far end: losses per mille, refusals, unreachable peers
+  int loss_pm = 0;
+  int ack_loss_pm = 0;
+  int busy_pm = 0;
+  bit auto_return = 0;
+  bit unreachable[TbPeers];
+  bit lose_next[2*TbPeers];
+  bit refuse_next[2*TbPeers];
+
+  localparam int unsigned SeqMod = 1 << TbSeqW;
+  localparam int unsigned TbWindow = ((SeqMod / 2) < TbLines) ? SeqMod / 2 : TbLines;
+
+  typedef struct {
+    int seq;
+    slot_q_t slots;
+    bit accepted;
+  } sent_t;
+
+  // far end of each stream and what the sender has sent on it
+  int rx_expect[2*TbPeers];
+  bit rx_nak_sent[2*TbPeers];
+  bit rx_busy_hold[2*TbPeers];
+  int tx_next[2*TbPeers];
+  int old_tx_next[2*TbPeers];
+  sent_t history[2*TbPeers][$];
+
+  // peers given up by the DUT, as the testbench sees them
+  bit down_model[TbPeers];
+  bit down_clear[TbPeers];
+  logic [TbPeers-1:0] up_seen = '0;
+  longint down_at[TbPeers];
+  int downs_seen = 0;
+
+  // replay measurements
+  longint nak_at[2*TbPeers];
+  int nak_seq[2*TbPeers];
+  longint busy_at[2*TbPeers];
+  int busy_seq[2*TbPeers];
+  int nak_max = 0;
+  int busy_min = 1 << 30;
+  int busy_max = 0;
+  int naks = 0;
+  int busys = 0;
+  longint replays = 0;
+  longint timer_phase_at = -1;
+  int timer_replays = 0;
+  int timer_first_min = 1 << 30;
+  longint lost_frames = 0;
+  longint lost_acks = 0;
 
   // ---------------------------------------------------------------------------
   // Ingress: request table and write data
@@ -210,7 +261,7 @@ module tb_tx;
   endfunction
 
   function automatic slot_q_t expected_request(input int qid);
-    slot_q_t slots;
+    slot_q_t   slots;
     req_desc_t d;
     elem_hdr_t h;
     d = table_q[qid];
@@ -258,7 +309,7 @@ module tb_tx;
     d.first_byte = $urandom;
     d.last_byte = d.first_byte + $urandom_range(0, 255 - d.first_byte);
     if (d.kind == ReqAtomic) d.last_byte = d.first_byte + $urandom_range(0, 7 - d.first_byte[2:0]);
-    d.atop = (d.kind == ReqAtomic) ? AtopSwap : 6'd0;
+    d.atop  = (d.kind == ReqAtomic) ? AtopSwap : 6'd0;
     d.asize = $urandom;
     if (d.kind == ReqRead) begin
       d.rtag = RdTagW'(qid - MaxWrTags);
@@ -272,7 +323,7 @@ module tb_tx;
       end
       wdb_version[qid] = grant_version++;
     end
-    table_q[qid] = d;
+    table_q[qid]  = d;
     qid_busy[qid] = 1;
     pending_qids.push_back(qid);
   endtask
@@ -306,7 +357,13 @@ module tb_tx;
       if (grant_valid && grant_ready) begin
         int qid;
         qid = int'(grant.qid);
-        expect_q[2*int'(grant.peer)].push_back(expected_request(qid));
+        if (down_model[grant.peer]) begin
+          lerr_expect.push_back(qid);
+          lerr_expect_at.push_back(cycle);
+          qid_busy[qid] = 0;
+        end else begin
+          expect_q[2*int'(grant.peer)].push_back(expected_request(qid));
+        end
         if (pending_qids[grant_pick] != qid) fail("shaper model lost its pick");
         pending_qids.delete(grant_pick);
         granted_at = cycle;
@@ -323,10 +380,69 @@ module tb_tx;
           end
         end
         if (candidates.size() != 0) begin
-          grant_pick = candidates[$urandom_range(0, candidates.size() - 1)];
+          grant_pick = candidates[$urandom_range(0, candidates.size()-1)];
           grant <= grant_of(pending_qids[grant_pick]);
           grant_valid <= 1'b1;
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Local errors and fault reports
+  // ---------------------------------------------------------------------------
+
+  // expectations carry the cycle they were raised in, since the DUT answers on the next
+  int lerr_expect[$];
+  longint lerr_expect_at[$];
+  fault_t fault_expect[$];
+  longint fault_expect_at[$];
+  int lerrs_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (lerr_valid) begin
+        if (lerr_expect.size() == 0) begin
+          fail("local error for a grant that was sent");
+        end else begin
+          int qid;
+          qid = lerr_expect.pop_front();
+          void'(lerr_expect_at.pop_front());
+          if (int'(lerr.qid) != qid || lerr.status != RespSlvErr) begin
+            fail($sformatf(
+                 "local error qid %0d status %0d, expected qid %0d SLVERR",
+                 lerr.qid,
+                 lerr.status,
+                 qid
+                 ));
+          end
+          lerrs_seen++;
+        end
+      end else if (lerr_expect.size() != 0 && lerr_expect_at[0] < cycle) begin
+        fail("grant to a peer that is down not completed next cycle");
+        lerr_expect.delete();
+        lerr_expect_at.delete();
+      end
+      if (fault_valid) begin
+        if (fault_expect.size() == 0) begin
+          fail("unexpected fault report");
+        end else begin
+          fault_t want;
+          want = fault_expect.pop_front();
+          void'(fault_expect_at.pop_front());
+          if (fault !== want)
+            fail($sformatf(
+                 "fault code %0d peer %0d, expected code %0d peer %0d",
+                 fault.code,
+                 fault.peer,
+                 want.code,
+                 want.peer
+                 ));
+        end
+      end else if (fault_expect.size() != 0 && fault_expect_at[0] < cycle) begin
+        fail("fault report missing");
+        fault_expect.delete();
+        fault_expect_at.delete();
       end
     end
   end
@@ -341,13 +457,14 @@ module tb_tx;
 
   always @(posedge clk) begin
     for (int m = 0; m < SlotsPerBlock; m++) begin
-      if (rsb_rd_valid[m]) rsb_rd_data[m] <= pattern(1000 + rsb_rd_unit[m], m, unit_version[rsb_rd_unit[m]]);
+      if (rsb_rd_valid[m])
+        rsb_rd_data[m] <= pattern(1000 + rsb_rd_unit[m], m, unit_version[rsb_rd_unit[m]]);
       else rsb_rd_data[m] <= 'x;
     end
   end
 
   function automatic slot_q_t expected_response(input rsp_desc_t r);
-    slot_q_t slots;
+    slot_q_t   slots;
     elem_hdr_t h;
     h = '0;
     h.kind = r.kind;
@@ -375,7 +492,7 @@ module tb_tx;
       rsp_valid <= 1'b0;
     end else begin
       if (rsp_valid && rsp_ready) begin
-        expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
+        if (!down_model[rsp.peer]) expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
         if (rsp.has_data) unit_sent[rsp.unit] = 1;
         rsp_valid <= 1'b0;
       end
@@ -428,6 +545,9 @@ module tb_tx;
 
   link_state_t state_table[TbPeers];
   longint pending_since[TbPeers];
+  int ack_delay_max = 0;
+  int pend_once = -1;
+  int trace_stream = -1;
 
   assign link_state = (int'(link_peer) < TbPeers) ? state_table[link_peer] : '0;
 
@@ -458,11 +578,20 @@ module tb_tx;
       for (int p = 0; p < TbPeers; p++) begin
         logic set;
         set = pending_on && $urandom_range(0, 250 * TbPeers - 1) < 3;
+        if (pend_once == p) begin
+          set = 1'b1;
+          pend_once = -1;
+        end
+        if (ack_pending[p] && ack_sent_valid && ack_sent_peer == p &&
+            cycle - pending_since[p] > ack_delay_max) begin
+          ack_delay_max = int'(cycle - pending_since[p]);
+        end
         if (ack_pending[p] && cycle - pending_since[p] > AckBound) begin
           fail($sformatf("ack pending for peer %0d since %0d", p, pending_since[p]));
           pending_since[p] = cycle;
         end
-        if (set && (!ack_pending[p] || (ack_sent_valid && ack_sent_peer == p))) pending_since[p] = cycle;
+        if (set && (!ack_pending[p] || (ack_sent_valid && ack_sent_peer == p)))
+          pending_since[p] = cycle;
         if (set) ack_pending[p] <= 1'b1;
         else if (ack_sent_valid && ack_sent_peer == p) ack_pending[p] <= 1'b0;
         if ($urandom_range(0, 99) == 0) begin
@@ -474,21 +603,91 @@ module tb_tx;
           state_table[p].peer_sess_valid <= $urandom;
         end
       end
-      sess_answer_valid <= answers_on && $urandom_range(0, 9) == 0;
-      sess_answer_peer <= $urandom_range(0, TbPeers - 1);
+      sess_answer_valid  <= answers_on && $urandom_range(0, 9) == 0;
+      sess_answer_peer   <= $urandom_range(0, TbPeers - 1);
       sess_restart_valid <= 1'b0;
       if (restarts_on && $urandom_range(0, 1999) == 0) begin
         int p;
         p = $urandom_range(0, TbPeers - 1);
         sess_restart_valid <= 1'b1;
-        sess_restart_peer <= p;
+        sess_restart_peer  <= p;
       end
       if (sess_restart_valid) begin
+        fault_t f;
         restart_at[sess_restart_peer] = cycle;
         flush_acks(sess_restart_peer);
+        abandon(sess_restart_peer, 0);
+        f = '0;
+        f.code = FaultSessRestart;
+        f.peer = sess_restart_peer;
+        fault_expect.push_back(f);
+        fault_expect_at.push_back(cycle);
       end
+      if (peer_down_valid) begin
+        fault_t f;
+        int p;
+        p = int'(peer_down_peer);
+        if (p >= TbPeers || down_model[p]) fail("peer given up twice or out of range");
+        restart_at[p] = cycle;
+        flush_acks(p);
+        abandon(p, 1);
+        f = '0;
+        f.code = FaultPeerDown;
+        f.peer = peer_down_peer;
+        fault_expect.push_back(f);
+        fault_expect_at.push_back(cycle);
+        down_model[p] <= 1'b1;
+        down_clear[p] <= 1'b1;
+        down_at[p] = cycle;
+        downs_seen++;
+        $display("[%0d] peer %0d given up", cycle, p);
+        // rx advances its restart count, so the session goes down
+        sess_up[p] <= 1'b0;
+      end
+      for (int p = 0; p < TbPeers; p++) begin
+        if (down_clear[p]) begin
+          // what was granted or taken before the DUT saw the peer down is dropped in the DUT
+          down_clear[p] <= 1'b0;
+          for (int c = 0; c < 2; c++) begin
+            foreach (expect_q[2*p+c][i]) release_element(2 * p + c, expect_q[2*p+c][i]);
+            expect_q[2*p+c].delete();
+          end
+        end
+        if (sess_up[p] && !up_seen[p]) down_model[p] <= 1'b0;
+        if (down_model[p] && auto_return && !unreachable[p] && !sess_up[p] &&
+            cycle > down_at[p] + 300) begin
+          sess_up[p] <= 1'b1;
+        end
+      end
+      up_seen <= sess_up[TbPeers-1:0];
     end
   end
+
+
+  function automatic void release_element(input int stream, input slot_q_t slots);
+    elem_hdr_t h;
+    if (stream % 2 != 0) return;
+    h = elem_hdr_t'(slots[0]);
+    if (h.kind == ElemRdReq) qid_busy[MaxWrTags+h.rtag] = 0;
+    else qid_busy[h.wtag] = 0;
+  endfunction
+
+  task automatic abandon(input int peer, input bit down);
+    for (int c = 0; c < 2; c++) begin
+      int s;
+      s = 2 * peer + c;
+      old_tx_next[s] = down ? -1 : tx_next[s];
+      tx_next[s] = 0;
+      rx_expect[s] = 0;
+      rx_nak_sent[s] = 0;
+      rx_busy_hold[s] = 0;
+      history[s].delete();
+      nak_at[s] = -1;
+      busy_at[s] = -1;
+      lose_next[s] = 0;
+      refuse_next[s] = 0;
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Acknowledgements returned by the far end
@@ -498,6 +697,7 @@ module tb_tx;
     longint due;
     int peer;
     int cls;
+    int kind;
     int next;
   } ack_t;
   ack_t acks[$];
@@ -522,23 +722,36 @@ module tb_tx;
         a.peer = s / 2;
         if (s % 2 == 0) begin
           a.req_kind = AckAck;
-          a.req_seq = ($urandom_range(0, 1) == 0) ? exp_seq[s] + $urandom_range(4, 9) : exp_seq[s] - 1 - 16 * TbLines;
+          a.req_seq = ($urandom_range(0, 1) == 0) ? rx_expect[s] +
+              $urandom_range(TbLines + 1, TbLines + 9) : rx_expect[s] - 1 - 16 * TbLines;
         end else begin
           a.rsp_kind = AckAck;
-          a.rsp_seq = ($urandom_range(0, 1) == 0) ? exp_seq[s] + $urandom_range(4, 9) : exp_seq[s] - 1 - 16 * TbLines;
+          a.rsp_seq = ($urandom_range(0, 1) == 0) ? rx_expect[s] +
+              $urandom_range(TbLines + 1, TbLines + 9) : rx_expect[s] - 1 - 16 * TbLines;
         end
         ack_in <= a;
         ack_in_valid <= 1'b1;
-      end else if (acks.size() != 0 && acks[0].due <= cycle && !sess_restart_valid) begin
+      end else if (acks.size() != 0 && acks[0].due <= cycle && !sess_restart_valid &&
+                   !peer_down_valid) begin
         ack_in_t a;
+        int s;
         a = '0;
         a.peer = acks[0].peer;
+        s = 2 * acks[0].peer + acks[0].cls;
         if (acks[0].cls == 0) begin
-          a.req_kind = ack_kind_e'($urandom_range(1, 3));
-          a.req_seq = acks[0].next;
+          a.req_kind = ack_kind_e'(acks[0].kind);
+          a.req_seq  = acks[0].next;
         end else begin
-          a.rsp_kind = ack_kind_e'($urandom_range(1, 3));
-          a.rsp_seq = acks[0].next;
+          a.rsp_kind = ack_kind_e'(acks[0].kind);
+          a.rsp_seq  = acks[0].next;
+        end
+        if (acks[0].kind == AckNak) begin
+          nak_at[s]  = cycle;
+          nak_seq[s] = acks[0].next;
+        end
+        if (acks[0].kind == AckBusy) begin
+          busy_at[s]  = cycle;
+          busy_seq[s] = acks[0].next;
         end
         ack_in <= a;
         ack_in_valid <= 1'b1;
@@ -553,16 +766,13 @@ module tb_tx;
 
   logic [SlotW-1:0] frame_slots[$];
   bit in_frame = 0;
-  int exp_seq[2*TbPeers];
   longint frames_seen[3];
   int ctrl_frames[TbPeers];
   longint last_ctrl_at[TbPeers];
   longint first_tvalid_at;
-  longint restart_seen[2*TbPeers];
   int elements_seen = 0;
   longint slots_seen[3];
   int max_slots = 0;
-  int only_peer = -1;
 
   always @(posedge clk) begin
     if (!rst_n) mac_rsp.tready <= 1'b0;
@@ -604,11 +814,12 @@ module tb_tx;
     int peer;
     int cls;
     int stream;
-    int index;
-    eth = unpack_eth(frame_slots[0]);
+    int seq;
+    int found;
+    eth  = unpack_eth(frame_slots[0]);
     link = unpack_link(frame_slots[0]);
     peer = link.dst_peer;
-    cls = link.fclass;
+    cls  = link.fclass;
     if (frame_slots.size() > MaxFrameSlots) fail("frame too long");
     if (link.crc != crc16_slot(frame_slots[0])) fail("slot 0 CRC");
     if (eth.dst != peer_mac(cfg.mac_prefix, link.dst_peer)) fail("destination MAC");
@@ -640,50 +851,170 @@ module tb_tx;
     end
     if (!sample.up) fail($sformatf("sequenced frame to peer %0d without session", peer));
     stream = 2 * peer + cls;
-    if (sample.at > restart_at[peer] && restart_seen[stream] != restart_at[peer]) begin
-      restart_seen[stream] = restart_at[peer];
-      exp_seq[stream] = 0;
+    seq = int'(link.seq);
+    if (seq >= SeqMod) fail("sequence number beyond its width");
+
+    if (trace_stream == stream) begin
+      elem_hdr_t h;
+      h = elem_hdr_t'(frame_slots.size() > 1 ? frame_slots[1] : '0);
+      $display(
+          "[%0d] trace s%0d seq %0d at %0d restart %0d tx_next %0d old %0d rx_expect %0d slots %0d first rtag %0d wtag %0d",
+          cycle, stream, seq, sample.at, restart_at[peer], tx_next[stream], old_tx_next[stream],
+          rx_expect[stream], frame_slots.size(), h.rtag, h.wtag);
     end
-    if (link.seq != SeqWireW'(exp_seq[stream])) begin
-      fail($sformatf("stream %0d sequence %0d, expected %0d", stream, link.seq, exp_seq[stream]));
+    // a frame opened before the session restarted is dropped by the far end
+    if (sample.at <= restart_at[peer]) begin
+      if (old_tx_next[stream] >= 0 && seq == old_tx_next[stream]) begin
+        old_tx_next[stream] = (old_tx_next[stream] + 1) % SeqMod;
+        void'(take_elements(stream));
+      end
+      return;
     end
-    exp_seq[stream] = (exp_seq[stream] + 1) % (1 << TbSeqW);
-    if (ack_on) begin
+
+    // new frame: its elements come off the expected queue; a replay must match its original
+    found = -1;
+    if (seq == tx_next[stream]) begin
+      sent_t entry;
+      entry.seq = seq;
+      entry.slots = frame_slots[1:$];
+      entry.accepted = 0;
+      if (!take_elements(stream)) return;
+      history[stream].push_back(entry);
+      found = history[stream].size() - 1;
+      tx_next[stream] = (tx_next[stream] + 1) % SeqMod;
+      if (history[stream].size() > TbWindow) begin
+        if (!history[stream][0].accepted)
+          fail($sformatf("stream %0d sent past its window", stream));
+        void'(history[stream].pop_front());
+        found--;
+      end
+    end else begin
+      for (int i = history[stream].size() - 1; i >= 0 && found < 0; i--) begin
+        if (history[stream][i].seq == seq) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("stream %0d frame %0d is neither new nor a replay", stream, seq));
+        return;
+      end
+      if (history[stream][found].slots != frame_slots[1:$]) begin
+        fail($sformatf("stream %0d replay of frame %0d differs from the original", stream, seq));
+      end
+      replays++;
+      if (timer_phase_at >= 0) begin
+        timer_replays++;
+        if (sample.at - timer_phase_at < timer_first_min)
+          timer_first_min = int'(sample.at - timer_phase_at);
+      end
+      if (nak_at[stream] >= 0 && seq == nak_seq[stream] && sample.at > nak_at[stream] + 1) begin
+        if (sample.at - nak_at[stream] > nak_max) nak_max = int'(sample.at - nak_at[stream]);
+        naks++;
+        nak_at[stream] = -1;
+      end
+      if (busy_at[stream] >= 0 && seq == busy_seq[stream] && sample.at > busy_at[stream] + 1) begin
+        int wait_cycles_seen;
+        wait_cycles_seen = int'(sample.at - busy_at[stream]);
+        if (wait_cycles_seen < busy_min) busy_min = wait_cycles_seen;
+        if (wait_cycles_seen > busy_max) busy_max = wait_cycles_seen;
+        if (wait_cycles_seen < int'(cfg.busy_backoff)) begin
+          fail($sformatf(
+               "stream %0d replayed %0d cycles after BUSY, backoff %0d",
+               stream,
+               wait_cycles_seen,
+               cfg.busy_backoff
+               ));
+        end
+        busys++;
+        busy_at[stream] = -1;
+      end
+    end
+    far_end(stream, found, seq);
+  endtask
+
+  // go-back-N receiver behind the switch
+  task automatic far_end(input int stream, input int found, input int seq);
+    int off;
+    int kind;
+    int peer;
+    peer = stream / 2;
+    if (unreachable[peer] || lose_next[stream] || $urandom_range(0, 999) < loss_pm) begin
+      lose_next[stream] = 0;
+      lost_frames++;
+      return;
+    end
+    kind = -1;
+    off  = (seq - rx_expect[stream] + SeqMod) % SeqMod;
+    if (off == 0) begin
+      rx_busy_hold[stream] = 0;
+      if (refuse_next[stream] || $urandom_range(0, 999) < busy_pm) begin
+        refuse_next[stream] = 0;
+        rx_busy_hold[stream] = 1;
+        kind = AckBusy;
+      end else begin
+        history[stream][found].accepted = 1;
+        rx_expect[stream] = (rx_expect[stream] + 1) % SeqMod;
+        rx_nak_sent[stream] = 0;
+        kind = AckAck;
+      end
+    end else if (off < SeqMod / 2) begin
+      if (!rx_nak_sent[stream] && !rx_busy_hold[stream]) begin
+        rx_nak_sent[stream] = 1;
+        kind = AckNak;
+      end
+    end else begin
+      kind = AckAck;
+    end
+    if (kind >= 0 && ack_on) begin
       ack_t a;
       a.due = cycle + $urandom_range(10, ack_max);
       if (acks.size() != 0 && acks[$].due > a.due) a.due = acks[$].due;
       a.peer = peer;
-      a.cls = cls;
-      a.next = exp_seq[stream];
-      if (sample.at > restart_at[peer]) acks.push_back(a);
+      a.cls  = stream % 2;
+      a.kind = kind;
+      a.next = rx_expect[stream];
+      if ($urandom_range(0, 999) < ack_loss_pm) lost_acks++;
+      else acks.push_back(a);
     end
+  endtask
+
+  function automatic bit take_elements(input int stream);
+    int index;
     index = 1;
     while (index < frame_slots.size()) begin
       slot_q_t want;
       if (expect_q[stream].size() == 0) begin
         fail($sformatf("unexpected element in stream %0d", stream));
-        return;
+        return 0;
       end
       want = expect_q[stream].pop_front();
       elements_seen++;
       foreach (want[i]) begin
         if (index + i >= frame_slots.size()) begin
           fail("element cut by the frame end");
-          return;
+          return 0;
         end
         if (frame_slots[index+i] !== want[i]) begin
-          fail($sformatf("stream %0d element slot %0d differs", stream, i));
+          elem_hdr_t got_h;
+          elem_hdr_t want_h;
+          got_h  = elem_hdr_t'(frame_slots[index]);
+          want_h = elem_hdr_t'(want[0]);
+          fail($sformatf(
+               "stream %0d element slot %0d differs (got kind %0d wtag %0d rtag %0d, want kind %0d wtag %0d rtag %0d)",
+               stream,
+               i,
+               got_h.kind,
+               got_h.wtag,
+               got_h.rtag,
+               want_h.kind,
+               want_h.wtag,
+               want_h.rtag
+               ));
         end
       end
-      if (cls == ClassReq) begin
-        elem_hdr_t h;
-        h = elem_hdr_t'(want[0]);
-        if (h.kind == ElemRdReq) qid_busy[MaxWrTags+h.rtag] = 0;
-        else qid_busy[h.wtag] = 0;
-      end
+      release_element(stream, want);
       index += want.size();
     end
-  endtask
+    return 1;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -699,11 +1030,18 @@ module tb_tx;
     pending_on = 0;
     answers_on = 0;
     restarts_on = 0;
+    loss_pm = 0;
+    ack_loss_pm = 0;
+    busy_pm = 0;
     guard = 0;
     while (guard < 20000) begin
       int left;
       left = pending_qids.size() + acks.size() + int'(rsp_valid);
       foreach (expect_q[s]) left += expect_q[s].size();
+      foreach (history[s]) begin
+        foreach (history[s][i]) left += int'(!history[s][i].accepted);
+      end
+      left += int'(dut.u_replay_buf.count_q != TbLines);
       if (left == 0 && !in_frame && !mac_req.tvalid) break;
       @(negedge clk);
       guard++;
@@ -711,7 +1049,14 @@ module tb_tx;
     wait_cycles(200);
     if (pending_qids.size() != 0) fail("grants left pending");
     foreach (expect_q[s]) begin
-      if (expect_q[s].size() != 0) fail($sformatf("stream %0d has %0d elements not sent", s, expect_q[s].size()));
+      if (expect_q[s].size() != 0)
+        fail($sformatf("stream %0d has %0d elements not sent", s, expect_q[s].size()));
+    end
+    foreach (history[s]) begin
+      foreach (history[s][i]) begin
+        if (!history[s][i].accepted)
+          fail($sformatf("stream %0d frame %0d never delivered", s, history[s][i].seq));
+      end
     end
   endtask
 
@@ -743,13 +1088,20 @@ module tb_tx;
       restart_at[p] = -1;
       last_ctrl_at[p] = -1;
     end
-    foreach (restart_seen[s]) restart_seen[s] = -1;
+    foreach (nak_at[s]) begin
+      nak_at[s] = -1;
+      busy_at[s] = -1;
+      old_tx_next[s] = -1;
+    end
+    cfg.retry_limit = 4;
+    cfg.busy_backoff = 200;
     first_tvalid_at = -1;
     grant_valid = 1'b0;
     rsp_valid = 1'b0;
     ack_in_valid = 1'b0;
     ack_pending = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace=%d", trace_stream)) trace_stream = -1;
     void'($urandom(seed));
 
     wait_cycles(5);
@@ -760,7 +1112,8 @@ module tb_tx;
     traffic_on = 1;
     wait_cycles(300);
     traffic_on = 0;
-    if (frames_seen[0] + frames_seen[1] + frames_seen[2] != 0) fail("frames sent with the link disabled");
+    if (frames_seen[0] + frames_seen[1] + frames_seen[2] != 0)
+      fail("frames sent with the link disabled");
     if (first_tvalid_at >= 0) fail("TVALID with the link disabled");
     cfg.link_en = 1'b1;
     wait_cycles(300);
@@ -794,7 +1147,9 @@ module tb_tx;
     wait_cycles(500);
     check_lines_returned();
 
-    // no acknowledgements: replay space runs out and grants stop, then acks free it all
+    // no acknowledgements: replay space runs out and grants stop, then acks free it all; the
+    // retry limit is raised so that the timer replays do not give the peers up
+    cfg.retry_limit = 15;
     ack_on = 0;
     traffic_on = 1;
     tready_pct = 90;
@@ -807,15 +1162,17 @@ module tb_tx;
     ack_on = 1;
     for (int s = 0; s < 2 * TbPeers; s++) begin
       ack_t a;
-      a.due = cycle + 5;
+      a.due  = cycle + 5;
       a.peer = s / 2;
-      a.cls = s % 2;
-      a.next = exp_seq[s];
+      a.cls  = s % 2;
+      a.kind = AckAck;
+      a.next = rx_expect[s];
       acks.push_back(a);
     end
     drain();
     wait_cycles(500);
     check_lines_returned();
+    cfg.retry_limit = 4;
 
     // one peer at full grant rate with the MAC at 200 Gb/s
     begin
@@ -835,7 +1192,7 @@ module tb_tx;
                100 * (slots_seen[0] - slots0) / (frames_seen[0] - frames0),
                100 * 32 * (slots_seen[0] - slots0) / (cycle - start_cycle));
       only_peer = -1;
-      rsp_pct = 40;
+      rsp_pct   = 40;
       drain();
     end
 
@@ -850,10 +1207,14 @@ module tb_tx;
       traffic_on = 1;
       wait_cycles(500);
       req0 = slots_seen[0];
-      req_offer = 0; req_wait = 0; rsp_offer = 0; rsp_wait = 0;
+      req_offer = 0;
+      req_wait = 0;
+      rsp_offer = 0;
+      rsp_wait = 0;
       rsp0 = slots_seen[1];
       wait_cycles(4000);
-      $display("req offered %0d waited %0d, rsp offered %0d waited %0d, lines free %0d", req_offer, req_wait, rsp_offer, rsp_wait, dut.u_replay_buf.count_q);
+      $display("req offered %0d waited %0d, rsp offered %0d waited %0d, lines free %0d", req_offer,
+               req_wait, rsp_offer, rsp_wait, dut.u_replay_buf.count_q);
       $display("MEASURE tx_req_share_pct=%0d",
                100 * (slots_seen[0] - req0) / (slots_seen[0] - req0 + slots_seen[1] - rsp0));
       if (100 * (slots_seen[0] - req0) < 40 * (slots_seen[0] - req0 + slots_seen[1] - rsp0) ||
@@ -866,7 +1227,7 @@ module tb_tx;
     end
 
     // reset in mid-traffic, then a grant in the first cycle after it
-    grant_pct = 70;
+    grant_pct  = 70;
     tready_pct = 60;
     traffic_on = 1;
     pending_on = 1;
@@ -879,14 +1240,26 @@ module tb_tx;
     pending_qids.delete();
     foreach (qid_busy[q]) qid_busy[q] = 0;
     foreach (unit_busy[u]) unit_busy[u] = 0;
-    foreach (exp_seq[s]) exp_seq[s] = 0;
+    foreach (tx_next[s]) begin
+      tx_next[s] = 0;
+      rx_expect[s] = 0;
+      rx_nak_sent[s] = 0;
+      rx_busy_hold[s] = 0;
+      history[s].delete();
+      old_tx_next[s] = -1;
+    end
     acks.delete();
     samples.delete();
     frame_slots.delete();
+    lerr_expect.delete();
+    lerr_expect_at.delete();
+    fault_expect.delete();
+    fault_expect_at.delete();
+    foreach (down_model[p]) down_model[p] = 0;
     in_frame = 0;
     new_request();
     force_first = 1;
-    grant_pct = 100;
+    grant_pct   = 100;
     wait_cycles(2);
     @(posedge clk);
     #0.1 rst_n = 1'b1;
@@ -896,7 +1269,7 @@ module tb_tx;
     if (granted_at < release_at || granted_at > release_at + 1) begin
       fail("grant offered from the first cycle after reset not taken in two cycles");
     end
-    grant_pct = 70;
+    grant_pct  = 70;
     traffic_on = 1;
     wait_cycles(2000);
     drain();
@@ -921,6 +1294,173 @@ module tb_tx;
     sess_up[TbPeers-1] = 1'b1;
     drain();
 
+    // random traffic through a lossy switch: lost frames, lost acks, BUSY refusals, restarts
+    tready_pct = 70;
+    grant_pct = 70;
+    rsp_pct = 40;
+    auto_return = 1;
+    traffic_on = 1;
+    pending_on = 1;
+    restarts_on = 1;
+    bogus_on = 1;
+    loss_pm = 20;
+    ack_loss_pm = 30;
+    busy_pm = 10;
+    wait_cycles(30000);
+    bogus_on = 0;
+    drain();
+    wait_cycles(500);
+    check_lines_returned();
+    auto_return = 0;
+    $display("MEASURE tx_lossy_frames_lost=%0d acks_lost=%0d replays=%0d downs=%0d", lost_frames,
+             lost_acks, replays, downs_seen);
+    if (replays == 0) fail("no replays under loss");
+
+    // NAK: one lost frame, the next one shows the gap, the replay goes at once
+    begin
+      int naks0;
+      naks0 = naks;
+      tready_pct = 100;
+      only_peer = 1;
+      grant_pct = 100;
+      rsp_pct = 0;
+      nak_max = 0;
+      lose_next[2] = 1;
+      traffic_on = 1;
+      wait_cycles(1000);
+      only_peer = -1;
+      rsp_pct   = 40;
+      drain();
+      $display("MEASURE tx_nak_to_replay_max=%0d", nak_max);
+      if (naks == naks0) fail("no replay after NAK");
+      if (nak_max > 100) fail("replay after NAK took over 100 cycles");
+    end
+
+    // BUSY: one refused frame, replayed only after the backoff
+    begin
+      int busys0;
+      busys0 = busys;
+      busy_min = 1 << 30;
+      busy_max = 0;
+      only_peer = 1;
+      grant_pct = 100;
+      rsp_pct = 0;
+      refuse_next[2] = 1;
+      traffic_on = 1;
+      wait_cycles(1500);
+      only_peer = -1;
+      rsp_pct   = 40;
+      drain();
+      $display("MEASURE tx_busy_to_replay_min=%0d max=%0d backoff=%0d", busy_min, busy_max,
+               cfg.busy_backoff);
+      if (busys == busys0) fail("no replay after BUSY");
+      if (busy_max > 5 * int'(cfg.busy_backoff) / 4 + 150) fail("replay after BUSY too late");
+    end
+
+    // retransmit timer: every acknowledgement lost, the streams replay after the interval
+    only_peer = 1;
+    grant_pct = 100;
+    rsp_pct = 30;
+    ack_loss_pm = 1000;
+    timer_replays = 0;
+    timer_first_min = 1 << 30;
+    timer_phase_at = cycle;
+    traffic_on = 1;
+    wait_cycles(200);
+    traffic_on = 0;
+    wait_cycles(2 * Interval);
+    timer_phase_at = -1;
+    only_peer = -1;
+    $display("MEASURE tx_timer_replays=%0d first_after=%0d interval=%0d", timer_replays,
+             timer_first_min, Interval);
+    if (timer_replays == 0) fail("no timer replay with every ack lost");
+    if (timer_first_min < Interval) fail("timer replay before the retransmit interval");
+    drain();
+    wait_cycles(200);
+    check_lines_returned();
+
+    // a peer that stops answering is given up after the retry limit, and its grants then
+    // complete with SLVERR until it returns
+    begin
+      longint t0;
+      int lerrs0;
+      int ctrl0;
+      int took;
+      lerrs0 = lerrs_seen;
+      tready_pct = 80;
+      grant_pct = 70;
+      rsp_pct = 40;
+      unreachable[2] = 1;
+      traffic_on = 1;
+      t0 = cycle;
+      while (!down_model[2] && cycle < t0 + 20 * Interval) @(negedge clk);
+      took = int'(down_at[2] - t0);
+      $display("MEASURE tx_unreachable_to_down=%0d retry_limit=%0d interval=%0d", took,
+               cfg.retry_limit, Interval);
+      if (!down_model[2]) fail("unreachable peer not given up");
+      if (took < (cfg.retry_limit + 1) * Interval ||
+          took > (cfg.retry_limit + 1) * Interval * 5 / 4 + Interval) begin
+        fail("peer given up outside the retry limit window");
+      end
+      ctrl0 = ctrl_frames[2];
+      wait_cycles(4 * Interval);
+      $display("MEASURE tx_down_lerrs=%0d probes_while_down=%0d", lerrs_seen - lerrs0,
+               ctrl_frames[2] - ctrl0);
+      if (lerrs_seen == lerrs0) fail("no SLVERR completion for a peer that is down");
+      if (ctrl_frames[2] == ctrl0) fail("no session probes to a peer that is down");
+      // the peer returns: its session comes up again and traffic resumes from sequence 0
+      unreachable[2] = 0;
+      sess_up[2] = 1'b1;
+      wait_cycles(2000);
+      if (down_model[2]) fail("peer still down after its session came up");
+      drain();
+      if (history[4].size() == 0 && history[5].size() == 0) fail("no traffic to the returned peer");
+      wait_cycles(200);
+      check_lines_returned();
+    end
+
+    // a peer that never comes into session while requests for it wait is given up, and the
+    // requests complete with SLVERR
+    begin
+      longint t0;
+      int lerrs0;
+      lerrs0 = lerrs_seen;
+      sess_up[2] = 1'b0;
+      peer_wanted[2] = 1'b1;
+      only_peer = 2;
+      grant_pct = 100;
+      for (int i = 0; i < 6; i++) new_request();
+      t0 = cycle;
+      while (!down_model[2] && cycle < t0 + 40 * Interval) @(negedge clk);
+      wait_cycles(50);
+      $display("MEASURE tx_probe_down_after=%0d lerrs=%0d", int'(down_at[2] - t0),
+               lerrs_seen - lerrs0);
+      if (!down_model[2]) fail("peer without session not given up");
+      if (pending_qids.size() != 0) fail("requests to a peer that is down still wait");
+      if (lerrs_seen - lerrs0 != 6) fail("not every waiting request completed with SLVERR");
+      peer_wanted[2] = 1'b0;
+      only_peer = -1;
+      sess_up[2] = 1'b1;
+      wait_cycles(100);
+      drain();
+    end
+
+    $display("MEASURE tx_ack_pending_to_slot0_max=%0d", ack_delay_max);
+
+    // acknowledgement control frame at idle: pending raised to TVALID of its frame
+    begin
+      longint raised;
+      tready_pct = 100;
+      wait_cycles(50);
+      first_tvalid_at = -1;
+      pend_once = 1;
+      @(posedge clk);
+      raised = cycle;
+      while (first_tvalid_at < 0 && cycle < raised + 200) @(negedge clk);
+      $display("MEASURE tx_ack_pending_to_tvalid_idle=%0d", int'(first_tvalid_at - raised));
+      if (first_tvalid_at - raised > 16) fail("acknowledgement frame later than 16 cycles at idle");
+      wait_cycles(50);
+    end
     $display("frames req=%0d rsp=%0d ctrl=%0d elements=%0d slots req=%0d rsp=%0d longest=%0d",
              frames_seen[0], frames_seen[1], frames_seen[2], elements_seen, slots_seen[0],
              slots_seen[1], max_slots);
