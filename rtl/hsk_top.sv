@@ -122,6 +122,8 @@ module hsk_top
   logic [PeerW-1:0] sess_restart_peer;
   logic peer_down_valid;
   logic [PeerW-1:0] peer_down_peer;
+  logic link_restart_valid;
+  logic [PeerW-1:0] link_restart_peer;
 
   // rx to complete
   logic rsp_hdr_valid;
@@ -155,6 +157,11 @@ module hsk_top
   // fabric response halves
   fab_rsp_t ingress_fab_rsp;
   fab_rsp_t complete_fab_rsp;
+
+  // Abandoned streams, whichever side gave them up, end the responses held for that peer. tx never
+  // marks a peer down in the cycle of a session restart from rx.
+  assign link_restart_valid = sess_restart_valid || peer_down_valid;
+  assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;
 
   always_comb begin
     fab_rsp_o = complete_fab_rsp;
@@ -391,8 +398,8 @@ module hsk_top
       .rsb_rd_data_o(rsb_rd_data),
       .rsp_release_valid_i(rsp_release_valid),
       .rsp_release_unit_i(rsp_release_unit),
-      .sess_restart_valid_i(sess_restart_valid),
-      .sess_restart_peer_i(sess_restart_peer),
+      .sess_restart_valid_i(link_restart_valid),
+      .sess_restart_peer_i(link_restart_peer),
       .epoch_busy_o(epoch_busy),
       .guard_fault_valid_o(guard_fault_valid),
       .guard_fault_o(guard_fault)
@@ -430,8 +437,8 @@ module hsk_top
       .rsp_fend_valid_i(rsp_fend_valid),
       .rsp_fend_accept_i(rsp_fend_accept),
       .rdb_wr_i(rdb_wr),
-      .sess_restart_valid_i(sess_restart_valid),
-      .sess_restart_peer_i(sess_restart_peer),
+      .sess_restart_valid_i(link_restart_valid),
+      .sess_restart_peer_i(link_restart_peer),
       .fault_valid_o(complete_fault_valid),
       .fault_o(complete_fault)
   );
