@@ -1,0 +1,95 @@
+hsk_guard
+~~~~~~~~~
+
+The guard holds each partition's eight windows and tells rx, two cycles after a request, whether an
+access may proceed and where it lands in HBM. The table has two copies, each in its own one-port RAM
+with one row per partition, and a select flop per partition says which copy is active. Software
+writes a whole row into the inactive (shadow) copy, and the partition's select flips at the next
+request frame boundary, so every frame is checked against one table.
+
+.. list-table:: Ports of hsk_guard
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``req_valid_i``, ``req_i``
+     - in
+     - lookup: kind, partition, block, first and last byte
+   * - ``rsp_valid_o``, ``rsp_o``
+     - out
+     - result exactly two cycles after the request: ok, HBM block, epoch
+   * - ``frame_boundary_i``
+     - in
+     - first beat of a request frame, before its first lookup
+   * - ``commit_i``
+     - in
+     - a partition's whole staged row from the CSR
+   * - ``busy_o``
+     - out
+     - a commit is not yet in force, or accesses of an older epoch are in flight
+   * - ``epoch_busy_i``
+     - in
+     - from the target, per epoch, accesses not yet answered
+
+Lookup
+^^^^^^
+
+In the request cycle the active row of the partition is read. In the next cycle all eight windows are
+compared in parallel and each one's relocated page is added up, and both are registered. In the
+result cycle the lowest hit is picked from those flops. A request never leaves its 256-byte block,
+so it lies in one 4 KiB page, and comparing that page with each window's base and limit (both inclusive)
+is enough. A window hits when it is valid, its permission bit for the request kind (read, write or
+atomic) is set and the page lies inside it. The lowest window that hits gives the HBM block, its
+relocation page plus the offset of the page from its base, with the block's low four bits kept. For
+example, a window with base page 0x100, limit 0x1ff and relocation 0x8000 sends block 0x1234 to block
+0x80234.
+
+The RAM keeps each window's relocation as an offset from its base (relocation minus base, modulo
+2^28), computed when the row is written, so the second cycle needs one add per window next to the
+compares. When nothing hits, ``ok`` is 0 and the block is returned unchanged, which is what the
+fault log reports. A row that was never written reads as empty, so after reset every access is
+refused.
+
+Commits and swaps
+^^^^^^^^^^^^^^^^^
+
+A commit enters a two-entry queue and is written into the partition's shadow copy in the next cycle
+in which no lookup uses that RAM and no boundary is signalled. Lookups always win the RAM. Once the
+row is written, the partition waits for a boundary. At a boundary every partition with a written
+row flips its select, and the epoch counter advances by one. A lookup in the boundary cycle already
+uses the new rows and the new epoch, because it belongs to the new frame.
+
+A commit for a partition that already has a row waiting simply overwrites the shadow copy, and the
+later row is the one swapped in. No row is written in a boundary cycle. If that boundary swaps the
+partition, its next row goes into the copy that has just become the shadow and waits for the
+following boundary.
+
+Epochs and busy
+^^^^^^^^^^^^^^^
+
+The epoch is two bits. Each access carries the epoch of its lookup to the target, which counts the
+accesses of each epoch that HBM has not yet answered. ``busy_o`` is high while a commit is queued,
+while a written row waits for its boundary, and while any epoch other than the current one still has
+accesses in flight. It also stays high for 8 cycles after a swap, which covers the elements that rx
+has looked up but not yet pushed to the target. rx must therefore push every element within 8
+cycles of its lookup.
+
+A swap is deferred to a later boundary while the epoch it would move to still has accesses in flight,
+so that two epochs never share one count, and during the 8 cycles after the previous swap. Both only
+happen when software commits again before ``busy_o`` has dropped.
+
+Timing
+^^^^^^
+
+The copy select is repeated in one flop per window, because a single select flop fanning out to
+all eight windows was the worst path, and the pick of the lowest hit sits after the register for the
+same reason. Synthesized alone at the slow corner with its RAMs as black boxes, the guard is about
+7,900 cells. Its layout estimate meets the 3.0 ns clock, but the path from the RAM through the
+compares and adds has little margin and the RAM's own access time is not part of that estimate, so
+it is the first path to watch when the block is timed whole.
+
+Verification
+^^^^^^^^^^^^
+
+The guard has no unit testbench in the project and is covered by the top-level tests.
