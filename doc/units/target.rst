@@ -1,0 +1,330 @@
+hsk_target
+~~~~~~~~~~
+
+The target runs the peers' requests on the HBM port and keeps their answers until tx sends them. rx
+pushes every element into one of two queues as soon as it has checked the header and asked the
+guard, without waiting for the frame to end. Reads leave their queue at once and go to HBM unless an
+older overlapping write from the same source is still held or outstanding. Writes and atomics wait
+in their own queue until rx reports the frame accepted, and then drain their data from the landing
+buffer into W. Every access takes a response entry, and an answer is shown to tx only once its frame
+has been accepted, because an early read can finish before its frame is discarded.
+
+The unit is split into a read side (``hsk_target_rd`` with its queue ``hsk_target_rdq``), a write
+side (``hsk_target_wr``), the hazard table (``hsk_target_hazard``) and the response manager
+(``hsk_target_rsp``). The top module keeps the frame states, the free counts exported to rx and the
+per-epoch access counts.
+
+.. list-table:: Ports of hsk_target
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``hbm_req_o``, ``hbm_rsp_i``
+     - out, in
+     - AXI5 master to HBM, AxUSER = {source peer, partition}
+   * - ``rd_elem_valid_i``, ``rd_elem_i``
+     - in
+     - read element pushed by rx (no ready, the reservation guarantees room)
+   * - ``wr_elem_valid_i``, ``wr_elem_i``
+     - in
+     - write or atomic element, its data already in the landing lines it names
+   * - ``fend_valid_i``, ``fend_i``
+     - in
+     - end of a request frame: frame number and accept
+   * - ``rsv_o``
+     - out
+     - free counts and busy frame numbers, registered
+   * - ``land_rd_*``
+     - out, in
+     - landing buffer read: granted in the same cycle, data in the next, the grant frees the line
+   * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
+     - out, in
+     - one answer for tx, stable until taken
+   * - ``rsb_rd_*``
+     - in, out
+     - tx reads of the response data buffer, one lane per block slot, data in the next cycle
+   * - ``rsp_release_valid_i``, ``rsp_release_unit_i``
+     - in
+     - tx has read the last slot of a unit that carried data
+   * - ``sess_restart_valid_i``, ``sess_restart_peer_i``
+     - in
+     - the session with that peer restarted
+   * - ``epoch_busy_o``
+     - out
+     - per guard epoch, some access checked under it is not yet answered
+   * - ``guard_fault_valid_o``, ``guard_fault_o``
+     - out
+     - one guard refusal, logged once its frame has been accepted
+
+Reads
+^^^^^
+
+The read queue holds ``Cfg.RdElemDepth`` (64) elements. At 97 bits each it is too large for flops,
+so it is a one-port RAM with a four-entry prefetch buffer in front. A push into an empty queue goes
+straight into the buffer, which is what gives the two-cycle idle latency. Otherwise the push writes
+the RAM, and the RAM is read in a cycle without a push.
+
+Each read carries a mark, the number of writes pushed before it (a write pushed in the same cycle
+counts as older). At the head, the read is compared against all 64 hazard entries in one cycle: an
+entry blocks it when it has the same source, the same block, a common 64-byte line and a sequence
+number below the mark. A blocked read moves into one of four park slots together with the set of
+entries it waits for. Bits drop out of that set as the entries are answered, and a slot whose set is
+empty goes ahead of the queue head. Later reads pass a parked one. When all four slots are taken, a
+blocked head waits.
+
+A read that may go takes the next free response unit, which is also its response entry and its HBM
+ID. The AR register is loaded in the same cycle with ID {1, unit}, the first touched 128-byte line
+of the block, INCR, size 7 and one or two beats. A read that the guard refused takes a unit too and
+is answered with SLVERR without reaching HBM. A read whose frame has been discarded by the time it
+reaches the head is dropped, and its reservation is returned then.
+
+R beats pass a two-beat buffer, so RREADY comes from a flop. A beat is written into the response
+data buffer lanes of its line that the access touches, in the unit its ID names. Writing only those
+lanes matters: a beat that wrote all four lanes of its line waited for tx in about a third of the
+cycles with single-slot reads. R beats of atomics carry the
+atomic's write ID {01, source}, and go to the unit of the atomic that source has outstanding. tx
+reads of the buffer win every lane, so a beat whose lanes are being read waits. The unit keeps the
+first error status of its beats, and the last beat posts the completion.
+
+Writes and atomics
+^^^^^^^^^^^^^^^^^^
+
+Write elements wait in a 16-entry queue in flops (``Cfg.WrElemDepth``), kept in age order and
+collapsed when an entry leaves. Every cycle the oldest entry whose frame has ended (the frame-end
+cycle counts) and that has no older entry of its source queued moves into a release register. It
+acts from there as soon as what it needs is free, and the next entry can only follow once it has
+acted, which keeps each source in order while entries of other sources pass a blocked one in the
+queue. What a released element needs depends on the case:
+
+.. list-table:: Release of a write element
+   :header-rows: 1
+
+   * - Case
+     - Waits for
+     - Action
+   * - frame discarded
+     - a landing job slot
+     - landing lines read and thrown away, hazard entry freed, reservation returned, no answer
+   * - accepted, guard refused
+     - a response entry
+     - landing lines thrown away, hazard entry freed, answered SLVERR
+   * - accepted write
+     - a response entry, the AW register, no atomic outstanding for the source
+     - AW with ID {00, source}, lines drained into W, joins the source's B order list
+   * - accepted atomic
+     - as a write, and no write outstanding for the source
+     - AW with ID {01, source} and AWATOP, later writes of the source wait for its B
+
+Every HBM write is INCR, size 7, aligned to its first 128-byte line, one beat per touched line, with
+strobes from the landing line. The atomic's operand size is carried by its strobes only. A release
+pushes a job with the landing lines into a four-entry queue. The drain reads one line a cycle while
+the three-beat W buffer has room for it, and a granted read frees the line in rx.
+
+All writes of one source share one HBM ID, so their B responses return in release order. The write
+side keeps, per source, a list of the hazard entries of its released writes, and a B answers the
+head of that list. An atomic has one B of its own, and a data-returning atomic also an R; it posts
+its completion when both have arrived. With only one atomic outstanding per source the atomic's ID
+needs no list.
+
+The hazard table has 64 entries in flops (``Cfg.NumHazardEntries``). An entry is inserted when rx
+pushes a write or atomic, so a write whose frame has not ended already blocks overlapping reads, and
+it is freed at B, or when the element is dropped or refused. Writes never wait on the hazard table.
+
+Responses
+^^^^^^^^^
+
+There are two classes of response entry. A read or a data-returning atomic answers from its
+response unit, so its entry is the unit (128 of them). Writes and AtomicStore take one of 128
+write-class entries. Each class keeps its descriptors in two RAM banks of 64 x 83 bits, even entries
+in one and odd in the other, written when the entry is allocated. When tx's side reads a descriptor
+from one bank, the class allocates from the other, so allocation and answers both run at one a cycle.
+Per entry, flops keep the frame number, source, status, drop flag and link.
+
+A completion is registered and then routed:
+
+* if its frame is still open, it joins that frame's list;
+* otherwise it joins the list of its source peer.
+
+When a frame ends, its list is spliced whole onto the peer's list, one frame a cycle, so even a
+frame of 32 early reads costs one cycle. At a discard, every entry of that frame is marked to be
+dropped, including reads still waiting for HBM. tx is served from one peer list at a time, for up to
+32 answers before we move round-robin to the next peer with answers. A popped entry reads its
+descriptor in the next cycle and lands in a four-entry output buffer that drives ``rsp_o``. Entries
+marked dropped are freed when they are popped instead of being shown. A write-class entry is freed
+at the tx handshake. A unit is freed at the handshake when its answer has no data, and otherwise at
+``rsp_release``.
+
+A guard refusal is logged as its answer reaches the output buffer, which is after its frame was
+accepted, with the address {block, first byte}.
+
+Frames and free counts
+^^^^^^^^^^^^^^^^^^^^^^
+
+Each of the 16 frame numbers has a state (idle, open, accepted, discarded) and a count of elements
+not yet resolved. The first push makes a number open, the frame end moves it to accepted or
+discarded. It becomes idle again when its count is zero and its frame list has been spliced.
+``rsv_o.fnum_busy`` is set for every number that is not idle.
+
+.. list-table:: Free counts in rsv_o
+   :header-rows: 1
+
+   * - Field
+     - Reset value
+     - Taken by
+     - Returned when
+   * - ``rsp_entries``
+     - 128
+     - a write or AtomicStore push
+     - its entry is freed, or it is dropped before release
+   * - ``rsp_units``
+     - 128
+     - a read or data-returning atomic push
+     - its unit is freed, or it is dropped before issue or release
+   * - ``hazards``
+     - 64
+     - a write or atomic push
+     - its hazard entry is freed
+   * - ``rd_queue``
+     - 64
+     - a read push
+     - the read leaves the queue (issued, refused, parked or dropped)
+   * - ``wr_queue``
+     - 16
+     - a write or atomic push
+     - the element leaves the write queue
+
+Note that ``rsp_entries`` counts write-class entries only. rx charges a read one entry as well, which
+is merely conservative for one cycle. An AtomicStore needs no unit, though rx reserves one for it.
+The reservations of a discarded frame come back as its elements reach the read head or the write
+release register, a few cycles after the frame end when the queues are short. Every count is back at its
+reset value when the unit is idle, which the unit testbench checks at the end of every run.
+
+Session restarts and guard epochs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A restart of peer p marks every allocated entry of source p to be dropped, and a response already in
+the output buffer is withdrawn. Elements of p that are still queued carry p's restart count from
+their push. When one of them takes its entry later with an older count, the entry is marked to be
+dropped at once. Writes of an accepted frame still execute, only their answers are lost.
+
+Every element carries the guard epoch it was checked under. The target counts elements per epoch
+from the push until HBM has answered them, or until they are dropped or refused, and
+``epoch_busy_o`` shows which counts are not zero. Parked and queued reads therefore count as in
+flight, and so do writes still waiting for their frame end.
+
+Sizes and timing
+^^^^^^^^^^^^^^^^
+
+.. list-table:: Storage
+   :header-rows: 1
+
+   * - Structure
+     - Size
+     - Kind
+   * - read queue
+     - 64 x 97 bits
+     - one-port RAM, 4-entry prefetch buffer
+   * - park slots
+     - 4 reads
+     - flops
+   * - write queue
+     - 16 elements and a release register
+     - flops
+   * - hazard table
+     - 64 entries
+     - flops
+   * - descriptor RAMs
+     - 4 x 64 x 83 bits
+     - one-port RAMs, two banks per class
+   * - response data buffer
+     - 8 x 128 x 256 bits
+     - one-port RAMs, lane = block slot, word = unit
+   * - R, W and B buffers
+     - 2, 3 and 2 entries
+     - flops
+
+.. list-table:: Measured at idle in the unit testbench
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+     - Target
+   * - read pushed to ARVALID
+     - 2
+     - 2
+   * - frame end (accept) to AWVALID
+     - 2
+     - 2
+
+With HBM and tx never stalling, the target keeps up with rx. In ``target_rate_reads`` every one of
+3,253 single-slot reads issued in the cycle after it left the queue, and the rate (0.80 AR a cycle)
+is that of the testbench's frames. In ``target_rate_writes`` the writes reach 0.60 AW a cycle, again
+the rate at which they arrive, and the release register never waited.
+
+Synthesis of the unit alone at the slow corner, with its RAMs as black boxes and 600 ps of input
+and output delay on every port, gives about 110,000 cells (26,500 of them flops). Its layout
+estimate meets the 3.0 ns clock by about 25 ps, without the RAMs' own access times. Several stages
+are there for timing alone: completions are registered twice on their way into the lists, a pop
+reads its descriptor a cycle later, the write pick and its release are a cycle apart, and whether a
+source may release a write or an atomic is kept in flops.
+
+Limits
+^^^^^^
+
+* Writes of a source that are queued behind its atomic keep their write queue slots until the
+  atomic's B. A burst of atomics mixed with writes from few sources can fill the 16 slots, and the
+  following request frames are answered BUSY.
+* A guard refusal whose answer is dropped by a session restart is not logged.
+* A read is treated as younger than any write whose sequence number lies less than 32,768 writes
+  before its mark, so a write must not stay outstanding while 32,768 later writes are pushed. Should
+  that happen, a read only waits longer than needed.
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``dv/unit/target``) models rx, tx, the landing buffer and HBM around the target,
+and predicts every answer from its own model of memory. It builds frames of up to 12 (or 32)
+elements from a few or all 64 sources on a small set of blocks per source, so that reads often
+overlap older writes and atomics. Each element is pushed as soon as the free counts allow it, a read
+sometimes in the same cycle as a write, and a frame is discarded at random or when a reservation
+fails. HBM applies random latency and backpressure on every channel, reorders reads across IDs,
+interleaves their beats and executes AtomicSwap, AtomicLoad EOR and AtomicStore EOR. One block per
+source always answers SLVERR. The tx model takes answers and reads their data lanes, at most four
+slots a cycle like tx itself, and also reads other lanes to collide with R.
+
+The model keeps memory as the accepted writes leave it, in push order, and works out each read's
+data when the read is pushed, from memory and the earlier writes of its own frame. To keep that
+exact, the testbench never writes a block that has a read outstanding from the same source. It
+checks every field of every answer and its data, that each accepted write reaches HBM exactly once
+with the right ID, user, strobes and atomic opcode, that no read reaches HBM without a pushed
+element, that every access reaching HBM is counted under its guard epoch, the guard fault reports,
+and at the end the whole memory, the free counts, the busy frame numbers, the epoch counts and the
+landing lines.
+
+.. list-table:: Unit tests (``dv/unit/target/tests.list``)
+   :header-rows: 1
+
+   * - Test
+     - What it adds
+   * - ``target_random_1`` to ``_3``
+     - 300 frames, 12 % discards, 5 % guard refusals, HBM latency 3 to 40 cycles
+   * - ``target_stress``
+     - frames of up to 32 elements, HBM latency up to 300 cycles, tx and HBM ready 30 to 40 %
+   * - ``target_sources``
+     - all 64 sources, frames of up to 30 elements
+   * - ``target_restart``
+     - session restarts of random sources between frames
+   * - ``target_reset``
+     - reset in mid-traffic, with a frame starting in the first cycle after it
+   * - ``target_clean``
+     - no discards, refusals or backpressure
+   * - ``target_rinit``
+     - the same as ``target_random_1``, started from a random register state
+   * - ``target_rate_reads``, ``target_rate_writes``
+     - single-slot reads only, or writes only, pushed back to back without stalls, to measure rates
+
+All eleven pass in the simulator, each in under ten seconds, and also pass when the testbench is
+built with Verilator. Run there with line coverage, they reach every line and every branch point of
+the target's RTL. A further sweep of 40 seeds over these settings passed as well. The guard has
+no unit testbench in the project and is covered by the top-level tests.

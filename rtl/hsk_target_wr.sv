@@ -1,0 +1,635 @@
+// Write and atomic release, W drain and B handling of the target.
+// Write elements wait in an age-ordered queue until their frame ends, and then leave one a cycle, in
+// order per source, to be released to HBM, dropped or answered with an error. A released write
+// drains its landing lines into W and joins its source's B order list, which the B responses of
+// that source's single HBM ID consume in order. An atomic waits until its source has no write
+// outstanding and holds later writes from that source until its B.
+module hsk_target_wr
+  import hsk_pkg::*;
+  import hsk_target_pkg::*;
+#(
+    parameter hsk_cfg_t Cfg = DefaultCfg,
+    parameter type hbm_aw_t = hsk_pkg::hbm_aw_t,
+    parameter type hbm_w_t = hsk_pkg::hbm_w_t,
+    parameter type hbm_b_t = hsk_pkg::hbm_b_t,
+    localparam int unsigned Depth = Cfg.WrElemDepth,
+    localparam int unsigned HazEntries = Cfg.NumHazardEntries,
+    localparam int unsigned HazIdxW = $clog2(HazEntries)
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    // element push, into the hazard entry reserved for it
+    input  logic                                            push_i,
+    input  tgt_wr_elem_t                                    push_elem_i,
+    input  logic         [    HazIdxW-1:0]                  push_hazard_i,
+    input  logic         [RestartGenW-1:0]                  push_restart_gen_i,
+    input  logic         [   MaxPeers-1:0][RestartGenW-1:0] restart_gen_i,
+    // frame state, this cycle's frame end included
+    input  logic         [   NumFnums-1:0]                  fnum_accept_i,
+    input  logic         [   NumFnums-1:0]                  fnum_discard_i,
+    // response entry allocation: write class, and read class for data-returning atomics
+    output logic                                            walloc_valid_o,
+    input  logic                                            walloc_ready_i,
+    input  logic         [  ClassIdxW-1:0]                  walloc_idx_i,
+    output logic                                            ralloc_valid_o,
+    input  logic                                            ralloc_ready_i,
+    input  logic         [   RspUnitW-1:0]                  ralloc_unit_i,
+    output alloc_t                                          alloc_o,
+    // completions
+    output logic                                            done_valid_o,
+    input  logic                                            done_ready_i,
+    output done_t                                           done_o,
+    output logic                                            fail_valid_o,
+    input  logic                                            fail_ready_i,
+    output done_t                                           fail_o,
+    // queue slot returned, elements dropped with their reservations
+    output logic                                            remove_o,
+    output logic                                            drop_valid_o,
+    output logic         [      FnumW-1:0]                  drop_fnum_o,
+    output logic                                            drop_entry_o,
+    output logic                                            drop_unit_o,
+    // hazard entries answered or dropped
+    output logic         [ HazEntries-1:0]                  hazard_free_o,
+    output logic         [            1:0]                  hazard_free_num_o,
+    // accesses answered
+    output logic         [            2:0]                  epoch_done_valid_o,
+    output logic         [            2:0][     EpochW-1:0] epoch_done_o,
+    // atomics and the read side
+    output logic         [   MaxPeers-1:0][   RspUnitW-1:0] atomic_unit_o,
+    output logic                                            atomic_alloc_o,
+    output logic         [   RspUnitW-1:0]                  atomic_alloc_unit_o,
+    output logic         [   SlotIdxW-1:0]                  atomic_alloc_first_o,
+    output logic         [   SlotIdxW-1:0]                  atomic_alloc_last_o,
+    input  logic                                            atomic_r_done_i,
+    input  logic         [      PeerW-1:0]                  atomic_r_src_i,
+    input  logic         [            1:0]                  atomic_r_status_i,
+    // landing buffer
+    output logic                                            land_rd_valid_o,
+    output logic         [  LandLineW-1:0]                  land_rd_line_o,
+    input  logic                                            land_rd_ready_i,
+    input  land_line_t                                      land_rd_data_i,
+    // HBM write channels
+    output logic                                            aw_valid_o,
+    output hbm_aw_t                                         aw_o,
+    input  logic                                            aw_ready_i,
+    output logic                                            w_valid_o,
+    output hbm_w_t                                          w_o,
+    input  logic                                            w_ready_i,
+    input  logic                                            b_valid_i,
+    input  hbm_b_t                                          b_i,
+    output logic                                            b_ready_o
+);
+
+  localparam int unsigned JobDepth = 4;
+  localparam int unsigned WDepth = 3;
+  localparam int unsigned BDepth = 2;
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned OutstandingW = HazIdxW + 1;
+
+  typedef struct packed {
+    logic [LinesPerBlock-1:0][LandLineW-1:0] line;
+    logic [LinesPerBlock-1:0] used;
+    logic discard;
+  } job_t;
+
+  // queue
+  tgt_wr_elem_t [Depth-1:0] q_elem_q;
+  logic [Depth-1:0][HazIdxW-1:0] q_hazard_q;
+  logic [Depth-1:0][RestartGenW-1:0] q_gen_q;
+  logic [CountW-1:0] count_q;
+  logic [Depth-1:0] q_valid;
+  logic [Depth-1:0] older_same_src;
+  logic [Depth-1:0] eligible;
+  logic sel_valid;
+  logic [$clog2(Depth)-1:0] sel_idx;
+
+  // release register
+  logic rel_valid_q;
+  logic rel_go;
+  tgt_wr_elem_t pick;
+  logic [HazIdxW-1:0] pick_hazard;
+  logic [RestartGenW-1:0] pick_gen;
+  logic source_free;
+  logic alloc_ok;
+
+  // per source
+  logic [MaxPeers-1:0][OutstandingW-1:0] outstanding_q;
+  logic [MaxPeers-1:0][HazIdxW-1:0] src_head_q;
+  logic [MaxPeers-1:0][HazIdxW-1:0] src_tail_q;
+  logic [MaxPeers-1:0] atomic_out_q;
+  logic [MaxPeers-1:0] atomic_data_q;
+  logic [MaxPeers-1:0] atomic_b_q;
+  logic [MaxPeers-1:0] atomic_r_q;
+  logic [MaxPeers-1:0][1:0] atomic_status_q;
+  logic [MaxPeers-1:0][HazIdxW-1:0] atomic_hazard_q;
+  logic [MaxPeers-1:0][RspUnitW-1:0] atomic_unit_q;
+  logic [MaxPeers-1:0] atomic_complete;
+  logic [MaxPeers-1:0] write_ok_q;
+  logic [MaxPeers-1:0] atomic_ok_q;
+  logic released_q;
+  logic [PeerW-1:0] released_src_q;
+  logic released_atomic_q;
+
+  // per hazard entry
+  logic [HazEntries-1:0][HazIdxW-1:0] hz_next_q;
+  logic [HazEntries-1:0][RspEntryW-1:0] hz_entry_q;
+  logic [HazEntries-1:0][EpochW-1:0] hz_epoch_q;
+
+  // release decision
+  logic discard_now;
+  logic accept_now;
+  logic pick_atomic;
+  logic pick_data_atomic;
+  logic do_drop;
+  logic do_fail;
+  logic do_release;
+  logic remove;
+  logic aw_free;
+  logic job_room;
+  entry_t new_entry;
+  logic [LinesPerBlock-1:0] pick_lines;
+
+  // W drain
+  logic job_push;
+  logic job_push_ready;
+  job_t job_push_data;
+  logic job_valid;
+  job_t job_head;
+  logic job_pop;
+  logic [$clog2(JobDepth+1)-1:0] job_count;
+  logic drain_second_q;
+  logic drain_line_sel;
+  logic drain_last;
+  logic drain_room;
+  logic land_fire;
+  logic inflight_q;
+  logic inflight_last_q;
+  logic inflight_discard_q;
+  logic w_push;
+  logic w_push_ready;
+  hbm_w_t w_push_data;
+  logic [$clog2(WDepth+1)-1:0] w_count;
+
+  // AW
+  logic aw_valid_q;
+  hbm_aw_t aw_q;
+
+  // B
+  logic b_head_valid;
+  hbm_b_t b_head;
+  logic b_head_pop;
+  logic [$clog2(BDepth+1)-1:0] b_count;
+  logic b_is_write;
+  logic [PeerW-1:0] b_src;
+  logic [HazIdxW-1:0] b_hazard;
+  logic done_free;
+  logic done_valid_q;
+  done_t done_q;
+  logic b_write_done;
+  logic atomic_any_complete;
+  logic [PeerW-1:0] atomic_done_src;
+  logic atomic_done_fire;
+
+  // Source state
+  // Whether a source may release a write or an atomic is registered, so the pick does not wait on
+  // the per-source counters. The state does not yet show a release of the last cycle, so after an
+  // atomic its source waits a cycle, and so does an atomic behind a write just released.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ok_q <= '1;
+      atomic_ok_q <= '1;
+      released_q <= 1'b0;
+      released_src_q <= '0;
+      released_atomic_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < MaxPeers; s++) begin
+        write_ok_q[s]  <= !atomic_out_q[s];
+        atomic_ok_q[s] <= !atomic_out_q[s] && (outstanding_q[s] == '0);
+      end
+      released_q <= do_release;
+      released_src_q <= pick.src;
+      released_atomic_q <= pick_atomic;
+    end
+  end
+
+  // Eligibility
+  // Elements from one source leave in order, and those of other sources pass a blocked one.
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      q_valid[k] = (CountW'(k) < count_q);
+      older_same_src[k] = 1'b0;
+      for (int j = 0; j < k; j++) begin
+        if (q_elem_q[j].src == q_elem_q[k].src) older_same_src[k] = 1'b1;
+      end
+    end
+  end
+
+  assign aw_free  = !aw_valid_q || aw_ready_i;
+  assign job_room = (job_count < ($clog2(JobDepth + 1))'(JobDepth));
+
+  // Pick
+  // The oldest element whose frame has ended and that has no older element of its source queued is
+  // moved into the release register, and acts from there once its resources are free. A pick waits
+  // while the register holds an element that cannot act, which keeps each source in order.
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      eligible[k] = q_valid[k] && !older_same_src[k] &&
+          (fnum_discard_i[q_elem_q[k].fnum] || fnum_accept_i[q_elem_q[k].fnum]);
+    end
+  end
+
+  always_comb begin
+    sel_valid = 1'b0;
+    sel_idx   = '0;
+    for (int k = Depth - 1; k >= 0; k--) begin
+      if (eligible[k]) begin
+        sel_valid = 1'b1;
+        sel_idx   = ($clog2(Depth))'(k);
+      end
+    end
+  end
+
+  assign remove = sel_valid && (!rel_valid_q || rel_go);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_q <= 1'b0;
+    end else if (!rel_valid_q || rel_go) begin
+      rel_valid_q <= sel_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (remove) begin
+      pick <= q_elem_q[sel_idx];
+      pick_hazard <= q_hazard_q[sel_idx];
+      pick_gen <= q_gen_q[sel_idx];
+    end
+  end
+
+  // Release
+  assign pick_atomic = pick.is_atomic;
+  assign pick_data_atomic = pick.is_atomic && (pick.atop[5:4] != AtopStore);
+  assign discard_now = fnum_discard_i[pick.fnum];
+  assign accept_now = !discard_now;
+  assign source_free = (pick_atomic ? atomic_ok_q[pick.src] : write_ok_q[pick.src]) &&
+      !(released_q && (released_src_q == pick.src) && (released_atomic_q || pick_atomic));
+  assign alloc_ok = pick_data_atomic ? ralloc_ready_i : walloc_ready_i;
+  assign do_drop = rel_valid_q && discard_now && job_room;
+  assign do_fail = rel_valid_q && accept_now && !pick.guard_ok && alloc_ok && fail_ready_i &&
+      job_room;
+  assign do_release = rel_valid_q && accept_now && pick.guard_ok && alloc_ok && aw_free &&
+      source_free && job_room;
+  assign rel_go = do_drop || do_fail || do_release;
+  assign pick_lines = pick.line_used;
+
+  // Every HBM access is sized by its lines, and the atomic operand size travels in the strobes.
+  logic unused_asize;
+  assign unused_asize = ^pick.asize;
+
+  // Allocation
+  assign walloc_valid_o = (do_fail || do_release) && !pick_data_atomic;
+  assign ralloc_valid_o = (do_fail || do_release) && pick_data_atomic;
+  assign new_entry = pick_data_atomic ? {1'b1, ClassIdxW'(ralloc_unit_i)} : {1'b0, walloc_idx_i};
+
+  always_comb begin
+    alloc_o = '0;
+    alloc_o.info.peer = pick.src;
+    alloc_o.info.kind = pick_atomic ? ElemAtRsp : ElemWrRsp;
+    alloc_o.info.part = pick.part;
+    alloc_o.info.wtag = pick.wtag;
+    alloc_o.info.wgen = pick.wgen;
+    alloc_o.info.rtag = pick.rtag;
+    alloc_o.info.rgen = pick.rgen;
+    alloc_o.info.first_byte = pick.first_byte;
+    alloc_o.info.last_byte = pick.last_byte;
+    alloc_o.info.block = pick.block;
+    alloc_o.fnum = pick.fnum;
+    alloc_o.guard_fail = !pick.guard_ok;
+    alloc_o.stale = (pick_gen != restart_gen_i[pick.src]);
+  end
+
+  assign fail_valid_o = do_fail;
+  assign fail_o = '{entry: new_entry, status: RespSlvErr};
+
+  assign remove_o = remove;
+  assign drop_valid_o = do_drop;
+  assign drop_fnum_o = pick.fnum;
+  assign drop_entry_o = do_drop && !pick_data_atomic;
+  assign drop_unit_o = do_drop && pick_data_atomic;
+
+  assign atomic_alloc_o = do_release && pick_data_atomic;
+  assign atomic_alloc_unit_o = ralloc_unit_i;
+  assign atomic_alloc_first_o = pick.first_byte[ByteIdxW-1-:SlotIdxW];
+  assign atomic_alloc_last_o = pick.last_byte[ByteIdxW-1-:SlotIdxW];
+  assign atomic_unit_o = atomic_unit_q;
+
+  // Queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + CountW'(push_i) - CountW'(remove);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Depth; k++) begin
+      if (remove && (k >= int'(sel_idx)) && (k + 1 < Depth)) begin
+        q_elem_q[k] <= q_elem_q[k+1];
+        q_hazard_q[k] <= q_hazard_q[k+1];
+        q_gen_q[k] <= q_gen_q[k+1];
+      end
+    end
+    if (push_i) begin
+      q_elem_q[count_q-CountW'(remove)] <= push_elem_i;
+      q_hazard_q[count_q-CountW'(remove)] <= push_hazard_i;
+      q_gen_q[count_q-CountW'(remove)] <= push_restart_gen_i;
+    end
+  end
+
+  // AW register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_q <= '0;
+    end else begin
+      if (aw_ready_i) aw_valid_q <= 1'b0;
+      if (do_release) begin
+        aw_valid_q <= 1'b1;
+        aw_q <= '0;
+        aw_q.id <= {pick_atomic ? 2'b01 : 2'b00, (HbmIdW - 2)'(pick.src)};
+        aw_q.addr <= {pick.block, pick.first_byte[ByteIdxW-1], 7'b0};
+        aw_q.len <= 8'(pick.last_byte[ByteIdxW-1]) - 8'(pick.first_byte[ByteIdxW-1]);
+        aw_q.size <= 3'd7;
+        aw_q.burst <= BurstIncr;
+        aw_q.atop <= pick_atomic ? pick.atop : 6'b0;
+        aw_q.user <= {pick.src, pick.part};
+      end
+    end
+  end
+
+  assign aw_valid_o = aw_valid_q;
+  assign aw_o = aw_q;
+
+  // Landing line jobs
+  // Dropped and refused writes still read their lines, because a granted read is what frees a line.
+  assign job_push = rel_go;
+  assign job_push_data = '{line: pick.line, used: pick_lines, discard: !do_release};
+
+  hsk_fifo #(
+      .data_t(job_t),
+      .Depth (JobDepth)
+  ) u_job_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(job_push),
+      .push_ready_o(job_push_ready),
+      .push_data_i (job_push_data),
+      .pop_valid_o (job_valid),
+      .pop_ready_i (job_pop),
+      .pop_data_o  (job_head),
+      .count_o     (job_count)
+  );
+
+  always_comb begin
+    if (drain_second_q || !job_head.used[0]) drain_line_sel = 1'b1;
+    else drain_line_sel = 1'b0;
+  end
+
+  assign drain_last = drain_line_sel || !job_head.used[1];
+  assign drain_room = job_head.discard || (int'(w_count) + int'(inflight_q) < WDepth);
+  assign land_rd_valid_o = job_valid && (job_head.used != '0) && drain_room;
+  assign land_rd_line_o = job_head.line[drain_line_sel];
+  assign land_fire = land_rd_valid_o && land_rd_ready_i;
+  assign job_pop = job_valid && ((job_head.used == '0) || (land_fire && drain_last));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_second_q <= 1'b0;
+      inflight_q <= 1'b0;
+      inflight_last_q <= 1'b0;
+      inflight_discard_q <= 1'b0;
+    end else begin
+      if (job_pop) drain_second_q <= 1'b0;
+      else if (land_fire) drain_second_q <= 1'b1;
+      inflight_q <= land_fire;
+      inflight_last_q <= drain_last;
+      inflight_discard_q <= job_head.discard;
+    end
+  end
+
+  // W buffer
+  assign w_push = inflight_q && !inflight_discard_q;
+  assign w_push_data = '{
+          data: land_rd_data_i.data,
+          strb: land_rd_data_i.strb,
+          last: inflight_last_q
+      };
+
+  hsk_fifo #(
+      .data_t(hbm_w_t),
+      .Depth (WDepth)
+  ) u_w_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(w_push),
+      .push_ready_o(w_push_ready),
+      .push_data_i (w_push_data),
+      .pop_valid_o (w_valid_o),
+      .pop_ready_i (w_ready_i),
+      .pop_data_o  (w_o),
+      .count_o     (w_count)
+  );
+
+  // B buffer
+  hsk_fifo #(
+      .data_t(hbm_b_t),
+      .Depth (BDepth)
+  ) u_b_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(b_valid_i),
+      .push_ready_o(b_ready_o),
+      .push_data_i (b_i),
+      .pop_valid_o (b_head_valid),
+      .pop_ready_i (b_head_pop),
+      .pop_data_o  (b_head),
+      .count_o     (b_count)
+  );
+
+  assign b_is_write = (b_head.id[HbmIdW-1-:2] == 2'b00);
+  assign b_src = b_head.id[PeerW-1:0];
+  assign b_hazard = src_head_q[b_src];
+  assign done_free = !done_valid_q || done_ready_i;
+  assign b_write_done = b_head_valid && b_is_write && done_free;
+  assign b_head_pop = b_write_done || (b_head_valid && !b_is_write);
+
+  // Atomic completion
+  // Both the B and, for a data-returning atomic, the R must be in before its response is posted.
+  always_comb begin
+    for (int s = 0; s < MaxPeers; s++) begin
+      atomic_complete[s] = atomic_out_q[s] && atomic_b_q[s] && (atomic_r_q[s] || !atomic_data_q[s]);
+    end
+    atomic_any_complete = 1'b0;
+    atomic_done_src = '0;
+    for (int s = MaxPeers - 1; s >= 0; s--) begin
+      if (atomic_complete[s]) begin
+        atomic_any_complete = 1'b1;
+        atomic_done_src = PeerW'(s);
+      end
+    end
+  end
+
+  assign atomic_done_fire = atomic_any_complete && !(b_head_valid && b_is_write) && done_free;
+
+  // The completion is registered before it goes to the response manager.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      if (done_ready_i) done_valid_q <= 1'b0;
+      if (b_write_done) begin
+        done_valid_q <= 1'b1;
+        done_q <= '{entry: hz_entry_q[b_hazard], status: b_head.resp};
+      end else if (atomic_done_fire) begin
+        done_valid_q <= 1'b1;
+        done_q <= '{
+            entry: hz_entry_q[atomic_hazard_q[atomic_done_src]],
+            status: atomic_status_q[atomic_done_src]
+        };
+      end
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o = done_q;
+
+  // Hazard entries and epochs
+  always_comb begin
+    hazard_free_o = '0;
+    if (b_write_done) hazard_free_o[b_hazard] = 1'b1;
+    if (atomic_done_fire) hazard_free_o[atomic_hazard_q[atomic_done_src]] = 1'b1;
+    if (do_drop || do_fail) hazard_free_o[pick_hazard] = 1'b1;
+  end
+
+  assign hazard_free_num_o = 2'(b_write_done) + 2'(atomic_done_fire) + 2'(do_drop || do_fail);
+
+  assign epoch_done_valid_o[0] = do_drop || do_fail;
+  assign epoch_done_o[0] = pick.epoch;
+  assign epoch_done_valid_o[1] = b_write_done;
+  assign epoch_done_o[1] = hz_epoch_q[b_hazard];
+  assign epoch_done_valid_o[2] = atomic_done_fire;
+  assign epoch_done_o[2] = hz_epoch_q[atomic_hazard_q[atomic_done_src]];
+
+  // Per-source write order and atomic state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      src_head_q <= '0;
+      src_tail_q <= '0;
+      atomic_out_q <= '0;
+      atomic_data_q <= '0;
+      atomic_b_q <= '0;
+      atomic_r_q <= '0;
+      atomic_status_q <= '0;
+      atomic_hazard_q <= '0;
+      atomic_unit_q <= '0;
+    end else begin
+      // B of a write leaves the head of its source list
+      if (b_write_done) begin
+        src_head_q[b_src] <= hz_next_q[b_hazard];
+      end
+
+      // released write joins its source list
+      if (do_release && !pick_atomic) begin
+        if ((outstanding_q[pick.src] == '0) ||
+            (b_write_done && (b_src == pick.src) && (outstanding_q[pick.src] == OutstandingW'(1)))) begin
+          src_head_q[pick.src] <= pick_hazard;
+        end
+        src_tail_q[pick.src] <= pick_hazard;
+      end
+
+      for (int s = 0; s < MaxPeers; s++) begin
+        logic inc;
+        logic dec;
+        inc = do_release && !pick_atomic && (pick.src == PeerW'(s));
+        dec = b_write_done && (b_src == PeerW'(s));
+        outstanding_q[s] <= outstanding_q[s] + OutstandingW'(inc) - OutstandingW'(dec);
+      end
+
+      // atomic
+      if (do_release && pick_atomic) begin
+        atomic_out_q[pick.src] <= 1'b1;
+        atomic_data_q[pick.src] <= pick_data_atomic;
+        atomic_b_q[pick.src] <= 1'b0;
+        atomic_r_q[pick.src] <= 1'b0;
+        atomic_status_q[pick.src] <= RespOkay;
+        atomic_hazard_q[pick.src] <= pick_hazard;
+        if (pick_data_atomic) atomic_unit_q[pick.src] <= ralloc_unit_i;
+      end
+      if (b_head_pop && !b_is_write) begin
+        atomic_b_q[b_src] <= 1'b1;
+        if (b_head.resp != RespOkay) atomic_status_q[b_src] <= b_head.resp;
+      end
+      if (atomic_r_done_i) begin
+        atomic_r_q[atomic_r_src_i] <= 1'b1;
+        if (atomic_r_status_i != RespOkay) atomic_status_q[atomic_r_src_i] <= atomic_r_status_i;
+      end
+      if (atomic_done_fire) atomic_out_q[atomic_done_src] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (do_release && !pick_atomic && (outstanding_q[pick.src] != '0)) begin
+      hz_next_q[src_tail_q[pick.src]] <= pick_hazard;
+    end
+    if (do_release || do_fail) hz_entry_q[pick_hazard] <= new_entry;
+    if (push_i) hz_epoch_q[push_hazard_i] <= push_elem_i.epoch;
+  end
+
+`ifndef SYNTHESIS
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+
+  a_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (count_q < CountW'(Depth)) || remove)
+  else $error("hsk_target_wr: write queue overflow");
+
+  a_job_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_push_ready);
+
+  a_b_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_ready_o == (int'(b_count) < BDepth));
+
+  a_w_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> w_push_ready)
+  else $error("hsk_target_wr: W buffer overflow");
+
+  a_b_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_head_valid && b_is_write |-> outstanding_q[b_src] != '0)
+  else $error("hsk_target_wr: B with no write outstanding for its source");
+
+  a_b_atomic_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_head_valid && !b_is_write |-> atomic_out_q[b_src] && !atomic_b_q[b_src])
+  else $error("hsk_target_wr: B with no atomic outstanding for its source");
+
+  a_alloc_handshake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (do_release || do_fail) |-> (walloc_valid_o && walloc_ready_i) ||
+                                  (ralloc_valid_o && ralloc_ready_i));
+`endif
+
+endmodule
