@@ -1,0 +1,239 @@
+Protocol models
+===============
+
+The link protocol (go-back-N streams with BUSY refusals and sessions) and the receive
+pipeline that runs it were model-checked with Murphi models before their RTL was written.
+Both models are in ``model/`` and run with ``make model``, which is not part of CI. This
+page says what each model covers, what it leaves out and what it found. The rules at the
+end are binding on the RTL and are repeated in the interface specification.
+
+Go-back-N with BUSY and sessions
+--------------------------------
+
+``model/gbn_busy.m`` has two nodes. Each node owns one send stream to the other and one
+receive stream from it, with the acknowledgement of its receive stream carried in slot 0
+of every frame it sends, data and control alike. Frames carry the sender session, the
+echoed receiver session, the sequence number and one acknowledgement (ACK, NAK or BUSY
+with a sequence number). A node sends a data frame per message.
+
+The channel of each direction is a FIFO with a budget of losses (a lost, corrupted or
+truncated frame is simply gone), duplications and BUSY refusals. Control frames may be
+overtaken by later frames, because the switch may hold acknowledgements back. Nothing
+else is reordered, as one switch path keeps order. The retransmit timer, the end of a
+BUSY backoff, a peer-down (or CSR restart command) and a node reset with a new
+incarnation are events that can fire at any time. The receiver can refuse the expected
+frame with BUSY.
+
+A frame carries two ghost fields that the hardware does not have: the stream epoch of the
+sender (it advances every time the sender restarts its send stream) and the message
+index within that epoch. They let the model check delivery directly.
+
+The model checks these properties:
+
+* Within a stream epoch, messages are delivered exactly once and in order, starting at
+  the first message of the epoch. Epochs never go backwards at the receiver.
+* Nothing is delivered from a stream that the receiver has abandoned (its own peer-down,
+  restart command or reset).
+* An acknowledgement never frees a frame that the receiver has not delivered.
+* No sequenced frame is outstanding while the session is down.
+* A gap NAK never ends a BUSY backoff that started after the NAK was generated.
+* From every reachable state, a state is reachable where every message has been sent
+  and acknowledged (liveness, which also rules out deadlock).
+
+Sizes and run times
+~~~~~~~~~~~~~~~~~~~
+
+The model is run twice with different constants, because one run with sessions, channel
+faults and sequence wrap together did not finish within five minutes. The times below
+were measured on an 8-core machine shared with simulation jobs (load average about 100),
+so an idle machine is several times faster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Sizes
+     - States
+     - Time
+   * - ``gbn_link``
+     - 2-bit sequence numbers, window 2, two frames in flight each way, five messages
+       from node 0 (the sequence wraps), one loss, one duplication, one BUSY, no
+       resets
+     - 2,055,448
+     - 302 s
+   * - ``gbn_sessions``
+     - as above with one frame in flight each way, two messages and no duplication or
+       BUSY, plus one peer-down and one node reset, 2-bit incarnation and restart
+       count
+     - 217,811
+     - 7 to 26 s
+
+With two losses the link run grows to 3,953,786 states (315 s) and finds nothing more.
+
+What the model leaves out: more than one stream per node pair (the two classes are
+independent streams with the same rules), the retry limit as a count (a peer-down can
+happen at any time instead), timer values, and any message from the response class
+waiting on a request. Node 1 sends no data in these runs, so that the case of a peer with
+nothing to send is always present.
+
+Receive pipeline
+----------------
+
+``model/rx_pipeline.m`` follows the stream table of rx cycle by cycle. One beat arrives
+per cycle from the MAC, with no backpressure. One-beat frames come from two sources, in
+any order, back to back or with idle cycles between them. A frame's first
+beat reads the stream table (expected sequence number, NAK-sent and BUSY-hold flags) in
+the read stage. Its last beat carries the FCS verdict and whether every element got its
+reservation, and the frame is decided (accept, BUSY, gap NAK, duplicate) and the table
+written in the decision stage. In every cycle tx may sample the acknowledgement state of
+one source and clear its pending bit. Sources are a scalarset, so the symmetric half of
+the state space is not explored.
+
+The model checks that no frame is accepted twice or out of order, that a good in-order
+frame is never dropped (which would cost a NAK and a replay at line rate), that the
+reads of an accepted frame were issued at its header, and that acknowledgement news is
+never lost.
+
+With the read stage one cycle ahead of the decision stage, the model passes with 320,016
+states in 139 s on the same shared machine. Longer frames add only time between a header
+and its decision, so they are left out (``LONG_FRAMES`` adds two-beat frames). Sessions,
+the guard lookup and the element work are not modelled here.
+
+Results
+-------
+
+Each rule below was found by switching it off in the model and reading the
+counterexample. The switches are constants at the top of each model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule switched off
+     - Counterexample
+   * - Ask bit (``ASK_BIT``)
+     - Node 0 restarts its session and sends control frames while its session is
+       down. Node 1 records the newer session but has nothing to send, so node 0 never
+       sees its new session echoed and never sends its messages. Answering only the
+       first frame of a newer session (``ANSWER_NEWER``) is not enough, because that one
+       answer can be lost.
+   * - Separate session compare (``SPLIT_CMP``)
+     - Node 1 starts with restart count 2 and restarts twice, so its count wraps to 0
+       with the same incarnation. Compared as one 20-bit serial number the new session
+       looks older than the recorded one, node 0 drops every frame as stale, and the
+       link never recovers without a new incarnation.
+   * - Restart count reuse (``DOWNS`` = 4 with a 2-bit count)
+     - A frame sent to node 1's first session is still in flight when node 1 has
+       restarted four times and is back at the same session value. The frame is
+       accepted into the new stream.
+   * - Ack window (``ACK_WINDOW``)
+     - A duplicated control frame carries ACK(0) while the sender has frames 2 and 3
+       outstanding. Without the window check the sender frees frames 2 and 3, which were
+       never received.
+   * - Acknowledgement lifetime (``LIFE`` = 2 with 2-bit sequence numbers)
+     - A delayed ACK(0) arrives after the receiver has advanced by two frames and the
+       sender's window has wrapped, so it aliases a valid acknowledgement.
+   * - BUSY hold (``BUSY_HOLD``)
+     - After BUSY(0), frame 1 (already in flight) arrives and the receiver NAKs the gap
+       at 0. The sender replays at once and the backoff never applies.
+   * - Header bypass (``BYPASS``)
+     - A one-beat frame with sequence 0 is followed on the next cycle by a copy of itself
+       (a replay that crossed the acknowledgement). The copy reads the table in the cycle
+       the original is accepted, sees the old expected value and is accepted as well, so
+       its writes would execute twice. With a new frame instead of the copy, the new
+       frame is taken for a gap and NAKed.
+   * - Decision two stages after the read (``WRITE_STAGE`` = 3)
+     - The second frame reads the table while the first is still undecided, and a good
+       in-order frame is dropped. A bypass cannot help, and classifying again at the
+       decision stage (``RECHECK``) accepts a frame whose reads were never issued early.
+   * - Set wins over clear (``SET_WINS``)
+     - tx samples the acknowledgement state in the cycle a duplicate is decided, and the
+       news is lost, so the duplicate is never re-acknowledged.
+
+Rules for the RTL
+-----------------
+
+These rules go into the specification as they stand.
+
+Sessions
+~~~~~~~~
+
+1. The link header has an ask bit. A node sets it in every frame to a peer while its
+   session with that peer is not up. A receiver that passes the session checks of such
+   a frame, or that drops it for a wrong echo, answers with a control frame (at most one
+   per retransmit interval and peer).
+2. Incarnations are compared as 16-bit serial numbers, and restart counts, when the
+   incarnations are equal, as 4-bit serial numbers. A source session that differs from
+   the recorded one and is not older counts as newer.
+3. A node's restart count for one peer advances by at most 7 before the peer has seen a
+   frame of the newer session. Software therefore issues no more than 7 restart commands
+   for one peer without the session coming up in between.
+4. Recording a newer source session resets the receive stream from that peer and restarts
+   the send stream to it at sequence 0, in that order and in one step. Recording the
+   first session from a peer does the same (both streams are empty then).
+5. Acknowledgement fields are taken only from frames whose source session is the recorded
+   one and whose echo is the current own session. A frame with a wrong echo updates
+   nothing but the recorded session.
+6. No sequenced frame is sent to a peer whose session is not up.
+
+Streams
+~~~~~~~
+
+7. An ACK(n) is taken only if n lies between the oldest unacknowledged frame and the next
+   new one, both included, as serial numbers. A NAK(n) or BUSY(n) frees the frames below
+   n under the same check and replays from n only if n is below the next new frame.
+8. At most 2\ :sup:`SeqW-1` frames are outstanding per stream, and the sequence space must
+   also cover the receiver's advance during the lifetime of a frame in the network.
+   With 16-bit sequence numbers this holds for any network. The 3-bit proofs must bound
+   the window to 3 and the channel's delay accordingly.
+9. The receiver classifies a sequence number against its expected value as a serial
+   number: equal is taken, 1 to 2\ :sup:`SeqW-1`-1 ahead is a gap, anything else is a
+   duplicate.
+10. A gap is NAKed once (the NAK-sent flag clears when the expected value advances).
+    After BUSY(k) the stream sends no gap NAK until frame k arrives again, accepted or
+    refused. A duplicate sets acknowledgement pending.
+11. rx presents NAK or BUSY until tx has sent it once and then reports ACK with the same
+    number. News decided in the cycle of ``ack_sent`` stays pending, and a NAK or BUSY
+    decided in that cycle is kept.
+
+Receive pipeline
+~~~~~~~~~~~~~~~~
+
+12. A frame is decided, and its stream entry written, at most one cycle after a frame
+    that starts on the next cycle reads the stream table for its header. The header read
+    must bypass the decision written in the same cycle for the same source and class
+    (compare both, since another source may be deciding).
+13. A frame is taken only if its header was classified as taken. Reads are issued early
+    only for such frames and are undone if the frame is then discarded.
+
+Tests
+-----
+
+Each counterexample becomes a directed test in the top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - Lost session answer
+     - Restart node A's session with B (CSR restart command) while B has nothing to
+       send, and drop B's first control frame to A. A must come up and send its
+       requests.
+   * - Restart count wrap
+     - Issue 17 restart commands from A to B, letting the session come up between them.
+       Traffic must resume after each.
+   * - Restart burst
+     - Issue 7 restart commands from A to B back to back with a frame held in the
+       switch, then release it. The frame must be dropped.
+   * - Stale acknowledgement
+     - Duplicate and delay a control frame from B while A has frames outstanding past
+       it. No request may complete before it executes.
+   * - BUSY behind a gap
+     - Make B refuse a frame with BUSY while later frames of the same stream are in
+       flight. A must wait the backoff before replaying.
+   * - Back-to-back frames
+     - Send one-beat request frames from one source on consecutive cycles, and
+       interleave a second source. Every frame must be accepted without a NAK.
+   * - Ack in the sent cycle
+     - Deliver a duplicate frame in the cycle tx samples the acknowledgement for its
+       source. A re-acknowledgement must follow within 16 cycles.
