@@ -1,0 +1,98 @@
+#!/usr/bin/env bash
+# Runs a test list in Poppy, in parallel, one result line per test
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 [-j jobs] [-C root] [-o outdir] [-k known_issues] [-s timeout_s]" \
+    "-f filelist -t top [-m dut_module] list [name...]" >&2
+  exit 2
+}
+
+jobs=$(nproc)
+root=.
+out=build/test
+known=
+limit=1800
+files=
+top=
+dut=
+while getopts "j:C:o:k:s:f:t:m:" opt; do
+  case $opt in
+    j) jobs=$OPTARG ;;
+    C) root=$OPTARG ;;
+    o) out=$OPTARG ;;
+    k) known=$OPTARG ;;
+    s) limit=$OPTARG ;;
+    f) files=$OPTARG ;;
+    t) top=$OPTARG ;;
+    m) dut=$OPTARG ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+[[ $# -ge 1 && -n $files && -n $top ]] || usage
+list=$1
+shift
+wanted=" $* "
+
+root=$(cd "$root" && pwd)
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+[[ -f $list ]] || { echo "no test list $list"; exit 1; }
+[[ -f $root/$files ]] || { echo "no file list $root/$files"; exit 1; }
+
+# selected lines of the list, blank lines and comments skipped
+sel=$out/selected.list
+: > "$sel"
+while read -r name seed rest; do
+  [[ -z ${name:-} || $name == \#* ]] && continue
+  [[ $wanted == "  " || $wanted == *" $name "* ]] || continue
+  printf '%s %s %s\n' "$name" "$seed" "${rest:-}" >> "$sel"
+done < "$list"
+[[ -s $sel ]] || { echo "no test selected from $list"; exit 1; }
+
+run_one() {
+  local name seed rest log extra=()
+  read -r name seed rest <<< "$1"
+  log=$OUT/$name.log
+  # +init=random starts the design under test from random register and memory contents
+  if [[ " $rest " == *" +init=random "* && -n $DUT ]]; then
+    extra=(--two-state="random:$seed" --two-state-module "$DUT")
+  fi
+  local start=$SECONDS rc=0
+  # shellcheck disable=SC2086
+  (cd "$ROOT" && timeout "$LIMIT" poppy sim -f "$FILES" --top "$TOP" --seed "$seed" \
+    --cache "$OUT/cache" "${extra[@]}" $rest) > "$log" 2>&1 || rc=$?
+  local verdict=FAIL
+  if [[ $rc -eq 0 ]] && grep -Eq '\bPASS(ED)?\b' "$log" && ! grep -Eq '\bFAIL(ED)?\b' "$log"; then
+    verdict=PASS
+  elif [[ $rc -eq 124 ]]; then
+    verdict=TIMEOUT
+  fi
+  printf '%s %s %d\n' "$verdict" "$name" $((SECONDS - start)) > "$OUT/$name.result"
+}
+export -f run_one
+export OUT=$out ROOT=$root FILES=$files TOP=$top DUT=$dut LIMIT=$limit
+
+rm -f "$out"/*.result
+tr '\n' '\0' < "$sel" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+passed=0
+failed=0
+known_failed=0
+while read -r name _; do
+  read -r verdict _ secs < "$out/$name.result"
+  if [[ $verdict == PASS ]]; then
+    passed=$((passed + 1))
+    printf 'PASS  %-28s %5ss\n' "$name" "$secs"
+  elif [[ -f $known ]] && grep -Eq "^$name([[:space:]]|$)" "$known"; then
+    known_failed=$((known_failed + 1))
+    printf 'KNOWN %-28s %5ss  %s (known issue)\n' "$name" "$secs" "$verdict"
+  else
+    failed=$((failed + 1))
+    printf '%-5s %-28s %5ss  log %s\n' "$verdict" "$name" "$secs" "$out/$name.log"
+  fi
+done < "$sel"
+[[ $known_failed -eq 0 ]] || echo "$known_failed known issues failed"
+echo "$passed passed, $failed failed" | tee "$out/summary"
+[[ $failed -eq 0 ]]
