@@ -169,9 +169,12 @@ from bit 0 of byte 14 (slot bit 112).
    * - 110:95
      - rsp_ack_seq
      - sequence number that the acknowledgement names
-   * - 127:111
+   * - 126:111
      - reserved
      - 0
+   * - 127
+     - ask
+     - the sender's session with the receiver is not up: answer with a frame
    * - 143:128
      - crc
      - CRC-16 of slot 0 bytes 0 to 29
@@ -293,6 +296,13 @@ again. Acknowledgements reach the wire within 16 cycles of the end of the frame 
 piggybacked on a frame to that peer or in a control frame. Acknowledgement fields are used only from
 frames with a good link-header CRC, current sessions and good FCS.
 
+Sequence numbers are compared as serial numbers. A receiver takes a frame equal to its expected
+value, treats one 1 to 2\ :sup:`15`-1 ahead as a gap and anything else as a duplicate. A gap is NAKed
+once (again only after the expected value has advanced). A sender keeps at most 2\ :sup:`15` frames
+outstanding per stream. It takes an ACK(n) only if n lies between its oldest unacknowledged frame and
+its next new frame, both included. A NAK(n) or BUSY(n) frees the frames below n under the same check,
+and replays from n only if n is below the next new frame.
+
 A sender replays from the named frame on NAK, after the backoff on BUSY, and from the oldest
 unacknowledged frame when the stream's retransmit timer (``RTX_TIMEOUT``) expires. After
 ``RETRY_LIMIT`` expiries without progress the peer is marked down.
@@ -301,19 +311,27 @@ Sessions
 ~~~~~~~~
 
 A node's session with peer p is {incarnation, restart count}. Software writes a new incarnation,
-newer as a 20-bit serial number than the one of the previous boot (incrementing it is enough), before
-it sets ``CTRL.LINK_EN``. The restart count (per peer) advances whenever this node abandons its
-streams with p. Sessions are compared as 20-bit serial numbers.
+newer as a 16-bit serial number than the one of the previous boot (incrementing it is enough), before
+it sets ``CTRL.LINK_EN``. The restart count (per peer, 4 bits) advances whenever this node abandons
+its streams with p. Sessions are compared by incarnation as 16-bit serial numbers and, where the
+incarnations are equal, by restart count as 4-bit serial numbers. A source session that differs from
+the recorded one and is not older counts as newer. A node's restart count for one peer must not
+advance by more than 7 before that peer has seen a frame of the newer session, so software issues no
+more than 7 restart commands for one peer without the session coming up in between.
 
 A frame whose source session is older than the one recorded for its sender is stale and dropped. A
 newer one means that the peer has abandoned its streams: the receiver records it, restarts its
 receive streams from that peer and its own send streams to it at sequence zero, and drops every
 response it still holds for that peer, without advancing its own restart count. A frame whose echo
 is not this node's current session for the sender (or that has no echo) carries no elements that are
-taken, and is answered with a control frame, at most once per retransmit interval per peer. A session
-is up once the peer's frames echo the current session. Until then only control frames are sent to
-that peer, once per retransmit interval while requests for it wait. The first frame from a peer that
-this node holds no session for is taken as a newer session.
+taken and updates nothing but the recorded session. A session is up once the peer's frames echo the
+current session. Until then only control frames are sent to that peer, once per retransmit interval
+while requests for it wait, and every frame to it has the ask bit set. A frame with a wrong echo, or
+one with the ask bit that passes the session checks, is answered with a control frame, at most once
+per retransmit interval per peer; without the ask bit a restarted node whose peer has nothing to send
+would never see its session echoed. Recording a newer source session resets the receive streams from
+that peer and restarts the send streams to it at sequence 0 in one step. The first frame from a peer
+that this node holds no session for is taken as a newer session.
 
 HBM port
 --------

@@ -354,7 +354,8 @@ package hsk_pkg;
   // Link header, bytes 14 to 31 of slot 0 (slot bits 255:112), little-endian
   typedef struct packed {
     logic [15:0] crc;
-    logic [16:0] rsvd;
+    logic ask;
+    logic [15:0] rsvd;
     logic [SeqWireW-1:0] rsp_ack_seq;
     ack_kind_e rsp_ack_kind;
     logic [SeqWireW-1:0] req_ack_seq;
@@ -439,11 +440,20 @@ package hsk_pkg;
     return {prefix, peer};
   endfunction
 
-  // serial-number order of sessions: a is newer than b
+  // Sessions order by incarnation, then by restart count, each as a serial number. Comparing the
+  // 20-bit concatenation instead would make a wrapped restart count look older.
+  function automatic logic sess_older(input sess_t a, input sess_t b);
+    logic [IncW-1:0] inc_diff;
+    logic [RestartW-1:0] restart_diff;
+    inc_diff = a[SessW-1-:IncW] - b[SessW-1-:IncW];
+    restart_diff = a[RestartW-1:0] - b[RestartW-1:0];
+    if (inc_diff != '0) return inc_diff[IncW-1];
+    return restart_diff[RestartW-1];
+  endfunction
+
+  // a differs from b and is not older: taken as newer
   function automatic logic sess_newer(input sess_t a, input sess_t b);
-    sess_t diff;
-    diff = a - b;
-    return (diff != '0) && !diff[SessW-1];
+    return (a != b) && !sess_older(a, b);
   endfunction
 
   // wire slots of an element
