@@ -43,10 +43,7 @@ module hsk_tx_pack
     input  logic                                   stage_follows_i,
     // link state for slot 0
     output logic        [    PeerW-1:0]            link_peer_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // the session flag comes on its own port
     input  link_state_t                            link_state_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                                   ack_sent_valid_o,
     output logic        [    PeerW-1:0]            ack_sent_peer_o,
     // replay control
@@ -86,6 +83,7 @@ module hsk_tx_pack
     link.src_sess = '1;
     link.echo_sess = '1;
     link.echo_valid = 1'b1;
+    link.ask = 1'b1;
     link.req_ack_kind = AckBusy;
     link.req_ack_seq = '1;
     link.rsp_ack_kind = AckBusy;
@@ -218,6 +216,7 @@ module hsk_tx_pack
     link.src_sess = link_state_i.own_sess;
     link.echo_sess = link_state_i.peer_sess;
     link.echo_valid = link_state_i.peer_sess_valid;
+    link.ask = !link_state_i.sess_up;
     if (rp_go) link.seq = SeqWireW'(rp_seq_i);
     else link.seq = (cand_class == ClassCtrl) ? '0 : SeqWireW'(start_seq_i);
     link.req_ack_kind = link_state_i.req_kind;
