@@ -1,3 +1,5 @@
+// Receive path: parses MAC frames as they arrive, checks sessions and sequence numbers, lands write
+// data and hands request elements to the target and response elements to complete.
 module hsk_rx
   import hsk_pkg::*;
 #(
@@ -5,52 +7,261 @@ module hsk_rx
     parameter type axis_req_t = hsk_pkg::axis_req_t,
     parameter type axis_rsp_t = hsk_pkg::axis_rsp_t
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  csr_cfg_t                           cfg_i,
+    input  logic                             clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // tready follows the reset directly, so that the first beat after reset is taken
+    input  logic                             rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  csr_cfg_t                         cfg_i,
     // MAC RX
-    input  axis_req_t                          mac_rx_req_i,
-    output axis_rsp_t                          mac_rx_rsp_o,
+    input  axis_req_t                        mac_rx_req_i,
+    output axis_rsp_t                        mac_rx_rsp_o,
     // link state to tx
-    input  logic          [PeerW-1:0]          link_peer_i,
-    output link_state_t                        link_state_o,
-    output logic          [MaxPeers-1:0]       ack_pending_o,
-    output logic          [MaxPeers-1:0]       sess_up_o,
-    input  logic                               ack_sent_valid_i,
-    input  logic          [PeerW-1:0]          ack_sent_peer_i,
-    output logic                               ack_in_valid_o,
-    output ack_in_t                            ack_in_o,
-    output logic                               sess_answer_valid_o,
-    output logic          [PeerW-1:0]          sess_answer_peer_o,
-    output logic                               sess_restart_valid_o,
-    output logic          [PeerW-1:0]          sess_restart_peer_o,
-    input  logic                               peer_down_valid_i,
-    input  logic          [PeerW-1:0]          peer_down_peer_i,
+    input  logic         [        PeerW-1:0] link_peer_i,
+    output link_state_t                      link_state_o,
+    output logic         [     MaxPeers-1:0] ack_pending_o,
+    output logic         [     MaxPeers-1:0] sess_up_o,
+    input  logic                             ack_sent_valid_i,
+    input  logic         [        PeerW-1:0] ack_sent_peer_i,
+    output logic                             ack_in_valid_o,
+    output ack_in_t                          ack_in_o,
+    output logic                             sess_answer_valid_o,
+    output logic         [        PeerW-1:0] sess_answer_peer_o,
+    output logic                             sess_restart_valid_o,
+    output logic         [        PeerW-1:0] sess_restart_peer_o,
+    input  logic                             peer_down_valid_i,
+    input  logic         [        PeerW-1:0] peer_down_peer_i,
     // response elements to complete
-    output logic                               rsp_hdr_valid_o,
-    output cpl_rsp_t                           rsp_hdr_o,
-    input  logic                               rsp_hdr_ok_i,
-    output logic                               rsp_fend_valid_o,
-    output logic                               rsp_fend_accept_o,
-    output rdb_wr_t       [SlotsPerBlock-1:0]  rdb_wr_o,
+    output logic                             rsp_hdr_valid_o,
+    output cpl_rsp_t                         rsp_hdr_o,
+    input  logic                             rsp_hdr_ok_i,
+    output logic                             rsp_fend_valid_o,
+    output logic                             rsp_fend_accept_o,
+    output rdb_wr_t      [SlotsPerBlock-1:0] rdb_wr_o,
     // guard lookup
-    output logic                               guard_req_valid_o,
-    output guard_req_t                         guard_req_o,
-    input  logic                               guard_rsp_valid_i,
-    input  guard_rsp_t                         guard_rsp_i,
-    output logic                               frame_boundary_o,
+    output logic                             guard_req_valid_o,
+    output guard_req_t                       guard_req_o,
+    input  logic                             guard_rsp_valid_i,
+    input  guard_rsp_t                       guard_rsp_i,
+    output logic                             frame_boundary_o,
     // request elements to the target
-    output logic                               rd_elem_valid_o,
-    output tgt_rd_elem_t                       rd_elem_o,
-    output logic                               wr_elem_valid_o,
-    output tgt_wr_elem_t                       wr_elem_o,
-    output logic                               fend_valid_o,
-    output tgt_fend_t                          fend_o,
-    input  tgt_rsv_t                           rsv_i,
+    output logic                             rd_elem_valid_o,
+    output tgt_rd_elem_t                     rd_elem_o,
+    output logic                             wr_elem_valid_o,
+    output tgt_wr_elem_t                     wr_elem_o,
+    output logic                             fend_valid_o,
+    output tgt_fend_t                        fend_o,
+    input  tgt_rsv_t                         rsv_i,
     // landing buffer read by the target (data on the next cycle)
-    input  logic                               land_rd_valid_i,
-    input  logic          [LandLineW-1:0]      land_rd_line_i,
-    output logic                               land_rd_ready_o,
-    output land_line_t                         land_rd_data_o
+    input  logic                             land_rd_valid_i,
+    input  logic         [    LandLineW-1:0] land_rd_line_i,
+    output logic                             land_rd_ready_o,
+    output land_line_t                       land_rd_data_o
 );
+  import hsk_rx_pkg::*;
+
+  localparam int unsigned BankLines = Cfg.NumLandLines / 2;
+  localparam int unsigned BankIdxW = $clog2(BankLines);
+  localparam int unsigned BankCountW = $clog2(BankLines + 1);
+
+  // The receive path never applies backpressure, and takes nothing in reset.
+  always_comb begin
+    mac_rx_rsp_o = '0;
+    mac_rx_rsp_o.tready = rst_ni;
+  end
+
+  // Configuration is registered here, so that no path starts in the CSR block.
+  csr_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
+  // parser
+  logic [SlotsPerBeat-1:0] item_push;
+  rx_item_t [SlotsPerBeat-1:0] item_new;
+  logic [7:0] item_free;
+  logic [1:0][BankCountW-1:0] land_free;
+  logic [1:0][1:0][BankIdxW-1:0] land_head;
+  logic [1:0][1:0] land_pop;
+  logic s2_valid;
+  logic [DataW-1:0] s2_data;
+  logic [SlotsPerBeat-1:0] s2_mask;
+  logic [SlotsPerBeat-1:0] s2_land;
+  logic [SlotsPerBeat-1:0][SlotIdxW-1:0] s2_block_slot;
+  logic [SlotsPerBeat-1:0][LandLineW-1:0] s2_line;
+  logic [SlotsPerBeat-1:0] s2_line_start;
+  logic [SlotsPerBeat-1:0] s2_line_last;
+  logic s2_frame_last;
+  logic [5:0] ring_free;
+  logic s2_ring_valid;
+  rx_rsp_beat_t s2_ring_beat;
+
+  hsk_rx_parse #(
+      .Cfg(Cfg),
+      .axis_req_t(axis_req_t)
+  ) u_parse (
+      .clk_i,
+      .rst_ni,
+      .cfg_i(cfg_q),
+      .mac_rx_req_i,
+      .item_valid_o(item_push),
+      .item_o(item_new),
+      .item_free_i(item_free),
+      .land_free_i(land_free),
+      .land_head_i(land_head),
+      .land_pop_o(land_pop),
+      .s2_valid_o(s2_valid),
+      .s2_data_o(s2_data),
+      .s2_mask_o(s2_mask),
+      .s2_land_o(s2_land),
+      .s2_block_slot_o(s2_block_slot),
+      .s2_line_o(s2_line),
+      .s2_line_start_o(s2_line_start),
+      .s2_line_last_o(s2_line_last),
+      .s2_frame_last_o(s2_frame_last),
+      .ring_free_i(ring_free),
+      .s2_ring_valid_o(s2_ring_valid),
+      .s2_ring_beat_o(s2_ring_beat)
+  );
+
+  // item queue
+  logic item_valid;
+  logic item_ready;
+  rx_item_t item;
+
+  hsk_rx_items u_items (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(item_push),
+      .push_item_i(item_new),
+      .pop_ready_i(item_ready),
+      .pop_valid_o(item_valid),
+      .pop_item_o(item),
+      .free_o(item_free)
+  );
+
+  // element pipeline
+  logic rsp_begin;
+  logic [RspTagW-1:0] rsp_tag;
+  logic resolve_valid;
+  logic [ElemIdxW-1:0] resolve_idx;
+  logic resolve_ok;
+  logic [RdTagW-1:0] resolve_rtag;
+  logic resolve_all;
+  logic rsp_busy;
+  logic [1:0] land_unused_valid;
+  logic [1:0][LandLineW-1:0] land_unused_line;
+
+  hsk_rx_elem #(
+      .Cfg(Cfg)
+  ) u_elem (
+      .clk_i,
+      .rst_ni,
+      .cfg_i(cfg_q),
+      .item_valid_i(item_valid),
+      .item_i(item),
+      .item_ready_o(item_ready),
+      .link_peer_i,
+      .link_state_o,
+      .ack_pending_o,
+      .sess_up_o,
+      .ack_sent_valid_i,
+      .ack_sent_peer_i,
+      .ack_in_valid_o,
+      .ack_in_o,
+      .sess_answer_valid_o,
+      .sess_answer_peer_o,
+      .sess_restart_valid_o,
+      .sess_restart_peer_o,
+      .peer_down_valid_i,
+      .peer_down_peer_i,
+      .rsp_hdr_valid_o,
+      .rsp_hdr_o,
+      .rsp_hdr_ok_i,
+      .rsp_fend_valid_o,
+      .rsp_fend_accept_o,
+      .rsp_begin_o(rsp_begin),
+      .rsp_tag_o(rsp_tag),
+      .resolve_valid_o(resolve_valid),
+      .resolve_idx_o(resolve_idx),
+      .resolve_ok_o(resolve_ok),
+      .resolve_rtag_o(resolve_rtag),
+      .resolve_all_o(resolve_all),
+      .rsp_busy_i(rsp_busy),
+      .guard_req_valid_o,
+      .guard_req_o,
+      .guard_rsp_valid_i,
+      .guard_rsp_i,
+      .frame_boundary_o,
+      .rd_elem_valid_o,
+      .rd_elem_o,
+      .wr_elem_valid_o,
+      .wr_elem_o,
+      .fend_valid_o,
+      .fend_o,
+      .rsv_i,
+      .land_free_valid_o(land_unused_valid),
+      .land_free_line_o(land_unused_line)
+  );
+
+  // response data
+  hsk_rx_rspdata u_rspdata (
+      .clk_i,
+      .rst_ni,
+      .wr_valid_i(s2_ring_valid),
+      .wr_data_i(s2_data),
+      .wr_beat_i(s2_ring_beat),
+      .free_o(ring_free),
+      .begin_i(rsp_begin),
+      .tag_i(rsp_tag),
+      .resolve_valid_i(resolve_valid),
+      .resolve_idx_i(resolve_idx),
+      .resolve_ok_i(resolve_ok),
+      .resolve_rtag_i(resolve_rtag),
+      .resolve_all_i(resolve_all),
+      .end_i(rsp_fend_valid_o),
+      .busy_o(rsp_busy),
+      .rdb_wr_o
+  );
+
+  // landing buffer
+  hsk_rx_land #(
+      .Cfg(Cfg)
+  ) u_land (
+      .clk_i,
+      .rst_ni,
+      .free_o(land_free),
+      .head_o(land_head),
+      .pop_i(land_pop),
+      .free_valid_i(land_unused_valid),
+      .free_line_i(land_unused_line),
+      .s2_valid_i(s2_valid),
+      .s2_data_i(s2_data),
+      .s2_mask_i(s2_mask),
+      .s2_land_i(s2_land),
+      .s2_block_slot_i(s2_block_slot),
+      .s2_line_i(s2_line),
+      .s2_line_start_i(s2_line_start),
+      .s2_line_last_i(s2_line_last),
+      .s2_frame_last_i(s2_frame_last),
+      .rd_valid_i(land_rd_valid_i),
+      .rd_line_i(land_rd_line_i),
+      .rd_ready_o(land_rd_ready_o),
+      .rd_data_o(land_rd_data_o)
+  );
+
+  if (2 ** RspTagW <= ItemDepth + 4) begin : g_tag_check
+    $error("response frame numbers can repeat within the item queue");
+  end
+
+`ifndef SYNTHESIS
+  a_tready_out_of_reset :
+  assert property (@(posedge clk_i) rst_ni |-> mac_rx_rsp_o.tready);
+`endif
+
 endmodule

@@ -1,0 +1,55 @@
+// Free list of landing lines in one bank: two pops and two pushes a cycle, full after reset
+module hsk_rx_freelist #(
+    parameter  int unsigned Depth  = 64,
+    localparam int unsigned IdxW   = $clog2(Depth),
+    localparam int unsigned CountW = $clog2(Depth + 1)
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic [       1:0]           pop_i,
+    output logic [       1:0][IdxW-1:0] head_o,
+    output logic [CountW-1:0]           count_o,
+    input  logic [       1:0]           push_valid_i,
+    input  logic [       1:0][IdxW-1:0] push_idx_i
+);
+
+  logic [Depth-1:0][IdxW-1:0] mem_q;
+  logic [IdxW-1:0] rd_ptr_q;
+  logic [IdxW-1:0] wr_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic [1:0] pops;
+  logic [1:0] pushes;
+
+  assign head_o[0] = mem_q[rd_ptr_q];
+  assign head_o[1] = mem_q[rd_ptr_q+1'b1];
+  assign count_o = count_q;
+  assign pops = 2'(pop_i[0]) + 2'(pop_i[1]);
+  assign pushes = 2'(push_valid_i[0]) + 2'(push_valid_i[1]);
+
+  // the list starts full, holding every line of the bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Depth; i++) mem_q[i] <= IdxW'(i);
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= CountW'(Depth);
+    end else begin
+      if (push_valid_i[0]) mem_q[wr_ptr_q] <= push_idx_i[0];
+      if (push_valid_i[1]) mem_q[wr_ptr_q+IdxW'(push_valid_i[0])] <= push_idx_i[1];
+      wr_ptr_q <= wr_ptr_q + IdxW'(pushes);
+      rd_ptr_q <= rd_ptr_q + IdxW'(pops);
+      count_q  <= count_q + CountW'(pushes) - CountW'(pops);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_pop_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[1] |-> pop_i[0]);
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(pops) <= int'(count_q));
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(count_q) + int'(pushes) - int'(pops) <= Depth);
+`endif
+
+endmodule

@@ -1,0 +1,214 @@
+// Response data: beats with response data wait in a ring until complete has answered for their
+// elements, then the data slots of matched elements are written to the read-data buffer.
+// The ring is two one-port banks (even and odd beats), and where the parser writes a bank the read
+// waits a cycle.
+module hsk_rx_rspdata
+  import hsk_pkg::*;
+  import hsk_rx_pkg::*;
+#(
+    parameter int unsigned RingDepth = 16,
+    localparam int unsigned PtrW = $clog2(RingDepth),
+    localparam int unsigned CountW = $clog2(RingDepth + 1),
+    localparam int unsigned NumElems = 2 ** ElemIdxW
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // beats from the parser
+    input  logic                             wr_valid_i,
+    input  logic         [        DataW-1:0] wr_data_i,
+    input  rx_rsp_beat_t                     wr_beat_i,
+    output logic         [              5:0] free_o,
+    // element results from the element pipeline
+    input  logic                             begin_i,
+    input  logic         [      RspTagW-1:0] tag_i,
+    input  logic                             resolve_valid_i,
+    input  logic         [     ElemIdxW-1:0] resolve_idx_i,
+    input  logic                             resolve_ok_i,
+    input  logic         [       RdTagW-1:0] resolve_rtag_i,
+    input  logic                             resolve_all_i,
+    input  logic                             end_i,
+    output logic                             busy_o,
+    // read-data buffer
+    output rdb_wr_t      [SlotsPerBlock-1:0] rdb_wr_o
+);
+
+  localparam int unsigned BankDepth = RingDepth / 2;
+
+  rx_rsp_beat_t meta_q[RingDepth];
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic active_q;
+
+  logic [NumElems-1:0] resolved_q;
+  logic [NumElems-1:0] ok_q;
+  logic [NumElems-1:0][RdTagW-1:0] rtag_q;
+
+  // -------------------------------------------------------------------------
+  // Ring banks
+  // -------------------------------------------------------------------------
+
+  logic hold_valid_q;
+  logic hold_bank_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the tag is checked before the read, not on the held beat
+  rx_rsp_beat_t hold_meta_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic hold_retire;
+  logic read;
+  logic [1:0] bank_req;
+  logic [1:0] bank_we;
+  logic [1:0][PtrW-2:0] bank_addr;
+  logic [1:0][DataW-1:0] bank_rdata;
+  logic head_ready;
+
+  assign head_ready = active_q && (count_q != '0) && (meta_q[rd_ptr_q].rsp_tag == tag_i);
+  assign read = head_ready && (!hold_valid_q || hold_retire) &&
+      !(wr_valid_i && (wr_ptr_q[0] == rd_ptr_q[0]));
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_we[b]   = wr_valid_i && (wr_ptr_q[0] == 1'(b));
+      bank_req[b]  = bank_we[b] || (read && (rd_ptr_q[0] == 1'(b)));
+      bank_addr[b] = bank_we[b] ? wr_ptr_q[PtrW-1:1] : rd_ptr_q[PtrW-1:1];
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    hsk_ram_1p #(
+        .Depth(BankDepth),
+        .Width(DataW)
+    ) u_ram (
+        .clk_i,
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(wr_data_i),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i) meta_q[wr_ptr_q] <= wr_beat_i;
+  end
+
+  // -------------------------------------------------------------------------
+  // Held beat: every data lane's element answered, or the frame has ended
+  // -------------------------------------------------------------------------
+
+  logic [DataW-1:0] hold_data;
+  logic [SlotsPerBeat-1:0] lane_ready;
+
+  assign hold_data = bank_rdata[hold_bank_q];
+
+  always_comb begin
+    for (int j = 0; j < SlotsPerBeat; j++) begin
+      lane_ready[j] = !hold_meta_q.lane_data[j] || resolved_q[hold_meta_q.lane_elem[j]] ||
+          resolve_all_i;
+    end
+  end
+
+  assign hold_retire = hold_valid_q && (lane_ready == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      count_q      <= '0;
+      hold_valid_q <= 1'b0;
+      hold_bank_q  <= 1'b0;
+      hold_meta_q  <= '0;
+      active_q     <= 1'b0;
+    end else begin
+      if (wr_valid_i) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (read) rd_ptr_q <= rd_ptr_q + 1'b1;
+      count_q <= count_q + CountW'(wr_valid_i) - CountW'(read);
+      if (read) begin
+        hold_valid_q <= 1'b1;
+        hold_bank_q  <= rd_ptr_q[0];
+        hold_meta_q  <= meta_q[rd_ptr_q];
+      end else if (hold_retire) begin
+        hold_valid_q <= 1'b0;
+      end
+      if (begin_i) active_q <= 1'b1;
+      if (end_i) active_q <= 1'b0;
+    end
+  end
+
+  // element results of the current frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolved_q <= '0;
+      ok_q <= '0;
+    end else begin
+      if (begin_i) resolved_q <= '0;
+      if (resolve_valid_i) begin
+        resolved_q[resolve_idx_i] <= 1'b1;
+        ok_q[resolve_idx_i] <= resolve_ok_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resolve_valid_i) rtag_q[resolve_idx_i] <= resolve_rtag_i;
+  end
+
+  // -------------------------------------------------------------------------
+  // Read-data buffer writes, bank = frame slot mod 8
+  // -------------------------------------------------------------------------
+
+  logic out_valid_q;
+  logic [SlotsPerBlock-1:0] bank_valid_q;
+  logic [SlotsPerBlock-1:0][RdTagW-1:0] bank_rtag_q;
+  logic [SlotsPerBlock-1:0][SlotW-1:0] bank_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      bank_valid_q <= '0;
+    end else begin
+      out_valid_q  <= hold_retire;
+      bank_valid_q <= '0;
+      if (hold_retire) begin
+        for (int j = 0; j < SlotsPerBeat; j++) begin
+          logic [SlotIdxW-1:0] bank;
+          bank = SlotIdxW'(hold_meta_q.slot_base + FrameSlotIdxW'(j));
+          if (hold_meta_q.lane_data[j] && resolved_q[hold_meta_q.lane_elem[j]] &&
+              ok_q[hold_meta_q.lane_elem[j]]) begin
+            bank_valid_q[bank] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_retire) begin
+      for (int j = 0; j < SlotsPerBeat; j++) begin
+        logic [SlotIdxW-1:0] bank;
+        bank = SlotIdxW'(hold_meta_q.slot_base + FrameSlotIdxW'(j));
+        bank_rtag_q[bank] <= rtag_q[hold_meta_q.lane_elem[j]];
+        bank_data_q[bank] <= hold_data[SlotW*j+:SlotW];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < SlotsPerBlock; b++) begin
+      rdb_wr_o[b] = '{valid: bank_valid_q[b], rtag: bank_rtag_q[b], data: bank_data_q[b]};
+    end
+  end
+
+  assign busy_o = head_ready || hold_valid_q || out_valid_q;
+  assign free_o = 6'(RingDepth) - 6'(count_q);
+
+`ifndef SYNTHESIS
+  a_ring_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> int'(count_q) < RingDepth);
+  a_banks_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(bank_valid_q) <= SlotsPerBeat);
+  a_no_read_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> active_q);
+`endif
+
+endmodule
