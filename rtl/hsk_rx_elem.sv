@@ -355,7 +355,7 @@ module hsk_rx_elem
       sess_restart_valid_o <= 1'b0;
       sess_restart_peer_o  <= '0;
     end else begin
-      sess_answer_valid_o  <= start_live && (sess_record || !sess_echo_ok);
+      sess_answer_valid_o  <= start_live && (sess_record || !sess_echo_ok || p1_start.ask);
       sess_answer_peer_o   <= p1_start.src;
       sess_restart_valid_o <= stream_reset_sess && !sess_first;
       sess_restart_peer_o  <= p1_start.src;

@@ -487,6 +487,7 @@ module hsk_rx_parse
         src_sess: link.src_sess,
         echo_sess: link.echo_sess,
         echo_valid: link.echo_valid,
+        ask: link.ask,
         seq: link.seq,
         req_ack_kind: link.req_ack_kind,
         req_ack_seq: link.req_ack_seq,

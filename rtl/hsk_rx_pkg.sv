@@ -18,6 +18,7 @@ package hsk_rx_pkg;
     sess_t src_sess;
     sess_t echo_sess;
     logic echo_valid;
+    logic ask;
     logic [SeqWireW-1:0] seq;
     ack_kind_e req_ack_kind;
     logic [SeqWireW-1:0] req_ack_seq;
