@@ -1,0 +1,1536 @@
+// Unit testbench of hsk_rx with behavioural guard, target and complete
+`timescale 1ns / 1ps
+module tb_rx;
+  import hsk_pkg::*;
+
+  localparam time ClkPeriod = 3ns;
+  localparam int unsigned OwnPeer = 5;
+  localparam logic [47:PeerW] MacPrefix = 42'h02_00_5e_10_20_3;
+  localparam logic [15:0] EType = 16'h88b5;
+  localparam logic [IncW-1:0] OwnInc = 16'h0101;
+  localparam int unsigned MaxCycles = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(ClkPeriod / 2) clk = ~clk;
+
+  // -------------------------------------------------------------------------
+  // DUT
+  // -------------------------------------------------------------------------
+
+  csr_cfg_t cfg;
+  axis_req_t mac;
+  axis_rsp_t mac_rsp;
+  logic [PeerW-1:0] link_peer;
+  link_state_t link_state;
+  logic [MaxPeers-1:0] ack_pending;
+  logic [MaxPeers-1:0] sess_up;
+  logic ack_sent_valid;
+  logic [PeerW-1:0] ack_sent_peer;
+  logic ack_in_valid;
+  ack_in_t ack_in;
+  logic sess_answer_valid;
+  logic [PeerW-1:0] sess_answer_peer;
+  logic sess_restart_valid;
+  logic [PeerW-1:0] sess_restart_peer;
+  logic peer_down_valid;
+  logic [PeerW-1:0] peer_down_peer;
+  logic rsp_hdr_valid;
+  cpl_rsp_t rsp_hdr;
+  logic rsp_hdr_ok;
+  logic rsp_fend_valid;
+  logic rsp_fend_accept;
+  rdb_wr_t [SlotsPerBlock-1:0] rdb_wr;
+  logic guard_req_valid;
+  guard_req_t guard_req;
+  logic guard_rsp_valid;
+  guard_rsp_t guard_rsp;
+  logic frame_boundary;
+  logic rd_elem_valid;
+  tgt_rd_elem_t rd_elem;
+  logic wr_elem_valid;
+  tgt_wr_elem_t wr_elem;
+  logic fend_valid;
+  tgt_fend_t fend;
+  tgt_rsv_t rsv;
+  logic land_rd_valid;
+  logic [LandLineW-1:0] land_rd_line;
+  logic land_rd_ready;
+  land_line_t land_rd_data;
+
+  hsk_rx dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .mac_rx_req_i(mac),
+      .mac_rx_rsp_o(mac_rsp),
+      .link_peer_i(link_peer),
+      .link_state_o(link_state),
+      .ack_pending_o(ack_pending),
+      .sess_up_o(sess_up),
+      .ack_sent_valid_i(ack_sent_valid),
+      .ack_sent_peer_i(ack_sent_peer),
+      .ack_in_valid_o(ack_in_valid),
+      .ack_in_o(ack_in),
+      .sess_answer_valid_o(sess_answer_valid),
+      .sess_answer_peer_o(sess_answer_peer),
+      .sess_restart_valid_o(sess_restart_valid),
+      .sess_restart_peer_o(sess_restart_peer),
+      .peer_down_valid_i(peer_down_valid),
+      .peer_down_peer_i(peer_down_peer),
+      .rsp_hdr_valid_o(rsp_hdr_valid),
+      .rsp_hdr_o(rsp_hdr),
+      .rsp_hdr_ok_i(rsp_hdr_ok),
+      .rsp_fend_valid_o(rsp_fend_valid),
+      .rsp_fend_accept_o(rsp_fend_accept),
+      .rdb_wr_o(rdb_wr),
+      .guard_req_valid_o(guard_req_valid),
+      .guard_req_o(guard_req),
+      .guard_rsp_valid_i(guard_rsp_valid),
+      .guard_rsp_i(guard_rsp),
+      .frame_boundary_o(frame_boundary),
+      .rd_elem_valid_o(rd_elem_valid),
+      .rd_elem_o(rd_elem),
+      .wr_elem_valid_o(wr_elem_valid),
+      .wr_elem_o(wr_elem),
+      .fend_valid_o(fend_valid),
+      .fend_o(fend),
+      .rsv_i(rsv),
+      .land_rd_valid_i(land_rd_valid),
+      .land_rd_line_i(land_rd_line),
+      .land_rd_ready_o(land_rd_ready),
+      .land_rd_data_o(land_rd_data)
+  );
+
+  int unsigned cycle = 0;
+  bit land_pause = 0;
+  bit fnum_all_busy = 0;
+  bit trace = 0;
+  initial trace = $test$plusargs("trace");
+  always @(posedge clk) begin
+    if (trace) begin
+      if (mac.tvalid) $display("[%0d] beat last=%0d user=%0d", cycle, mac.t.last, mac.t.user);
+      if (dut.u_elem.p1_valid_q) $display("[%0d]   p1 start=%0d elem=%0d end=%0d req=%0d rsp=%0d crc=%0d fin=%b", cycle,
+          dut.u_elem.p1_item_q.is_start, dut.u_elem.p1_item_q.is_elem, dut.u_elem.p1_item_q.is_end,
+          dut.u_elem.p1_item_q.req_frame, dut.u_elem.p1_item_q.rsp_frame, dut.u_elem.p1_item_q.crc_ok, dut.u_elem.p1_item_q.fin);
+      if (fend_valid) $display("[%0d]   fend %0d accept %0d land free %0d %0d refused %0d bad %0d", cycle, fend.fnum, fend.accept,
+          dut.u_land.free_o[0], dut.u_land.free_o[1], dut.u_elem.acc_refused_q, dut.u_elem.acc_bad_q);
+      if (rsp_fend_valid) $display("[%0d]   rsp_fend accept %0d", cycle, rsp_fend_accept);
+      if (rd_elem_valid) $display("[%0d]   rd rtag %0d", cycle, rd_elem.rtag);
+      if (wr_elem_valid) $display("[%0d]   wr wtag %0d", cycle, wr_elem.wtag);
+      if (rsp_hdr_valid) $display("[%0d]   rsp_hdr rtag %0d rot %0d", cycle, rsp_hdr.rtag, rsp_hdr.rot);
+      for (int b = 0; b < 8; b++) if (rdb_wr[b].valid) $display("[%0d]   rdb bank %0d rtag %0d", cycle, b, rdb_wr[b].rtag);
+      if (dut.u_rspdata.wr_valid_i) $display("[%0d]   ring wr base %0d lanes %b tag %0d", cycle, dut.u_rspdata.wr_beat_i.slot_base, dut.u_rspdata.wr_beat_i.lane_data, dut.u_rspdata.wr_beat_i.rsp_tag);
+      if (dut.u_rspdata.read) $display("[%0d]   ring rd", cycle);
+      if (dut.u_rspdata.hold_retire) $display("[%0d]   ring retire base %0d", cycle, dut.u_rspdata.hold_meta_q.slot_base);
+    end
+  end
+  int unsigned errors = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Frame building
+  // -------------------------------------------------------------------------
+
+  typedef logic [SlotW-1:0] slot_t;
+
+  typedef struct {
+    elem_hdr_t hdr;
+    logic [255:0] mask;
+    slot_t data[8];
+  } elem_t;
+
+  typedef struct {
+    fclass_e fclass;
+    int unsigned src;
+    sess_t src_sess;
+    logic echo_valid;
+    sess_t echo_sess;
+    int unsigned seq;
+    elem_t elems[$];
+    bit fcs_bad;
+    int unsigned cut_slots;
+    int unsigned elem_crc_bad;
+    int unsigned link_fault;
+    int unsigned bad_kind;
+  } frame_t;
+
+  function automatic slot_t seal(input slot_t slot);
+    slot_t sealed;
+    sealed = slot;
+    sealed[SlotW-1-:16] = crc16_slot(slot);
+    return sealed;
+  endfunction
+
+  function automatic slot_t make_slot0(input frame_t f);
+    eth_hdr_t eth;
+    link_hdr_t link;
+    slot_t slot;
+    eth.dst = peer_mac(MacPrefix, PeerW'(OwnPeer));
+    eth.src = peer_mac(MacPrefix, PeerW'(f.src));
+    eth.etype = (f.link_fault == 3) ? ~EType : EType;
+    if (f.link_fault == 2) eth.dst[0] = ~eth.dst[0];
+    link = '0;
+    link.version = 4'(LinkVersion);
+    link.fclass = f.fclass;
+    link.src_peer = PeerW'(f.src);
+    link.dst_peer = PeerW'(OwnPeer) ^ PeerW'(f.link_fault == 4);
+    link.src_sess = f.src_sess;
+    link.echo_sess = f.echo_sess;
+    link.echo_valid = f.echo_valid;
+    link.seq = 16'(f.seq);
+    link.req_ack_kind = AckAck;
+    link.req_ack_seq = 16'(f.seq * 3);
+    link.rsp_ack_kind = AckNak;
+    link.rsp_ack_seq = 16'(f.seq + 7);
+    slot = seal(pack_slot0(eth, link));
+    if (f.link_fault == 1) slot[200] = ~slot[200];
+    return slot;
+  endfunction
+
+  function automatic int unsigned touched(input elem_hdr_t h);
+    return int'(h.last_byte[7:5]) - int'(h.first_byte[7:5]) + 1;
+  endfunction
+
+  function automatic bit rsp_has_data(input elem_hdr_t h);
+    if (h.kind == ElemRdRsp) return h.status == RespOkay;
+    if (h.kind == ElemAtRsp) return h.status == RespOkay && h.atop[5:4] != 2'b01;
+    return 0;
+  endfunction
+
+  function automatic void frame_slots(input frame_t f, ref slot_t slots[$]);
+    slots.delete();
+    slots.push_back(make_slot0(f));
+    foreach (f.elems[i]) begin
+      elem_hdr_t h;
+      slot_t s;
+      h = f.elems[i].hdr;
+      s = seal(slot_t'(h));
+      if (f.bad_kind == i + 1) begin
+        h.kind = elem_kind_e'(4'd9);
+        s = seal(slot_t'(h));
+      end
+      if (f.elem_crc_bad == i + 1) s[3] = ~s[3];
+      slots.push_back(s);
+      if (h.kind == ElemWrReq || h.kind == ElemAtReq) begin
+        slots.push_back(f.elems[i].mask);
+        for (int k = 0; k < touched(h); k++) slots.push_back(f.elems[i].data[k]);
+      end else if (rsp_has_data(h)) begin
+        for (int k = 0; k < touched(h); k++) slots.push_back(f.elems[i].data[k]);
+      end
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // MAC driver
+  // -------------------------------------------------------------------------
+
+  int unsigned gap_max = 0;
+  bit first_after_reset = 0;
+  int unsigned last_hdr_beat_cycle;
+
+  task automatic send(input frame_t f, input bit idle_after = 1);
+    slot_t slots[$];
+    int unsigned n;
+    int unsigned beats;
+    frame_slots(f, slots);
+    n = slots.size();
+    if (f.cut_slots != 0 && f.cut_slots < n) n = f.cut_slots;
+    if (n < 2) n = 2;
+    while (slots.size() < n) slots.push_back('0);
+    beats = (n + 3) / 4;
+    for (int b = 0; b < beats; b++) begin
+      if (b != 0 || !first_after_reset) @(negedge clk);
+      first_after_reset = 0;
+      mac.tvalid = 1'b1;
+      mac.t.data = '0;
+      mac.t.keep = '0;
+      for (int j = 0; j < 4; j++) begin
+        if (b * 4 + j < n) begin
+          mac.t.data[SlotW*j+:SlotW] = slots[b*4+j];
+          mac.t.keep[SlotBytes*j+:SlotBytes] = '1;
+        end
+      end
+      mac.t.last = (b == beats - 1);
+      mac.t.user = (b == beats - 1) && f.fcs_bad;
+      if (gap_max != 0 && b != beats - 1) begin
+        int unsigned gap;
+        gap = $urandom_range(0, gap_max);
+        repeat (gap) begin
+          @(negedge clk);
+          mac.tvalid = 1'b0;
+        end
+      end
+    end
+    if (idle_after) begin
+      @(negedge clk);
+      mac.tvalid = 1'b0;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Guard model: partition 63 has no window, relocation adds a fixed page
+  // -------------------------------------------------------------------------
+
+  localparam logic [HbmAddrW-ByteIdxW-1:0] Reloc = 'h1000;
+  guard_req_t guard_pipe[2];
+  logic [1:0] guard_pipe_valid;
+
+  always @(posedge clk) begin
+    guard_pipe_valid <= {guard_pipe_valid[0], guard_req_valid};
+    guard_pipe[1] <= guard_pipe[0];
+    guard_pipe[0] <= guard_req;
+  end
+
+  always_comb begin
+    guard_rsp_valid = guard_pipe_valid[1];
+    guard_rsp.ok = (guard_pipe[1].part != 6'd63);
+    guard_rsp.block = guard_pipe[1].block + Reloc;
+    guard_rsp.epoch = 2'd1;
+  end
+
+  // -------------------------------------------------------------------------
+  // Target model: counts reservations as rx pushes and fends free them
+  // -------------------------------------------------------------------------
+
+  int rsv_entries = 256;
+  int rsv_units = 128;
+  int rsv_hazards = 64;
+  int rsv_rd_queue = 64;
+  int rsv_wr_queue = 16;
+  bit [15:0] fnum_busy = '0;
+  int pend_entries[16];
+  int pend_units[16];
+  int pend_hazards[16];
+  int pend_rdq[16];
+  int pend_wrq[16];
+
+  always_comb begin
+    rsv.rsp_entries = (RspEntryW + 1)'(rsv_entries);
+    rsv.rsp_units = (RspUnitW + 1)'(rsv_units);
+    rsv.hazards = ($clog2(HazardEntries) + 1)'(rsv_hazards);
+    rsv.rd_queue = 8'(rsv_rd_queue);
+    rsv.wr_queue = 8'(rsv_wr_queue);
+    rsv.fnum_busy = fnum_busy;
+  end
+
+  tgt_rd_elem_t got_rd[$];
+  tgt_wr_elem_t got_wr[$];
+  int unsigned got_order[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_elem_valid) begin
+        got_rd.push_back(rd_elem);
+        got_order.push_back(0);
+        rsv_entries--;
+        rsv_units--;
+        rsv_rd_queue--;
+        pend_entries[rd_elem.fnum]++;
+        pend_units[rd_elem.fnum]++;
+        pend_rdq[rd_elem.fnum]++;
+        fnum_busy[rd_elem.fnum] <= 1'b1;
+      end
+      if (wr_elem_valid) begin
+        got_wr.push_back(wr_elem);
+        got_order.push_back(1);
+        rsv_entries--;
+        rsv_hazards--;
+        rsv_wr_queue--;
+        pend_entries[wr_elem.fnum]++;
+        pend_hazards[wr_elem.fnum]++;
+        pend_wrq[wr_elem.fnum]++;
+        if (wr_elem.is_atomic) begin
+          rsv_units--;
+          pend_units[wr_elem.fnum]++;
+        end
+        fnum_busy[wr_elem.fnum] <= 1'b1;
+      end
+    end
+  end
+
+  // frees the frame's reservations a little after its end
+  task automatic release_fnum(input int unsigned fnum);
+    repeat (3) @(posedge clk);
+    rsv_entries += pend_entries[fnum];
+    rsv_units += pend_units[fnum];
+    rsv_hazards += pend_hazards[fnum];
+    rsv_rd_queue += pend_rdq[fnum];
+    rsv_wr_queue += pend_wrq[fnum];
+    pend_entries[fnum] = 0;
+    pend_units[fnum] = 0;
+    pend_hazards[fnum] = 0;
+    pend_rdq[fnum] = 0;
+    pend_wrq[fnum] = 0;
+    fnum_busy[fnum] = 1'b0;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Landing reads: the target model drains every pushed write after its fend
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    logic [LandLineW-1:0] line;
+    bit check;
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+  } land_read_t;
+
+  land_read_t land_queue[$];
+  land_read_t land_inflight;
+  bit land_inflight_valid = 0;
+  int unsigned land_lines_read = 0;
+
+  always @(negedge clk) begin
+    land_rd_valid = 1'b0;
+    land_rd_line = '0;
+    if (!land_pause && land_queue.size() != 0 && $urandom_range(0, 3) != 0) begin
+      land_rd_valid = 1'b1;
+      land_rd_line = land_queue[0].line;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (land_inflight_valid) begin
+      land_inflight_valid <= 0;
+      if (land_inflight.check && (land_rd_data.data !== land_inflight.data ||
+                                  land_rd_data.strb !== land_inflight.strb)) begin
+        fail($sformatf("landing line %0d content mismatch", land_inflight.line));
+      end
+    end
+    if (land_rd_valid && land_rd_ready) begin
+      land_inflight <= land_queue.pop_front();
+      land_inflight_valid <= 1;
+      land_lines_read++;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Complete model: read tags below 200 await a response
+  // -------------------------------------------------------------------------
+
+  cpl_rsp_t got_rsp[$];
+  logic [SlotW-1:0] rdb_data[256][SlotsPerBlock];
+  bit rsp_fend_seen[$];
+
+  always @(posedge clk iff rst_n) begin
+    rsp_hdr_ok <= rsp_hdr_valid && (rsp_hdr.rtag < 200 || rsp_hdr.kind == ElemWrRsp);
+    if (rsp_hdr_valid) got_rsp.push_back(rsp_hdr);
+    if (rsp_fend_valid) rsp_fend_seen.push_back(rsp_fend_accept);
+    for (int b = 0; b < SlotsPerBlock; b++) begin
+      if (rdb_wr[b].valid) rdb_data[rdb_wr[b].rtag][b] <= rdb_wr[b].data;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Link state sampling as tx would
+  // -------------------------------------------------------------------------
+
+  ack_in_t got_ack_in[$];
+  int unsigned answers[$];
+  int unsigned restarts[$];
+
+  always @(posedge clk iff rst_n) begin
+    if (ack_in_valid) got_ack_in.push_back(ack_in);
+    if (sess_answer_valid) answers.push_back(sess_answer_peer);
+    if (sess_restart_valid) restarts.push_back(sess_restart_peer);
+  end
+
+  task automatic sample_link(input int unsigned peer, output link_state_t state);
+    @(negedge clk);
+    link_peer = PeerW'(peer);
+    ack_sent_valid = 1'b1;
+    ack_sent_peer = PeerW'(peer);
+    #0.1ns;
+    state = link_state;
+    @(negedge clk);
+    ack_sent_valid = 1'b0;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Reference model of acceptance: sessions, streams and pushes
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    bit valid;
+    sess_t sess;
+    int unsigned restart;
+    int unsigned expected[2];
+    bit nak_sent[2];
+    bit busy_hold[2];
+    ack_kind_e kind[2];
+    bit pending[2];
+  } peer_model_t;
+
+  peer_model_t model[MaxPeers];
+
+  function automatic sess_t own_sess(input int unsigned peer);
+    return {OwnInc, RestartW'(model[peer].restart)};
+  endfunction
+
+  function automatic bit model_newer(input sess_t a, input sess_t b);
+    sess_t d;
+    d = a - b;
+    return d != 0 && !d[SessW-1];
+  endfunction
+
+  // resources that the frame needs, as the target model counts them
+  function automatic bit fits(input frame_t f);
+    int e = 0, u = 0, h = 0, rq = 0, wq = 0;
+    foreach (f.elems[i]) begin
+      case (f.elems[i].hdr.kind)
+        ElemRdReq: begin
+          e++;
+          u++;
+          rq++;
+        end
+        ElemWrReq: begin
+          e++;
+          h++;
+          wq++;
+        end
+        ElemAtReq: begin
+          e++;
+          u++;
+          h++;
+          wq++;
+        end
+        default: ;
+      endcase
+    end
+    return e <= rsv_entries && u <= rsv_units && h <= rsv_hazards && rq <= rsv_rd_queue &&
+        wq <= rsv_wr_queue;
+  endfunction
+
+  typedef enum {
+    OutStale,
+    OutEcho,
+    OutAccept,
+    OutBusy,
+    OutLost,
+    OutDropped,
+    OutLinkDrop,
+    OutRefused,
+    OutDup,
+    OutGap,
+    OutCtrl
+  } outcome_e;
+
+  function automatic outcome_e predict(input frame_t f);
+    int unsigned c;
+    int unsigned off;
+    bit intact;
+    if (f.link_fault != 0 || !cfg.link_en) return OutLinkDrop;
+    if (model[f.src].valid && model_newer(model[f.src].sess, f.src_sess)) return OutStale;
+    if (!model[f.src].valid || model_newer(f.src_sess, model[f.src].sess)) begin
+      model[f.src].valid = 1;
+      model[f.src].sess = f.src_sess;
+      for (int k = 0; k < 2; k++) begin
+        model[f.src].expected[k] = 0;
+        model[f.src].nak_sent[k] = 0;
+        model[f.src].busy_hold[k] = 0;
+        model[f.src].kind[k] = AckAck;
+        model[f.src].pending[k] = 0;
+      end
+    end
+    if (!f.echo_valid || f.echo_sess != own_sess(f.src)) return OutEcho;
+    if (f.fclass == ClassCtrl) return OutCtrl;
+    c = (f.fclass == ClassRsp);
+    intact = !f.fcs_bad && f.cut_slots == 0 && f.elem_crc_bad == 0 && f.bad_kind == 0;
+    foreach (f.elems[i]) begin
+      if (f.elems[i].hdr.first_byte > f.elems[i].hdr.last_byte) intact = 0;
+    end
+    off = (f.seq - model[f.src].expected[c]) % 65536;
+    if (!intact) return (off == 0) ? OutLost : OutDropped;
+    if (off == 0) begin
+      model[f.src].busy_hold[c] = 0;
+      model[f.src].pending[c] = 1;
+      if (c == 0 && fnum_all_busy) begin
+        model[f.src].kind[c] = AckBusy;
+        model[f.src].busy_hold[c] = 1;
+        return OutRefused;
+      end
+      if (c == 0 && !fits(f)) begin
+        model[f.src].kind[c] = AckBusy;
+        model[f.src].busy_hold[c] = 1;
+        return OutBusy;
+      end
+      model[f.src].expected[c]++;
+      model[f.src].nak_sent[c] = 0;
+      model[f.src].kind[c] = AckAck;
+      return OutAccept;
+    end
+    if (off < 32768) begin
+      if (!model[f.src].nak_sent[c] && !model[f.src].busy_hold[c]) begin
+        model[f.src].nak_sent[c] = 1;
+        model[f.src].kind[c] = AckNak;
+        model[f.src].pending[c] = 1;
+      end
+      return OutGap;
+    end
+    model[f.src].pending[c] = 1;
+    return OutDup;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Checks of one frame
+  // -------------------------------------------------------------------------
+
+  int unsigned frames_sent = 0;
+  int unsigned frames_accepted = 0;
+  int unsigned fend_count = 0;
+  tgt_fend_t fend_seen[$];
+
+  always @(posedge clk iff rst_n) begin
+    if (fend_valid) begin
+      fend_seen.push_back(fend);
+      fend_count++;
+    end
+  end
+
+  function automatic logic [DataW-1:0] line_data(input elem_t e, input int unsigned line);
+    logic [DataW-1:0] d;
+    int unsigned first;
+    d = '0;
+    first = e.hdr.first_byte[7:5];
+    for (int p = 0; p < 4; p++) begin
+      int unsigned s;
+      s = line * 4 + p;
+      if (s >= first && s <= e.hdr.last_byte[7:5]) d[SlotW*p+:SlotW] = e.data[s-first];
+    end
+    return d;
+  endfunction
+
+  function automatic logic [StrbW-1:0] line_strb(input elem_t e, input int unsigned line);
+    logic [StrbW-1:0] m;
+    int unsigned first;
+    m = '0;
+    first = e.hdr.first_byte[7:5];
+    for (int p = 0; p < 4; p++) begin
+      int unsigned s;
+      s = line * 4 + p;
+      if (s >= first && s <= e.hdr.last_byte[7:5]) m[SlotBytes*p+:SlotBytes] = e.mask[SlotBytes*s+:SlotBytes];
+    end
+    return m;
+  endfunction
+
+  // observations are consumed in frame order
+  int unsigned obs_fend = 0;
+  int unsigned obs_rd = 0;
+  int unsigned obs_wr = 0;
+  int unsigned obs_rsp = 0;
+  int unsigned obs_rsp_fend = 0;
+  int unsigned obs_ack = 0;
+
+  // the target model frees a frame's reservations a few cycles after its end
+  always @(posedge clk iff rst_n) begin
+    if (fend_valid) begin
+      automatic int unsigned fnum = fend.fnum;
+      fork
+        release_fnum(fnum);
+      join_none
+    end
+  end
+
+  task automatic check_frame(input frame_t f, input outcome_e out);
+    int unsigned fend_count_frame;
+    fend_count_frame = 0;
+    if (f.fclass == ClassReq && (out == OutAccept || out == OutBusy || out == OutLost)) begin
+      if (obs_fend >= fend_seen.size()) begin
+        fail($sformatf("no fend for a taken request frame (%s)", out.name()));
+        return;
+      end
+      if (fend_seen[obs_fend].accept != (out == OutAccept)) begin
+        fail($sformatf("fend accept %0d for outcome %s", fend_seen[obs_fend].accept, out.name()));
+      end
+      obs_fend++;
+    end
+
+    if (f.fclass == ClassReq && out == OutAccept) begin
+      frames_accepted++;
+      foreach (f.elems[i]) begin
+        elem_hdr_t h;
+        h = f.elems[i].hdr;
+        if (h.kind == ElemRdReq) begin
+          if (obs_rd >= got_rd.size()) begin
+            fail("read element missing");
+          end else begin
+            tgt_rd_elem_t g;
+            g = got_rd[obs_rd++];
+            if (g.rtag != h.rtag || g.rgen != h.rgen || g.part != h.part ||
+                g.first_byte != h.first_byte || g.last_byte != h.last_byte ||
+                g.src != PeerW'(f.src) || g.guard_ok != (h.part != 63) ||
+                (g.guard_ok && g.block != h.block + Reloc)) begin
+              fail($sformatf("read element fields differ: rtag %0d", h.rtag));
+            end
+          end
+        end else if (h.kind == ElemWrReq || h.kind == ElemAtReq) begin
+          if (obs_wr >= got_wr.size()) begin
+            fail("write element missing");
+          end else begin
+            tgt_wr_elem_t g;
+            g = got_wr[obs_wr++];
+            if (g.wtag != h.wtag || g.is_atomic != (h.kind == ElemAtReq) ||
+                g.first_byte != h.first_byte || g.last_byte != h.last_byte ||
+                g.guard_ok != (h.part != 63) || g.atop != h.atop) begin
+              fail($sformatf("write element fields differ: wtag %0d", h.wtag));
+            end
+            for (int l = 0; l < 2; l++) begin
+              bit used;
+              used = (l == 0) ? !h.first_byte[7] : h.last_byte[7];
+              if (g.line_used[l] != used) fail("line_used differs");
+              if (used) begin
+                land_queue.push_back('{
+                    line: g.line[l],
+                    check: 1,
+                    data: line_data(f.elems[i], l),
+                    strb: line_strb(f.elems[i], l)
+                });
+              end
+            end
+          end
+        end
+      end
+    end else if (f.fclass == ClassReq && (out == OutBusy || out == OutLost)) begin
+      // a prefix of the elements may have gone early; the target drops them and frees the lines
+      foreach (f.elems[i]) begin
+        elem_hdr_t h;
+        h = f.elems[i].hdr;
+        if (h.kind == ElemRdReq) begin
+          if (obs_rd < got_rd.size() && got_rd[obs_rd].rtag == h.rtag &&
+              got_rd[obs_rd].src == PeerW'(f.src)) begin
+            obs_rd++;
+          end else begin
+            break;
+          end
+        end else begin
+          if (obs_wr < got_wr.size() && got_wr[obs_wr].wtag == h.wtag &&
+              got_wr[obs_wr].src == PeerW'(f.src)) begin
+            for (int l = 0; l < 2; l++) begin
+              if (got_wr[obs_wr].line_used[l]) begin
+                land_queue.push_back('{line: got_wr[obs_wr].line[l], check: 0, default: '0});
+              end
+            end
+            obs_wr++;
+          end else begin
+            break;
+          end
+        end
+      end
+    end
+
+    if (f.fclass == ClassRsp) begin
+      if (obs_rsp_fend >= rsp_fend_seen.size()) begin
+        fail("no rsp_fend for a response frame");
+      end else begin
+        if (rsp_fend_seen[obs_rsp_fend] != (out == OutAccept)) begin
+          fail($sformatf("rsp_fend accept %0d for outcome %s", rsp_fend_seen[obs_rsp_fend],
+                         out.name()));
+        end
+        obs_rsp_fend++;
+      end
+      if (out == OutAccept) begin
+        frames_accepted++;
+        foreach (f.elems[i]) begin
+          elem_hdr_t h;
+          h = f.elems[i].hdr;
+          if (obs_rsp >= got_rsp.size()) begin
+            fail("response header missing");
+          end else begin
+            cpl_rsp_t g;
+            g = got_rsp[obs_rsp++];
+            if (g.kind != h.kind || g.rtag != h.rtag || g.wtag != h.wtag ||
+                g.peer != PeerW'(f.src) || g.status != h.status) begin
+              fail("response header differs");
+            end
+            if (rsp_has_data(h) && h.rtag < 200) begin
+              for (int s = h.first_byte[7:5]; s <= h.last_byte[7:5]; s++) begin
+                int unsigned bank;
+                bank = (s + g.rot) % 8;
+                if (rdb_data[h.rtag][bank] !== f.elems[i].data[s-h.first_byte[7:5]]) begin
+                  fail($sformatf("read data rtag %0d slot %0d wrong", h.rtag, s));
+                end
+              end
+            end
+          end
+        end
+      end else if (out == OutLost) begin
+        // headers before the damage may have gone to complete
+        while (obs_rsp < got_rsp.size() && got_rsp[obs_rsp].peer == PeerW'(f.src) &&
+               rsp_in_frame(f, got_rsp[obs_rsp])) begin
+          obs_rsp++;
+        end
+      end
+    end
+
+    if (out == OutAccept || out == OutBusy || out == OutDup || out == OutGap || out == OutCtrl ||
+        out == OutRefused || ((out == OutLost || out == OutDropped) && !f.fcs_bad)) begin
+      if (obs_ack >= got_ack_in.size()) begin
+        fail($sformatf("ack_in missing for outcome %s", out.name()));
+      end else begin
+        ack_in_t a;
+        a = got_ack_in[obs_ack++];
+        if (a.peer != PeerW'(f.src) || a.req_seq != 16'(f.seq * 3) || a.rsp_seq != 16'(f.seq + 7)) begin
+          fail("ack_in fields differ");
+        end
+      end
+    end
+  endtask
+
+  function automatic bit rsp_in_frame(input frame_t f, input cpl_rsp_t g);
+    foreach (f.elems[i]) begin
+      if (f.elems[i].hdr.rtag == g.rtag && f.elems[i].hdr.kind == g.kind) return 1;
+    end
+    return 0;
+  endfunction
+
+  // frames sent back to back, then checked in order
+  task automatic run_frames(input frame_t fs[$], output outcome_e outs[$]);
+    outs.delete();
+    foreach (fs[i]) outs.push_back(predict(fs[i]));
+    if (trace) foreach (fs[i]) $display("frame %s src %0d seq %0d elems %0d fcs_bad %0d cut %0d crc_bad %0d -> %s",
+        fs[i].fclass.name(), fs[i].src, fs[i].seq, fs[i].elems.size(), fs[i].fcs_bad, fs[i].cut_slots,
+        fs[i].elem_crc_bad, outs[i].name());
+    foreach (fs[i]) begin
+      send(fs[i]);
+      frames_sent++;
+    end
+    repeat (60) @(posedge clk);
+    foreach (fs[i]) check_frame(fs[i], outs[i]);
+    if (obs_rd != got_rd.size() || obs_wr != got_wr.size()) fail("extra elements pushed");
+    if (obs_fend != fend_seen.size()) fail("extra fend");
+    if (obs_rsp != got_rsp.size()) fail("extra response headers");
+  endtask
+
+  task automatic run_frame(input frame_t f, output outcome_e out);
+    frame_t fs[$];
+    outcome_e outs[$];
+    fs.push_back(f);
+    run_frames(fs, outs);
+    out = outs[0];
+  endtask
+
+  // compare the presented acknowledgements with the model, as tx samples them
+  task automatic check_link(input int unsigned peer);
+    link_state_t s;
+    sample_link(peer, s);
+    if (s.req_kind != model[peer].kind[0] || s.req_seq != 16'(model[peer].expected[0]) ||
+        s.rsp_kind != model[peer].kind[1] || s.rsp_seq != 16'(model[peer].expected[1])) begin
+      fail($sformatf("link state of peer %0d: req %s(%0d) rsp %s(%0d), model req %s(%0d) rsp %s(%0d)",
+                     peer, s.req_kind.name(), s.req_seq, s.rsp_kind.name(), s.rsp_seq,
+                     model[peer].kind[0].name(), model[peer].expected[0],
+                     model[peer].kind[1].name(), model[peer].expected[1]));
+    end
+    for (int c = 0; c < 2; c++) begin
+      model[peer].pending[c] = 0;
+      if (model[peer].kind[c] != AckAck) model[peer].kind[c] = AckAck;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Element makers
+  // -------------------------------------------------------------------------
+
+  int unsigned tag_seed = 0;
+  sess_t peer_sess_tb[MaxPeers];
+
+  function automatic elem_t make_read(input int unsigned part, input int unsigned first,
+                                      input int unsigned last);
+    elem_t e;
+    e.hdr = '0;
+    e.hdr.kind = ElemRdReq;
+    e.hdr.part = PartW'(part);
+    e.hdr.rtag = RdTagW'(tag_seed++);
+    e.hdr.rgen = GenW'(tag_seed);
+    e.hdr.block = (HbmAddrW - ByteIdxW)'($urandom);
+    e.hdr.first_byte = ByteIdxW'(first);
+    e.hdr.last_byte = ByteIdxW'(last);
+    return e;
+  endfunction
+
+  function automatic elem_t make_write(input int unsigned part, input int unsigned first,
+                                       input int unsigned last, input bit atomic);
+    elem_t e;
+    e.hdr = '0;
+    e.hdr.kind = atomic ? ElemAtReq : ElemWrReq;
+    e.hdr.part = PartW'(part);
+    e.hdr.wtag = WrTagW'(tag_seed++);
+    e.hdr.rtag = RdTagW'(tag_seed);
+    e.hdr.block = (HbmAddrW - ByteIdxW)'($urandom);
+    e.hdr.first_byte = ByteIdxW'(first);
+    e.hdr.last_byte = ByteIdxW'(last);
+    e.hdr.atop = atomic ? 6'b100000 : 6'b0;
+    e.mask = '0;
+    for (int b = first; b <= last; b++) e.mask[b] = 1'b1;
+    for (int k = 0; k < 8; k++) e.data[k] = {8{$urandom}};
+    return e;
+  endfunction
+
+  function automatic elem_t make_rsp(input elem_kind_e kind, input int unsigned rtag,
+                                     input int unsigned first, input int unsigned last,
+                                     input logic [1:0] status);
+    elem_t e;
+    e.hdr = '0;
+    e.hdr.kind = kind;
+    e.hdr.rtag = RdTagW'(rtag);
+    e.hdr.wtag = WrTagW'(rtag);
+    e.hdr.first_byte = ByteIdxW'(first);
+    e.hdr.last_byte = ByteIdxW'(last);
+    e.hdr.status = status;
+    for (int k = 0; k < 8; k++) e.data[k] = {8{$urandom}};
+    return e;
+  endfunction
+
+  function automatic frame_t new_frame(input fclass_e fclass, input int unsigned src,
+                                       input int unsigned seq);
+    frame_t f;
+    f.fclass = fclass;
+    f.src = src;
+    f.src_sess = {16'h0200 + 16'(src), 4'd0};
+    f.echo_valid = 1;
+    f.echo_sess = own_sess(src);
+    f.seq = seq;
+    f.fcs_bad = 0;
+    f.cut_slots = 0;
+    f.elem_crc_bad = 0;
+    f.link_fault = 0;
+    f.bad_kind = 0;
+    f.src_sess = peer_sess_tb[src];
+    return f;
+  endfunction
+
+  // random range within a block
+  task automatic random_range(output int unsigned first, output int unsigned last);
+    first = $urandom_range(0, 255);
+    last = $urandom_range(first, 255);
+  endtask
+
+  function automatic int unsigned frame_slot_count(input frame_t f);
+    slot_t slots[$];
+    frame_slots(f, slots);
+    return slots.size();
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Flood: a go-back-N sender that resends from the first frame not accepted
+  // -------------------------------------------------------------------------
+
+  function automatic frame_t random_frame(input int unsigned src, input bit rsp, input int unsigned seq,
+                                          input int unsigned shape);
+    frame_t f;
+    f = new_frame(rsp ? ClassRsp : ClassReq, src, seq);
+    while (1) begin
+      elem_t e;
+      int unsigned first;
+      int unsigned last;
+      if (shape == 0) begin
+        first = $urandom_range(0, 255);
+        last = first;
+      end else begin
+        first = $urandom_range(0, 255);
+        last = $urandom_range(first, 255);
+      end
+      if (rsp) begin
+        tag_seed = (tag_seed + 1) % 200;
+        if (shape == 0 || $urandom_range(0, 1)) e = make_rsp(ElemRdRsp, tag_seed, first, last, RespOkay);
+        else e = make_rsp(ElemWrRsp, tag_seed % 128, first, last, RespOkay);
+      end else begin
+        if (shape == 0 || $urandom_range(0, 1)) e = make_read($urandom_range(0, 62), first, last);
+        else e = make_write($urandom_range(0, 62), first, last, 0);
+      end
+      f.elems.push_back(e);
+      if (frame_slot_count(f) > MaxFrameSlots) begin
+        void'(f.elems.pop_back());
+        break;
+      end
+    end
+    return f;
+  endfunction
+
+  task automatic flood(input int unsigned src, input bit rsp, input int unsigned count,
+                       input int unsigned window, input int unsigned shape);
+    frame_t frames[$];
+    int unsigned base;
+    int unsigned rounds;
+    int unsigned first_seq;
+    first_seq = model[src].expected[rsp];
+    for (int i = 0; i < count; i++) frames.push_back(random_frame(src, rsp, first_seq + i, shape));
+    base = 0;
+    rounds = 0;
+    while (base < count && rounds < 200) begin
+      int unsigned fend0;
+      int unsigned rfend0;
+      int unsigned last;
+      int unsigned taken;
+      fend0 = fend_seen.size();
+      rfend0 = rsp_fend_seen.size();
+      last = (base + window < count) ? base + window : count;
+      for (int i = base; i < last; i++) begin
+        frames[i].src_sess = peer_sess_tb[src];
+        frames[i].echo_sess = own_sess(src);
+        send(frames[i], 0);
+      end
+      @(negedge clk);
+      mac.tvalid = 1'b0;
+      repeat (150) @(posedge clk);
+      rounds++;
+
+      // accepted frames are the first ones, in order
+      taken = 0;
+      if (!rsp) begin
+        for (int k = fend0; k < fend_seen.size(); k++) begin
+          if (!fend_seen[k].accept) break;
+          taken++;
+        end
+        for (int i = base; i < base + taken; i++) begin
+          obs_fend++;
+          foreach (frames[i].elems[j]) begin
+            elem_hdr_t h;
+            h = frames[i].elems[j].hdr;
+            if (h.kind == ElemRdReq) begin
+              if (obs_rd >= got_rd.size() || got_rd[obs_rd].rtag != h.rtag) fail("flood read lost");
+              obs_rd++;
+            end else begin
+              if (obs_wr >= got_wr.size() || got_wr[obs_wr].wtag != h.wtag) begin
+                fail("flood write lost");
+              end else begin
+                for (int l = 0; l < 2; l++) begin
+                  if (got_wr[obs_wr].line_used[l]) begin
+                    land_queue.push_back('{
+                        line: got_wr[obs_wr].line[l],
+                        check: 1,
+                        data: line_data(frames[i].elems[j], l),
+                        strb: line_strb(frames[i].elems[j], l)
+                    });
+                  end
+                end
+              end
+              obs_wr++;
+            end
+          end
+        end
+        // whatever the refused frame pushed is dropped by the target
+        for (int k = obs_wr; k < got_wr.size(); k++) begin
+          for (int l = 0; l < 2; l++) begin
+            if (got_wr[k].line_used[l]) begin
+              land_queue.push_back('{line: got_wr[k].line[l], check: 0, default: '0});
+            end
+          end
+        end
+        obs_fend = fend_seen.size();
+        obs_rd = got_rd.size();
+        obs_wr = got_wr.size();
+      end else begin
+        for (int k = rfend0; k < rsp_fend_seen.size(); k++) begin
+          if (!rsp_fend_seen[k]) break;
+          taken++;
+        end
+        for (int i = base; i < base + taken; i++) begin
+          foreach (frames[i].elems[j]) begin
+            elem_hdr_t h;
+            h = frames[i].elems[j].hdr;
+            if (obs_rsp >= got_rsp.size() || got_rsp[obs_rsp].rtag != h.rtag) begin
+              fail("flood response header lost");
+            end else if (rsp_has_data(h)) begin
+              for (int sl = h.first_byte[7:5]; sl <= h.last_byte[7:5]; sl++) begin
+                if (rdb_data[h.rtag][(sl+got_rsp[obs_rsp].rot)%8] !==
+                    frames[i].elems[j].data[sl-h.first_byte[7:5]]) begin
+                  fail("flood read data wrong");
+                end
+              end
+            end
+            obs_rsp++;
+          end
+        end
+        obs_rsp = got_rsp.size();
+        obs_rsp_fend = rsp_fend_seen.size();
+      end
+      obs_ack = got_ack_in.size();
+      base += taken;
+      model[src].expected[rsp] = first_seq + base;
+      while (!land_pause && land_queue.size() != 0) @(posedge clk);
+    end
+    if (base < count) fail($sformatf("flood from peer %0d stalled at frame %0d", src, base));
+    $display("flood peer %0d %s: %0d frames in %0d rounds", src, rsp ? "rsp" : "req", count, rounds);
+    model[src].kind[rsp] = AckAck;
+    model[src].nak_sent[rsp] = 0;
+    model[src].busy_hold[rsp] = 0;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Latency probes
+  // -------------------------------------------------------------------------
+
+  int unsigned read_latency_max = 0;
+  int unsigned fend_latency_max = 0;
+
+  task automatic measure_idle_latency();
+    frame_t f;
+    outcome_e out;
+    int unsigned start_cycle;
+    int unsigned read_cycle;
+    int unsigned end_cycle;
+    int unsigned fend_cycle;
+
+    // read header in the first beat
+    f = new_frame(ClassReq, 1, model[1].expected[0]);
+    f.elems.push_back(make_read(3, 0, 63));
+    fork
+      begin
+        @(negedge clk);
+        start_cycle = cycle;
+      end
+      run_frame(f, out);
+      begin
+        @(posedge clk iff rd_elem_valid);
+        read_cycle = cycle;
+      end
+    join
+    $display("MEASURE rx_read_hdr_to_push_cycles=%0d", read_cycle - start_cycle);
+    read_latency_max = read_cycle - start_cycle;
+
+    // single-slot write with its header alone in the last beat
+    f = new_frame(ClassReq, 1, model[1].expected[0]);
+    f.elems.push_back(make_write(3, 0, 159, 0));
+    f.elems.push_back(make_write(3, 0, 31, 0));
+    fork
+      run_frame(f, out);
+      begin
+        @(posedge clk iff (mac.tvalid && mac.t.last));
+        end_cycle = cycle;
+        @(posedge clk iff fend_valid);
+        fend_cycle = cycle;
+      end
+    join
+    $display("MEASURE rx_last_beat_to_fend_cycles=%0d", fend_cycle - end_cycle);
+
+    // the same write behind 28 reads
+    f = new_frame(ClassReq, 1, model[1].expected[0]);
+    for (int k = 0; k < 28; k++) f.elems.push_back(make_read(3, 0, 63));
+    f.elems.push_back(make_write(3, 0, 31, 0));
+    fork
+      run_frame(f, out);
+      begin
+        @(posedge clk iff (mac.tvalid && mac.t.last));
+        end_cycle = cycle;
+        @(posedge clk iff fend_valid);
+        fend_cycle = cycle;
+      end
+    join
+    $display("MEASURE rx_last_beat_to_fend_after_28_reads_cycles=%0d", fend_cycle - end_cycle);
+    fend_latency_max = fend_cycle - end_cycle;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Test sequence
+  // -------------------------------------------------------------------------
+
+  initial begin
+    frame_t f;
+    outcome_e out;
+    link_state_t ls;
+    string test;
+    int unsigned seed;
+    int unsigned frames;
+
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("frames=%d", frames)) frames = 400;
+
+    cfg = '0;
+    cfg.link_en = 1'b1;
+    cfg.own_peer = PeerW'(OwnPeer);
+    cfg.mac_prefix = MacPrefix;
+    cfg.etype = EType;
+    cfg.incarnation = OwnInc;
+    mac = '0;
+    link_peer = '0;
+    ack_sent_valid = 1'b0;
+    ack_sent_peer = '0;
+    peer_down_valid = 1'b0;
+    peer_down_peer = '0;
+    rsp_hdr_ok = 1'b0;
+    foreach (model[p]) model[p] = '{default: 0, kind: '{AckAck, AckAck}};
+    foreach (peer_sess_tb[p]) peer_sess_tb[p] = {16'h0200 + 16'(p), 4'd0};
+    foreach (pend_entries[i]) begin
+      pend_entries[i] = 0;
+      pend_units[i] = 0;
+      pend_hazards[i] = 0;
+      pend_rdq[i] = 0;
+      pend_wrq[i] = 0;
+    end
+
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // sessions: first contact from peers 1 and 2, echo not yet valid
+    for (int p = 1; p <= 2; p++) begin
+      f = new_frame(ClassCtrl, p, 0);
+      f.echo_valid = 0;
+      run_frame(f, out);
+      if (out != OutEcho) fail("first control frame should need an answer");
+    end
+    if (answers.size() != 2) fail("sess_answer not pulsed for new sessions");
+    if (restarts.size() != 0) fail("sess_restart pulsed for a first session");
+    if (sess_up[1] || sess_up[2]) fail("session up before a correct echo");
+    for (int p = 1; p <= 2; p++) begin
+      f = new_frame(ClassCtrl, p, 0);
+      run_frame(f, out);
+    end
+    if (!sess_up[1] || !sess_up[2]) fail("session not up after a correct echo");
+
+    measure_idle_latency();
+    check_link(1);
+
+    // directed: reads and writes of every line shape, then replays and faults
+    f = new_frame(ClassReq, 2, 0);
+    f.elems.push_back(make_write(4, 0, 255, 0));
+    f.elems.push_back(make_read(4, 32, 95));
+    f.elems.push_back(make_write(4, 96, 160, 0));
+    f.elems.push_back(make_write(4, 200, 210, 1));
+    f.elems.push_back(make_read(63, 0, 0));
+    run_frame(f, out);
+    check_link(2);
+
+    run_frame(f, out);
+    if (out != OutDup) fail("replayed frame should be a duplicate");
+    check_link(2);
+
+    f = new_frame(ClassReq, 2, 3);
+    f.elems.push_back(make_read(4, 0, 255));
+    run_frame(f, out);
+    f.seq = 4;
+    run_frame(f, out);
+    check_link(2);
+
+    f = new_frame(ClassReq, 2, 1);
+    f.elems.push_back(make_read(4, 0, 255));
+    f.elems.push_back(make_write(4, 64, 127, 0));
+    f.fcs_bad = 1;
+    run_frame(f, out);
+    f.fcs_bad = 0;
+    f.elem_crc_bad = 2;
+    run_frame(f, out);
+    f.elem_crc_bad = 0;
+    f.cut_slots = 4;
+    run_frame(f, out);
+    f.cut_slots = 0;
+    rsv_hazards = 0;
+    run_frame(f, out);
+    if (out != OutBusy) fail("frame without hazard entries should be refused busy");
+    check_link(2);
+    rsv_hazards = 64;
+    f.seq = 2;
+    run_frame(f, out);
+    check_link(2);
+    run_frame(f, out);
+    check_link(2);
+
+    // response frame: read data, a write response, an error, an unknown tag
+    f = new_frame(ClassRsp, 1, 0);
+    f.elems.push_back(make_rsp(ElemRdRsp, 10, 0, 255, RespOkay));
+    f.elems.push_back(make_rsp(ElemWrRsp, 11, 0, 3, RespOkay));
+    f.elems.push_back(make_rsp(ElemRdRsp, 12, 64, 100, RespOkay));
+    f.elems.push_back(make_rsp(ElemRdRsp, 13, 0, 10, RespSlvErr));
+    f.elems.push_back(make_rsp(ElemRdRsp, 210, 32, 63, RespOkay));
+    f.elems.push_back(make_rsp(ElemAtRsp, 14, 8, 15, RespOkay));
+    run_frame(f, out);
+    check_link(1);
+
+    // response frames without data between two with data, back to back, so that a later frame's
+    // beats sit in the ring while an earlier frame still waits for its end
+    begin
+      frame_t burst[$];
+      outcome_e outs[$];
+      int unsigned seq;
+      seq = model[1].expected[1];
+      for (int k = 0; k < 6; k++) begin
+        f = new_frame(ClassRsp, 1, seq + k);
+        if (k == 0 || k == 5) begin
+          for (int e = 0; e < 4; e++) f.elems.push_back(make_rsp(ElemRdRsp, 20 + 4 * k + e, 0, 255, RespOkay));
+        end else begin
+          for (int e = 0; e < 3; e++) f.elems.push_back(make_rsp(ElemWrRsp, 30 + 4 * k + e, 0, 3, RespOkay));
+        end
+        burst.push_back(f);
+      end
+      run_frames(burst, outs);
+      foreach (outs[k]) if (outs[k] != OutAccept) fail("response burst frame not accepted");
+      check_link(1);
+    end
+
+    // frames dropped at the link checks leave no trace
+    for (int k = 1; k <= 4; k++) begin
+      f = new_frame(ClassReq, 1, model[1].expected[0]);
+      f.elems.push_back(make_read(4, 0, 255));
+      f.link_fault = k;
+      run_frame(f, out);
+      if (out != OutLinkDrop) fail("link fault not predicted");
+    end
+    cfg.link_en = 1'b0;
+    f = new_frame(ClassReq, 1, model[1].expected[0]);
+    f.elems.push_back(make_read(4, 0, 255));
+    run_frame(f, out);
+    cfg.link_en = 1'b1;
+    check_link(1);
+
+    // an unknown kind or a reversed byte range with a good CRC is malformed
+    f = new_frame(ClassReq, 1, model[1].expected[0]);
+    f.elems.push_back(make_read(4, 0, 255));
+    f.elems.push_back(make_read(4, 0, 255));
+    f.bad_kind = 2;
+    run_frame(f, out);
+    if (out != OutLost) fail("malformed frame not predicted lost");
+    f = new_frame(ClassReq, 1, model[1].expected[0]);
+    f.elems.push_back(make_read(4, 100, 50));
+    run_frame(f, out);
+    f.elems[0] = make_read(4, 50, 100);
+    run_frame(f, out);
+    check_link(1);
+
+    // every frame number busy: the frame is refused before it starts
+    fnum_all_busy = 1;
+    fnum_busy = '1;
+    f = new_frame(ClassReq, 1, model[1].expected[0]);
+    f.elems.push_back(make_read(4, 0, 255));
+    run_frame(f, out);
+    if (out != OutRefused) fail("frame with no frame number should be refused");
+    check_link(1);
+    fnum_all_busy = 0;
+    fnum_busy = '0;
+    run_frame(f, out);
+    if (out != OutAccept) fail("resent frame should be accepted");
+
+    // sessions: a newer session restarts the streams, an older one is stale, a wrong echo is answered
+    restarts.delete();
+    answers.delete();
+    peer_sess_tb[2] = peer_sess_tb[2] + 1;
+    f = new_frame(ClassReq, 2, 0);
+    f.elems.push_back(make_read(4, 0, 31));
+    run_frame(f, out);
+    if (out != OutAccept) fail("first frame of a newer session should be accepted");
+    if (restarts.size() != 1 || restarts[0] != 2) fail("sess_restart not pulsed once for peer 2");
+    if (answers.size() != 1) fail("newer session not answered");
+    check_link(2);
+    f = new_frame(ClassReq, 2, 1);
+    f.src_sess = peer_sess_tb[2] - 1;
+    f.elems.push_back(make_read(4, 0, 31));
+    run_frame(f, out);
+    if (out != OutStale) fail("older session should be stale");
+    f = new_frame(ClassReq, 2, 1);
+    f.echo_sess = f.echo_sess + 1;
+    f.elems.push_back(make_read(4, 0, 31));
+    run_frame(f, out);
+    if (out != OutEcho) fail("wrong echo should be answered");
+    if (answers.size() != 2) fail("wrong echo not answered");
+    @(negedge clk);
+    peer_down_valid = 1'b1;
+    peer_down_peer = PeerW'(2);
+    @(negedge clk);
+    peer_down_valid = 1'b0;
+    model[2].restart++;
+    for (int k = 0; k < 2; k++) begin
+      model[2].expected[k] = 0;
+      model[2].nak_sent[k] = 0;
+      model[2].busy_hold[k] = 0;
+      model[2].kind[k] = AckAck;
+    end
+    if (sess_up[2]) fail("session still up after peer down");
+    f = new_frame(ClassReq, 2, 0);
+    f.echo_sess = f.echo_sess - 1;
+    f.elems.push_back(make_read(4, 0, 31));
+    run_frame(f, out);
+    if (out != OutEcho) fail("old echo after peer down should be answered");
+    f = new_frame(ClassReq, 2, 0);
+    f.elems.push_back(make_read(4, 0, 31));
+    run_frame(f, out);
+    if (out != OutAccept || !sess_up[2]) fail("session with the new restart count not taken up");
+    check_link(2);
+
+    // floods: full frames back to back from peers 3 and 4, with a go-back-N sender
+    if (test == "all" || test == "flood") begin
+      for (int p = 3; p <= 4; p++) begin
+        f = new_frame(ClassCtrl, p, 0);
+        f.echo_valid = 0;
+        run_frame(f, out);
+        f = new_frame(ClassCtrl, p, 0);
+        run_frame(f, out);
+      end
+      flood(3, 0, 24, 8, 0);
+      flood(3, 0, 24, 8, 1);
+      flood(4, 1, 24, 8, 0);
+      flood(4, 1, 24, 8, 1);
+      land_pause = 1;
+      fork
+        flood(3, 0, 24, 6, 1);
+        begin
+          repeat (600) @(posedge clk);
+          land_pause = 0;
+        end
+      join
+      check_link(3);
+      check_link(4);
+    end
+
+    // random traffic with faults, two sources, frames back to back
+    if (test == "all" || test == "random") begin
+      rsv_wr_queue = 64;
+      for (int n = 0; n < frames;) begin
+        frame_t burst[$];
+        outcome_e outs[$];
+        int unsigned len;
+        bit refuse;
+        burst.delete();
+        len = $urandom_range(1, 4);
+        refuse = ($urandom_range(0, 19) == 0);
+        gap_max = $urandom_range(0, 1) ? 0 : 2;
+        for (int b = 0; b < len; b++, n++) begin
+          int unsigned src;
+          int unsigned c;
+          int unsigned kind;
+          int unsigned next_seq;
+          src = $urandom_range(1, 2);
+          c = $urandom_range(0, 3) == 0;
+          kind = $urandom_range(0, 99);
+          // the sequence number the sender would use next, assuming earlier frames of the burst
+          next_seq = model[src].expected[c];
+          foreach (burst[k]) begin
+            if (burst[k].src == src && (burst[k].fclass == ClassRsp) == c) next_seq = burst[k].seq + 1;
+          end
+          f = new_frame(c ? ClassRsp : ClassReq, src, next_seq);
+          if (kind < 8) f.seq = next_seq - 1;
+          else if (kind < 14) f.seq = next_seq + $urandom_range(1, 3);
+          while (1) begin
+            elem_t e;
+            int unsigned first;
+            int unsigned last;
+            int unsigned pick;
+            random_range(first, last);
+            pick = $urandom_range(0, 9);
+            if (c) begin
+              tag_seed = (tag_seed + 1) % 256;
+              if (pick < 5) e = make_rsp(ElemRdRsp, tag_seed, first, last, RespOkay);
+              else if (pick < 8) e = make_rsp(ElemWrRsp, tag_seed % 128, first, last, RespOkay);
+              else if (pick < 9) e = make_rsp(ElemRdRsp, tag_seed, first, last, RespDecErr);
+              else begin
+                e = make_rsp(ElemAtRsp, tag_seed, first, last, RespOkay);
+                if ($urandom_range(0, 1)) e.hdr.atop = 6'b010000;
+              end
+            end else begin
+              if (pick < 5) e = make_read($urandom_range(0, 63), first, last);
+              else e = make_write($urandom_range(0, 63), first, last, pick == 9);
+            end
+            f.elems.push_back(e);
+            if (frame_slot_count(f) > MaxFrameSlots) begin
+              void'(f.elems.pop_back());
+              break;
+            end
+            if ($urandom_range(0, 5) == 0) break;
+          end
+          if (kind >= 14 && kind < 18) f.fcs_bad = 1;
+          if (kind >= 18 && kind < 21) begin
+            f.cut_slots = $urandom_range(2, frame_slot_count(f) - 1);
+            f.fcs_bad = 1;
+          end
+          if (kind >= 21 && kind < 23 && f.elems.size() > 0) begin
+            f.elem_crc_bad = $urandom_range(1, f.elems.size());
+          end
+          burst.push_back(f);
+        end
+        if (refuse) rsv_hazards = 0;
+        run_frames(burst, outs);
+        rsv_hazards = 64;
+        if ($urandom_range(0, 2) == 0) check_link(burst[0].src);
+      end
+    end
+
+    // reset in the middle of a flood, then a frame in the first cycle after reset
+    if (test == "all" || test == "reset") begin
+      f = new_frame(ClassCtrl, 3, 0);
+      f.echo_valid = 0;
+      run_frame(f, out);
+      f = new_frame(ClassCtrl, 3, 0);
+      run_frame(f, out);
+      fork
+        begin : traffic
+          flood(3, 0, 24, 8, 1);
+        end
+        begin
+          repeat ($urandom_range(20, 200)) @(posedge clk);
+          disable traffic;
+        end
+      join
+      @(negedge clk);
+      rst_n = 1'b0;
+      mac.tvalid = 1'b1;
+      repeat (3) @(negedge clk);
+      if (mac_rsp.tready) fail("tready high in reset");
+      foreach (model[p]) model[p] = '{default: 0, kind: '{AckAck, AckAck}};
+      got_rd.delete();
+      got_wr.delete();
+      got_order.delete();
+      got_rsp.delete();
+      got_ack_in.delete();
+      fend_seen.delete();
+      rsp_fend_seen.delete();
+      land_queue.delete();
+      answers.delete();
+      restarts.delete();
+      {obs_fend, obs_rd, obs_wr, obs_rsp, obs_rsp_fend, obs_ack} = '0;
+      rsv_entries = 256;
+      rsv_units = 128;
+      rsv_hazards = 64;
+      rsv_rd_queue = 64;
+      rsv_wr_queue = 64;
+      foreach (pend_entries[i]) begin
+        pend_entries[i] = 0;
+        pend_units[i] = 0;
+        pend_hazards[i] = 0;
+        pend_rdq[i] = 0;
+        pend_wrq[i] = 0;
+      end
+      fnum_busy = '0;
+      mac.tvalid = 1'b0;
+      // the first beat sits at the port in the cycle that reset ends
+      f = new_frame(ClassCtrl, 1, 0);
+      f.echo_valid = 0;
+      first_after_reset = 1;
+      rst_n = 1'b1;
+      send(f);
+      repeat (30) @(posedge clk);
+      if (answers.size() != 1) fail("frame in the first cycle after reset not taken");
+      f = new_frame(ClassCtrl, 1, 0);
+      run_frame(f, out);
+      if (!sess_up[1]) fail("session not up after reset");
+      f = new_frame(ClassReq, 1, 0);
+      f.elems.push_back(make_write(4, 0, 255, 0));
+      f.elems.push_back(make_read(4, 0, 255));
+      run_frame(f, out);
+      if (out != OutAccept) fail("first request frame after reset not accepted");
+      check_link(1);
+    end
+
+    // drain landing reads and compare free lines with the reset count
+    repeat (200) @(posedge clk);
+    if (land_queue.size() != 0) fail("landing reads left over");
+    if (dut.u_land.free_o[0] + dut.u_land.free_o[1] != LandLines) begin
+      fail($sformatf("landing lines leaked: %0d free", dut.u_land.free_o[0] + dut.u_land.free_o[1]));
+    end
+
+    $display("frames sent %0d, accepted %0d, landing lines read %0d", frames_sent, frames_accepted,
+             land_lines_read);
+    if (errors == 0) $display("PASS tb_rx");
+    else $fatal(1, "FAIL tb_rx: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $fatal(1, "FAIL tb_rx: watchdog");
+  end
+
+endmodule
