@@ -1,0 +1,298 @@
+Synthesis
+=========
+
+``make synth`` synthesizes the full-size block (``rtl/hsk.f``, top ``hsk_top``) for ASAP7 at the slow
+corner (SS, 0.63 V, 100 C, RVT cells) and times it at 333 MHz (3,000 ps) against the constraints in
+``syn/``. The RAM wrapper is built with ``HSK_RAM_MACROS`` defined, so every buffer deeper than 16 words
+lands in the ``fakeram7`` one-port macros, which are timed from their Liberty models. The eight units are kept as
+modules, so cells, area and paths can be given per unit. The tool, its version and its options are
+described in ``tools/``.
+
+Slacks here come from synthesis, with an ideal clock, wires estimated from fan-out, and no buffering
+or resizing after mapping. They show where the RTL is too deep for the clock. The layout flow gives the
+sign-off numbers, including hold, which synthesis does not time.
+
+RAM macros
+----------
+
+``hsk_ram_1p`` picks one macro kind per array and tiles it by depth and width. Every kind is scored
+by its footprint with the 2 um placement halo plus 250 um2 for straps and pin escape, and the kind
+with the lowest total wins. The fixed share stops a wide array from being cut into dozens of tiny
+macros. Unused columns of the last tile are tied low, and unused rows are never addressed. With
+several rows, the row of the last read is registered and selects the read data. An array of 16
+words or fewer is built from flops instead, because a macro would be mostly empty.
+
+.. list-table:: Macro tiling
+   :header-rows: 1
+
+   * - Buffer
+     - Instance
+     - Arrays
+     - Words x bits
+     - Macro
+     - Macros per array
+     - Macros
+   * - Replay buffer
+     - ``u_tx.u_replay_buf``
+     - 8
+     - 256 x 256
+     - 256x256
+     - 1
+     - 8
+   * - Read-data buffer
+     - ``u_complete.u_rdb``
+     - 8
+     - 256 x 256
+     - 256x256
+     - 1
+     - 8
+   * - Write-data buffer and mask
+     - ``u_ingress.u_wdata``
+     - 9
+     - 128 x 256
+     - 128x64
+     - 4
+     - 36
+   * - Response data buffer
+     - ``u_target.u_rd``
+     - 8
+     - 128 x 256
+     - 128x64
+     - 4
+     - 32
+   * - Landing buffer
+     - ``u_rx.u_land``
+     - 2
+     - 64 x 1152
+     - 64x256
+     - 5
+     - 10
+   * - Guard table (active and shadow)
+     - ``u_guard``
+     - 2
+     - 64 x 704
+     - 64x256
+     - 3
+     - 6
+   * - Read descriptors
+     - ``u_ingress.u_req_table``
+     - 2
+     - 256 x 90
+     - 256x32
+     - 3
+     - 6
+   * - Write descriptors
+     - ``u_ingress.u_req_table``
+     - 2
+     - 128 x 90
+     - 128x64
+     - 2
+     - 4
+   * - Source ACL, write and atomic rows
+     - ``u_ingress.u_acl``
+     - 1
+     - 64 x 128
+     - 128x64
+     - 2
+     - 2
+   * - Source ACL, read rows
+     - ``u_ingress.u_acl``
+     - 1
+     - 64 x 64
+     - 128x64
+     - 1
+     - 1
+   * - Response descriptors
+     - ``u_target.u_rsp``
+     - 4
+     - 64 x 83
+     - 64x28
+     - 3
+     - 12
+   * - Read queue
+     - ``u_target.u_rdq``
+     - 1
+     - 64 x 97
+     - 128x64
+     - 2
+     - 2
+   * - Response data ring
+     - ``u_rx.u_rspdata``
+     - 2
+     - 8 x 1024
+     - flops
+     - 
+     - 
+
+That gives 127 macros: 16 of 256x256, 16 of 64x256, 77 of 128x64, 6 of 256x32 and 12 of 64x28.
+
+The macros have no write mask and one port, like the wrapper. Their read data is only guaranteed in
+the cycle after the read, because a write may change it. The behavioural model holds its read data
+across writes, so a caller that reads ``rdata_o`` later than the cycle after its read passes in
+simulation and fails in silicon. ``hsk_rx_rspdata`` does this with its held beat, which is safe only
+while its banks stay at 16 words or fewer and are built from flops.
+
+Results
+-------
+
+The whole block, measured by ``make synth``:
+
+.. list-table:: Whole block, slow corner, 3,000 ps
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Cells
+     - 892,104
+   * - Registers
+     - 183,398
+   * - Macros
+     - 127
+   * - Area (um2)
+     - 230,762, of which 97,762 in macros
+   * - Worst slack (ps)
+     - -720
+   * - Total negative slack (ps)
+     - -3,743,416
+   * - Run time
+     - 381 s of CPU, 3.4 GB peak memory
+
+The worst slack and the total negative slack are reg-to-reg and port paths together. Synthesis also
+gives its own estimate after layout (wires, clock tree and port buffers), which has the clock
+missed by 408 ps on a path inside complete (``u_rd_deadline.report_q`` to ``fault_q``).
+
+Per unit:
+
+.. list-table:: Per unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Area (um2)
+     - Worst slack (ps)
+   * - ingress
+     - 103,708
+     - 21,703
+     - 49
+     - 31,401
+     - -554
+   * - shaper
+     - 98,711
+     - 20,038
+     - 0
+     - 14,916
+     - -455
+   * - tx
+     - 171,775
+     - 29,258
+     - 8
+     - 47,056
+     - -720
+   * - rx
+     - 158,920
+     - 37,002
+     - 10
+     - 39,266
+     - -90
+   * - guard
+     - 9,274
+     - 1,998
+     - 6
+     - 10,467
+     - -258
+   * - target
+     - 117,838
+     - 26,574
+     - 46
+     - 30,154
+     - -347
+   * - complete
+     - 217,527
+     - 43,450
+     - 8
+     - 55,249
+     - -678
+   * - csr
+     - 13,874
+     - 3,375
+     - 0
+     - 2,153
+     - -513
+
+A unit's worst slack is that of the worst path ending in it, which may start in another unit.
+
+Areas include the macros. The top level holds only wiring and a few gates.
+
+Worst paths
+-----------
+
+Every unit has paths over the period. The worst of each is listed below, with the RTL that builds
+it. Timing exceptions would not help, because all of these paths are real single-cycle paths.
+
+.. list-table:: Worst path per unit
+   :header-rows: 1
+
+   * - Slack (ps)
+     - From
+     - To
+     - Cause in the RTL
+   * - -720
+     - ``u_shaper/count_q``
+     - ``u_tx/deficit_q``
+     - The shaper's 64-way pick reaches tx 1.9 ns after the edge. tx then compares the grant with
+       its run (``hsk_tx.sv`` lines 291 to 309) and updates the class deficit with two adds and a
+       clamp (lines 343 to 352).
+   * - -678
+     - ``u_complete/rd_done_q``
+     - ``u_complete/u_rd_order.head_q``
+     - The round-robin pick over 256 tags (``hsk_complete_order.sv`` lines 60 to 68) is encoded,
+       then decoded again through ``next_q[pick_tag_o]`` into every ``head_q`` bit (line 94).
+   * - -554
+     - ``u_shaper/head_q``
+     - read descriptor macro address in ``u_ingress.u_req_table``
+     - tx passes the grant straight to ``desc_rd_qid_o`` (``hsk_tx_fetch.sv`` lines 102 and 103).
+       The request table then subtracts, looks up the bank bit and muxes the address
+       (``hsk_ingress_req_table.sv`` lines 38 to 45 and 75).
+   * - -513
+     - ``apb_req_i``
+     - ``u_csr/u_fault_log.overflow_count_q``
+     - The pop decoded from the APB write (``hsk_csr.sv`` line 507) sets the room of the fault log,
+       which feeds a serial accept chain over the sources and a saturating add
+       (``hsk_csr_fault_log.sv`` lines 41 to 60 and 80 to 81).
+   * - -455
+     - ``u_shaper/count_q``
+     - ``u_shaper/deficit_q``
+     - The same pick goes through tx's ready (``hsk_tx.sv`` line 318) and back as
+       ``grant_fire`` into the deficit update (``hsk_shaper.sv`` lines 273 to 287).
+   * - -347
+     - ``u_shaper/head_q``
+     - ``u_target/free_entries_q``
+     - tx's choice between a grant and a response (``hsk_tx.sv`` line 319) waits for the grant,
+       and the target counts the freed entry in the same cycle (``hsk_target.sv`` line 452).
+   * - -258
+     - ``u_rx/u_parse.s1_data_q``
+     - guard macro address
+     - rx drives ``guard_req_o`` from its element stage without a register
+       (``hsk_rx_elem.sv`` lines 100 to 113), and the guard selects the copy and the commit
+       before the macro address (``hsk_guard.sv`` lines 111 and 155 to 156).
+   * - -90
+     - ``u_rx/u_parse.s1_data_q``
+     - ``u_rx/u_land.g_free[0].u_free.count_q``
+     - Landing line allocation counts freed and taken lines in the cycle of the parse.
+
+Ports are timed too. The worst path to an output is the APB read data, at -389 ps: ``prdata`` is
+a combinational read mux of the address (``hsk_csr.sv`` lines 559 to 622). With 1,200 ps on each
+side of the port, such a path has 600 ps inside the block.
+
+The four worst paths and the target path share one cause. The shaper's grant comes from a 64-way
+pick late in the cycle, and tx, ingress, target and the shaper itself all act on the handshake in
+the same cycle. A registered grant (the next pick computed a cycle ahead, which the interface
+allows because a grant may change while it is not accepted) removes all of them.
+
+Not covered here
+----------------
+
+Synthesis times setup at the slow corner only. Hold, the fast corner, the clock tree and the reset
+tree are timed by the layout flow, which reads ``syn/hsk_top.sdc`` without the reset false path.
