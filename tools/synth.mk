@@ -1,0 +1,15 @@
+# Whole-block synthesis and timing (make synth)
+
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_DIR ?= build/synth
+
+export FLOW_HOME
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
+		{ tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
+	@grep -q '^#### end' $(SYNTH_DIR)/synth.log || { echo "synth: reports incomplete"; exit 1; }
+	@grep -E '^Note: \[FLOW-04[06]\]' $(SYNTH_DIR)/synth.log || true
+	@sed -n '/^#### results/,/^#### cells/p' $(SYNTH_DIR)/synth.log | grep -v '^####'
