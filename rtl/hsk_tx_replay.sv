@@ -211,7 +211,7 @@ module hsk_tx_replay
     assign base = seq_q[ack_stream[cls]] - SeqW'(unacked_q[ack_stream[cls]]);
     assign advance = next_expected - base;
     assign ended = unacked_q[ack_stream[cls]] -
-        FrameCntW'(building_q && build_stream_q == ack_stream[cls]);
+        FrameCntW'(building_q && !stale_q && build_stream_q == ack_stream[cls]);
     assign peer_restarts = restart_valid_i && restart_peer_i == ack_in_i.peer;
     logic usable;
     // An acknowledgement naming a frame outside the outstanding window is ignored.
@@ -493,7 +493,7 @@ module hsk_tx_replay
         for (int unsigned cls = 0; cls < 2; cls++) begin
           if (ack_hit[cls] && ack_stream[cls] == StreamW'(stream)) acked = ack_count[cls];
         end
-        ended = unacked_q[stream] - FrameCntW'(is_build);
+        ended = unacked_q[stream] - FrameCntW'(is_build && !stale_q);
 
         // sequence and frame counts
         if (restart) begin
