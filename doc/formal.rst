@@ -1,0 +1,254 @@
+Formal verification
+===================
+
+Three parts of the block are proved with SymbiYosys at small sizes: one token bucket of the shaper,
+the sequence acceptance of the receive streams and the replay pointers of the transmit streams.
+These are the places where simulation most easily misses a corner (a wrap of the sequence space, a
+reset in the same cycle as a frame end, a saturating level), and where a small size shows the same
+behaviour as the real one.
+
+Every proof has the same three pieces in ``formal/``. A harness drives the RTL module from free
+inputs, under assumptions that state what its neighbours guarantee. A property module holds the
+properties, and a bind file attaches it to every instance of the RTL module. The property module
+has each property twice: as an immediate assertion, which is what the prover reads, and as a
+concurrent SVA property for simulation. Adding the property and bind files of a module to a test's
+file list checks the properties in every instance during that test. A few properties need the
+harness (frame numbers wider than the wire, the peer's receive count) and exist only in the proof.
+
+``make formal`` runs every task and prints ``N passed, N failed``. A failed, undecided or timed-out
+task fails the target. A bounded task is a failure-finder up to its depth and nothing more, and
+the tables below say which tasks are bounded.
+
+Token bucket
+------------
+
+The harness drives ``hsk_token_bucket`` with free rate, burst, charge, enable and reset, and takes
+a grant whenever the bucket reports ok and a free input asks for one. This is how the shaper uses
+it, since a partition is eligible only while its bucket is ok. Rate and burst may change in any
+cycle.
+
+.. list-table:: Token bucket properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Level within burst
+     - From the second cycle out of reset, the level never exceeds the burst of the cycle before.
+   * - Grant only when covered
+     - ``ok_o`` is high exactly when the bucket is disabled or the level covers the charge, so an
+       enabled take never drives the level below zero.
+   * - Bucket rule
+     - With enable high, the next level is min(level + rate - charge, burst), computed in wider
+       signed arithmetic.
+   * - Window bound
+     - Over any window of N cycles in which enable is high and rate and burst are constant, the
+       granted bytes never exceed burst + rate * N.
+
+The window bound is checked through an arrival envelope. We keep E(t) = min(E(t-1) + rate -
+charge(t-1), burst), started at the burst when a window can open. Unrolling the recurrence gives
+E(t) = min over s of (burst + rate * (t - s) - granted in [s, t)), so E(t) >= 0 for every t is
+exactly the statement that every window ending at t is within its bound. The envelope is
+deterministic, so the same check runs in simulation. The ``window`` task also states the bound
+literally, with a window opened at a cycle of the solver's choice and explicit sums of grants and
+rate, as a cross-check of the envelope.
+
+A window opens only from the second cycle out of reset and only when the burst did not change in
+the cycle before. The bucket resets to 64 KiB whatever the burst, and clamps to a smaller burst one
+cycle later, so a grant in the first cycle out of reset could exceed the bound by up to one
+charge. The shaper cannot grant in that cycle, because its queues are empty at reset. The same
+one-cycle lag applies after the burst is lowered.
+
+.. list-table:: Token bucket tasks
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Size (charge, fraction, rate, burst bits)
+     - Depth
+     - Time
+   * - ``full``
+     - k-induction (smtbmc, yices)
+     - 11, 16, 24, 17 (as built)
+     - unbounded (induction length 6)
+     - 20 s
+   * - ``small``
+     - abc pdr
+     - 3, 2, 4, 4
+     - unbounded
+     - 10 s
+   * - ``window``
+     - bounded model check (smtbmc, yices)
+     - 2, 1, 2, 2
+     - 24 cycles
+     - 35 s
+   * - ``cover``
+     - smtbmc, yices
+     - 3, 2, 4, 4
+     - 24 cycles
+     - 5 s
+
+The explicit window is only bounded because neither induction nor PDR finishes on its sums, even at
+four-bit widths. Planted faults (the charge not subtracted, the clamp dropped on a take, ok from
+the refilled level) each fail ``full`` within three steps.
+
+Receive sequence acceptance
+---------------------------
+
+The harness runs ``hsk_rx_stream`` at two peers with 3-bit sequence numbers. Checks, frame ends
+(intact or not, refused or not), stream resets and ``ack_sent`` are all free. The properties watch
+the two streams of the peer that ``ack_peer_i`` selects. In the proof that peer is fixed at a
+value the solver picks, so every stream is covered, and in simulation a step is checked whenever tx
+asks about the same peer in two cycles running.
+
+.. list-table:: Receive stream properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Taken only at the expected number
+     - The expected value changes only by a stream reset or by a frame end that is intact, not
+       refused and carries the expected number.
+   * - One step per accepted frame
+     - Such a frame end advances the expected value by exactly one, and a reset sets it to zero.
+   * - Duplicates and gaps dropped
+     - A frame end with any other number leaves the expected value alone.
+   * - Start check sees the same-cycle end
+     - ``check_take_o`` is high exactly when the checked number equals the expected value after any
+       frame end of the same stream in that cycle, or zero when the peer is reset in that cycle.
+   * - No frame accepted twice (proof only)
+     - The harness numbers the sender's frames two bits wider than the wire. A frame that ends
+       carries one of the last four numbers sent in the current session. Every frame taken is
+       the next one the sender numbered, and the sender is never more than the window ahead.
+
+.. list-table:: Receive stream tasks
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Time
+   * - ``prove``
+     - abc pdr
+     - unbounded
+     - 20 s
+   * - ``cover``
+     - smtbmc, yices
+     - 24 cycles
+     - 5 s
+
+The acceptance rule alone keeps frames unique up to a window of seven frames at 3-bit numbers,
+and the proof fails with a window of eight, where a stale duplicate aliases the expected frame.
+The smaller window of half the sequence space is what lets the stream tell a duplicate from a gap.
+Removing the same-cycle bypass, ignoring the refusal, or checking a reset peer against its old
+expected value each fail ``prove`` within three steps.
+
+The proof leaves out the acknowledgement kinds and the NAK and BUSY flags, the session checks that
+decide which frames reach the stream, and the element pipeline that turns ``check_take_o`` into
+pushes.
+
+Replay pointers
+---------------
+
+The harness runs ``hsk_tx_replay`` with the real replay buffer at two peers, 3-bit sequence
+numbers and eight replay lines (four for the bounded tasks). RAM contents are left free. A small
+frame builder model opens one frame at a time, within the window and never for a locked stream or
+a peer restarting in that cycle, writes one line per beat with one line reserved per beat, and reads
+replayed frames line by line. A peer model counts, per stream, the frames sent, ended and
+received in the current session. Its acknowledgements name its receive count, at most three frames
+stale, with any kind. Restarts and timer ticks are free.
+
+.. list-table:: Replay pointer properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Next and oldest match the rules (bound)
+     - A reference of every stream keeps the next sequence number and the frames outstanding, from
+       starts, acknowledgements that advance by 1 to the number of ended frames, and restarts. The
+       design's sequence number and unacknowledged count equal it.
+   * - Window (bound)
+     - No stream has more than min(2^(SeqW-1), lines) frames outstanding.
+   * - Frame being built stays unacknowledged (bound)
+     - While a frame of the current session is being built, its stream has at least one frame
+       outstanding.
+   * - Never cross (proof only)
+     - The sequence number equals the frames sent in the session, and the unacknowledged count
+       never exceeds them.
+   * - Acknowledgement frees only received frames (proof only)
+     - The frames the design no longer counts as unacknowledged never exceed the peer's receive
+       count.
+   * - Lines returned once, when acknowledged (proof only)
+     - A line is freed only while it is in use, after its frame has ended, and only when that frame
+       was acknowledged or its session restarted. An allocated line is never in use.
+   * - Lines freed equal lines allocated (proof only)
+     - The free count equals the lines not in use, and a stream with nothing unacknowledged or
+       returnable that is not building holds no line.
+
+.. list-table:: Replay pointer tasks
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Time
+   * - ``pointers``
+     - abc pdr, bound properties only, acknowledgements free, no replays
+     - unbounded
+     - 25 s
+   * - ``lines``
+     - bounded model check (smtbmc, yices), four lines, all properties
+     - 8 cycles
+     - 60 s
+   * - ``cover``
+     - smtbmc, yices, four lines
+     - 16 cycles
+     - 12 s
+
+The ``pointers`` task drops the replay engine, the free list and the peer model from its cone,
+because none of them writes the sequence state, and with them in, PDR did not finish in fifteen
+minutes. The ``lines`` task is bounded for the same reason, and an 8-cycle trace is enough for one
+frame, a restart and a walk, but not for a sequence wrap with lines in use. The proof leaves out the
+line reservations of the front end (one line is reserved per beat), timers and retries beyond their
+effect on replays, and the data in the buffer.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 45 20
+
+   * - Case
+     - Counterexample
+     - Status
+   * - Peer restarted twice while one frame is built (``pointers``, ``lines``)
+     - Frame to peer 1 opens, peer 1 restarts in its first beat and again in its last. The second
+       restart computes the ended frames as unacknowledged minus one while the count is already
+       zero, so the returnable count wraps to zero and the frame's two lines are never freed. The
+       same underflow in the acknowledgement decode lets an acknowledgement after the first restart
+       free up to seven frames of the new session. The frame being built should not count once its
+       frame is stale, in both places.
+     - open, RTL fix needed
+   * - Grant in the first cycle out of reset (token bucket)
+     - The level is 64 KiB for one cycle whatever the burst.
+     - no fix, the shaper cannot grant then
+
+Simulation
+----------
+
+For simulation the property files and bind files of a module go into the test's file list after
+the RTL::
+
+   formal/hsk_token_bucket_props.sv
+   formal/hsk_token_bucket_bind.sv
+   formal/hsk_rx_stream_props.sv
+   formal/hsk_rx_stream_bind.sv
+   formal/hsk_tx_replay_props.sv
+   formal/hsk_tx_replay_bind.sv
+
+The replay properties pass in the tx unit testbench on seeds 1 and 3 and in its 3-bit build. The
+bucket and stream properties were run in the simulator on random stimulus, where the faults listed
+above each failed them.
