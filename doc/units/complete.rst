@@ -1,0 +1,344 @@
+Complete
+~~~~~~~~
+
+Complete answers the fabric. It holds every tag that ingress has handed out until the tag's R or B
+has been handshaken, matches the response headers that rx receives against those tags, and returns
+R and B in acceptance order per AXI ID. Read data never passes through complete's logic on the way
+in: rx writes it straight into the read-data buffer, and complete only reads it back out when the
+tag's turn comes on R.
+
+The unit is split into six files. ``hsk_complete`` holds the tag tables and the B channel,
+``hsk_complete_order`` the per-ID lists (one instance for reads, one for writes),
+``hsk_complete_pending`` the matched headers of frames that have not ended yet, ``hsk_complete_rseq``
+the R burst sequencer, ``hsk_complete_rdb`` the read-data buffer with the R beat assembly, and
+``hsk_complete_deadline`` the end-to-end deadline and the return of tags (one instance per pool).
+
+Tag tables
+^^^^^^^^^^
+
+Each tag has one row, written by the allocation record from ingress and cleared when the tag goes
+back. The rows are flops, because in one cycle an allocation, a header check, a commit, two local
+errors, expiries and a return can all touch different rows, and the header check must see the row
+at once.
+
+.. list-table:: Row of a tag
+   :header-rows: 1
+
+   * - Field
+     - Read tag
+     - Write tag
+     - Meaning
+   * - live
+     - yes
+     - yes
+     - allocated and not yet freed
+   * - await
+     - yes
+     - yes
+     - a response from the peer is still expected
+   * - done
+     - yes
+     - yes
+     - the outcome is known and the response may go out
+   * - wdone
+     -
+     - yes
+     - the last W beat is in
+   * - atomic
+     - yes
+     - yes
+     - the tag belongs to an atomic that returns data
+   * - gen, peer
+     - yes
+     - yes
+     - what a response must echo to match
+   * - resp
+     - yes
+     - yes
+     - final status for R or B
+   * - len, size, burst, addr_lo
+     - yes
+     -
+     - AXI burst shape for the R beats
+   * - rot, data
+     - yes
+     -
+     - where the data sits in the buffer, and whether there is any
+   * - rtag
+     -
+     - yes
+     - the read tag of a data-returning atomic
+
+A request that failed in ingress (DECERR or SLVERR) arrives with done already set and await clear,
+so it simply waits for its turn in the ID order. The wdone bit is kept apart from the allocation
+because the last W beat can be reported before the allocation record arrives. It is set by
+``wdone_valid_i`` and cleared only when the B is handshaken.
+
+Ingress records an atomic as ReqAtomic in the allocation only when it returns data, and then it
+carries both tags. An AtomicStore comes as ReqWrite and is answered by its B alone. Complete
+cannot tell an AtomicStore from a plain write, so either response element kind (ElemWrRsp or
+ElemAtRsp) completes it.
+
+Order lists
+^^^^^^^^^^^
+
+Every AXI ID has a singly linked list of read tags and one of write tags, in acceptance order. The
+lists keep a tail and a busy bit per ID, and per tag a next pointer, a has-next bit and a head bit.
+Only a list head is ever considered, and a tag becomes a candidate when it is a head and done (and,
+for writes, has its wdone). One candidate a cycle is picked round-robin over the tag numbers.
+Picking a tag removes it from its list and sets the head bit of its successor in the same cycle, so
+one ID can be served on consecutive cycles.
+
+The read lists take two appends a cycle. A data-returning atomic puts its read tag on the read list
+of its AWID, ahead of an AR accepted in the same cycle, which is the acceptance order across the two
+channels. Both appends can land in the same list, and either can land in a list whose only tag is
+being picked in that cycle, which then takes the new tag as its head.
+
+For example, take ID 5 with reads on tags 12 and 40, where 40 gets its response first. Tag 40 is
+done but not a head, so nothing goes out. When 12 is committed it becomes a candidate, is picked,
+and in that cycle 40 becomes the head. It is picked in the next cycle, and its beats follow those
+of 12 with no gap.
+
+Response match
+^^^^^^^^^^^^^^
+
+rx hands over one element header a cycle. The header names its tags, generations and responding
+peer, and ``rsp_hdr_ok_o`` answers in the next cycle: 1 when the tag awaits a response with that
+generation from that peer, and the element kind fits the tag. An ElemAtRsp for a data-returning
+atomic must also name the read tag that the write tag recorded. rx writes the data slots of the
+element only when the answer is 1.
+
+A matched header is not applied yet, because its frame may still be discarded. It is queued in
+``hsk_complete_pending`` (128 entries, with a frame needing at most 46), and at the frame end
+(``rsp_fend_valid_i``) a mark with the frame's count and verdict is queued behind its headers. A
+header reported in the same cycle as the frame end came in the cycle before, so it is counted in the
+ending frame. The walker takes the oldest marked frame and replays its headers one a cycle: as
+commits when the frame was accepted, and as drops otherwise. Since rx delivers at most one header a
+cycle and the walker keeps that pace, the store holds at most two frames, which an assertion checks.
+The marks get the same 128 entries, because short frames can end every cycle while the walker is
+still on a long one (a four-entry mark queue overflowed in the unit tests).
+
+Each commit checks the match again against the current row, because the tag may have timed out or
+been answered by a local error since its header came in. A commit clears await, sets done and records the
+status. For a read it also records the rotation and whether the buffer holds data (only for an OKAY
+status). An ElemAtRsp completes both tags of a data-returning atomic.
+
+A dropped frame leaves its data in the buffer and the tags awaiting, so the replayed frame matches
+again and overwrites the same words. We rely on the link delivering each response at most once,
+because a second copy that matched before the first one was committed would write the buffer again.
+
+Local errors
+^^^^^^^^^^^^
+
+The shaper (ACL denial) and tx (peer down) each report at most one local error a cycle by qid. A
+qid below 128 is a write tag, and if that tag belongs to a data-returning atomic its read tag is
+completed too. A higher qid is read tag qid minus 128. The error applies only to a tag that still
+awaits a response, and sets done with the reported status.
+
+R channel
+^^^^^^^^^
+
+The sequencer keeps one picked tag in a register while the burst before it runs. When the last beat
+of the current burst leaves, it loads the next burst from the tag's row. Each beat carries its
+128-byte line of the block and its first and last active byte lanes. Beat addresses follow AXI: an
+INCR burst steps from the aligned start, so a narrow first beat may start unaligned; a WRAP burst
+wraps within ``(len + 1) << size`` bytes; a FIXED burst repeats its address.
+
+The read-data buffer is eight ``hsk_ram_1p`` banks of 256 words by 256 bits, bank b holding one
+block slot of every read tag. rx writes data slot f of a frame into bank f mod 8 and records
+``rot = (f_first - s_first) mod 8``, so block slot s of the tag sits in bank ``(s + rot) mod 8``.
+For example, a 224-byte response (block slots 1 to 7) whose first data slot is frame slot 2 has
+rot 1, so slot 1 is in bank 2 and slot 7 in bank 0. Its first R beat (slots 1 to 3 of line 0) reads
+banks 2, 3 and 4, and its second (slots 4 to 7 of line 1) reads banks 5, 6, 7 and 0.
+
+rx writes always win a bank, and a frame beat writes banks 0 to 3 or 4 to 7, so a beat spanning
+both halves often gets only part of its banks in a cycle. The assembly therefore reads every bank
+on its own, only for the lanes the beat needs. A beat starts reading in the cycle it is accepted,
+and three beats are gathered at once, with the oldest beat served first. The oldest beat leaves in
+the cycle its last reads return, taking that data straight from the banks, into a two-entry R
+output queue. Bytes outside a beat's active lanes, and every byte of an error beat, are zero.
+
+.. list-table:: Idle latency from a frame end to R
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - ``rsp_fend_valid_i``, frame mark queued
+   * - 1
+     - walker commits the header, row updated
+   * - 2
+     - tag is a candidate and is picked
+   * - 3
+     - sequencer loads the burst from the row
+   * - 4
+     - first beat accepted by the assembly, bank reads issued
+   * - 5
+     - data returns, beat moves to the output queue
+   * - 6
+     - RVALID
+
+B channel
+^^^^^^^^^
+
+The write lists pick one candidate a cycle straight into a two-entry B output queue with the
+tag's ID and status. A B never goes out before its write's wdone, because wdone is part of the
+candidate condition.
+
+End-to-end deadline
+^^^^^^^^^^^^^^^^^^^
+
+The deadline of a request starts at its grant (``grant_fire_i``), because before that it has not left
+the node, and a write is granted only after its last W beat. Rather than keep a timestamp per tag, we
+divide time into epochs of ``E2E_TIMEOUT >> 3`` cycles (one cycle for timeouts under 16) and a
+4-bit epoch counter. A granted tag is armed with the current epoch, and every armed tag that still
+awaits its response compares its epoch with the counter in every cycle. It expires when the
+counter is nine epochs on, so a request times out between ``E2E_TIMEOUT`` and 9/8 of it after its
+grant. An ``E2E_TIMEOUT`` of zero turns the deadline off. A data-returning atomic is granted by its
+write tag, and its read tag is armed with the same epoch, so both time out together.
+
+An expiry clears await, sets done and sets the status to SLVERR, so the R or B goes out in its turn
+like any other error. It also queues a fault report (FaultTimeout with the partition from the grant
+and the tag's peer, address zero), one report a cycle through ``fault_o``. The read tag of an
+atomic does not report, so an atomic gives one fault.
+
+Stale generations
+^^^^^^^^^^^^^^^^^
+
+The response of an expired request can still arrive later. By then its tag has been freed and its
+generation has moved on, so the late header matches nothing and is dropped. The danger is a tag
+that comes round to the same generation while the late response is still on its way, because that
+response would then match the new request. So the expired generation is recorded as stale, with
+its peer, and a finished tag is not returned to ingress while its next generation would be the stale
+one. For example, tag 23 times out in generation 0 and is freed into generation 1, then used in
+generations 1, 2 and 3. When generation 3 finishes, the tag is held until the mark clears.
+
+A mark clears when a header arrives that names the tag, the stale generation and the peer (the late
+response), or when the session with that peer restarts (``sess_restart_valid_i``). It clears as soon
+as the late header arrives, even if that header's frame is later discarded. A replay of that frame
+comes back within a round trip, long before the tag could use that generation again.
+
+Each tag has room for one mark. If a tag times out again while its first mark is still set, the
+second timeout is kept on the tag's own row (its current generation and peer), and the tag is held
+until the first mark clears. Then the second one takes its place and the tag goes back.
+
+Tag return
+^^^^^^^^^^
+
+A tag is finished when its last R beat or its B is handshaken. Finished tags that are not held are
+returned one a cycle per pool, lowest number first, with ``tag_free_rd_valid_o`` or
+``tag_free_wr_valid_o`` two cycles after the handshake at the earliest. A tag is also held while its
+timeout report waits, because the report reads the tag's peer from the row. A data-returning atomic
+returns each of its tags when its own channel is done with it. The row stays live until the return,
+so a tag is never allocated while complete still holds it.
+
+Checks
+^^^^^^
+
+The assertions at the end of each file cover R and B stability under backpressure, allocation of a
+tag that is still live, a return of a tag that is not live or still awaits, a return into a stale
+generation, a second wdone, a B before wdone, a local error or grant for a tag that awaits nothing,
+the per-ID lists (every head is listed, every successor is in the same list, every tail is listed
+and last, one head per busy list), the bank grants (never on a bank rx writes), and overflow of the
+header store and the frame marks.
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``tb_complete``) puts stand-ins for ingress and rx around the unit. The ingress
+stand-in allocates reads, writes and atomics of every burst form on a few IDs, with local errors,
+wdone early and late, and local errors from the shaper and tx. The rx stand-in answers requests in
+frames, drops some frames and replays them, and mixes in stray headers (wrong generation, wrong
+peer, wrong kind, answered long ago). Its own model predicts every ``rsp_hdr_ok_o``, the AXI beat
+addresses and the data of every active byte, the response status, the per-ID order, every tag
+return and every timeout fault. It also checks that no tag goes back into a stale generation and
+that no request times out before ``E2E_TIMEOUT``. The random test also ran from a random initial
+state.
+
+.. list-table:: Unit tests (Poppy, seeds 1 to 8, deadline tests seeds 1 to 6)
+   :header-rows: 1
+
+   * - Test
+     - What it varies
+     - Result
+   * - random
+     - mixed traffic, RREADY and BREADY 70%
+     - pass
+   * - busy_fabric
+     - RREADY and BREADY 15%
+     - pass
+   * - full_rate
+     - allocations nearly every cycle, no backpressure
+     - pass
+   * - errors
+     - many local errors, dropped frames and stray headers
+     - pass
+   * - reset
+     - reset in mid-traffic, traffic in the first cycle after it
+     - pass
+   * - atomics
+     - data-returning atomics and reads on two IDs, often in the same cycle
+     - pass
+   * - deadline
+     - timeout 1,600 cycles, 10% of responses lost and 10% late, session restarts
+     - pass
+   * - deadline_reset
+     - the same with a reset in mid-traffic
+     - pass
+   * - deadline_burst
+     - 70% of responses lost, so many tags expire together, and returned tags reused at once
+     - pass
+   * - rate
+     - R beat rate while rx writes a group of banks every cycle
+     - pass, see below
+
+.. list-table:: Measured R rate with half the tags answered and rx writing the other half (seed 1)
+   :header-rows: 1
+
+   * - Read
+     - Beats per cycle
+   * - 32 bytes, one beat
+     - 1.000
+   * - 64 bytes, one beat
+     - 1.000
+   * - 128 bytes, one beat
+     - 0.994
+   * - 224 bytes, two beats
+     - 1.000
+   * - 256 bytes, two beats
+     - 1.000
+
+With two assembly entries instead of three, 128-byte reads reached only 0.92 beats a cycle in the
+same test, which is why we gather three beats. The idle latency from ``rsp_fend_valid_i`` to RVALID
+measured 6 cycles, as in the table above. In the deadline test no timeout came earlier than
+``E2E_TIMEOUT`` after the grant, and tags were held back for a stale generation 143 times
+(seed 2).
+
+Nineteen faults planted by hand in a copy of the RTL were each caught by one of these tests. Fourteen
+were in the main path (rotation, list links and pops, wdone, frame verdict, generation match, WRAP
+addressing, same-cycle appends, atomic local errors, bank bypass, frame counts, bank priority,
+the commit of an atomic's read tag), and five in the deadline (expiry age, stale hold, second
+mark, restart clear, report hold). The report hold is caught only by deadline_burst, which reuses
+a tag while its timeout report still waits.
+
+Synthesis
+^^^^^^^^^
+
+The unit alone was synthesized at the slow corner of the ASAP7 RVT libraries with a 3.0 ns clock
+and the eight banks as black boxes. This is a check of the unit, not the project's synthesis run.
+
+.. list-table:: Unit synthesis
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Area (um2)
+     - Slack estimate
+   * - 217,801
+     - 43,450
+     - 33,555
+     - +98 ps
+
+Most of the area is the per-tag state in flops and the two order-list instances with their
+256-way round-robin picks. The critical paths run through a pick into the tag state: the list pick
+into the successor's head bit, and the return pick into the deadline's armed bit.

@@ -1,0 +1,181 @@
+// End-to-end deadline, stale generations and tag return for one tag pool.
+// A tag is armed at its grant with the current epoch (an eighth of the timeout) and expires once
+// nine epoch boundaries have passed, that is between 8/8 and 9/8 of the timeout after the grant.
+// The generation of an expired tag stays stale until its late response or a session restart of
+// its peer, and a finished tag is held back from the pool while its next generation is stale.
+module hsk_complete_deadline
+  import hsk_pkg::*;
+#(
+    parameter int unsigned NumTags = 256,
+    parameter int unsigned TagW = 8,
+    parameter int unsigned AgeW = 4
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // epochs
+    input  logic               enable_i,
+    input  logic [   AgeW-1:0] epoch_i,
+    // grant
+    input  logic               arm_valid_i,
+    input  logic [   TagW-1:0] arm_tag_i,
+    input  logic [  PartW-1:0] arm_part_i,
+    // tag rows
+    input  logic [NumTags-1:0] await_i,
+    input  logic [NumTags-1:0] quiet_i,
+    input  logic [   GenW-1:0] gen_i          [NumTags],
+    input  logic [  PeerW-1:0] peer_i         [NumTags],
+    output logic [NumTags-1:0] expire_o,
+    // late responses and session restarts
+    input  logic               late_valid_i,
+    input  logic [   TagW-1:0] late_tag_i,
+    input  logic [   GenW-1:0] late_gen_i,
+    input  logic [  PeerW-1:0] late_peer_i,
+    input  logic               restart_valid_i,
+    input  logic [  PeerW-1:0] restart_peer_i,
+    // finished at the fabric, then returned to the pool
+    input  logic               finish_valid_i,
+    input  logic [   TagW-1:0] finish_tag_i,
+    output logic               free_valid_o,
+    output logic [   TagW-1:0] free_tag_o,
+    // timeout reports
+    output logic               report_valid_o,
+    input  logic               report_ready_i,
+    output logic [   TagW-1:0] report_tag_o,
+    output logic [  PartW-1:0] report_part_o
+);
+
+  localparam logic [AgeW-1:0] ExpireAge = AgeW'(9);
+
+  logic [NumTags-1:0] armed_q;
+  logic [AgeW-1:0] start_q[NumTags];
+  logic [PartW-1:0] part_q[NumTags];
+  logic [NumTags-1:0] stale_q;
+  logic [GenW-1:0] stale_gen_q[NumTags];
+  logic [PeerW-1:0] stale_peer_q[NumTags];
+  logic [NumTags-1:0] second_q;
+  logic [NumTags-1:0] finished_q;
+  logic [NumTags-1:0] report_q;
+
+  logic [NumTags-1:0] hold;
+  logic [NumTags-1:0] releasable;
+  logic [NumTags-1:0] clear_first;
+  logic [NumTags-1:0] clear_second;
+  logic free_valid_q;
+  logic [TagW-1:0] free_tag_q;
+  logic [TagW-1:0] free_pick;
+  logic [TagW-1:0] report_pick;
+
+  function automatic logic [TagW-1:0] lowest_set(input logic [NumTags-1:0] bits);
+    logic [TagW-1:0] index;
+    index = '0;
+    for (int i = NumTags - 1; i >= 0; i--) begin
+      if (bits[i]) index = TagW'(i);
+    end
+    return index;
+  endfunction
+
+  // expiry, stale marks and what clears them
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      expire_o[t] = enable_i && armed_q[t] && await_i[t] && (epoch_i - start_q[t] >= ExpireAge);
+
+      // The second mark is the current allocation itself, so it matches the row's own fields.
+      clear_first[t] = stale_q[t] && ((late_valid_i && (late_tag_i == TagW'(t))
+          && (late_gen_i == stale_gen_q[t]) && (late_peer_i == stale_peer_q[t]))
+          || (restart_valid_i && (restart_peer_i == stale_peer_q[t])));
+      clear_second[t] = second_q[t] && ((late_valid_i && (late_tag_i == TagW'(t))
+          && (late_gen_i == gen_i[t]) && (late_peer_i == peer_i[t]))
+          || (restart_valid_i && (restart_peer_i == peer_i[t])));
+
+      // A tag also waits for its timeout report, which reads the row's peer.
+      hold[t] = second_q[t] || report_q[t] || (stale_q[t] && (stale_gen_q[t] == gen_i[t] + 1'b1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= '0;
+      stale_q <= '0;
+      second_q <= '0;
+      finished_q <= '0;
+      report_q <= '0;
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        start_q[t] <= '0;
+        part_q[t] <= '0;
+        stale_gen_q[t] <= '0;
+        stale_peer_q[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        if (arm_valid_i && (arm_tag_i == TagW'(t))) begin
+          armed_q[t] <= 1'b1;
+          start_q[t] <= epoch_i;
+          part_q[t]  <= arm_part_i;
+        end
+
+        // A second timeout while a mark is held stays on the row until the first mark clears.
+        if (clear_first[t]) begin
+          stale_q[t] <= second_q[t] && !clear_second[t];
+          stale_gen_q[t] <= gen_i[t];
+          stale_peer_q[t] <= peer_i[t];
+          second_q[t] <= 1'b0;
+        end else if (clear_second[t]) begin
+          second_q[t] <= 1'b0;
+        end
+        if (expire_o[t]) begin
+          armed_q[t]  <= 1'b0;
+          report_q[t] <= !quiet_i[t];
+          if (stale_q[t] && !clear_first[t]) begin
+            second_q[t] <= 1'b1;
+          end else begin
+            stale_q[t] <= 1'b1;
+            stale_gen_q[t] <= gen_i[t];
+            stale_peer_q[t] <= peer_i[t];
+          end
+        end
+        if (report_valid_o && report_ready_i && (report_pick == TagW'(t))) report_q[t] <= 1'b0;
+
+        if (finish_valid_i && (finish_tag_i == TagW'(t))) finished_q[t] <= 1'b1;
+        if (releasable[t] && (free_pick == TagW'(t))) begin
+          finished_q[t] <= 1'b0;
+          armed_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // return to the pool, one tag a cycle
+  assign releasable = finished_q & ~hold;
+  assign free_pick  = lowest_set(releasable);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_tag_q   <= '0;
+    end else begin
+      free_valid_q <= |releasable;
+      if (|releasable) free_tag_q <= free_pick;
+    end
+  end
+
+  assign free_valid_o = free_valid_q;
+  assign free_tag_o = free_tag_q;
+
+  // timeout reports, one a cycle
+  assign report_pick = lowest_set(report_q);
+  assign report_valid_o = |report_q;
+  assign report_tag_o = report_pick;
+  assign report_part_o = part_q[report_pick];
+
+`ifndef SYNTHESIS
+  a_free_not_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_q |-> !second_q[free_tag_q]
+      && !(stale_q[free_tag_q] && stale_gen_q[free_tag_q] == gen_i[free_tag_q] + 1'b1))
+  else $error("hsk_complete_deadline: tag %0d returned into a stale generation", free_tag_q);
+  a_finish_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish_valid_i |-> !finished_q[finish_tag_i]);
+`endif
+
+endmodule
