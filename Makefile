@@ -12,7 +12,7 @@ TB_LIST  := dv/tests/tests.list
 TB_FILES := dv/tb.f
 TB_TOP   := hsk_tb
 KNOWN    := dv/tests/known_issues.list
-UNITS    := target tx rx
+UNITS    := target tx rx complete
 
 include tools/tools.mk
 -include formal/formal.mk
