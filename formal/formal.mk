@@ -12,6 +12,8 @@ FORMAL_TASKS := \
 	hsk_token_bucket.cover \
 	hsk_rx_stream.prove \
 	hsk_rx_stream.cover \
+	hsk_rx_stream_ack.prove \
+	hsk_rx_stream_ack.cover \
 	hsk_tx_replay.pointers \
 	hsk_tx_replay.lines \
 	hsk_tx_replay.cover

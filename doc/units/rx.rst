@@ -227,7 +227,7 @@ seeds 1 to 15 with 1,000 to 1,500 random frames each, and from a random initial 
 flops.
 
 ``hsk_rx_stream`` is also proved at two peers with 3-bit sequence numbers (property directed
-reachability, so the proof is unbounded). The expected value moves only by one accepted frame or to
+reachability, so the proof is unbounded, ``hsk_rx_stream_ack`` in ``make formal``). The expected value moves only by one accepted frame or to
 zero on a reset, a NAK is raised only by a frame end, once until a frame is taken and never while a
 BUSY is held, BUSY is presented only while held, and the check sees the update of a frame ending in
 the same cycle. Each of these properties failed on a copy of the module with a planted fault.
