@@ -93,6 +93,14 @@ and an atomic that returns data one of each. A request whose pool is empty waits
 share one acceptance queue, AWREADY and ARREADY can both be low while it waits. Locally failed requests take a tag too, so their responses keep their
 place in the AXI ID order.
 
+Every request granted to the link has an end-to-end deadline. A request that has no response
+between ``E2E_TIMEOUT`` and 9/8 of ``E2E_TIMEOUT`` cycles after its grant completes with SLVERR and
+a fault-log entry, and a response that arrives later is dropped. The deadline starts at the grant,
+so a request that waits in its partition's queue, or a write whose last W beat has not arrived, is
+not yet timed. A tag whose timed-out generation is still stale is returned to its pool only once the
+late response has arrived or the session with that peer has restarted, so a pool can run short while
+a peer answers late.
+
 R and B are returned in acceptance order per AXI ID (reads and writes ordered separately, as in
 AXI). Order between different IDs is free, and so is order between partitions, even under one ID.
 R beats of one burst are never interleaved with beats of another. A B is never returned before the

@@ -76,7 +76,7 @@ read of a WO register.
      - ``E2E_TIMEOUT``
      - RW
      - 1048576
-     - [23:0] end-to-end deadline from the grant, in cycles
+     - [23:0] end-to-end deadline from the grant, in cycles (0 turns the deadline off)
    * - 0x040
      - ``IRQ_STATUS``
      - RW1C
@@ -396,7 +396,8 @@ in the same cycle counts as room. A report that does not fit is dropped, counted
 A DECERR entry carries the initiating partition and the fabric address, with peer 0. An ACL
 denial carries the initiating partition, the peer that the window maps to, and the remote address
 of the first byte of the access. A guard violation carries the partition, the source peer and the
-remote address of the refused access.
+remote address of the refused access. A timeout carries the partition and the peer of the request,
+with address 0. A peer-down or session-restart entry carries the peer, with partition and address 0.
 
 ``IRQ_STATUS.FAULT`` is set in every cycle in which the log holds an entry. Writing 1 clears it only
 when the log is empty, so software drains the log and then clears the bit once. ``OVERFLOW`` is
