@@ -77,8 +77,8 @@ The fabric port accepts reads on AR, writes and atomics on AW and W, and answers
 request is confined to one naturally aligned 256-byte block. The accepted forms are INCR and WRAP
 bursts of any legal length and size, including narrow sizes, and FIXED bursts of one beat. A burst
 that crosses a 256-byte block, a FIXED burst longer than one beat, or any other form gets SLVERR.
-An atomic (AWATOP not zero) must be one beat of 1 to 32 bytes, aligned to its size, or it gets
-SLVERR. AWATOP follows AXI5: AtomicStore and AtomicLoad with the eight operations, AtomicSwap and
+An atomic (AWATOP not zero) must be one beat of 1 to 32 bytes, aligned to its size (an
+AtomicCompare of 2 to 32 bytes to half its size), or it gets SLVERR. AWATOP follows AXI5: AtomicStore and AtomicLoad with the eight operations, AtomicSwap and
 AtomicCompare. As AXI5 requires, the fabric must not give an atomic the ID of any outstanding
 transaction; its R and B are returned under its AWID. W data is taken in AW order, and W is accepted only for an accepted AW.
 
@@ -277,6 +277,10 @@ slots that follow a header are:
      - the touched data slots (the old value) when the status is OKAY and the atomic returns data,
        none otherwise
 
+For an atomic, first_byte is the low byte of its AWADDR and last_byte the last byte of its outbound
+data, aligned to AWSIZE. An AtomicCompare whose AWADDR names the upper half of its outbound data
+therefore has a first_byte inside the data. The outbound data never leaves one slot.
+
 A data slot carries a whole 32-byte block slot. Responses echo the partition, tags, generations,
 first byte and last byte of their request; their block field is zero. For example, a 64-byte write at block offset 0x30
 touches bytes 0x30 to 0x6F, so it carries the header, the mask and block slots 1 to 3, five slots in
@@ -352,9 +356,10 @@ after their frame has been accepted, in frame order per source.
 
 All writes from one source peer use HBM ID {2'b00, source}, atomics use {2'b01, source}, and reads use
 {1'b1, response unit}. An atomic waits until its source has no write outstanding, and later writes
-from that source wait for the atomic's B. Every HBM request has AxUSER = {source peer, partition},
-burst INCR, size 128 bytes and one or two beats covering the lines the access touches; writes carry
-byte strobes for exactly the touched bytes.
+from that source wait for the atomic's B. Every HBM request has AxUSER = {source peer, partition} and
+burst INCR. Reads and writes have size 128 bytes and one or two beats covering the lines the access
+touches, and writes carry byte strobes for exactly the touched bytes. An atomic is one beat with the
+fabric's AWATOP and AWSIZE, at the relocated block plus its first_byte.
 
 The HBM network must provide ordered write observation for writes of one ID (the AXI5
 Ordered_Write_Observation property): the block relies on it for writes from one initiator to take

@@ -26,6 +26,7 @@ module hsk_ingress_burst
   logic is_atomic;
   logic atop_known;
   logic atomic_ok;
+  logic [ByteIdxW-1:0] atomic_align;
 
   // beat and burst sizes
   assign size_mask = ByteIdxW'((9'd1 << size_i) - 9'd1);
@@ -42,8 +43,11 @@ module hsk_ingress_burst
   assign is_atomic = (atop_i != '0);
   assign atop_known = (atop_i[5:4] == AtopStore) || (atop_i[5:4] == AtopLoad) ||
       (atop_i == AtopSwap) || (atop_i == AtopCompare);
+  // AtomicCompare may address either half of its outbound data, so it is aligned to half its size.
+  assign atomic_align = (atop_i == AtopCompare) ? (size_mask >> 1) : size_mask;
   assign atomic_ok = atop_known && (len_i == 8'd0) && (size_i <= MaxAtomicSize) &&
-      ((addr_i & size_mask) == '0) && (burst_i != 2'b11);
+      ((atop_i != AtopCompare) || (size_i != 3'd0)) && ((addr_i & atomic_align) == '0) &&
+      (burst_i != 2'b11);
   assign returns_data_o = atop_i[5];
 
   always_comb begin

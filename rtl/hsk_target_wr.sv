@@ -283,10 +283,6 @@ module hsk_target_wr
   assign rel_go = do_drop || do_fail || do_release;
   assign pick_lines = pick.line_used;
 
-  // Every HBM access is sized by its lines, and the atomic operand size travels in the strobes.
-  logic unused_asize;
-  assign unused_asize = ^pick.asize;
-
   // Allocation
   assign walloc_valid_o = (do_fail || do_release) && !pick_data_atomic;
   assign ralloc_valid_o = (do_fail || do_release) && pick_data_atomic;
@@ -359,9 +355,17 @@ module hsk_target_wr
         aw_valid_q <= 1'b1;
         aw_q <= '0;
         aw_q.id <= {pick_atomic ? 2'b01 : 2'b00, (HbmIdW - 2)'(pick.src)};
-        aw_q.addr <= {pick.block, pick.first_byte[ByteIdxW-1], 7'b0};
-        aw_q.len <= 8'(pick.last_byte[ByteIdxW-1]) - 8'(pick.first_byte[ByteIdxW-1]);
-        aw_q.size <= 3'd7;
+        // An atomic is one beat at its own address and size, so that AtomicCompare keeps the half
+        // its address names; writes move whole lines.
+        if (pick_atomic) begin
+          aw_q.addr <= {pick.block, pick.first_byte};
+          aw_q.len  <= 8'd0;
+          aw_q.size <= pick.asize;
+        end else begin
+          aw_q.addr <= {pick.block, pick.first_byte[ByteIdxW-1], 7'b0};
+          aw_q.len  <= 8'(pick.last_byte[ByteIdxW-1]) - 8'(pick.first_byte[ByteIdxW-1]);
+          aw_q.size <= 3'd7;
+        end
         aw_q.burst <= BurstIncr;
         aw_q.atop <= pick_atomic ? pick.atop : 6'b0;
         aw_q.user <= {pick.src, pick.part};
