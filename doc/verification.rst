@@ -30,7 +30,9 @@ Testbench
        request, and responses reordered across IDs but kept in order per ID. It executes
        AtomicStore and AtomicLoad (ADD, CLR, EOR, SET, SMAX, SMIN, UMAX, UMIN), AtomicSwap and
        AtomicCompare, little-endian. It checks WLAST and that no strobe lies outside a beat's
-       lanes. Unwritten bytes read as a fixed function of node and address.
+       lanes, and that an atomic carries its operand's AWSIZE and address, as AXI5 requires.
+       Unwritten bytes read as a fixed function of node and address. Every write and atomic it
+       executes is reported to the reference model, which counts executions (see below).
    * - MAC transmit
      - Paces TREADY at 200 Gb/s (75 bytes a cycle) and charges 24 bytes of FCS, preamble and gap
        per frame. It pads short frames to 60 bytes with zeros and hands whole frames to the
@@ -41,8 +43,15 @@ Testbench
        frame. It can insert bubbles inside a frame. It flags TREADY low at any edge after reset.
    * - Switch
      - Store and forward, routed by destination MAC, one FIFO per output. Knobs for drop,
-       corruption (one byte flipped, bad FCS), truncation (bad FCS), random delay and an extra
-       delay for frames that carry acknowledgements are all off by default.
+       corruption (one byte flipped, bad FCS), truncation (bad FCS), dropping control frames
+       (lost acknowledgements), random delay and an extra delay for frames that carry
+       acknowledgements are all off by default. A test can also fault chosen request frames:
+       the next frames that hold a read get a bad FCS after a stall before their last beat, and
+       the next frames that hold a write are cut inside that write's data.
+   * - Reset checker
+     - While a node is in reset, every ready and valid output of its ports must be low. A test
+       can force every valid and ready input of the node high during its reset to show that
+       nothing is taken.
    * - APB driver
      - Zero-wait-state APB4 accesses with PSTRB. It checks PSLVERR against what the register map
        allows and flags more than one wait state.
@@ -81,9 +90,12 @@ Reference model
 The model keeps its own copy of every table the test programs. When the fabric accepts a request
 (the AW or AR handshake) the model predicts it:
 
-#. A burst that crosses a 256-byte block, or a FIXED burst longer than one beat, is SLVERR.
+#. A burst that crosses a 256-byte block, a FIXED burst longer than one beat, or an atomic that is
+   longer than one beat, over 32 bytes or not aligned to its size is SLVERR.
 #. The fabric window table decides the peer and remote address (lowest index wins). A miss is
    DECERR, which the model also expects in the node's fault log.
+#. The source ACL of the partition must allow the kind for the peer, otherwise the answer is
+   SLVERR, nothing is sent, and the model expects an ACL entry in the node's fault log.
 #. The target's guard row must hold one valid window that contains the whole access and permits
    its kind, otherwise the answer is SLVERR and no HBM access may happen.
 #. For an OKAY write the model updates its image of the target's HBM at once, in acceptance order.
@@ -102,8 +114,24 @@ RLAST on the last beat, data in the beat's active lanes, no R burst interleaved 
 B before the last W beat of its write. A response with nothing open on its ID is an error, and so is
 a request still open at the end, so every request gets exactly one response.
 
+Every write and atomic that the model predicts OKAY joins a queue of its initiator (source peer
+and partition) at its target, in acceptance order, with the bytes it must leave at HBM. When the
+HBM model executes a write, it must match the oldest entry of its initiator that is still due, on
+address, strobes and data (on opcode, line and operands for an atomic). A match further down the
+queue means that a write was skipped or reordered, and no match means that it executed twice or was
+never sent. A B of OKAY for a write that has not executed exactly once is an error, so every write
+and atomic executes exactly once whatever the link did to its frames.
+
+Some requests may legally end with SLVERR where the model predicts OKAY: requests to or from a
+node in reset, until its sessions are up again, and requests that meet a guard commit before
+``GUARD_COMMIT.BUSY`` clears. For these the model accepts OKAY or SLVERR, does not require them to
+execute, and leaves the bytes they would write unchecked from then on. Atomics that two initiators
+race on shared words are also left out of the byte comparison and checked by the test instead.
+
 Every HBM access is checked as it is accepted. Its AxUSER names the source peer and partition, and
 the whole access must lie inside a relocated guard window of that partition that permits its kind.
+While a commit of that partition's row is pending the old row is allowed too, and from the cycle
+that ``GUARD_COMMIT.BUSY`` reads 0 only the new row.
 At the end the HBM contents are compared byte for byte with the model. A byte the model expects to
 differ is an error, and so is a byte written that the model never wrote.
 
@@ -166,6 +194,80 @@ lets the links settle for 3,000 cycles, and checks the final memory.
    * - latency
      - Idle node pair, one read and then one write.
      - Idle latency targets (below).
+   * - link_drop, link_corrupt, link_truncate
+     - 500 random reads and writes among all nodes with 3% of frames dropped, corrupted or
+       truncated in the switch, both classes.
+     - Go-back-N recovery, every request answered once, every write executed once.
+   * - link_mix, link_mix_bp
+     - The same with 1% of each fault, atomics, random switch delay, and in link_mix_bp
+       backpressure on every interface.
+     - Recovery under reordering delay and backpressure.
+   * - ack_delay, ack_loss
+     - Reads and writes with frames that carry acknowledgements delayed by 400 cycles, or with
+       half of all control frames dropped.
+     - Retransmit timer, duplicates dropped and acknowledged again.
+   * - early_read_discard
+     - Frames of writes, reads of the same lines and atomics from node 0 to node 1. Six
+       request frames that hold reads stall 300 cycles before their last beat and then end with
+       bad FCS, while HBM answers in 8 to 12 cycles.
+     - Reads issued before the frame ends (``MEASURE early_reads_before_bad_fcs``), their data
+       dropped, the replay answered once, nothing of the discarded frame executed.
+   * - cut_write
+     - Eight request frames cut inside the data of a write, between nodes 0 and 1.
+     - Discard of a truncated frame, writes executed once after the replay.
+   * - reset_mid
+     - Node 2 is reset for 40 cycles under random traffic among all nodes, then configured with
+       a new incarnation while the others carry on. 200 more requests follow.
+     - Requests caught by the reset end with OKAY or SLVERR, exactly once. Sessions come up
+       again with no software at the peers, and requests after that succeed.
+   * - reset_mid_rw, guard_revoke_rw
+     - reset_mid and guard_revoke with reads and writes only (``+atomic_pct=0``).
+     - The same checks, kept apart from the atomic path.
+   * - reset_edges
+     - Each node in turn is reset under traffic with every input forced active. In the first
+       cycle after reset the fabric master offers a read and a write, the APB driver starts a
+       read of ``ID``, and the MAC offers the oldest waiting frame.
+     - Nothing taken in reset. DECERR for both requests and two fault-log entries, ``ID``
+       read with no wait state, the frame dropped (link off), traffic resumes.
+   * - reset_hbm_stray
+     - reset_edges with an R and a B that match no request offered on the HBM port in the first
+       cycle after reset.
+     - The block stays usable (see known issues).
+   * - guard_revoke
+     - Nodes 0 and 1 send to node 2 in partitions 4 to 6. Node 2 makes partition 4 read-only
+       and then removes every window of partition 5, polling ``GUARD_COMMIT`` until ``BUSY``
+       clears after each commit.
+     - Requests in flight across the commit may end either way, later ones are refused.
+       Nothing outside the windows reaches HBM. One guard fault entry per refusal.
+   * - raw_order
+     - 400 writes, each followed by an overlapping read of the same initiator under another
+       AXI ID, back to back (one frame) or 100 to 400 cycles later (another frame), sometimes
+       with a younger write behind.
+     - A read returns every older overlapping write of its initiator.
+   * - atomic_order
+     - 240 rounds on two lines: a write of a word, an atomic of every opcode on it, a read of
+       the line, and now and then a write. Half of the AtomicCompares compare against the value
+       just written, so they match.
+     - Exact old values and memory, atomics in send order with writes.
+   * - atomic_race
+     - Node 0 partition 8 and node 1 partition 9 share four words of node 2's HBM through
+       their guard rows. 160 AtomicLoad, AtomicSwap and AtomicCompare race on them, with reads.
+     - Each word's returned old values chain from its start value to its final value, and
+       racing reads see values of that chain.
+   * - acl_deny
+     - Node 0 partition 3 may read anywhere, write only to peer 2 and use no atomics. 60
+       requests of every kind, with partition 4 beside it.
+     - SLVERR for every denial, fault-log entries with partition, peer and remote address, and
+       the overflow count.
+   * - tag_cap
+     - Partition 6 capped at 2 read tags and 1 write tag. The fabric master offers 3 reads and
+       then 2 writes, with HBM latency of 300 cycles.
+     - The third read and the second write are accepted only after a tag of the partition has
+       been returned.
+   * - slow_partition
+     - Partition 10 shaped to 1 byte a cycle with a 1 KiB burst, at full caps (8 and 4).
+       Partition 11 of the same node, unshaped, sends 300 requests meanwhile.
+     - Partition 11 is not held up (``MEASURE conforming_worst_latency_cycles``, at most 1,600).
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -231,13 +333,86 @@ described in ``tools/``.
    * - ``+sw_latency``, ``+sw_delay``, ``+sw_ack_delay``
      - 16, 0, 0
      - switch latency, random extra delay and extra delay for acknowledgements, cycles
+   * - ``+sw_ctrl_drop``
+     - 0
+     - control frames dropped, per mille
    * - ``+count``, ``+hot_bytes``
      - 1000, 8192
-     - requests of the random test, hot area size
+     - requests of the random test (500 in link_faults), hot area size
+   * - ``+atomic_pct``
+     - 8
+     - share of atomics in link and reset traffic, percent
+   * - ``+e2e``
+     - 65536
+     - end-to-end timeout written at configuration (reset tests use 20,000)
+   * - ``+hbm_stray``
+     - off
+     - stray HBM responses in the first cycle after reset
+
+Results
+-------
+
+The link, reset, guard, ordering and shaping tests were run once each on the seeds in
+``tests.list`` while the receive, target, guard and completion units were still landing. The
+results below are from that run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - link_drop, link_corrupt, link_truncate
+     - pass
+     - 40 to 46 frames faulted in each, every request answered once and every write executed
+       once.
+   * - ack_delay, ack_loss
+     - pass
+     - 212 control frames and 5 per mille of all frames dropped in ack_loss.
+   * - reset_mid_rw, guard_revoke_rw
+     - pass
+     - Node 2's sessions were up again 2,252 cycles after its reset. ``GUARD_COMMIT.BUSY``
+       cleared 45 and 27 cycles after the two commits, and 110 refusals left 16 entries and an
+       overflow count of 94.
+   * - raw_order, acl_deny, slow_partition
+     - pass
+     - Worst conforming latency 444 cycles behind the slow partition. 23 ACL denials, 16 logged
+       and 7 counted as overflow.
+   * - atomic_race
+     - fails
+     - Only on the AXI5 form of atomics at HBM (first known issue). Every word's chain held.
+   * - atomics, atomic_order, link_mix, link_mix_bp, reset_edges, reset_mid, cut_write,
+       guard_revoke
+     - fail
+     - An atomic reaches HBM, then its request ends with SLVERR at the end-to-end deadline
+       (65,536 cycles after the grant) and the writes of its source behind it wait as long.
+       ``GUARD_COMMIT.BUSY`` stays set while such an atomic is in flight.
+   * - early_read_discard
+     - fails
+     - No read of a faulted frame reached HBM before the frame's last beat, though none of them
+       overlapped a held write (``early_reads_before_bad_fcs=0``).
+   * - tag_cap
+     - fails
+     - The third read of a partition capped at 2 read tags is accepted before either tag comes
+       back, and the same for the second write under a cap of 1.
+   * - reset_hbm_stray
+     - fails
+     - An R and a B with no request behind them, offered in the first cycle after reset, fire
+       the target's assertions. The specification does not say what the block does with them.
+
+Known issues found by these tests:
+
+#. Atomics leave the HBM port with AWSIZE of 128 bytes and a line address. AXI5 wants the
+   operand's own size and address, and without them an AtomicCompare whose address points to
+   the upper half of its operand cannot be told from one that points to the lower half.
+#. Atomics end with SLVERR at the deadline although the HBM model answers them, and they hold up
+   every later write of their source.
+#. Reads of a request frame are not seen at HBM before the frame ends.
+#. Tag caps written through ``TAG_CAP_COMMIT`` do not stop a partition at its cap.
 
 Not yet covered
 ---------------
 
-The switch faults, resets of one node in mid-traffic, sequence wrap, window revocation in flight,
-end-to-end timeouts with late responses, shaping accuracy and loaded latency have no test yet. The
-switch knobs are in place for them.
+Sequence wrap with a lost acknowledgement, end-to-end timeouts with late responses and tag reuse,
+shaping accuracy and loaded latency have no test yet.

@@ -20,6 +20,15 @@ module hsk_tb;
   apb_rsp_t apb_rsp[NumNodes];
   logic irq[NumNodes];
 
+  // what the design sees: the models' signals, or every valid and ready forced high while the
+  // node is held in reset
+  logic poke[NumNodes];
+  fab_req_t fab_req_dut[NumNodes];
+  hbm_rsp_t hbm_rsp_dut[NumNodes];
+  axis_rsp_t mac_tx_rsp_dut[NumNodes];
+  axis_req_t mac_rx_req_dut[NumNodes];
+  apb_req_t apb_req_dut[NumNodes];
+
   // 333 MHz
   initial clk = 1'b0;
   always #1.5 clk = ~clk;
@@ -28,18 +37,63 @@ module hsk_tb;
   always @(negedge clk) env.cycle++;
 
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
+    initial poke[n] = 1'b0;
+
+    always @* begin
+      fab_req_dut[n] = fab_req[n];
+      hbm_rsp_dut[n] = hbm_rsp[n];
+      mac_tx_rsp_dut[n] = mac_tx_rsp[n];
+      mac_rx_req_dut[n] = mac_rx_req[n];
+      apb_req_dut[n] = apb_req[n];
+      if (poke[n]) begin
+        fab_req_dut[n].aw_valid = 1'b1;
+        fab_req_dut[n].w_valid = 1'b1;
+        fab_req_dut[n].ar_valid = 1'b1;
+        fab_req_dut[n].r_ready = 1'b1;
+        fab_req_dut[n].b_ready = 1'b1;
+        hbm_rsp_dut[n].aw_ready = 1'b1;
+        hbm_rsp_dut[n].w_ready = 1'b1;
+        hbm_rsp_dut[n].ar_ready = 1'b1;
+        hbm_rsp_dut[n].r_valid = 1'b1;
+        hbm_rsp_dut[n].b_valid = 1'b1;
+        mac_tx_rsp_dut[n].tready = 1'b1;
+        mac_rx_req_dut[n].tvalid = 1'b1;
+        apb_req_dut[n].psel = 1'b1;
+        apb_req_dut[n].penable = 1'b1;
+      end
+    end
+
+    // no port takes or offers a transfer while its node is in reset
+    always @(posedge clk) begin
+      if (rst_n[n] === 1'b0) begin
+        if (fab_rsp[n].aw_ready !== 1'b0 || fab_rsp[n].w_ready !== 1'b0
+            || fab_rsp[n].ar_ready !== 1'b0 || fab_rsp[n].r_valid !== 1'b0
+            || fab_rsp[n].b_valid !== 1'b0) begin
+          env.error($sformatf("node%0d fabric port active in reset", n));
+        end
+        if (hbm_req[n].aw_valid !== 1'b0 || hbm_req[n].w_valid !== 1'b0
+            || hbm_req[n].ar_valid !== 1'b0 || hbm_req[n].r_ready !== 1'b0
+            || hbm_req[n].b_ready !== 1'b0) begin
+          env.error($sformatf("node%0d HBM port active in reset", n));
+        end
+        if (mac_tx_req[n].tvalid !== 1'b0) env.error($sformatf("node%0d TX TVALID in reset", n));
+        if (mac_rx_rsp[n].tready !== 1'b0) env.error($sformatf("node%0d RX TREADY in reset", n));
+        if (apb_rsp[n].pready !== 1'b0) env.error($sformatf("node%0d PREADY in reset", n));
+      end
+    end
+
     hsk_top u_dut (
         .clk_i(clk),
         .rst_ni(rst_n[n]),
-        .fab_req_i(fab_req[n]),
+        .fab_req_i(fab_req_dut[n]),
         .fab_rsp_o(fab_rsp[n]),
         .hbm_req_o(hbm_req[n]),
-        .hbm_rsp_i(hbm_rsp[n]),
+        .hbm_rsp_i(hbm_rsp_dut[n]),
         .mac_tx_req_o(mac_tx_req[n]),
-        .mac_tx_rsp_i(mac_tx_rsp[n]),
-        .mac_rx_req_i(mac_rx_req[n]),
+        .mac_tx_rsp_i(mac_tx_rsp_dut[n]),
+        .mac_rx_req_i(mac_rx_req_dut[n]),
         .mac_rx_rsp_o(mac_rx_rsp[n]),
-        .apb_req_i(apb_req[n]),
+        .apb_req_i(apb_req_dut[n]),
         .apb_rsp_o(apb_rsp[n]),
         .irq_o(irq[n])
     );

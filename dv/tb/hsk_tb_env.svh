@@ -32,6 +32,39 @@ class tb_env;
   int r_burst_id[NumNodes];
   tb_txn decerr_log[NumNodes][$];
 
+  // writes and atomics awaiting execution at each target, per initiator {source peer, partition}
+  tb_txn exec_q[NumNodes][int][$];
+  int count_exec[NumNodes];
+
+  // HBM bytes whose final value is left open (failed or racing writes)
+  bit loose[NumNodes][longint unsigned];
+
+  // per-partition caps kept by the fabric masters (-1: the master's default)
+  int part_rd_cap[NumNodes][MaxParts];
+  int part_wr_cap[NumNodes][MaxParts];
+
+  // requests to or from a node in this state may end with SLVERR
+  bit loss_ok[NumNodes];
+  int count_allowed_fail;
+
+  // a guard row being replaced: the old one holds until GUARD_COMMIT.BUSY clears
+  guard_win_t guard_old[NumNodes][MaxParts][GuardWindows];
+  bit guard_moving[NumNodes][MaxParts];
+
+  // source ACL rows as committed by the test
+  bit acl_set[NumNodes][MaxParts];
+  logic [MaxPeers-1:0] acl_read[NumNodes][MaxParts];
+  logic [MaxPeers-1:0] acl_write[NumNodes][MaxParts];
+  logic [MaxPeers-1:0] acl_atomic[NumNodes][MaxParts];
+  tb_txn acl_log[NumNodes][$];
+
+  // transfers offered in the first cycle after a node's reset ends
+  tb_txn first_ar[NumNodes][$];
+  tb_txn first_aw[NumNodes][$];
+  bit first_rx[NumNodes];
+  bit first_hbm[NumNodes];
+  int count_stray_taken[NumNodes];
+
   // frames between MAC models and the switch
   tb_frame net_tx[NumNodes][$];
   tb_frame net_rx[NumNodes][$];
@@ -54,6 +87,17 @@ class tb_env;
   int sw_latency;
   int sw_delay;
   int sw_ack_delay;
+  int sw_ctrl_drop;
+
+  // targeted fault on the next request frames that match: bad FCS after a stall, or a cut
+  // inside a write element
+  int fault_bad_reads;
+  int fault_cut_writes;
+  int fault_stall;
+  int count_targeted;
+  longint unsigned targeted_first[$];
+  longint unsigned targeted_last[$];
+  int targeted_node[$];
 
   // port events logged for latency measurement
   longint unsigned log_tx_start[NumNodes][$];
@@ -76,6 +120,8 @@ class tb_env;
         for (int w = 0; w < GuardWindows; w++) guard_row[n][p][w] = '0;
         open_rd_part[n][p] = 0;
         open_wr_part[n][p] = 0;
+        part_rd_cap[n][p] = -1;
+        part_wr_cap[n][p] = -1;
       end
       open_count[n] = 0;
       presented[n] = 0;
@@ -131,6 +177,28 @@ class tb_env;
     return 0;
   endfunction
 
+  function bit guard_check_old(int target, int part, txn_kind_e kind, longint unsigned lo,
+                               longint unsigned hi, output longint unsigned hbm_lo);
+    guard_win_t saved[GuardWindows];
+    bit ok;
+    for (int w = 0; w < GuardWindows; w++) begin
+      saved[w] = guard_row[target][part][w];
+      guard_row[target][part][w] = guard_old[target][part][w];
+    end
+    ok = guard_check(target, part, kind, lo, hi, hbm_lo);
+    for (int w = 0; w < GuardWindows; w++) guard_row[target][part][w] = saved[w];
+    return ok;
+  endfunction
+
+  function bit acl_allows(int node, int part, int peer, txn_kind_e kind);
+    if (!acl_set[node][part]) return 1;
+    case (kind)
+      KindRead: return acl_read[node][part][peer];
+      KindWrite: return acl_write[node][part][peer];
+      default: return acl_atomic[node][part][peer];
+    endcase
+  endfunction
+
   function byte unsigned ref_read(int target, longint unsigned addr);
     if (ref_mem[target].exists(addr)) return ref_mem[target][addr];
     return hbm_init_byte(target, addr);
@@ -153,12 +221,27 @@ class tb_env;
       t.exp_resp = RespDecErr;
       return;
     end
-    if ((lo >> 8) != (hi >> 8) || (t.burst == BurstFixed && t.len != 0)) begin
+    if ((lo >> 8) != (hi >> 8) || (t.burst == BurstFixed && t.len != 0)
+        || (t.kind == KindAtomic && (t.size > 5 || t.len != 0 || (t.addr % (1 << t.size)) != 0))) begin
       t.exp_resp = RespSlvErr;
       return;
     end
+    if (!acl_allows(t.node, t.part, peer, t.kind)) begin
+      t.exp_resp = RespSlvErr;
+      t.exec_addr = remote_lo;
+      acl_log[t.node].push_back(t);
+      return;
+    end
     t.target = peer;
-    if (!guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
+    if (loss_ok[peer] || loss_ok[t.node]) t.may_fail = 1;
+    // while a row is being staged and committed, a request may meet either row
+    if (guard_moving[peer][t.part]) begin
+      if (!guard_check_old(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
+        t.exp_resp = RespSlvErr;
+        return;
+      end
+      t.may_fail = 1;
+    end else if (!guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
       t.exp_resp = RespSlvErr;
       return;
     end
@@ -198,7 +281,10 @@ class tb_env;
     predict_route(t);
     log_decerr(t);
     t.exp_rdata = (t.kind == KindAtomic) && atop_returns_data(t.atop);
-    if (t.exp_resp == RespOkay) begin
+    if (t.exp_resp == RespOkay) expect_exec(t);
+    if (t.exp_resp == RespOkay && t.race) begin
+      foreach (t.exec_bytes[addr]) loose[t.target][addr] = 1;
+    end else if (t.exp_resp == RespOkay) begin
       if (t.kind == KindWrite) begin
         for (int b = 0; b < t.beats(); b++) begin
           longint unsigned first;
@@ -228,8 +314,10 @@ class tb_env;
           ref_mem[t.target][hbm] = result[k];
           add_alternatives(t, hbm, result[k]);
           t.exp_byte[int'((first+k)%LineBytes)] = old[k];
+          t.byte_hbm[int'((first+k)%LineBytes)] = hbm;
         end
       end
+      if (t.may_fail) foreach (t.exec_bytes[addr]) loose[t.target][addr] = 1;
     end
     exp_b[t.node][t.id].push_back(t);
     t.outstanding_wr = 1;
@@ -275,8 +363,151 @@ class tb_env;
         1;
   endfunction
 
+  // strobed bytes a write or atomic must leave at HBM, queued per initiator in send order
+  function void expect_exec(tb_txn t);
+    int key = t.node * MaxParts + int'(t.part);
+    if (t.kind == KindWrite) begin
+      for (int b = 0; b < t.beats(); b++) begin
+        longint unsigned first;
+        int count;
+        beat_span(t.addr, t.len, t.size, t.burst, b, first, count);
+        for (int k = 0; k < count; k++) begin
+          int lane = int'((first + k) % LineBytes);
+          if (t.wstrb[b][lane]) t.exec_bytes[hbm_of(t, first + k)] = t.wdata[b][lane*8+:8];
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < LineBytes; lane++) begin
+        longint unsigned fab = (longint'(t.addr) & ~longint'(LineBytes - 1)) + lane;
+        if (t.wstrb[0][lane]) t.exec_bytes[hbm_of(t, fab)] = t.wdata[0][lane*8+:8];
+      end
+    end
+    t.exec_addr = hbm_of(t, t.addr);
+    exec_q[t.target][key].push_back(t);
+  endfunction
+
+  function bit exec_optional(tb_txn t);
+    return t.may_fail || t.abandoned || t.exec_bytes.size() == 0;
+  endfunction
+
+  function bit exec_matches(tb_txn t, logic [5:0] atop, longint unsigned addr,
+                            byte unsigned bytes[longint unsigned], logic [DataW-1:0] beat);
+    if (t.kind == KindAtomic) begin
+      if (atop != t.atop || (addr >> 7) != (t.exec_addr >> 7)) return 0;
+      foreach (t.exec_bytes[a]) begin
+        if (beat[(a%LineBytes)*8+:8] != t.exec_bytes[a]) return 0;
+      end
+      return 1;
+    end
+    if (atop != 0 || bytes.size() != t.exec_bytes.size()) return 0;
+    foreach (bytes[a]) begin
+      if (!t.exec_bytes.exists(a) || t.exec_bytes[a] != bytes[a]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // one write or atomic executed by an HBM model: it must be the oldest one of its initiator
+  // still due, and no write may execute twice
+  function void on_hbm_exec(int node, logic [HbmUserW-1:0] user, logic [5:0] atop,
+                            longint unsigned addr, byte unsigned bytes[longint unsigned],
+                            logic [DataW-1:0] beat);
+    int key = int'(user);
+    int found = -1;
+    count_exec[node]++;
+    if (atop == 0 && bytes.size() == 0) return;
+    if (exec_q[node].exists(key)) begin
+      for (int i = 0; i < exec_q[node][key].size(); i++) begin
+        if (exec_matches(exec_q[node][key][i], atop, addr, bytes, beat)) begin
+          found = i;
+          break;
+        end
+      end
+    end
+    if (found < 0) begin
+      error($sformatf(
+            "node%0d HBM %s at %010h from peer %0d partition %0d matches no write due: executed twice or never sent",
+            node, atop != 0 ? "atomic" : "write", addr, user[HbmUserW-1:PartW], user[PartW-1:0]));
+      return;
+    end
+    for (int i = 0; i < found; i++) begin
+      tb_txn skipped = exec_q[node][key][i];
+      if (!exec_optional(skipped)) begin
+        error($sformatf("node%0d HBM executed a write of peer %0d partition %0d ahead of %s",
+                        node, user[HbmUserW-1:PartW], user[PartW-1:0], skipped.describe()));
+      end
+    end
+    exec_q[node][key][found].exec_count++;
+    for (int i = 0; i <= found; i++) void'(exec_q[node][key].pop_front());
+  endfunction
+
+  function void mark_loose(tb_txn t);
+    if (t.target < 0 || t.exp_resp != RespOkay) return;
+    foreach (t.exec_bytes[addr]) loose[t.target][addr] = 1;
+  endfunction
+
+  // an SLVERR where OKAY was predicted, allowed for this request
+  function bit allowed_fail(tb_txn t, logic [1:0] resp);
+    if (!(t.may_fail && resp == RespSlvErr && t.exp_resp == RespOkay)) return 0;
+    count_allowed_fail++;
+    mark_loose(t);
+    return 1;
+  endfunction
+
+  // the node was reset: its own open requests are gone, and what they wrote is left open
+  function void abandon_node(int node);
+    tb_txn gone[$];
+    int id;
+    if (exp_r[node].first(id)) begin
+      do for (int i = 0; i < exp_r[node][id].size(); i++) gone.push_back(exp_r[node][id][i]); while (exp_r[node].next(id));
+    end
+    if (exp_b[node].first(id)) begin
+      do for (int i = 0; i < exp_b[node][id].size(); i++) gone.push_back(exp_b[node][id][i]); while (exp_b[node].next(id));
+    end
+    foreach (gone[i]) begin
+      tb_txn t = gone[i];
+      if (t.abandoned) continue;
+      t.abandoned = 1;
+      mark_loose(t);
+      t.outstanding_rd = 0;
+      t.outstanding_wr = 0;
+      retire(t);
+    end
+    exp_r[node].delete();
+    exp_b[node].delete();
+    aw_q[node].delete();
+    ar_q[node].delete();
+    r_burst_id[node] = -1;
+    decerr_log[node].delete();
+    acl_log[node].delete();
+    for (int w = 0; w < FabWindows; w++) fab_win[node][w] = '0;
+    for (int p = 0; p < MaxParts; p++) begin
+      acl_set[node][p] = 0;
+      guard_moving[node][p] = 0;
+    end
+  endfunction
+
+  // requests to the node that are still open may now end with SLVERR
+  function void open_to_failure(int target);
+    for (int n = 0; n < NumNodes; n++) begin
+      int id;
+      if (exp_r[n].first(id)) begin
+        do for (int i = 0; i < exp_r[n][id].size(); i++) if (exp_r[n][id][i].target == target) begin
+          exp_r[n][id][i].may_fail = 1;
+          mark_loose(exp_r[n][id][i]);
+        end while (exp_r[n].next(id));
+      end
+      if (exp_b[n].first(id)) begin
+        do for (int i = 0; i < exp_b[n][id].size(); i++) if (exp_b[n][id][i].target == target) begin
+          exp_b[n][id][i].may_fail = 1;
+          mark_loose(exp_b[n][id][i]);
+        end while (exp_b[n].next(id));
+      end
+    end
+  endfunction
+
   function void retire(tb_txn t);
     if (t.outstanding_rd || t.outstanding_wr) return;
+    t.done_cycle = cycle;
     open_count[t.node]--;
     count_done[t.node]++;
     count_resp[t.exp_resp]++;
@@ -314,7 +545,10 @@ class tb_env;
     t = exp_r[node][int'(r.id)][0];
     beat = t.r_beats;
     last_beat = (t.kind == KindRead) ? t.len : 0;
-    if (r.resp != t.exp_resp) begin
+    if (beat == 0 && t.race) t.r_data = r.data;
+    if (beat == 0) t.seen_resp = r.resp;
+    if (r.resp != t.exp_resp && !(beat != 0 && t.may_fail && r.resp == RespSlvErr)
+        && !(beat == 0 && allowed_fail(t, r.resp))) begin
       error($sformatf(
             "node%0d R beat %0d resp=%0d expected %0d for %s",
             node,
@@ -327,7 +561,7 @@ class tb_env;
     if (r.last != (beat == last_beat)) begin
       error($sformatf("node%0d R beat %0d last=%0b for %s", node, beat, r.last, t.describe()));
     end
-    if (r.resp == RespOkay && t.exp_resp == RespOkay) check_rdata(t, beat, r.data);
+    if (r.resp == RespOkay && t.exp_resp == RespOkay && !t.race) check_rdata(t, beat, r.data);
     t.r_beats++;
     if (r.last || beat >= last_beat) begin
       void'(exp_r[node][int'(r.id)].pop_front());
@@ -347,6 +581,7 @@ class tb_env;
       bit ok;
       key = (t.kind == KindRead) ? beat * LineBytes + lane : lane;
       if (!t.exp_byte.exists(key)) continue;
+      if (t.byte_hbm.exists(key) && loose[t.target].exists(t.byte_hbm[key])) continue;
       seen = data[lane*8+:8];
       ok   = (seen == t.exp_byte[key]);
       if (!ok && t.alt_byte.exists(key)) begin
@@ -379,11 +614,18 @@ class tb_env;
     end
     t = exp_b[node][int'(b.id)].pop_front();
     if (!t.w_done) error($sformatf("node%0d B before the last W beat of %s", node, t.describe()));
-    if (b.resp != t.exp_resp) begin
-      error($sformatf(
-            "node%0d B resp=%0d expected %0d for %s", node, b.resp, t.exp_resp, t.describe()));
+    if (b.resp != t.exp_resp && !(t.exp_rdata && t.r_seen && t.may_fail)
+        && !allowed_fail(t, b.resp)) begin
+      error($sformatf("node%0d B resp=%0d expected %0d for %s accepted at %0d%s", node, b.resp,
+                      t.exp_resp, t.describe(), t.accept_cycle, t.may_fail ? " (may fail)" : ""));
+    end
+    if (b.resp == RespOkay && t.exp_resp == RespOkay && t.exec_count != 1
+        && t.exec_bytes.size() != 0) begin
+      error($sformatf("node%0d B OKAY for a write executed %0d times at HBM: %s", node,
+                      t.exec_count, t.describe()));
     end
     t.b_seen = 1;
+    t.seen_resp = b.resp;
     t.outstanding_wr = 0;
     retire(t);
   endfunction
@@ -412,6 +654,13 @@ class tb_env;
       longint unsigned win_hi = win_lo + ((longint'(win.limit) - longint'(win.base) + 1) << WinShift) - 1;
       bit permit = !is_write ? win.perm_read : (atop != 0) ? win.perm_atomic : win.perm_write;
       if (win.valid && permit && lo >= win_lo && hi <= win_hi) allowed = 1;
+      if (guard_moving[node][part]) begin
+        win = guard_old[node][part][w];
+        win_lo = longint'(win.reloc) << WinShift;
+        win_hi = win_lo + ((longint'(win.limit) - longint'(win.base) + 1) << WinShift) - 1;
+        permit = !is_write ? win.perm_read : (atop != 0) ? win.perm_atomic : win.perm_write;
+        if (win.valid && permit && lo >= win_lo && hi <= win_hi) allowed = 1;
+      end
     end
     if (!allowed) begin
       error($sformatf(
@@ -445,7 +694,7 @@ class tb_env;
       int id;
       if (ref_mem[n].first(addr)) begin
         do begin
-          if (hbm_read(n, addr) != ref_mem[n][addr]) begin
+          if (!loose[n].exists(addr) && hbm_read(n, addr) != ref_mem[n][addr]) begin
             if (wrong < 4) begin
               error($sformatf(
                     "node%0d HBM byte %010h is %02h, expected %02h",
@@ -465,7 +714,8 @@ class tb_env;
       end
       if (hbm_mem[n].first(addr)) begin
         do begin
-          if (!ref_mem[n].exists(addr) && hbm_mem[n][addr] != hbm_init_byte(n, addr)) begin
+          if (!ref_mem[n].exists(addr) && !loose[n].exists(addr)
+              && hbm_mem[n][addr] != hbm_init_byte(n, addr)) begin
             if (extra < 4) error($sformatf("node%0d HBM byte %010h written unexpectedly", n, addr));
             extra++;
           end

@@ -47,10 +47,12 @@ module hsk_tb_fab_bfm
   endfunction
 
   function automatic bit within_caps(tb_txn t);
-    if (t.kind != KindRead && env.open_wr_part[Node][t.part] >= wr_cap) return 0;
+    int rd_limit = (env.part_rd_cap[Node][t.part] >= 0) ? env.part_rd_cap[Node][t.part] : rd_cap;
+    int wr_limit = (env.part_wr_cap[Node][t.part] >= 0) ? env.part_wr_cap[Node][t.part] : wr_cap;
+    if (t.kind != KindRead && env.open_wr_part[Node][t.part] >= wr_limit) return 0;
     if ((t.kind == KindRead || atop_returns_data(
             t.atop
-        )) && env.open_rd_part[Node][t.part] >= rd_cap) begin
+        )) && env.open_rd_part[Node][t.part] >= rd_limit) begin
       return 0;
     end
     return 1;
@@ -83,8 +85,30 @@ module hsk_tb_fab_bfm
     return ar;
   endfunction
 
+  // a request queued for the first cycle after reset is on the bus when reset ends
+  always @(posedge rst_ni) begin
+    if (env.first_aw[Node].size() != 0) begin
+      aw_txn = env.first_aw[Node].pop_front();
+      env.presented[Node]++;
+      fab_req_o.aw <= make_aw(aw_txn);
+      fab_req_o.aw_valid <= 1'b1;
+      aw_busy = 1;
+    end
+    if (env.first_ar[Node].size() != 0) begin
+      ar_txn = env.first_ar[Node].pop_front();
+      env.presented[Node]++;
+      fab_req_o.ar <= make_ar(ar_txn);
+      fab_req_o.ar_valid <= 1'b1;
+      ar_busy = 1;
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      // a request on the bus when the node resets is withdrawn; the test drops the rest
+      if (aw_busy) env.presented[Node]--;
+      if (ar_busy) env.presented[Node]--;
+      w_q.delete();
       fab_req_o <= '0;
       aw_busy = 0;
       ar_busy = 0;

@@ -38,6 +38,11 @@ module hsk_tb_hbm
   hbm_job b_cur;
   bit ar_seen;
   bit aw_seen;
+  int stray_r;
+  int stray_b;
+  int atomic_bad;
+  bit stray_r_busy;
+  bit stray_b_busy;
 
   initial begin
     void'($value$plusargs("hbm_ready_pct=%d", ready_pct));
@@ -81,16 +86,46 @@ module hsk_tb_hbm
     job.due = due_time();
     if (aw.atop != 6'd0) begin
       hbm_w_t w = w_q.pop_front();
+      byte unsigned none[longint unsigned];
       longint unsigned first;
       int count;
       byte unsigned old[];
       byte unsigned result[];
+      int size = int'(aw.size);
+      longint unsigned addr = longint'(aw.addr);
+      env.on_hbm_exec(Node, aw.user, aw.atop, longint'(aw.addr), none, w.data);
       if (aw.len != 0) env.error($sformatf("node%0d HBM atomic with AWLEN=%0d", Node, aw.len));
       if (!w.last) env.error($sformatf("node%0d HBM atomic W beat without WLAST", Node));
-      atomic_span(aw.atop, int'(aw.size), longint'(aw.addr), first, count);
+
+      // AXI5 wants the operand's own AWSIZE and address; without them we take the operand from
+      // the strobes (lowest lane first), so that the data checks behind still mean something
+      if (size > 5 || (aw.addr & ((1 << size) - 1)) != 0) begin
+        int lanes = 0;
+        int low = -1;
+        for (int k = 0; k < StrbW; k++) begin
+          if (w.strb[k]) begin
+            lanes++;
+            if (low < 0) low = k;
+          end
+        end
+        atomic_bad++;
+        if (atomic_bad == 1) begin
+          env.error($sformatf(
+                    "node%0d HBM atomic atop=%02h with AWSIZE=%0d AWADDR=%010h is not an AXI5 atomic of its operand (%0d strobes)",
+                    Node,
+                    aw.atop,
+                    aw.size,
+                    aw.addr,
+                    lanes
+                    ));
+        end
+        size = $clog2(lanes > 0 ? lanes : 1);
+        addr = (longint'(aw.addr) & ~longint'(LineBytes - 1)) + (low > 0 ? low : 0);
+      end
+      atomic_span(aw.atop, size, addr, first, count);
       old = new[count];
       for (int k = 0; k < count; k++) old[k] = env.hbm_read(Node, first + k);
-      atomic_compute(aw.atop, int'(aw.size), first, w.data, old, result);
+      atomic_compute(aw.atop, size, first, w.data, old, result);
       for (int k = 0; k < count; k++) env.hbm_mem[Node][first+k] = result[k];
       if (atop_returns_data(aw.atop)) begin
         hbm_job r = new();
@@ -103,6 +138,17 @@ module hsk_tb_hbm
         r_jobs[int'(aw.id)].push_back(r);
       end
     end else begin
+      byte unsigned written[longint unsigned];
+      for (int b = 0; b <= int'(aw.len); b++) begin
+        hbm_w_t w = w_q[b];
+        longint unsigned first;
+        int count;
+        beat_span(FabAddrW'(aw.addr), int'(aw.len), int'(aw.size), aw.burst, b, first, count);
+        for (int k = 0; k < count; k++) begin
+          if (w.strb[(first+k)%LineBytes]) written[first+k] = w.data[((first+k)%LineBytes)*8+:8];
+        end
+      end
+      env.on_hbm_exec(Node, aw.user, 6'd0, longint'(aw.addr), written, '0);
       for (int b = 0; b <= int'(aw.len); b++) begin
         hbm_w_t w = w_q.pop_front();
         longint unsigned first;
@@ -159,6 +205,24 @@ module hsk_tb_hbm
     env.on_hbm_access(Node, is_write, atop, lo, hi, user);
   endfunction
 
+  // responses with no request behind them, on the bus when reset ends
+  always @(posedge rst_ni) begin
+    if (env.first_hbm[Node]) begin
+      hbm_r_t r;
+      r = '0;
+      r.id = {1'b1, 7'h5A};
+      r.last = 1'b1;
+      r.data = {DataW / 32{32'hDEAD_BEEF}};
+      hbm_rsp_o.r <= r;
+      hbm_rsp_o.r_valid <= 1'b1;
+      hbm_rsp_o.b.id <= '0;
+      hbm_rsp_o.b.resp <= RespOkay;
+      hbm_rsp_o.b_valid <= 1'b1;
+      stray_r = 64;
+      stray_b = 64;
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hbm_rsp_o <= '0;
@@ -168,6 +232,8 @@ module hsk_tb_hbm
       b_jobs.delete();
       r_cur   = null;
       b_cur   = null;
+      stray_r = 0;
+      stray_b = 0;
       ar_seen = 0;
       aw_seen = 0;
     end else begin
@@ -197,18 +263,40 @@ module hsk_tb_hbm
       end
       while (aw_q.size() != 0 && w_q.size() >= int'(aw_q[0].len) + 1) execute_write();
 
+      // stray responses leave the bus when taken, or after 64 cycles
+      stray_r_busy = stray_r > 0;
+      stray_b_busy = stray_b > 0;
+      if (stray_r > 0) begin
+        stray_r--;
+        if (hbm_req_i.r_ready === 1'b1) env.count_stray_taken[Node]++;
+        if (hbm_req_i.r_ready === 1'b1 || stray_r == 0) begin
+          hbm_rsp_o.r_valid <= 1'b0;
+          stray_r = 0;
+        end
+      end
+      if (stray_b > 0) begin
+        stray_b--;
+        if (hbm_req_i.b_ready === 1'b1) env.count_stray_taken[Node]++;
+        if (hbm_req_i.b_ready === 1'b1 || stray_b == 0) begin
+          hbm_rsp_o.b_valid <= 1'b0;
+          stray_b = 0;
+        end
+      end
+
       // response channels
-      if (hbm_rsp_o.r_valid && hbm_req_i.r_ready) begin
+      if (!stray_r_busy && hbm_rsp_o.r_valid && hbm_req_i.r_ready) begin
         if (hbm_rsp_o.r.last) r_cur = null;
         else r_cur.beat++;
         hbm_rsp_o.r_valid <= 1'b0;
       end
-      if (hbm_rsp_o.b_valid && hbm_req_i.b_ready) begin
+      if (!stray_b_busy && hbm_rsp_o.b_valid && hbm_req_i.b_ready) begin
         b_cur = null;
         hbm_rsp_o.b_valid <= 1'b0;
       end
       if (r_cur == null) r_cur = pick(r_jobs);
-      if (r_cur != null && !(hbm_rsp_o.r_valid && !hbm_req_i.r_ready) && chance(valid_pct)) begin
+      if (!stray_r_busy && r_cur != null && !(hbm_rsp_o.r_valid && !hbm_req_i.r_ready) && chance(
+              valid_pct
+          )) begin
         hbm_r_t r;
         r.id   = r_cur.id;
         r.resp = r_cur.resp;
@@ -218,7 +306,9 @@ module hsk_tb_hbm
         hbm_rsp_o.r_valid <= 1'b1;
       end
       if (b_cur == null) b_cur = pick(b_jobs);
-      if (b_cur != null && !(hbm_rsp_o.b_valid && !hbm_req_i.b_ready) && chance(valid_pct)) begin
+      if (!stray_b_busy && b_cur != null && !(hbm_rsp_o.b_valid && !hbm_req_i.b_ready) && chance(
+              valid_pct
+          )) begin
         hbm_rsp_o.b.id <= b_cur.id;
         hbm_rsp_o.b.resp <= b_cur.resp;
         hbm_rsp_o.b_valid <= 1'b1;

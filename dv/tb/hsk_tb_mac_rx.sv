@@ -24,10 +24,33 @@ module hsk_tb_mac_rx
   int offset;
   tb_frame frame;
   int tready_low;
+  int stall_left;
 
   initial begin
     void'($value$plusargs("rx_bubble_pct=%d", bubble_pct));
     rx_req_o = '0;
+  end
+
+  // the oldest waiting frame starts in the first cycle after reset when the test asks for it
+  always @(posedge rst_ni) begin
+    if (env.first_rx[Node] && env.net_rx[Node].size() != 0) begin
+      axis_t beat;
+      automatic int count;
+      frame = env.net_rx[Node].pop_front();
+      count = (frame.data.size() > LineBytes) ? LineBytes : frame.data.size();
+      beat  = '0;
+      for (int k = 0; k < count; k++) begin
+        beat.data[k*8+:8] = frame.data[k];
+        beat.keep[k] = 1'b1;
+      end
+      beat.last = (frame.data.size() <= LineBytes);
+      beat.user = beat.last && frame.bad;
+      offset = 0;
+      stall_left = 0;
+      rx_req_o.t <= beat;
+      rx_req_o.tvalid <= 1'b1;
+      env.note($sformatf("node%0d MAC RX: frame offered in the first cycle after reset", Node));
+    end
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -59,13 +82,17 @@ module hsk_tb_mac_rx
 
       if (frame == null && env.net_rx[Node].size() != 0
           && env.net_rx[Node][0].ready_cycle <= env.cycle && credit > 0) begin
-        frame  = env.net_rx[Node].pop_front();
+        frame = env.net_rx[Node].pop_front();
         offset = 0;
+        stall_left = frame.stall;
         credit -= frame.data.size() + WireOverhead;
       end
 
       if (rx_req_o.tvalid && rx_rsp_i.tready !== 1'b1) begin
         // held beat stays on the bus
+      end else if (frame != null && offset != 0 && frame.data.size() - offset <= LineBytes
+                   && stall_left > 0) begin
+        stall_left--;
       end else if (frame != null && !(offset != 0 && $urandom_range(99, 0) < bubble_pct)) begin
         axis_t beat;
         automatic int remaining = frame.data.size() - offset;
@@ -85,6 +112,11 @@ module hsk_tb_mac_rx
           env.log_rx_bad[Node].push_back(frame.bad);
         end
         if (beat.last) env.log_rx_last[Node].push_back(env.cycle + 1);
+        if (frame.targeted && offset == 0) begin
+          env.targeted_first.push_back(env.cycle + 1);
+          env.targeted_node.push_back(Node);
+        end
+        if (frame.targeted && beat.last) env.targeted_last.push_back(env.cycle + 1);
         rx_req_o.t <= beat;
         rx_req_o.tvalid <= 1'b1;
       end

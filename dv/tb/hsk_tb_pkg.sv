@@ -22,6 +22,11 @@ package hsk_tb_pkg;
   localparam int PartSmallWindow = 62;
   localparam int SmallWindowPages = 2;
 
+  // partitions whose guard rows make two initiators share HBM bytes at node 2
+  localparam int PartShareA = 8;
+  localparam int PartShareB = 9;
+  localparam int ShareTarget = 2;
+
   typedef enum int {
     KindRead,
     KindWrite,
@@ -34,6 +39,8 @@ package hsk_tb_pkg;
     bit bad;
     int src;
     longint unsigned ready_cycle;
+    int stall;
+    bit targeted;
   endclass
 
   // one fabric transaction with its prediction
@@ -70,6 +77,20 @@ package hsk_tb_pkg;
     int r_beats;
     bit outstanding_rd;
     bit outstanding_wr;
+
+    // outcome latitude: may_fail allows SLVERR for OKAY (reset, revocation), race leaves the
+    // data to an order-insensitive check
+    bit may_fail;
+    bit race;
+    bit abandoned;
+
+    // HBM execution of a write or atomic: expected strobed bytes and times seen
+    byte unsigned exec_bytes[longint unsigned];
+    longint unsigned exec_addr;
+    int exec_count;
+    logic [DataW-1:0] r_data;
+    logic [1:0] seen_resp;
+    longint unsigned done_cycle;
 
     function int beats();
       return len + 1;

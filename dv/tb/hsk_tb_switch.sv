@@ -17,6 +17,7 @@ module hsk_tb_switch
     void'($value$plusargs("sw_latency=%d", env.sw_latency));
     void'($value$plusargs("sw_delay=%d", env.sw_delay));
     void'($value$plusargs("sw_ack_delay=%d", env.sw_ack_delay));
+    void'($value$plusargs("sw_ctrl_drop=%d", env.sw_ctrl_drop));
     for (int n = 0; n < NumNodes; n++) last_ready[n] = 0;
   end
 
@@ -32,6 +33,66 @@ module hsk_tb_switch
     for (int k = 0; k < SlotBytes && k < frame.data.size(); k++) slot[k*8+:8] = frame.data[k];
     link = unpack_link(slot);
     return link.fclass == ClassCtrl || link.req_ack_kind != AckNone || link.rsp_ack_kind != AckNone;
+  endfunction
+
+  function automatic logic [SlotW-1:0] slot_of(tb_frame frame, int index);
+    logic [SlotW-1:0] slot;
+    slot = '0;
+    for (int k = 0; k < SlotBytes && index * SlotBytes + k < frame.data.size(); k++) begin
+      slot[k*8+:8] = frame.data[index*SlotBytes+k];
+    end
+    return slot;
+  endfunction
+
+  // first element of a kind in a request frame: its first slot and its slot count
+  function automatic bit find_element(tb_frame frame, elem_kind_e kind, output int first,
+                                      output int slots);
+    int index = 1;
+    if (unpack_link(slot_of(frame, 0)).fclass != ClassReq) return 0;
+    while (index * SlotBytes < frame.data.size()) begin
+      elem_hdr_t hdr = elem_hdr_t'(slot_of(frame, index));
+      int length;
+      if (hdr.kind == ElemEnd) return 0;
+      length = (hdr.kind == ElemWrReq || hdr.kind == ElemAtReq) ?
+          2 + int'(data_slots(hdr.first_byte, hdr.last_byte)) : 1;
+      if (hdr.kind == kind) begin
+        first = index;
+        slots = length;
+        return 1;
+      end
+      index += length;
+    end
+    return 0;
+  endfunction
+
+  // bad FCS after a long stall before the last beat, so that early reads return first; or a
+  // cut inside the data of a write
+  function automatic bit targeted_fault(tb_frame frame);
+    int first;
+    int slots;
+    if (env.fault_bad_reads != 0 && find_element(frame, ElemRdReq, first, slots)) begin
+      env.fault_bad_reads--;
+      frame.bad = 1;
+      frame.stall = env.fault_stall;
+      frame.targeted = 1;
+      env.count_targeted++;
+      return 1;
+    end
+    if (env.fault_cut_writes != 0 && find_element(frame, ElemWrReq, first, slots)) begin
+      automatic
+      int
+      keep = $urandom_range(
+          (first + slots) * SlotBytes - 1, (first + 1) * SlotBytes + 1
+      );
+      if (keep >= frame.data.size()) keep = frame.data.size() - 1;
+      env.fault_cut_writes--;
+      while (frame.data.size() > keep) void'(frame.data.pop_back());
+      frame.bad = 1;
+      frame.targeted = 1;
+      env.count_targeted++;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function automatic int destination(tb_frame frame);
@@ -55,7 +116,17 @@ module hsk_tb_switch
           env.count_frames_dropped++;
           continue;
         end
-        if (per_mille(env.sw_corrupt)) begin
+        if (env.sw_ctrl_drop != 0 && unpack_link(
+                slot_of(frame, 0)
+            ).fclass == ClassCtrl && per_mille(
+                env.sw_ctrl_drop
+            )) begin
+          env.count_frames_dropped++;
+          continue;
+        end
+        if (targeted_fault(frame)) begin
+          // frame already faulted
+        end else if (per_mille(env.sw_corrupt)) begin
           automatic int index = $urandom_range(frame.data.size() - 1, 0);
           frame.data[index] ^= 8'(1 << $urandom_range(7, 0));
           frame.bad = 1;

@@ -41,6 +41,9 @@
 
   string test_name;
   int timeout_cycles;
+  logic [15:0] incarnation[NumNodes] = '{16'h1000, 16'h1111, 16'h1222};
+  int e2e_timeout = 65536;
+  bit node_paused[NumNodes];
   int hot_bytes = 8192;
   bit sparse_strobes = 1;
 
@@ -102,8 +105,8 @@
     apb_write(node, RegOwnPeer, 32'(node));
     apb_write(node, RegMacLo, {MacPrefix[31:6], 6'h0});
     apb_write(node, RegMacHi, {16'h0, MacPrefix[47:32]});
-    apb_write(node, RegIncarnation, 32'h1000 + 32'(node) * 32'h111);
-    apb_write(node, RegE2eTimeout, 32'd65536);
+    apb_write(node, RegIncarnation, 32'(incarnation[node]));
+    apb_write(node, RegE2eTimeout, 32'(e2e_timeout));
 
     // window t reaches peer t; each source has its own remote range there
     for (int t = 0; t < NumNodes; t++) begin
@@ -392,6 +395,10 @@
   task automatic run_random(int nodes[$], int count, int parts[$], int ids[$], int write_pct = 50);
     for (int i = 0; i < count; i++) begin
       int node = nodes[$urandom_range(nodes.size() - 1, 0)];
+      if (node_paused[node]) begin
+        wait_cycles(1);
+        continue;
+      end
       issue(random_txn(node, parts, ids, write_pct));
       if ($urandom_range(7, 0) == 0) wait_cycles($urandom_range(20, 1));
       while (env.aw_q[node].size() + env.ar_q[node].size() > 64) @(posedge clk);
@@ -552,16 +559,24 @@
     end
   endtask
 
+  `include "hsk_tb_tests_link.svh"
+  `include "hsk_tb_tests_access.svh"
+
   // -------------------------------------------------------------------------
   // Main
   // -------------------------------------------------------------------------
 
   task automatic report_and_finish();
-    $display("STATS responses okay=%0d slverr=%0d decerr=%0d", env.count_resp[RespOkay],
-             env.count_resp[RespSlvErr], env.count_resp[RespDecErr]);
+    $display("STATS responses okay=%0d slverr=%0d decerr=%0d allowed_slverr=%0d",
+             env.count_resp[RespOkay], env.count_resp[RespSlvErr], env.count_resp[RespDecErr],
+             env.count_allowed_fail);
+    $display("STATS frames dropped=%0d corrupted=%0d truncated=%0d targeted=%0d",
+             env.count_frames_dropped, env.count_frames_corrupted, env.count_frames_truncated,
+             env.count_targeted);
     for (int n = 0; n < NumNodes; n++) begin
-      $display("STATS node%0d done=%0d frames_tx=%0d hbm_rd=%0d hbm_wr=%0d", n, env.count_done[n],
-               env.count_frames_tx[n], env.count_hbm_rd[n], env.count_hbm_wr[n]);
+      $display("STATS node%0d done=%0d frames_tx=%0d hbm_rd=%0d hbm_wr=%0d hbm_exec=%0d", n,
+               env.count_done[n], env.count_frames_tx[n], env.count_hbm_rd[n],
+               env.count_hbm_wr[n], env.count_exec[n]);
     end
     if (env.errors == 0) begin
       $display("TEST %s PASSED (%0d cycles)", test_name, env.cycle);
@@ -576,6 +591,7 @@
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = DefaultTimeout;
     void'($value$plusargs("hot_bytes=%d", hot_bytes));
+    void'($value$plusargs("e2e=%d", e2e_timeout));
     fork
       begin
         wait (env.cycle >= longint'(timeout_cycles));
@@ -605,6 +621,18 @@
         void'($value$plusargs("count=%d", count));
         run_random('{0, 1, 2}, count, '{0, 1, 2, 5, 11, 20, 40, 63}, '{0, 1, 2, 3, 7});
       end
+      "link_faults": test_link_faults();
+      "early_read_discard": test_early_read_discard();
+      "cut_write": test_cut_write();
+      "reset_mid": test_reset_mid();
+      "reset_edges": test_reset_edges();
+      "guard_revoke": test_guard_revoke();
+      "raw_order": test_raw_order();
+      "atomic_order": test_atomic_order();
+      "atomic_race": test_atomic_race();
+      "acl_deny": test_acl_deny();
+      "tag_cap": test_tag_cap();
+      "slow_partition": test_slow_partition();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 

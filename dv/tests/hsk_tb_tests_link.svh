@@ -1,0 +1,273 @@
+// Test programs for link faults and resets
+
+  localparam logic [ApbAddrW-1:0] RegGuardCommitRd = 16'h180;
+  localparam int ResetCycles = 40;
+  localparam int SessionWaitCycles = 40000;
+
+  // -------------------------------------------------------------------------
+  // Shared stimulus
+  // -------------------------------------------------------------------------
+
+  function automatic logic [5:0] random_atop();
+    logic [5:0] ops[$];
+    for (int op = 0; op < 8; op++) begin
+      ops.push_back({AtopStore, 1'b0, 3'(op)});
+      ops.push_back({AtopLoad, 1'b0, 3'(op)});
+    end
+    ops.push_back(AtopSwap);
+    ops.push_back(AtopCompare);
+    return ops[$urandom_range(ops.size() - 1, 0)];
+  endfunction
+
+  // an atomic of the given kind on a word inside the first 64 bytes at offset
+  function automatic tb_txn atomic_at(int node, int target, longint unsigned offset, int part,
+                                      int id, logic [5:0] atop);
+    int size;
+    if (atop == AtopCompare) begin
+      size = $urandom_range(4, 2);
+      offset += ((1 << size) / 2) * $urandom_range(1, 0);
+    end else begin
+      size = $urandom_range(3, 1);
+      offset += (1 << size) * $urandom_range(1, 0);
+    end
+    return make_txn(node, KindAtomic, fab_addr(target, offset), part, id, size, 0, BurstIncr, atop);
+  endfunction
+
+  // random reads and writes among all nodes with an atomic now and then
+  task automatic mixed_traffic(int count, int parts[$], int ids[$]);
+    int atomic_pct = 8;
+    void'($value$plusargs("atomic_pct=%d", atomic_pct));
+    for (int i = 0; i < count; i++) begin
+      int node = $urandom_range(NumNodes - 1, 0);
+      if (node_paused[node]) begin
+        wait_cycles(1);
+        continue;
+      end
+      if ($urandom_range(99, 0) < atomic_pct) begin
+        int target;
+        do target = $urandom_range(NumNodes - 1, 0); while (target == node);
+        issue(atomic_at(node, target, 'h200 + 64 * $urandom_range(3, 0),
+                        parts[$urandom_range(parts.size() - 1, 0)], 40 + $urandom_range(3, 0),
+                        random_atop()));
+      end else begin
+        issue(random_txn(node, parts, ids));
+      end
+      if ($urandom_range(7, 0) == 0) wait_cycles($urandom_range(20, 1));
+      while (env.aw_q[node].size() + env.ar_q[node].size() > 64) @(posedge clk);
+    end
+  endtask
+
+  task automatic poll_sessions(int node, int cycles_max);
+    longint unsigned start = env.cycle;
+    forever begin
+      bit all_up = 1;
+      for (int n = 0; n < NumNodes; n++) begin
+        logic [ApbDataW-1:0] sess;
+        if (n == node) continue;
+        apb_read(n, RegSessUpLo, sess);
+        if (sess[node] !== 1'b1) all_up = 0;
+        apb_read(node, RegSessUpLo, sess);
+        if (sess[n] !== 1'b1) all_up = 0;
+      end
+      if (all_up) break;
+      if (env.cycle - start > longint'(cycles_max)) begin
+        env.error($sformatf("node%0d sessions not up %0d cycles after its reset", node,
+                            cycles_max), 1);
+        break;
+      end
+      wait_cycles(100);
+    end
+    env.note($sformatf("node%0d sessions up again after %0d cycles", node, env.cycle - start));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Link faults
+  // -------------------------------------------------------------------------
+
+  // random traffic with whatever switch faults the plusargs ask for
+  task automatic test_link_faults();
+    int count = 500;
+    void'($value$plusargs("count=%d", count));
+    mixed_traffic(count, '{0, 1, 2, 5}, '{0, 1, 2, 3});
+    wait_idle();
+    env.note($sformatf("link faults: %0d dropped, %0d corrupted, %0d truncated",
+                       env.count_frames_dropped, env.count_frames_corrupted,
+                       env.count_frames_truncated));
+  endtask
+
+  // request frames with reads end with bad FCS after a stall that lets the reads return from HBM
+  task automatic test_early_read_discard();
+    int frames = 6;
+    int early = 0;
+    env.fault_bad_reads = frames;
+    env.fault_stall = 300;
+    sparse_strobes = 0;
+    for (int i = 0; i < 3 * frames; i++) begin
+      longint unsigned block = 'h1000 + BlockBytes * $urandom_range(7, 0);
+      longint unsigned other = 'h3000 + BlockBytes * $urandom_range(7, 0);
+      int part = 2 + i % 2;
+      // one frame: reads of lines no write holds (these issue early), a write, reads behind it
+      // on its lines (these wait for its B), and a second write
+      for (int k = 0; k < 4; k++) begin
+        issue(make_txn(0, KindRead, fab_addr(1, other + 64 * k), part, 8 + k, 6, 0, BurstIncr));
+      end
+      issue(make_txn(0, KindWrite, fab_addr(1, block), part, 1, 7, 1, BurstIncr));
+      issue(make_txn(0, KindRead, fab_addr(1, block + 64), part, 12, 6, 0, BurstIncr));
+      issue(make_txn(0, KindWrite, fab_addr(1, block + 128), part, 2, 5, 1, BurstIncr));
+      issue(make_txn(0, KindRead, fab_addr(1, block + 128), part, 13, 5, 1, BurstIncr));
+      if (i % 3 == 2) issue(atomic_at(0, 1, block + 192, part, 20, random_atop()));
+      wait_idle();
+    end
+    wait_idle();
+    if (env.count_targeted < frames) begin
+      env.error($sformatf("only %0d of %0d request frames with reads were faulted",
+                          env.count_targeted, frames), 1);
+    end
+    foreach (env.targeted_last[i]) begin
+      int node = env.targeted_node[i];
+      for (int k = 0; k < env.log_hbm_ar[node].size(); k++) begin
+        if (env.log_hbm_ar[node][k] >= env.targeted_first[i]
+            && env.log_hbm_ar[node][k] < env.targeted_last[i]) begin
+          early++;
+        end
+      end
+    end
+    $display("MEASURE early_reads_before_bad_fcs=%0d frames=%0d", early, env.targeted_last.size());
+    if (early == 0) env.error("no read reached HBM before the end of a faulted frame", 1);
+  endtask
+
+  // request frames cut inside the data of a write
+  task automatic test_cut_write();
+    int frames = 8;
+    env.fault_cut_writes = frames;
+    for (int i = 0; i < 4 * frames; i++) begin
+      int node = i % 2;
+      int target = 1 - node;
+      longint unsigned block = 'h2000 + BlockBytes * $urandom_range(7, 0);
+      int part = 4 + i % 3;
+      issue(make_txn(node, KindWrite, fab_addr(target, block), part, 1, 7, 1, BurstIncr));
+      issue(make_txn(node, KindWrite, fab_addr(target, block + 32 * $urandom_range(3, 0)), part, 1,
+                     5, $urandom_range(3, 0), BurstIncr));
+      issue(make_txn(node, KindRead, fab_addr(target, block), part, 2, 7, 1, BurstIncr));
+      if (i % 4 == 0) issue(atomic_at(node, target, block + 64, part, 30, random_atop()));
+      if (i % 2 == 0) wait_idle();
+    end
+    wait_idle();
+    if (env.count_targeted < frames) begin
+      env.error($sformatf("only %0d of %0d request frames with writes were cut",
+                          env.count_targeted, frames), 1);
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Resets
+  // -------------------------------------------------------------------------
+
+  // reset one node with every input forced active, then offer a transfer on every port in the
+  // first cycle after reset; software then configures it with a new incarnation
+  task automatic reset_node(int node, bit edges);
+    logic [ApbDataW-1:0] data;
+    int other = (node + 1) % NumNodes;
+    tb_txn first_rd;
+    tb_txn first_wr;
+
+    node_paused[node] = 1;
+    env.loss_ok[node] = 1;
+    env.open_to_failure(node);
+    @(negedge clk);
+    rst_n[node] = 1'b0;
+    env.node_in_reset[node] = 1;
+    env.abandon_node(node);
+    env.note($sformatf("node%0d reset", node));
+    poke[node] = edges;
+    repeat (ResetCycles) @(negedge clk);
+
+    // first cycle: fabric read and write (DECERR, no windows yet), APB read of ID, a waiting
+    // frame on MAC RX (dropped, link off) and stray HBM responses
+    if (edges) begin
+      first_rd = make_txn(node, KindRead, fab_addr(other, 'h100), 1, 7, 6, 0, BurstIncr);
+      first_wr = make_txn(node, KindWrite, fab_addr(other, 'h180), 1, 7, 6, 0, BurstIncr);
+      env.first_ar[node].push_back(first_rd);
+      env.first_aw[node].push_back(first_wr);
+      env.first_rx[node] = 1;
+      env.first_hbm[node] = $test$plusargs("hbm_stray");
+      apb_req[node] = '0;
+      apb_req[node].psel = 1'b1;
+      apb_req[node].paddr = RegId;
+    end
+    poke[node] = 1'b0;
+    rst_n[node] = 1'b1;
+    env.node_in_reset[node] = 0;
+    if (edges) begin
+      @(posedge clk);
+      #0.1 apb_req[node].penable = 1'b1;
+      @(posedge clk);
+      if (apb_rsp[node].pready !== 1'b1 || apb_rsp[node].prdata !== BlockId
+          || apb_rsp[node].pslverr !== 1'b0) begin
+        env.error($sformatf("node%0d APB read of ID in the first cycle after reset: PREADY=%b PRDATA=%08h",
+                            node, apb_rsp[node].pready, apb_rsp[node].prdata));
+      end
+      #0.1 apb_req[node] = '0;
+      env.first_rx[node] = 0;
+      env.first_hbm[node] = 0;
+      while (env.open_count[node] != 0 || env.presented[node] != 0) @(posedge clk);
+      if (first_rd.exp_resp != RespDecErr || first_wr.exp_resp != RespDecErr) begin
+        env.error($sformatf("node%0d first-cycle requests predicted %0d and %0d", node,
+                            first_rd.exp_resp, first_wr.exp_resp));
+      end
+      env.decerr_log[node].delete();
+      apb_read(node, RegFaultStatus, data);
+      if (data[7:0] != 8'd2) begin
+        env.error($sformatf("node%0d FAULT_STATUS=%08h after two first-cycle DECERRs", node, data));
+      end
+      for (int i = 0; i < 2; i++) apb_write(node, RegFaultPop, 32'h0);
+    end
+
+    incarnation[node] += 16'd1;
+    configure_node(node);
+    node_paused[node] = 0;
+    poll_sessions(node, SessionWaitCycles);
+  endtask
+
+  // node 2 resets under traffic among all three nodes
+  task automatic test_reset_mid();
+    int parts[$] = '{0, 1, 2, 5};
+    int ids[$] = '{0, 1, 2, 3};
+    e2e_timeout = 20000;
+    fork
+      mixed_traffic(600, parts, ids);
+      begin
+        wait_cycles(4000);
+        reset_node(2, 0);
+        // requests accepted from here on must succeed
+        env.loss_ok[2] = 0;
+      end
+    join
+    wait_idle();
+    // traffic after the reset, with no software action at the peers
+    env.loss_ok[2] = 0;
+    mixed_traffic(200, parts, ids);
+    wait_idle();
+  endtask
+
+  // each node in turn: inputs forced during its reset, a transfer on every port in the first
+  // cycle after it, then traffic resumes
+  task automatic test_reset_edges();
+    int parts[$] = '{1, 3};
+    int ids[$] = '{0, 1, 2};
+    e2e_timeout = 20000;
+    for (int node = 0; node < NumNodes; node++) begin
+      fork
+        mixed_traffic(120, parts, ids);
+        begin
+          wait_cycles(800);
+          reset_node(node, 1);
+        end
+      join
+      wait_idle();
+      env.loss_ok[node] = 0;
+      mixed_traffic(60, parts, ids);
+      wait_idle();
+      $display("MEASURE node%0d_stray_hbm_responses_taken=%0d", node, env.count_stray_taken[node]);
+    end
+  endtask
