@@ -154,8 +154,10 @@ module hsk_top
   logic land_rd_ready;
   land_line_t land_rd_data;
 
-  // fabric response halves
+  // fabric response halves: ingress drives only the ready fields, complete only R and B
+  // verilator lint_off UNUSEDSIGNAL
   fab_rsp_t ingress_fab_rsp;
+  // verilator lint_on UNUSEDSIGNAL
   fab_rsp_t complete_fab_rsp;
 
   // Abandoned streams, whichever side gave them up, end the responses held for that peer. tx never
