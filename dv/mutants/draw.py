@@ -15,11 +15,11 @@ UNIT_TEST = {
     "csr": "csr",
     "ingress": "sizes",
     "shaper": "multi",
-    "tx": "link_mix",
-    "rx": "link_mix",
+    "tx": "tx_small_1",
+    "rx": "rx_all_1",
     "guard": "guard",
     "target": "target_random_1",
-    "complete": "random_1",
+    "complete": "complete_random_1",
 }
 
 CONTROL_WORDS = re.compile(

@@ -12,6 +12,10 @@ import sys
 SUITES = [
     ("dv/tests/tests.list", "dv/tb.f", "hsk_tb", "hsk_top"),
     ("dv/unit/target/tests.list", "dv/unit/target/tb_target.f", "tb_target", "hsk_target"),
+    ("dv/unit/tx/tests.list", "dv/unit/tx/tb_tx.f", "tb_tx", "hsk_tx"),
+    ("dv/unit/rx/tests.list", "dv/unit/rx/tb_rx.f", "tb_rx", "hsk_rx"),
+    ("dv/unit/complete/tests.list", "dv/unit/complete/tb_complete.f", "tb_complete",
+     "hsk_complete"),
 ]
 
 
