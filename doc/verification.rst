@@ -25,6 +25,7 @@ Testbench
        RREADY and BREADY. W beats follow the AW order. An atomic waits until its AXI ID is idle,
        and no request joins the ID of an open atomic. Each partition is kept within its tag caps
        (4 reads and 2 writes by default, an equal share of each pool; the caps themselves reset to the whole pool).
+       A test can hold back the W beats of one write for a number of cycles after its AW.
    * - HBM model
      - AXI5 slave over a sparse byte memory. Random ready on AW, W and AR, random latency per
        request, and responses reordered across IDs but kept in order per ID. It executes
@@ -32,7 +33,8 @@ Testbench
        AtomicCompare, little-endian. It checks WLAST and that no strobe lies outside a beat's
        lanes, and that an atomic carries its operand's AWSIZE and address, as AXI5 requires.
        Unwritten bytes read as a fixed function of node and address. Every write and atomic it
-       executes is reported to the reference model, which counts executions (see below).
+       executes is reported to the reference model, which counts executions (see below). A test
+       can make the next reads or writes it accepts answer after a set number of cycles.
    * - MAC transmit
      - Paces TREADY at 200 Gb/s (75 bytes a cycle) and charges 24 bytes of FCS, preamble and gap
        per frame. It pads short frames to 60 bytes with zeros and hands whole frames to the
@@ -47,7 +49,18 @@ Testbench
        (lost acknowledgements), random delay and an extra delay for frames that carry
        acknowledgements are all off by default. A test can also fault chosen request frames:
        the next frames that hold a read get a bad FCS after a stall before their last beat, and
-       the next frames that hold a write are cut inside that write's data.
+       the next frames that hold a write are cut inside that write's data. For single tests it
+       can also cut the path between two nodes, drop the next control frames of a pair, hold
+       request frames until the test releases them, and deliver copies of control or request
+       frames again after a delay (a late copy joins its output queue when due, so later frames
+       can overtake it).
+   * - Wire monitor
+     - Reads slot 0 of every frame a node sends, with the cycle of each beat. It counts NAK,
+       BUSY and control frames per node pair, marks replays (a request frame whose sequence
+       number is behind the next new one of its stream and session), and logs every request
+       element of a new request frame with its partition, kind and charge. The charge is
+       computed from the element header by the rule of the specification (Shaping), not taken
+       from the design.
    * - Reset checker
      - While a node is in reset, every ready and valid output of its ports must be low. A test
        can force every valid and ready input of the node high during its reset to show that
@@ -125,7 +138,10 @@ and atomic executes exactly once whatever the link did to its frames.
 Some requests may legally end with SLVERR where the model predicts OKAY: requests to or from a
 node in reset, until its sessions are up again, and requests that meet a guard commit before
 ``GUARD_COMMIT.BUSY`` clears. For these the model accepts OKAY or SLVERR, does not require them to
-execute, and leaves the bytes they would write unchecked from then on. Atomics that two initiators
+execute, and leaves the bytes they would write unchecked from then on. Tests that set a short
+end-to-end deadline tell the model, which then also accepts SLVERR for a request whose first
+response beat comes a deadline or more after its acceptance, because it may have waited behind a
+slow one. A read burst that begins OKAY must stay OKAY. Atomics that two initiators
 race on shared words are also left out of the byte comparison and checked by the test instead.
 
 Every HBM access is checked as it is accepted. Its AxUSER names the source peer and partition, and
@@ -268,6 +284,101 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Partition 10 shaped to 1 byte a cycle with a 1 KiB burst, at full caps (8 and 4).
        Partition 11 of the same node, unshaped, sends 300 requests meanwhile.
      - Partition 11 is not held up (``MEASURE conforming_worst_latency_cycles``, at most 1,600).
+   * - shaping
+     - Node 0 partitions 1 to 8 with buckets of 3.5, 4, 5.25, 6, 8, 10, 14 and 19 bytes a
+       cycle (69.75 in all) and a 4 KiB burst, each kept at 32 reads and 16 writes of random
+       form to nodes 1 and 2 (both tag pools between them), with every fabric handshake
+       ready. 10,000 cycles of warm-up, then a 40,000-cycle window.
+     - Shaping accuracy and the burst bound (below). Each partition's mean wait from
+       acceptance to the wire and from the wire to its response are printed too, to tell a
+       partition held by its bucket from one held by its tags.
+   * - shaping_long
+     - The same with 20,000 cycles of warm-up and the full 200,000-cycle window
+       (``dv/tests/long.list``, outside CI).
+     - Shaping accuracy as the requirement states it.
+   * - loaded_latency
+     - Node 0 partitions 1 to 63 unshaped and kept at 2 writes and 2 reads of 256 bytes each.
+       Nodes 1 and 2 keep 16 partitions each at 4 reads of 256 bytes from node 0, so node 0
+       sends responses all the time. Partition 0 of node 0 has a 1 byte a cycle bucket and
+       sends one 256-byte read (600 bytes of charge) every 1,000 cycles, 40 in all.
+     - ``MEASURE loaded_conforming_worst_cycles``: AR handshake of each partition 0 read to
+       its element on node 0's wire, at most 1,600. Every partition sends.
+   * - throughput
+     - Nodes 0 and 1 send each other 1,200 reads, then 1,200 writes, of 32, 64, 224 and 256
+       bytes, both ways at once, from 16 partitions held at 16 reads or 8 writes each, with
+       every fabric and HBM handshake ready.
+     - Bytes a cycle at each fabric port (below), no target.
+   * - e2e_late_read
+     - Node 0 has a 2,000-cycle deadline. One read is answered by node 1's HBM after 8,000
+       cycles. While the late response comes back, and after it, node 0 sends 600 more
+       requests on the same ID and partition, enough to reuse every read tag.
+     - The late read ends with SLVERR 2,000 to 2,250 cycles after its grant. The late
+       response completes nothing (DR-03, DR-08), and every later request gets its own data.
+       One timeout entry is logged per timeout.
+   * - e2e_write_wlast
+     - Node 0 has a 2,000-cycle deadline. A write's W beats come 6,000 cycles after its AW.
+       Then a write whose W beats come 2,000 cycles late and whose B node 1's HBM holds for
+       6,000 cycles. Then 200 more requests to the same bytes.
+     - The first write leaves only after WLAST and ends OKAY. The second ends with SLVERR a
+       deadline after its grant (not after its AW), and later writes of its source go on.
+   * - peer_reset_old_responses
+     - Node 1's HBM holds 8 reads of node 0 for 6,000 cycles. Node 0 resets, comes back with a
+       new incarnation and reads other bytes of node 1 for 8,000 cycles on the same IDs and
+       partition, so its fresh tags meet the old responses (SR-01).
+     - Every new read gets its own data; no response of the old session completes anything.
+   * - restart_lost_reads
+     - Node 0 (3,000-cycle deadline) holds all 256 read tags in reads to node 1, whose HBM
+       holds them. Node 1 resets. Then 600 reads and writes from 32 partitions (SR-02).
+     - The lost reads end with SLVERR or OKAY, and the 600 later requests complete, which
+       needs every read tag back.
+   * - peer_never_up
+     - Node 2 is cut off from node 0 from the start. Node 0 (retransmit interval 400, retry
+       limit 3) sends it 10 reads and 10 writes while node 0 and node 1 carry traffic. The
+       path then returns (SR-03).
+     - Each of the 20 ends with SLVERR, a peer-down entry names node 2, the session comes up
+       once the path is back, and later requests succeed.
+   * - busy_not_down
+     - Node 1's HBM answers every read after 1,500 cycles while node 2 keeps 256 small reads
+       open at node 1. Node 0 (retransmit interval 600, retry limit 2) sends 12 rounds of 32
+       reads of 32 bytes (SR-04).
+     - Node 1 refuses node 0 with BUSY, node 0 never marks node 1 down, and every read ends
+       OKAY.
+   * - lost_session_answer
+     - Node 0 resets while node 1 has nothing to send, and node 1's first control frame to node
+       0 is dropped. Node 0 then sends 60 requests.
+     - Node 0 asks again and every request succeeds.
+   * - restart_count_wrap
+     - 17 rounds: the path from node 1 to node 0 is cut until node 0 marks node 1 down, then
+       restored until the session is up, then 16 requests (protocol model, restart count wrap).
+       Node 0 advances its restart count for node 1 each round, so it wraps.
+     - One peer-down per round, the session up again and the requests successful every round.
+   * - restart_burst
+     - A request frame with a write from node 0 to node 1 is held in the switch. Node 0 and
+       node 1 are cut apart until node 0 has marked node 1 down seven times, then joined, and
+       the held frame is released once the session is up.
+     - Exactly 7 peer-downs, and the held write never executes.
+   * - stale_ack
+     - Copies of node 1's control frames to node 0 arrive 300 cycles late, four at a time,
+       during 400 requests from node 0 (mostly writes) and 100 from node 1.
+     - No B before its write has executed exactly once, data and memory as predicted.
+   * - busy_behind_gap
+     - The busy_not_down load with ``BUSY_BACKOFF`` at 600 and 8 rounds.
+     - Frame n is sent again no earlier than 600 cycles after BUSY(n) left node 1, and node 1
+       sends no NAK to node 0 between BUSY(n) and the arrival of frame n.
+   * - back_to_back
+     - Nodes 0 and 2 each send node 1 1,500 reads of 32 bytes as fast as the fabric takes them.
+     - Frames starting within two cycles of each other at node 1 (counted), and no NAK or
+       replay of a request frame from either source.
+   * - ack_sent_cycle
+     - 30% of node 0's request frames to node 1 are delivered again 16 to 56 cycles later, while
+       both nodes send requests.
+     - Every copy is followed by a frame from node 1 to node 0 with an acknowledgement within
+       16 cycles of its last beat.
+   * - seq_wrap_lost_ack
+     - link_faults built with 3-bit sequence numbers (``+define+HSK_TB_SEQW=3``), half of all
+       control frames and 1% of all frames dropped.
+     - Sequence wrap with lost acknowledgements: every request answered once, every write
+       executed once.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -297,6 +408,53 @@ value above its target fails the test.
      - the last beat (good FCS) of the write's frame at node 1
      - AWVALID at node 1's HBM port
      - 4
+
+Shaping, loaded latency and throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The grant is not seen at a port, so we observe it on the wire: the shaping and latency tests
+take the cycle in which a request element's header slot leaves node 0's MAC, for new request
+frames only (replays are left out). tx takes a grant only when it can place it in the frame it
+is sending, so an element leaves at most one frame time after its grant. The burst bound allows
+32 cycles of that delay.
+
+A partition's bytes moved are the sum of the charges of its elements, where a charge is 32
+bytes per wire slot of the request element and of its expected response element plus two
+allowances of 140 bytes. The accuracy check compares the bytes moved in the window with rate x
+window, and fails beyond 1%. The bound is checked on every interval between two elements of a
+partition, from the bucket commit on: the charge of the elements i to j must not exceed
+burst + rate x (t\ :sub:`j` - t\ :sub:`i` + 32). The tests print the worst excess (negative when
+the bound holds with room). The bucket starts full, so the first interval includes the burst.
+
+The short shaping test in ``tests.list`` runs a 40,000-cycle window, in which 1% of the slowest
+partition's 140,000 bytes is still larger than two of its largest requests. ``shaping_long`` in
+``dv/tests/long.list`` runs the 200,000 cycles of the requirement and is left out of CI for its
+run time.
+
+Throughput is the data of the requests completed between the 10th and 90th percentile
+completion, per cycle, at each fabric port. With no target in the specification, the test prints
+the rate that the link allows beside each figure: frames packed with as many elements of the
+larger direction as 46 slots hold, 75 bytes a cycle with 24 bytes of FCS, preamble and gap per
+frame, and at most one request a cycle at the fabric.
+
+.. list-table:: Line-rate expectation, bytes a cycle at the fabric
+   :header-rows: 1
+
+   * - Size
+     - Reads (response slots, per frame)
+     - Writes (request slots, per frame)
+   * - 32
+     - 32.0 (2, 23; one read a cycle)
+     - 24.1 (3, 15)
+   * - 64
+     - 48.1 (3, 15)
+     - 36.1 (4, 11)
+   * - 224
+     - 62.9 (8, 5)
+     - 56.1 (9, 5)
+   * - 256
+     - 64.2 (9, 5)
+     - 57.5 (10, 4)
 
 Running
 -------
@@ -401,6 +559,48 @@ results below are from that run.
      - An R and a B with no request behind them, offered in the first cycle after reset, fire
        the target's assertions. The specification does not say what the block does with them.
 
+The target, deadline and review-case tests were then run once each on their seeds while the
+units were still being fixed. Tests not in the table below have not been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - e2e_write_wlast
+     - pass
+     - The write held 6,002 cycles before WLAST left 8 cycles after WLAST and ended OKAY. The
+       late write ended with SLVERR 2,060 cycles after its grant (2,068 after WLAST).
+   * - shaping
+     - fails
+     - Run with caps of 16 reads and 8 writes. Rate errors of +0.24, +0.02, -1.86, -4.45,
+       -19.8, -41.3, -56.6 and -65.0% for the rates 3.5 to 19 bytes a cycle: the eight
+       partitions together moved 43.4 of 69.75 bytes a cycle, and those above about 6 bytes a
+       cycle all moved about 6. The burst bound held for every partition (worst excess -108 to
+       -1,158 bytes).
+   * - throughput
+     - fails to reach line rate
+     - With 256 reads open each way, 32-byte reads ran at 0.4 and 64-byte reads at 2.0 bytes
+       a cycle. With 64 open each way, 32-byte reads ran at 0.7 and 1.0 bytes a cycle against
+       32, with 23 BUSY refusals.
+   * - loaded_latency
+     - fails
+     - The 40 reads of the conforming partition reached the wire 1,097 cycles after their AR
+       on average and 2,314 at worst, against 1,600. Node 0 sent 1,341 request elements in
+       61,000 cycles, none replayed.
+   * - e2e_late_read
+     - fails
+     - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
+       it. One of them, a 126-beat read, was returned with OKAY beats 0 to 26 and SLVERR from
+       beat 27 on. The model now accepts a timeout of a request that waited a deadline.
+   * - peer_never_up
+     - fails (test fault, fixed)
+     - The side traffic of node 0 also went to the cut-off node 2. The 20 requests ended with
+       SLVERR after 5,311 cycles, one peer-down entry named node 2, and the session came back
+       618 cycles after the path returned.
+
 Known issues found by these tests:
 
 #. Atomics leave the HBM port with AWSIZE of 128 bytes and a line address. AXI5 wants the
@@ -410,9 +610,17 @@ Known issues found by these tests:
    every later write of their source.
 #. Reads of a request frame are not seen at HBM before the frame ends.
 #. Tag caps written through ``TAG_CAP_COMMIT`` do not stop a partition at its cap.
+#. Shaping misses its accuracy target: partitions with rates above about 6 bytes a cycle get
+   about 6, although the rates sum to less than the link.
+#. Small reads run far below line rate (under 1 byte a cycle for 32-byte reads).
+#. Under load a conforming partition waits up to 2,314 cycles for the wire, against 1,600.
+#. A read that is being returned when its deadline passes can end with SLVERR beats after
+   OKAY beats, and a read that HBM answers late makes other requests of its source time out.
 
 Not yet covered
 ---------------
 
-Sequence wrap with a lost acknowledgement, end-to-end timeouts with late responses and tag reuse,
-shaping accuracy and loaded latency have no test yet.
+The protocol model's cases have no direct hook into a single cycle of the design, so
+back_to_back, ack_sent_cycle and busy_behind_gap create the conditions with load and check the
+outcome on the wire. The restart command of the model's cases has no register, so the restart
+tests use peer-downs and resets to advance the restart count.

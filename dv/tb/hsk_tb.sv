@@ -82,7 +82,9 @@ module hsk_tb;
       end
     end
 
-    hsk_top u_dut (
+    hsk_top #(
+        .Cfg(TbCfg)
+    ) u_dut (
         .clk_i(clk),
         .rst_ni(rst_n[n]),
         .fab_req_i(fab_req_dut[n]),

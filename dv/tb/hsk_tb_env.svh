@@ -47,6 +47,10 @@ class tb_env;
   bit loss_ok[NumNodes];
   int count_allowed_fail;
 
+  // deadline a test has set at a node (0: requests there are never expected to time out)
+  int e2e_cycles[NumNodes];
+  int count_timed_out;
+
   // a guard row being replaced: the old one holds until GUARD_COMMIT.BUSY clears
   guard_win_t guard_old[NumNodes][MaxParts][GuardWindows];
   bit guard_moving[NumNodes][MaxParts];
@@ -109,6 +113,40 @@ class tb_env;
   longint unsigned log_hbm_ar[NumNodes][$];
   longint unsigned log_hbm_aw[NumNodes][$];
   longint unsigned log_fab_ar[NumNodes][$];
+
+  // HBM accesses that a test makes slow: the next reads or writes accepted answer late
+  int hbm_slow_rd[NumNodes];
+  int hbm_slow_wr[NumNodes];
+  int hbm_slow_cycles[NumNodes];
+
+  // switch paths for single tests: cut paths, control frames to drop, request frames to hold
+  // until released, control frames to deliver once more after a delay
+  bit sw_cut[NumNodes][NumNodes];
+  int sw_ctrl_drop_next[NumNodes][NumNodes];
+  int sw_hold_req[NumNodes][NumNodes];
+  int sw_dup_ctrl[NumNodes][NumNodes];
+  int sw_dup_delay;
+  tb_frame held_frames[$];
+  tb_frame late_frames[$];
+  int count_cut;
+
+  // request elements on the wire, first transmissions only, while logging is on
+  bit wire_log_on;
+  tb_wire_elem wire_req[NumNodes][$];
+  int wire_next_seq[NumNodes][NumNodes];
+  logic [2*SessW-1:0] wire_sess[NumNodes][NumNodes];
+  bit wire_sess_seen[NumNodes][NumNodes];
+  int count_replayed[NumNodes];
+  int count_busy_sent[NumNodes][NumNodes];
+  int count_nak_sent[NumNodes][NumNodes];
+  int count_ctrl_sent[NumNodes][NumNodes];
+  tb_wire_frame wire_frames[NumNodes][$];
+
+  // request frames that the switch delivers a second time, per mille, after up to sw_dup_delay
+  // cycles, and the cycle each copy's last beat reached its node
+  int sw_dup_req[NumNodes][NumNodes];
+  longint unsigned copy_end[NumNodes][$];
+  int copy_src[NumNodes][$];
 
   function new();
     errors = 0;
@@ -436,6 +474,11 @@ class tb_env;
                         node, user[HbmUserW-1:PartW], user[PartW-1:0], skipped.describe()));
       end
     end
+    if (exec_q[node][key][found].no_exec_after != 0
+        && cycle >= exec_q[node][key][found].no_exec_after) begin
+      error($sformatf("node%0d HBM executed %s from a frame that had to be dropped", node,
+                      exec_q[node][key][found].describe()));
+    end
     exec_q[node][key][found].exec_count++;
     for (int i = 0; i <= found; i++) void'(exec_q[node][key].pop_front());
   endfunction
@@ -447,7 +490,14 @@ class tb_env;
 
   // an SLVERR where OKAY was predicted, allowed for this request
   function bit allowed_fail(tb_txn t, logic [1:0] resp);
-    if (!(t.may_fail && resp == RespSlvErr && t.exp_resp == RespOkay)) return 0;
+    if (!(resp == RespSlvErr && t.exp_resp == RespOkay)) return 0;
+    // with a short deadline, a request answered a deadline or more after acceptance may
+    // have timed out; its later beats then follow its first
+    if (!t.may_fail && e2e_cycles[t.node] != 0 && cycle - t.accept_cycle >= e2e_cycles[t.node]) begin
+      t.may_fail = 1;
+      count_timed_out++;
+    end
+    if (!t.may_fail) return 0;
     count_allowed_fail++;
     mark_loose(t);
     return 1;
@@ -680,6 +730,115 @@ class tb_env;
   function byte unsigned hbm_read(int node, longint unsigned addr);
     if (hbm_mem[node].exists(addr)) return hbm_mem[node][addr];
     return hbm_init_byte(node, addr);
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Wire monitor
+  // -----------------------------------------------------------------------
+
+  function logic [SlotW-1:0] frame_slot(tb_frame frame, int index);
+    logic [SlotW-1:0] slot;
+    slot = '0;
+    for (int k = 0; k < SlotBytes && index * SlotBytes + k < frame.data.size(); k++) begin
+      slot[k*8+:8] = frame.data[index*SlotBytes+k];
+    end
+    return slot;
+  endfunction
+
+  // charge of a request element: wire bytes of it and of its response, plus two allowances
+  function int elem_charge(elem_hdr_t hdr);
+    int touched = int'(data_slots(hdr.first_byte, hdr.last_byte));
+    int req_slots;
+    int rsp_slots;
+    case (hdr.kind)
+      ElemRdReq: begin
+        req_slots = 1;
+        rsp_slots = 1 + touched;
+      end
+      ElemWrReq: begin
+        req_slots = 2 + touched;
+        rsp_slots = 1;
+      end
+      default: begin
+        req_slots = 2 + touched;
+        rsp_slots = atop_returns_data(hdr.atop) ? 1 + touched : 1;
+      end
+    endcase
+    return SlotBytes * (req_slots + rsp_slots) + 2 * ChargeAllowance;
+  endfunction
+
+  function int elem_slots(elem_hdr_t hdr);
+    case (hdr.kind)
+      ElemWrReq, ElemAtReq: return 2 + int'(data_slots(hdr.first_byte, hdr.last_byte));
+      ElemRdRsp: return (hdr.status == RespOkay) ? 1 + int'(data_slots(hdr.first_byte, hdr.last_byte)) : 1;
+      ElemAtRsp: begin
+        if (hdr.status == RespOkay && atop_returns_data(hdr.atop)) begin
+          return 1 + int'(data_slots(hdr.first_byte, hdr.last_byte));
+        end
+        return 1;
+      end
+      default: return 1;
+    endcase
+  endfunction
+
+  // every frame a node sends: acknowledgement counts, and the request elements of each new
+  // request frame with the cycle their header slot left the block
+  function void on_wire_tx(int node, tb_frame frame);
+    link_hdr_t link;
+    int dst;
+    int seq;
+    int mask = (1 << TbSeqW) - 1;
+    int index;
+    link = unpack_link(frame_slot(frame, 0));
+    dst  = int'(link.dst_peer);
+    if (dst >= NumNodes) return;
+    if (link.req_ack_kind == AckBusy) count_busy_sent[node][dst]++;
+    if (link.req_ack_kind == AckNak) count_nak_sent[node][dst]++;
+    if (link.fclass == ClassCtrl) count_ctrl_sent[node][dst]++;
+    if (wire_log_on) begin
+      tb_wire_frame seen = new();
+      seen.cycle = frame.beat_cycle[0];
+      seen.dst = dst;
+      seen.fclass = link.fclass;
+      seen.seq = int'(link.seq) & mask;
+      seen.req_ack_kind = link.req_ack_kind;
+      seen.req_ack_seq = int'(link.req_ack_seq) & mask;
+      seen.replay = 0;
+      wire_frames[node].push_back(seen);
+    end
+    if (link.fclass != ClassReq) return;
+
+    // a restarted stream begins again at zero
+    if (!wire_sess_seen[node][dst] || wire_sess[node][dst] != {link.src_sess, link.echo_sess}) begin
+      wire_sess_seen[node][dst] = 1;
+      wire_sess[node][dst] = {link.src_sess, link.echo_sess};
+      wire_next_seq[node][dst] = 0;
+    end
+    seq = int'(link.seq) & mask;
+    if (((seq - wire_next_seq[node][dst]) & mask) >= (1 << (TbSeqW - 1))) begin
+      count_replayed[node]++;
+      if (wire_log_on) wire_frames[node][$].replay = 1;
+      return;
+    end
+    wire_next_seq[node][dst] = (seq + 1) & mask;
+    if (!wire_log_on) return;
+
+    index = 1;
+    while (index * SlotBytes < frame.data.size()) begin
+      elem_hdr_t hdr = elem_hdr_t'(frame_slot(frame, index));
+      tb_wire_elem elem;
+      if (hdr.kind == ElemEnd) break;
+      elem = new();
+      elem.cycle = frame.beat_cycle[index/SlotsPerBeat];
+      elem.src = node;
+      elem.dst = dst;
+      elem.part = int'(hdr.part);
+      elem.kind = hdr.kind;
+      elem.charge = elem_charge(hdr);
+      elem.seq = seq;
+      wire_req[node].push_back(elem);
+      index += elem_slots(hdr);
+    end
   endfunction
 
   // -----------------------------------------------------------------------

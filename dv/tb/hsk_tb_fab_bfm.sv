@@ -131,6 +131,7 @@ module hsk_tb_fab_bfm
         w_q[0].w_beats_sent++;
         if (w_beat == w_q[0].len) begin
           w_q[0].w_done = 1;
+          w_q[0].w_last_cycle = env.cycle;
           void'(w_q.pop_front());
           w_beat = 0;
         end else begin
@@ -167,7 +168,8 @@ module hsk_tb_fab_bfm
       end
 
       // W beats follow the AW order, never ahead of their AW
-      if (!w_busy && w_q.size() != 0 && chance(valid_pct)) begin
+      if (!w_busy && w_q.size() != 0 && env.cycle >= w_q[0].accept_cycle + w_q[0].w_hold
+          && chance(valid_pct)) begin
         fab_w_t w;
         w.data = w_q[0].wdata[w_beat];
         w.strb = w_q[0].wstrb[w_beat];

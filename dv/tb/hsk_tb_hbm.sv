@@ -84,6 +84,12 @@ module hsk_tb_hbm
     job.id = aw.id;
     job.resp = RespOkay;
     job.due = due_time();
+    if (env.hbm_slow_wr[Node] > 0) begin
+      env.hbm_slow_wr[Node]--;
+      job.due = env.cycle + env.hbm_slow_cycles[Node];
+      env.note($sformatf("node%0d HBM write at %010h answers in %0d cycles", Node, aw.addr,
+                         env.hbm_slow_cycles[Node]));
+    end
     if (aw.atop != 6'd0) begin
       hbm_w_t w = w_q.pop_front();
       byte unsigned none[longint unsigned];
@@ -259,6 +265,12 @@ module hsk_tb_hbm
         job.resp = RespOkay;
         job.due  = due_time();
         job.beat = 0;
+        if (env.hbm_slow_rd[Node] > 0) begin
+          env.hbm_slow_rd[Node]--;
+          job.due = env.cycle + env.hbm_slow_cycles[Node];
+          env.note($sformatf("node%0d HBM read at %010h answers in %0d cycles", Node,
+                             hbm_req_i.ar.addr, env.hbm_slow_cycles[Node]));
+        end
         r_jobs[int'(job.id)].push_back(job);
       end
       while (aw_q.size() != 0 && w_q.size() >= int'(aw_q[0].len) + 1) execute_write();

@@ -112,6 +112,10 @@ module hsk_tb_mac_rx
           env.log_rx_bad[Node].push_back(frame.bad);
         end
         if (beat.last) env.log_rx_last[Node].push_back(env.cycle + 1);
+        if (beat.last && frame.copy) begin
+          env.copy_end[Node].push_back(env.cycle + 1);
+          env.copy_src[Node].push_back(frame.src);
+        end
         if (frame.targeted && offset == 0) begin
           env.targeted_first.push_back(env.cycle + 1);
           env.targeted_node.push_back(Node);

@@ -77,6 +77,7 @@ module hsk_tb_mac_tx
                     ));
         end
         for (int k = 0; k < count; k++) frame.data.push_back(tx_req_i.t.data[k*8+:8]);
+        frame.beat_cycle.push_back(env.cycle);
         credit -= count;
         in_frame = !tx_req_i.t.last;
         if (tx_req_i.t.last) begin
@@ -88,6 +89,7 @@ module hsk_tb_mac_tx
           credit -= WireOverhead;
           frame.src = Node;
           frame.bad = 0;
+          env.on_wire_tx(Node, frame);
           env.net_tx[Node].push_back(frame);
           env.count_frames_tx[Node]++;
         end

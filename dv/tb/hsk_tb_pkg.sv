@@ -9,6 +9,20 @@ package hsk_tb_pkg;
   localparam int MinFrameBytes = 60;
   localparam int MaxErrorLines = 40;
 
+  // the sequence width can be cut down to make streams wrap within a short test
+`ifndef HSK_TB_SEQW
+`define HSK_TB_SEQW 16
+`endif
+
+  function automatic hsk_cfg_t tb_cfg();
+    hsk_cfg_t cfg = DefaultCfg;
+    cfg.SeqW = `HSK_TB_SEQW;
+    return cfg;
+  endfunction
+
+  localparam hsk_cfg_t TbCfg = tb_cfg();
+  localparam int TbSeqW = `HSK_TB_SEQW;
+
   // node addressing used by every test
   localparam logic [47:PeerW] MacPrefix = 42'h008_1234_5678;
   localparam logic [47:0] FabPeerStride = 48'h0010_0000_0000;
@@ -41,6 +55,30 @@ package hsk_tb_pkg;
     longint unsigned ready_cycle;
     int stall;
     bit targeted;
+    longint unsigned beat_cycle[$];
+    bit copy;
+  endclass
+
+  // one frame seen leaving a MAC: its slot 0 and whether it was a replay
+  class tb_wire_frame;
+    longint unsigned cycle;
+    int dst;
+    fclass_e fclass;
+    int seq;
+    bit replay;
+    ack_kind_e req_ack_kind;
+    int req_ack_seq;
+  endclass
+
+  // one request element seen leaving a MAC for the first time
+  class tb_wire_elem;
+    longint unsigned cycle;
+    int src;
+    int dst;
+    int part;
+    elem_kind_e kind;
+    int charge;
+    int seq;
   endclass
 
   // one fabric transaction with its prediction
@@ -83,6 +121,12 @@ package hsk_tb_pkg;
     bit may_fail;
     bit race;
     bit abandoned;
+
+    // W beats held back until this many cycles after the AW handshake
+    int w_hold;
+    longint unsigned w_last_cycle;
+    // an HBM execution at or after this cycle is an error (0: no limit)
+    longint unsigned no_exec_after;
 
     // HBM execution of a write or atomic: expected strobed bytes and times seen
     byte unsigned exec_bytes[longint unsigned];

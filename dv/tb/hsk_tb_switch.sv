@@ -102,7 +102,28 @@ module hsk_tb_switch
     return int'(mac[PeerW-1:0]);
   endfunction
 
+  function automatic tb_frame copy_frame(tb_frame frame);
+    tb_frame copy = new();
+    copy.data = frame.data;
+    copy.bad  = frame.bad;
+    copy.src  = frame.src;
+    return copy;
+  endfunction
+
   always @(posedge clk_i) begin
+    // late copies of control frames join their output queue when due, behind what waits there
+    for (int i = 0; i < env.late_frames.size(); i++) begin
+      if (env.late_frames[i].ready_cycle <= env.cycle) begin
+        automatic tb_frame late = env.late_frames[i];
+        automatic int dst = destination(late);
+        env.late_frames.delete(i);
+        i--;
+        if (late.ready_cycle < last_ready[dst]) late.ready_cycle = last_ready[dst];
+        last_ready[dst] = late.ready_cycle;
+        env.net_rx[dst].push_back(late);
+      end
+    end
+
     for (int n = 0; n < NumNodes; n++) begin
       while (env.net_tx[n].size() != 0) begin
         automatic tb_frame frame = env.net_tx[n].pop_front();
@@ -111,6 +132,33 @@ module hsk_tb_switch
         if (dst < 0) begin
           env.error($sformatf("switch: frame from node%0d to an unknown MAC", n));
           continue;
+        end
+        if (env.sw_cut[n][dst]) begin
+          env.count_cut++;
+          continue;
+        end
+        if (env.sw_ctrl_drop_next[n][dst] > 0 && unpack_link(slot_of(frame, 0)).fclass == ClassCtrl) begin
+          env.sw_ctrl_drop_next[n][dst]--;
+          env.note($sformatf("switch: control frame from node%0d to node%0d dropped", n, dst));
+          continue;
+        end
+        if (env.sw_hold_req[n][dst] > 0 && unpack_link(slot_of(frame, 0)).fclass == ClassReq) begin
+          env.sw_hold_req[n][dst]--;
+          env.held_frames.push_back(frame);
+          env.note($sformatf("switch: request frame from node%0d to node%0d held", n, dst));
+          continue;
+        end
+        if (env.sw_dup_ctrl[n][dst] > 0 && unpack_link(slot_of(frame, 0)).fclass == ClassCtrl) begin
+          automatic tb_frame copy = copy_frame(frame);
+          env.sw_dup_ctrl[n][dst]--;
+          copy.ready_cycle = env.cycle + env.sw_dup_delay;
+          env.late_frames.push_back(copy);
+        end
+        if (per_mille(env.sw_dup_req[n][dst]) && unpack_link(slot_of(frame, 0)).fclass == ClassReq) begin
+          automatic tb_frame copy = copy_frame(frame);
+          copy.copy = 1;
+          copy.ready_cycle = env.cycle + env.sw_latency + $urandom_range(env.sw_dup_delay, 0);
+          env.late_frames.push_back(copy);
         end
         if (per_mille(env.sw_drop)) begin
           env.count_frames_dropped++;

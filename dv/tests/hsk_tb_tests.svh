@@ -561,6 +561,8 @@
 
   `include "hsk_tb_tests_link.svh"
   `include "hsk_tb_tests_access.svh"
+  `include "hsk_tb_tests_targets.svh"
+  `include "hsk_tb_tests_review.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -633,6 +635,22 @@
       "acl_deny": test_acl_deny();
       "tag_cap": test_tag_cap();
       "slow_partition": test_slow_partition();
+      "shaping": test_shaping();
+      "loaded_latency": test_loaded_latency();
+      "throughput": test_throughput();
+      "e2e_late_read": test_e2e_late_read();
+      "e2e_write_wlast": test_e2e_write_wlast();
+      "peer_reset_old_responses": test_peer_reset_old_responses();
+      "restart_lost_reads": test_restart_lost_reads();
+      "peer_never_up": test_peer_never_up();
+      "busy_not_down": test_busy_not_down();
+      "lost_session_answer": test_lost_session_answer();
+      "restart_count_wrap": test_restart_count_wrap();
+      "restart_burst": test_restart_burst();
+      "stale_ack": test_stale_ack();
+      "busy_behind_gap": test_busy_behind_gap();
+      "back_to_back": test_back_to_back();
+      "ack_sent_cycle": test_ack_sent_cycle();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
