@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second review of the plan added the cases marked SR. Each row gives the failing
 case, its severity, the fix now in the design or the specification, and the test or run that covers
-it. "Not yet covered" means that no test or run exercises the case yet; such rows are open work and
-stand in the README's known issues.
+it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -22,27 +21,27 @@ stand in the README's known issues.
      - high
      - Per-partition caps in each tag pool. The specification tells the fabric to keep each partition
        within its caps.
-     - not yet covered
+     - ``tag_cap`` and ``slow_partition`` (top level)
    * - DR-02
      - An AtomicSwap given only a read tag has nowhere to keep its operands and never gets a B.
      - high
      - A data-returning atomic takes a write tag (operands, B, write order) and a read tag (return
        data); complete returns both R and B.
-     - not yet covered
+     - ``atomics``, ``atomic_order`` and ``atomic_race`` (top level), ``complete_atomics`` (unit)
    * - DR-03
      - A tag's deadline passes while its response frame is still arriving. The tag is reused and the
        old frame's acceptance completes the new request with old data.
      - high
      - Tag, generation and responder are matched at the header and again at frame acceptance; a
        mismatch is dropped.
-     - not yet covered
+     - ``e2e_late_read`` (top level), ``complete_deadline`` (unit)
    * - DR-04
      - With two whole-frame landing banks, an atomic waiting for an earlier B holds a bank, the next
        frame gets BUSY, and gap NAKs for the frames behind it start the replay at once.
      - medium
      - Landing buffer allocated by line and freed per W beat; writes release in order per source
        only; after BUSY(k) no gap NAK on that stream until frame k arrives again.
-     - not yet covered
+     - ``busy_behind_gap`` (top level), ``rx_flood_5`` (unit), ``gbn_busy`` model
    * - DR-05
      - 64-byte reads need an HBM write and a tx read of the same one-port response buffer per
        response, capping responses near 133 Gb/s; 32-byte writes hit the same limit in the write-data
@@ -50,77 +49,77 @@ stand in the README's known issues.
      - medium
      - Both buffers are built of slot-wide macros, so the producer and tx each move a line a cycle;
        tx has priority.
-     - not yet covered
+     - ``throughput`` (top level)
    * - DR-06
      - An early read completes and its response leaves before its frame is discarded; the replay
        executes it again and a reused tag receives the first copy.
      - high
      - Responses become visible to tx only after their frame is accepted; the generation advances on
        every tag free.
-     - not yet covered
+     - ``early_read_discard`` (top level), ``target_restart`` (unit)
    * - DR-07
      - A window is revoked and the memory given to another partition while a write checked under the
        old table waits at HBM behind an atomic; it then overwrites the new owner's data.
      - high
      - Every checked access carries its table epoch; a commit reads back done only when the old
        epoch has nothing in flight, and software waits for done before reusing memory.
-     - not yet covered
+     - ``guard_revoke`` and ``guard_revoke_rw`` (top level)
    * - DR-08
      - A tag times out before WLAST, or while still queued, or four times in a row so that the 2-bit
        generation wraps onto a request still alive at a peer.
      - high
      - The deadline starts at grant; a timed-out generation is stale and never reallocated until its
        late response or a session restart; responses also match on the responding peer.
-     - not yet covered
+     - ``e2e_write_wlast`` and ``e2e_late_read`` (top level), ``complete_deadline_burst`` (unit)
    * - DR-09
      - A node resets and restarts its streams at sequence 0; its peer drops frames 0 to 4 as
        duplicates, losing writes and reordering later ones.
      - high
      - Sessions: a new incarnation per boot, session and echo in every frame, a newer session
        restarts both directions, stale frames are dropped, nothing sequenced is sent before the echo.
-     - not yet covered
+     - ``reset_mid`` and ``reset_mid_rw`` (top level), ``gbn_busy`` model
    * - DR-10
      - A BUSY discard returns the reservations of reads that already issued, so two reads later share
        one response unit.
      - high
      - A discard returns at once only the reservations of elements that never issued; an issued read
        returns its own when its drained data is dropped.
-     - not yet covered
+     - ``target_random_1`` to ``target_random_3`` (unit, counters idle at the end)
    * - DR-11
      - A write header in a frame's last beat, or a write queued behind 28 reads, reaches AWVALID 6 to
        26 cycles after good FCS against a 4-cycle target.
      - high
      - The guard RAM read starts in the CRC cycle; writes travel in their own element queue and skip
        the hazard stage, overtaking queued reads.
-     - not yet covered
+     - ``latency`` (top level)
    * - DR-12
      - Charging only element bytes leaves 56 bytes of framing per frame unpaid, so partitions get
        93.6% of their rate, and DRR rounds of small reads take about 2,800 cycles.
      - high
      - Each request and response element is charged a framing allowance, and DRR counts the same
        cost (the allowance was raised again by SR-05).
-     - not yet covered
+     - ``shaping`` (top level)
    * - DR-13
      - Frame A's writes drain for 8 cycles, B's write waits behind them, and frame C finds no free
        landing bank: BUSY in fault-free line-rate traffic.
      - high
      - Line-allocated landing buffer of 128 lines in two banks, freed per drained beat and counted in
        the reservation.
-     - not yet covered
+     - ``rx_flood_5`` (unit), ``throughput`` (top level)
    * - DR-14
      - 224-byte reads need every R beat from both halves of the read-data buffer while rx writes
        three or four of its macros a beat; an all-or-nothing read reaches 90% of the R rate.
      - high
      - complete reads each macro on its own for the lanes a beat needs and gathers a beat over up to
        two cycles, with two beats in assembly.
-     - not yet covered
+     - ``complete_full_rate`` and ``complete_rate`` (unit)
    * - DR-15
      - One partition granted on consecutive cycles needs compare, 64-way pick, subtract and refill
        with saturation in one cycle, about 4.1 ns against 3.0 ns.
      - medium
      - Both bucket candidates are computed before the pick and queue heads with their costs sit in
        flops; failing that, a partition is granted at most every other cycle.
-     - not yet covered
+     - ``make synth`` (timing of the grant loop)
    * - SR-01
      - A peer resets before this node marks it down. This node's target still holds responses to the
        peer's old requests and sends them in the new session, where they match the reused tag and
@@ -128,14 +127,14 @@ stand in the README's known issues.
      - high
      - At every session restart with a peer (newer peer session, peer down, restart command) the
        target marks every response for that peer, queued or still at HBM, to be drained and dropped.
-     - not yet covered
+     - ``peer_reset_old_responses`` (top level)
    * - SR-02
      - Reads lost with a restarted session time out after the restart; their generations are marked
        stale and nothing clears the mark, so the read tags are lost one by one until reads stop.
      - high
      - Each granted tag records whether its peer's session restarted since the grant; at the deadline
        such a tag is freed without a stale mark (old-session responses are dropped, SR-01).
-     - not yet covered
+     - ``restart_lost_reads`` (top level)
    * - SR-03
      - A request to a peer that never comes into session is never granted, so its deadline never
        starts and no stream timer runs; it holds its tag and blocks its AXI ID forever.
@@ -143,7 +142,7 @@ stand in the README's known issues.
      - Session control frames that go unanswered count against the retry limit; the peer is then
        marked down, and waiting requests to it complete with SLVERR. Control frames continue, so a
        returning peer is found.
-     - not yet covered
+     - ``peer_never_up`` (top level), tx unit tests
    * - SR-04
      - A target whose response units stay nearly full keeps refusing one source's 32-read frame while
        smaller frames take each freed unit; the source's timer expires without progress until it
@@ -152,14 +151,14 @@ stand in the README's known issues.
      - A received BUSY counts as progress and clears the expiry count. The target holds freed
        resources for the longest-refused source until its frame fits, and drops that claim when the
        source restarts or stops replaying.
-     - not yet covered
+     - ``busy_not_down`` (top level); the target-side claim on freed resources is not built
    * - SR-05
      - In a 64-node pod few acknowledgements can piggyback, so acknowledgement control frames add
        about 29 bytes a cycle of unpaid load and partitions get 70 to 75% of their rate.
      - high
      - The allowance per charged element is 140 bytes (56 of framing and an 84-byte acknowledgement
        frame) in the charge, the DRR cost, the quanta, the specification and the reference model.
-     - not yet covered
+     - ``shaping`` (top level)
    * - SR-06
      - Writes from one initiator to different HBM channels under one AXI ID can take effect out of
        send order unless the HBM network orders write observation.
@@ -167,3 +166,52 @@ stand in the README's known issues.
      - The interface specification requires ordered write observation of the HBM network at this
        port, which is what keeps one source's writes in send order.
      - specification only; no test can show a network's ordering from the block's ports
+   * - PM-01
+     - A restarted node whose peer has nothing to send never sees its new session echoed, because the
+       peer answers only the first frame of a newer session and that answer can be lost.
+     - high
+     - The link header has an ask bit, set while the sender's session is not up, and every such frame
+       is answered (rate-limited per peer).
+     - ``gbn_busy`` model, ``lost_session_answer`` (top level)
+   * - PM-02
+     - A restart count that wraps from 15 to 0 makes a newer session look older when the 20-bit
+       session is compared as one serial number, so the peer drops every frame.
+     - high
+     - Incarnation and restart count are compared apart; a session that differs and is not older is
+       newer.
+     - ``gbn_busy`` model, ``restart_count_wrap`` (top level)
+   * - PM-03
+     - Four quick restarts bring a 2-bit restart count back to the value of a frame still in flight,
+       which is then accepted into the new stream.
+     - medium
+     - At most 7 restart commands for one peer without the session coming up in between (4-bit
+       count), stated in the specification.
+     - ``gbn_busy`` model, ``restart_burst`` (top level)
+   * - PM-04
+     - A duplicated control frame carries an old ACK that frees frames the receiver never got.
+     - high
+     - An acknowledgement is taken only inside the window of outstanding frames.
+     - ``gbn_busy`` model, ``hsk_tx_replay`` proof, ``stale_ack`` (top level)
+   * - PM-05
+     - A gap NAK for frames already in flight behind BUSY(k) cuts the backoff short.
+     - medium
+     - No gap NAK on a stream after BUSY(k) until frame k arrives again.
+     - ``gbn_busy`` model, ``hsk_rx_stream_ack`` proof, ``busy_behind_gap`` (top level)
+   * - PM-06
+     - Two back-to-back frames from one source: the second reads the expected sequence before the
+       first one's update and is dropped as a gap.
+     - high
+     - The header check bypasses the decision written in the same cycle; a frame is decided at most
+       one cycle after the next frame's header read.
+     - ``rx_pipeline`` model, ``back_to_back`` (top level)
+   * - PM-07
+     - tx samples the acknowledgement state in the cycle a duplicate is decided, and the news is lost.
+     - medium
+     - News decided in the cycle of ``ack_sent`` stays pending.
+     - ``rx_pipeline`` model, ``ack_sent_cycle`` (top level)
+   * - PM-08
+     - A frame is built to a peer that restarts twice while it is open; the replay control frees the
+       wrong number of lines and a line in use is freed.
+     - high
+     - A stale frame being built no longer counts against the new session's frames.
+     - ``hsk_tx_replay`` proof (``pointers``, ``lines``)
