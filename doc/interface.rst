@@ -365,6 +365,14 @@ The HBM network must provide ordered write observation for writes of one ID (the
 Ordered_Write_Observation property): the block relies on it for writes from one initiator to take
 effect in send order.
 
+The HBM network is not reset with the block, so after a reset it may still return R beats and B
+responses to requests issued before it. The block takes every R beat and B whose ID has nothing
+outstanding and drops it, with no other effect. That covers a read ID whose unit has no read in
+flight, a write ID whose source has no write awaiting its B, an atomic ID whose source has no atomic
+awaiting that response, an R beat with a write ID and a B with a read ID. The block cannot tell such
+an answer from the answer to a new request that reuses its ID. Software must therefore not set
+``CTRL.LINK_EN`` after a reset until HBM has answered every request the block issued before it.
+
 Guard
 -----
 

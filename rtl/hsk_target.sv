@@ -116,6 +116,7 @@ module hsk_target
   logic [RspUnitW-1:0] atomic_alloc_unit;
   logic [SlotIdxW-1:0] atomic_alloc_first;
   logic [SlotIdxW-1:0] atomic_alloc_last;
+  logic [MaxPeers-1:0] atomic_r_wait;
   logic atomic_r_done;
   logic [PeerW-1:0] atomic_r_src;
   logic [1:0] atomic_r_status;
@@ -316,6 +317,7 @@ module hsk_target
       .atomic_alloc_unit_i (atomic_alloc_unit),
       .atomic_alloc_first_i(atomic_alloc_first),
       .atomic_alloc_last_i (atomic_alloc_last),
+      .atomic_r_wait_i     (atomic_r_wait),
       .atomic_r_done_o     (atomic_r_done),
       .atomic_r_src_o      (atomic_r_src),
       .atomic_r_status_o   (atomic_r_status),
@@ -370,6 +372,7 @@ module hsk_target
       .atomic_alloc_unit_o (atomic_alloc_unit),
       .atomic_alloc_first_o(atomic_alloc_first),
       .atomic_alloc_last_o (atomic_alloc_last),
+      .atomic_r_wait_o     (atomic_r_wait),
       .atomic_r_done_i     (atomic_r_done),
       .atomic_r_src_i      (atomic_r_src),
       .atomic_r_status_i   (atomic_r_status),

@@ -53,6 +53,7 @@ module hsk_target_rd
     input  logic     [     RspUnitW-1:0]                  atomic_alloc_unit_i,
     input  logic     [     SlotIdxW-1:0]                  atomic_alloc_first_i,
     input  logic     [     SlotIdxW-1:0]                  atomic_alloc_last_i,
+    input  logic     [     MaxPeers-1:0]                  atomic_r_wait_i,
     output logic                                          atomic_r_done_o,
     output logic     [        PeerW-1:0]                  atomic_r_src_o,
     output logic     [              1:0]                  atomic_r_status_o,
@@ -114,6 +115,7 @@ module hsk_target_rd
   logic r_head_pop;
   logic r_is_read;
   logic r_is_atomic;
+  logic r_known;
   logic [RspUnitW-1:0] r_unit;
   logic r_line;
   logic [SlotsPerBlock-1:0] r_lanes;
@@ -295,9 +297,15 @@ module hsk_target_rd
     end
   end
   assign r_status = (unit_status_q[r_unit] != RespOkay) ? unit_status_q[r_unit] : r_head.resp;
-  assign r_write = r_head_valid && (r_is_read || r_is_atomic) && ((rsb_rd_valid_i & r_lanes) == '0) &&
+
+  // Stray beats
+  // HBM is not reset with us, so after a reset it may still answer reads issued before it. A beat
+  // whose ID has nothing outstanding is taken and thrown away.
+  assign r_known = r_is_read ? unit_busy_q[r_unit] :
+      (r_is_atomic && atomic_r_wait_i[r_head.id[PeerW-1:0]]);
+  assign r_write = r_head_valid && r_known && ((rsb_rd_valid_i & r_lanes) == '0) &&
       (!(r_head.last && r_is_read) || !done_valid_q || done_ready_i);
-  assign r_head_pop = r_write || (r_head_valid && !r_is_read && !r_is_atomic);
+  assign r_head_pop = r_write || (r_head_valid && !r_known);
 
   // The completion of a read is registered before it goes to the response manager.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -400,15 +408,16 @@ module hsk_target_rd
       ar_o
   ));
 
-  a_r_unit_busy :
+  a_r_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_head_valid && r_is_read |-> unit_busy_q[r_unit])
-  else $error("hsk_target_rd: R beat for a unit with no read outstanding");
+      r_write |-> (r_is_read && unit_busy_q[r_unit]) ||
+                  (r_is_atomic && atomic_r_wait_i[r_head.id[PeerW-1:0]]))
+  else $error("hsk_target_rd: R beat written for an ID with nothing outstanding");
 
-  a_r_no_write_id :
+  a_r_stray_no_effect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_head_valid |-> (r_is_read || r_is_atomic))
-  else $error("hsk_target_rd: R beat with a write ID");
+      r_head_pop && !r_known |-> !r_write && !atomic_r_done_o)
+  else $error("hsk_target_rd: stray R beat took effect");
 
   a_issue_unit_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_issue |-> !unit_busy_q[alloc_unit_i])

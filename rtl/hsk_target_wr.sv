@@ -60,6 +60,7 @@ module hsk_target_wr
     output logic         [   RspUnitW-1:0]                  atomic_alloc_unit_o,
     output logic         [   SlotIdxW-1:0]                  atomic_alloc_first_o,
     output logic         [   SlotIdxW-1:0]                  atomic_alloc_last_o,
+    output logic         [   MaxPeers-1:0]                  atomic_r_wait_o,
     input  logic                                            atomic_r_done_i,
     input  logic         [      PeerW-1:0]                  atomic_r_src_i,
     input  logic         [            1:0]                  atomic_r_status_i,
@@ -180,6 +181,10 @@ module hsk_target_wr
   logic b_head_pop;
   logic [$clog2(BDepth+1)-1:0] b_count;
   logic b_is_write;
+  logic b_is_atomic;
+  logic b_known;
+  logic b_write_wait;
+  logic b_atomic_take;
   logic [PeerW-1:0] b_src;
   logic [HazIdxW-1:0] b_hazard;
   logic done_free;
@@ -291,7 +296,9 @@ module hsk_target_wr
   always_comb begin
     alloc_o = '0;
     alloc_o.info.peer = pick.src;
-    alloc_o.info.kind = pick_atomic ? ElemAtRsp : ElemWrRsp;
+    // An AtomicStore is answered as a write. Response headers do not echo AWATOP, so the receiver
+    // could not tell an atomic response without data from one with data.
+    alloc_o.info.kind = pick_data_atomic ? ElemAtRsp : ElemWrRsp;
     alloc_o.info.part = pick.part;
     alloc_o.info.wtag = pick.wtag;
     alloc_o.info.wgen = pick.wgen;
@@ -319,6 +326,7 @@ module hsk_target_wr
   assign atomic_alloc_first_o = pick.first_byte[ByteIdxW-1-:SlotIdxW];
   assign atomic_alloc_last_o = pick.last_byte[ByteIdxW-1-:SlotIdxW];
   assign atomic_unit_o = atomic_unit_q;
+  assign atomic_r_wait_o = atomic_out_q & atomic_data_q & ~atomic_r_q;
 
   // Queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -367,8 +375,8 @@ module hsk_target_wr
           aw_q.size <= 3'd7;
         end
         aw_q.burst <= BurstIncr;
-        aw_q.atop <= pick_atomic ? pick.atop : 6'b0;
-        aw_q.user <= {pick.src, pick.part};
+        aw_q.atop  <= pick_atomic ? pick.atop : 6'b0;
+        aw_q.user  <= {pick.src, pick.part};
       end
     end
   end
@@ -463,11 +471,20 @@ module hsk_target_wr
   );
 
   assign b_is_write = (b_head.id[HbmIdW-1-:2] == 2'b00);
+  assign b_is_atomic = (b_head.id[HbmIdW-1-:2] == 2'b01);
   assign b_src = b_head.id[PeerW-1:0];
   assign b_hazard = src_head_q[b_src];
   assign done_free = !done_valid_q || done_ready_i;
-  assign b_write_done = b_head_valid && b_is_write && done_free;
-  assign b_head_pop = b_write_done || (b_head_valid && !b_is_write);
+
+  // Stray B
+  // After a reset HBM may still answer writes issued before it. A B whose ID has nothing
+  // outstanding, a read ID included, is taken and thrown away.
+  assign b_known = b_is_write ? (outstanding_q[b_src] != '0) :
+      (b_is_atomic && atomic_out_q[b_src] && !atomic_b_q[b_src]);
+  assign b_write_wait = b_head_valid && b_is_write && b_known;
+  assign b_write_done = b_write_wait && done_free;
+  assign b_atomic_take = b_head_valid && b_is_atomic && b_known;
+  assign b_head_pop = b_write_done || b_atomic_take || (b_head_valid && !b_known);
 
   // Atomic completion
   // Both the B and, for a data-returning atomic, the R must be in before its response is posted.
@@ -485,7 +502,7 @@ module hsk_target_wr
     end
   end
 
-  assign atomic_done_fire = atomic_any_complete && !(b_head_valid && b_is_write) && done_free;
+  assign atomic_done_fire = atomic_any_complete && !b_write_wait && done_free;
 
   // The completion is registered before it goes to the response manager.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -573,7 +590,7 @@ module hsk_target_wr
         atomic_hazard_q[pick.src] <= pick_hazard;
         if (pick_data_atomic) atomic_unit_q[pick.src] <= ralloc_unit_i;
       end
-      if (b_head_pop && !b_is_write) begin
+      if (b_atomic_take) begin
         atomic_b_q[b_src] <= 1'b1;
         if (b_head.resp != RespOkay) atomic_status_q[b_src] <= b_head.resp;
       end
@@ -620,15 +637,20 @@ module hsk_target_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> w_push_ready)
   else $error("hsk_target_wr: W buffer overflow");
 
-  a_b_known :
+  a_b_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_head_valid && b_is_write |-> outstanding_q[b_src] != '0)
-  else $error("hsk_target_wr: B with no write outstanding for its source");
+      b_write_done |-> b_is_write && outstanding_q[b_src] != '0)
+  else $error("hsk_target_wr: B taken for a source with no write outstanding");
 
   a_b_atomic_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_head_valid && !b_is_write |-> atomic_out_q[b_src] && !atomic_b_q[b_src])
-  else $error("hsk_target_wr: B with no atomic outstanding for its source");
+      b_atomic_take |-> atomic_out_q[b_src] && !atomic_b_q[b_src])
+  else $error("hsk_target_wr: B taken for a source with no atomic outstanding");
+
+  a_b_stray_no_effect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_head_valid && !b_known |-> b_head_pop && !b_write_done && !b_atomic_take)
+  else $error("hsk_target_wr: stray B took effect");
 
   a_alloc_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -117,7 +117,9 @@ queue. What a released element needs depends on the case:
      - AW with ID {01, source} and AWATOP, later writes of the source wait for its B
 
 Every HBM write is INCR, size 7, aligned to its first 128-byte line, one beat per touched line, with
-strobes from the landing line. The atomic's operand size is carried by its strobes only. A release
+strobes from the landing line. An atomic is a single beat at its own address (block and first byte)
+with the fabric's AWSIZE, so an AtomicCompare keeps the half its address names. Its data never
+leaves one 32-byte slot, so the W beat is the landing line that holds it. A release
 pushes a job with the landing lines into a four-entry queue. The drain reads one line a cycle while
 the three-beat W buffer has room for it, and a granted read frees the line in rx.
 
@@ -126,6 +128,11 @@ side keeps, per source, a list of the hazard entries of its released writes, and
 head of that list. An atomic has one B of its own, and a data-returning atomic also an R; it posts
 its completion when both have arrived. With only one atomic outstanding per source the atomic's ID
 needs no list.
+
+An AtomicStore is answered with a write response element (kind 5), not an atomic response. The
+response header does not echo AWATOP, so rx on the initiator could not tell an atomic response
+without data from one with data, and it reads an OKAY atomic response as one that carries data.
+Complete at the initiator takes either kind for an AtomicStore, because it records it as a write.
 
 The hazard table has 64 entries in flops (``Cfg.NumHazardEntries``). An entry is inserted when rx
 pushes a write or atomic, so a write whose frame has not ended already blocks overlapping reads, and
@@ -212,6 +219,23 @@ Every element carries the guard epoch it was checked under. The target counts el
 from the push until HBM has answered them, or until they are dropped or refused, and
 ``epoch_busy_o`` shows which counts are not zero. Parked and queued reads therefore count as in
 flight, and so do writes still waiting for their frame end.
+
+Reset and stray answers
+^^^^^^^^^^^^^^^^^^^^^^^
+
+HBM is not reset with us, so after a reset it can still return R beats and B responses to requests
+issued before it. We take every such answer whose ID has nothing outstanding and drop it. An R beat
+counts as known when its read unit is busy, or when it carries an atomic ID and that source's atomic
+still waits for its R. A B counts as known when its source has a write outstanding, or when it
+carries an atomic ID and that source's atomic still waits for its B. Anything else, including an R
+with a write ID and a B with a read ID, is popped from its buffer without touching the response
+data buffer, the hazard table, the epoch counts or the completions.
+
+For example, an R with ID {1, 0x5A} offered in the first cycle after reset is taken one cycle later,
+because RREADY is held low until the first edge after reset, and it is dropped since unit 0x5A is
+idle. A late answer to an ID that has been issued again since the reset would be taken as the new
+request's answer, which is why the link must stay disabled until HBM has answered everything from
+before the reset.
 
 Sizes and timing
 ^^^^^^^^^^^^^^^^
@@ -317,6 +341,8 @@ landing lines.
      - session restarts of random sources between frames
    * - ``target_reset``
      - reset in mid-traffic, with a frame starting in the first cycle after it
+   * - ``target_reset_stray``
+     - reset in mid-traffic while HBM, which is not reset, still answers the R and B it holds
    * - ``target_clean``
      - no discards, refusals or backpressure
    * - ``target_rinit``
@@ -324,7 +350,9 @@ landing lines.
    * - ``target_rate_reads``, ``target_rate_writes``
      - single-slot reads only, or writes only, pushed back to back without stalls, to measure rates
 
-All eleven pass in the simulator, each in under ten seconds, and also pass when the testbench is
-built with Verilator. Run there with line coverage, they reach every line and every branch point of
-the target's RTL. A further sweep of 40 seeds over these settings passed as well. The guard has
+All twelve pass in the simulator, each in under ten seconds. The first eleven also passed when the
+testbench was built with Verilator, before atomics went to HBM at their own size and before stray
+answers were dropped. Run there with line coverage, they reached every line and every branch point
+of the target's RTL at that time, and a further sweep of 40 seeds over these settings passed as
+well. The Verilator runs have not been repeated since. The guard has
 no unit testbench in the project and is covered by the top-level tests.

@@ -31,6 +31,7 @@ module tb_target;
   bit small_only = 0;
   int unsigned num_sources = 4;
   int reset_at = -1;
+  bit hbm_stray = 0;
   bit debug = 0;
 
   logic clk = 1'b0;
@@ -212,6 +213,12 @@ module tb_target;
 
   function automatic bit returns_data(elem_t e);
     return (e.kind == ReqRead) || ((e.kind == ReqAtomic) && (e.atop[5:4] != AtopStore));
+  endfunction
+
+  // an AtomicStore is answered with a write response
+  function automatic elem_kind_e response_kind(elem_t e);
+    if (e.kind == ReqRead) return ElemRdRsp;
+    return returns_data(e) ? ElemAtRsp : ElemWrRsp;
   endfunction
 
   // the block as the element will see it: memory plus the earlier elements of its frame
@@ -437,13 +444,18 @@ module tb_target;
             addr = longint'(e.block) * BlockBytes + i;
             if (e.mask[i]) model_mem[addr] = apply_byte(e.atop, model_byte(addr), e.data[i]);
           end
-          ak = access_key(
-              e.src,
-              e.part,
-              longint'(e.block) * BlockBytes + (e.first_byte / StrbW) * StrbW,
-              (e.last_byte / StrbW) - (e.first_byte / StrbW),
-              (e.kind == ReqAtomic) ? int'(e.atop) : 0
-          );
+          if (e.kind == ReqAtomic) begin
+            ak = access_key(e.src, e.part, longint'(e.block) * BlockBytes + e.first_byte, 0,
+                            int'(e.atop));
+          end else begin
+            ak = access_key(
+                e.src,
+                e.part,
+                longint'(e.block) * BlockBytes + (e.first_byte / StrbW) * StrbW,
+                (e.last_byte / StrbW) - (e.first_byte / StrbW),
+                0
+            );
+          end
           if (expect_aw.exists(ak)) expect_aw[ak]++;
           else expect_aw[ak] = 1;
           access_epochs[{"W", ak}].push_back(e.epoch);
@@ -455,7 +467,7 @@ module tb_target;
           if (expect_fault.exists(fk)) expect_fault[fk]++;
           else expect_fault[fk] = 1;
         end
-        rkind = (e.kind == ReqRead) ? ElemRdRsp : ((e.kind == ReqWrite) ? ElemWrRsp : ElemAtRsp);
+        rkind = response_kind(e);
         expected[rsp_key(rkind, e.src, e.wtag, e.wgen, e.rtag, e.rgen)] = e;
         responses_expected++;
       end else begin
@@ -626,14 +638,24 @@ module tb_target;
     data_atomic = (aw.atop != 0) && (aw.atop[5:4] != AtopStore);
     for (int beat = 0; beat <= int'(aw.len); beat++) begin
       hbm_w_t w;
+      logic [StrbW-1:0] lanes;
       w = w_queue.pop_front();
       if (w.last != (beat == int'(aw.len))) begin
         $error("tb: HBM W last flag wrong on beat %0d of id %0h", beat, aw.id);
         errors++;
       end
       for (int b = 0; b < StrbW; b++) begin
+        lanes[b] = (aw.atop == 0) ||
+            ((longint'(b) >= (aw.addr % StrbW)) && (longint'(b) < (aw.addr % StrbW) + (1 << aw.size)));
+      end
+      if ((w.strb & ~lanes) != '0) begin
+        $error("tb: HBM W strobes %0h outside the atomic at %0h size %0d", w.strb, aw.addr,
+               aw.size);
+        errors++;
+      end
+      for (int b = 0; b < StrbW; b++) begin
         longint addr;
-        addr = aw.addr + beat * StrbW + b;
+        addr = (aw.addr / StrbW) * StrbW + beat * StrbW + b;
         old_line[beat*StrbW+b] = hbm_byte(addr);
         if (w.strb[b]) hbm_mem[addr] = apply_byte(aw.atop, hbm_byte(addr), w.data[8*b+:8]);
       end
@@ -643,7 +665,7 @@ module tb_target;
     if (data_atomic) begin
       rburst_t rb;
       rb.id = int'(aw.id);
-      rb.addr = aw.addr;
+      rb.addr = (aw.addr / StrbW) * StrbW;
       rb.beats = int'(aw.len) + 1;
       rb.sent = 0;
       rb.due = cycle + $urandom_range(hbm_max_lat, hbm_min_lat);
@@ -697,8 +719,10 @@ module tb_target;
         string   k;
         hbm_aw_t aw;
         aw = hbm_req.aw;
-        if (aw.id[HbmIdW-1] || aw.size != 3'd7 || aw.burst != BurstIncr || aw.len > 1 ||
-            aw.addr[6:0] != 0) begin
+        // atomics are one beat at their own address and size, writes whole lines
+        if (aw.id[HbmIdW-1] || aw.burst != BurstIncr || ((aw.atop == 0) ?
+            (aw.size != 3'd7 || aw.len > 1 || aw.addr[6:0] != 0) :
+            (aw.size > 3'd5 || aw.len != 0 || (aw.addr & ((1 << aw.size) - 1)) != 0))) begin
           $error("tb: bad HBM AW id %0h addr %0h len %0d", aw.id, aw.addr, aw.len);
           errors++;
         end
@@ -828,6 +852,10 @@ module tb_target;
           e = expected[k];
           expected.delete(k);
           responses_seen++;
+          if (rsp.kind != response_kind(e)) begin
+            $error("tb: response %s kind %0d, expected %0d", k, rsp.kind, response_kind(e));
+            errors++;
+          end
           release_outstanding(e);
           if (int'(rsp.part) != e.part || int'(rsp.first_byte) != e.first_byte ||
               int'(rsp.last_byte) != e.last_byte || rsp.status != e.expect_status) begin
@@ -961,7 +989,11 @@ module tb_target;
 
   // rx, tx and HBM are reset with the target, so everything in flight is forgotten and the model
   // takes the memory as HBM holds it. The next frame starts in the first cycle after reset.
+  // With HBM_STRAY, HBM is not reset: it answers its R and B from before the reset as soon as it
+  // can, and the next frame waits until they have been taken, because a stray answer to an ID
+  // issued again after the reset cannot be told apart from the real one.
   int resets_done = 0;
+  int stray_beats = 0;
 
   task automatic mid_reset();
     #(Skew);
@@ -983,8 +1015,17 @@ module tb_target;
     release_pending = -1;
     for (int l = 0; l < LandLines; l++) land_busy[l] = 1'b0;
     land_free_count = LandLines;
-    r_inflight.delete();
-    b_queue.delete();
+    if (hbm_stray) begin
+      foreach (r_inflight[i]) begin
+        r_inflight[i].due = cycle;
+        stray_beats += r_inflight[i].beats - r_inflight[i].sent;
+      end
+      foreach (b_queue[i]) b_queue[i].due = cycle;
+      stray_beats += b_queue.size();
+    end else begin
+      r_inflight.delete();
+      b_queue.delete();
+    end
     aw_queue.delete();
     w_queue.delete();
     r_presenting = 0;
@@ -1123,6 +1164,7 @@ module tb_target;
     void'($value$plusargs("RESTART_PCT=%d", restart_pct));
     void'($value$plusargs("SOURCES=%d", num_sources));
     void'($value$plusargs("RESET_AT=%d", reset_at));
+    hbm_stray = $test$plusargs("HBM_STRAY");
     void'($value$plusargs("READ_PCT=%d", read_pct));
     void'($value$plusargs("ATOMIC_PCT=%d", atomic_pct));
     void'($value$plusargs("GAP_PCT=%d", gap_pct));
@@ -1161,7 +1203,21 @@ module tb_target;
         restart_source($urandom_range(num_sources - 1));
       end
       if (f % 64 == 63) epoch_now = (epoch_now + 1) % 4;
-      if (f == reset_at) mid_reset();
+      if (f == reset_at) begin
+        mid_reset();
+        if (hbm_stray) begin
+          wait_cycles = 0;
+          while ((r_inflight.size() != 0 || b_queue.size() != 0) && wait_cycles < 2000) begin
+            @(posedge clk);
+            wait_cycles++;
+          end
+          if (r_inflight.size() != 0 || b_queue.size() != 0) begin
+            $error("tb: stray HBM answers not taken after reset");
+            errors++;
+          end
+          $display("tb_target: %0d stray R beats and B taken after reset", stray_beats);
+        end
+      end
     end
     gen_done = 1;
     traffic_on = 0;
