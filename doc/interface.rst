@@ -279,7 +279,9 @@ slots that follow a header are:
 
 For an atomic, first_byte is the low byte of its AWADDR and last_byte the last byte of its outbound
 data, aligned to AWSIZE. An AtomicCompare whose AWADDR names the upper half of its outbound data
-therefore has a first_byte inside the data. The outbound data never leaves one slot.
+therefore has a first_byte inside the data. The outbound data never leaves one slot, and the
+atomic's byte mask covers all of it. An AtomicStore is answered with a write response; the other
+atomics are answered with an atomic response.
 
 A data slot carries a whole 32-byte block slot. Responses echo the partition, tags, generations,
 first byte and last byte of their request; their block field is zero. For example, a 64-byte write at block offset 0x30

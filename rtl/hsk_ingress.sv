@@ -473,6 +473,12 @@ module hsk_ingress
   assign fault_o = fault_q;
 
   // W channel and write-data buffer
+  // An atomic's W beat carries its whole outbound data, which for an AtomicCompare that names the
+  // upper half starts below AWADDR, so its lanes start at the window aligned to AWSIZE.
+  logic [ByteIdxW-1:0] w_addr;
+  assign w_addr = (cur.atop != '0) ?
+      cur.addr[ByteIdxW-1:0] & ~ByteIdxW'((9'd1 << cur.size) - 9'd1) : cur.addr[ByteIdxW-1:0];
+
   hsk_ingress_wdata u_wdata (
       .clk_i,
       .rst_ni,
@@ -487,7 +493,7 @@ module hsk_ingress
       .info_ready_o     (info_ready),
       .info_wtag_i      (wtag),
       .info_drop_i      (!cur_sent),
-      .info_addr_i      (cur.addr[ByteIdxW-1:0]),
+      .info_addr_i      (w_addr),
       .info_len_i       (cur.len),
       .info_size_i      (cur.size),
       .info_wrap_i      ((cur.burst == BurstWrap) && (cur.atop == '0)),

@@ -260,7 +260,9 @@ class tb_env;
       return;
     end
     if ((lo >> 8) != (hi >> 8) || (t.burst == BurstFixed && t.len != 0)
-        || (t.kind == KindAtomic && (t.size > 5 || t.len != 0 || (t.addr % (1 << t.size)) != 0))) begin
+        || (t.kind == KindAtomic && (t.size > 5 || t.len != 0
+            || (t.atop == AtopCompare && t.size == 0)
+            || (t.addr % ((t.atop == AtopCompare) ? (1 << t.size) / 2 : (1 << t.size))) != 0))) begin
       t.exp_resp = RespSlvErr;
       return;
     end

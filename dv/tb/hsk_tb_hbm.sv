@@ -105,7 +105,7 @@ module hsk_tb_hbm
 
       // AXI5 wants the operand's own AWSIZE and address; without them we take the operand from
       // the strobes (lowest lane first), so that the data checks behind still mean something
-      if (size > 5 || (aw.addr & ((1 << size) - 1)) != 0) begin
+      if (size > 5 || (aw.addr & (((aw.atop == AtopCompare) ? (1 << size) / 2 : (1 << size)) - 1)) != 0) begin
         int lanes = 0;
         int low = -1;
         for (int k = 0; k < StrbW; k++) begin

@@ -70,7 +70,10 @@ module hsk_tb_switch
   function automatic bit targeted_fault(tb_frame frame);
     int first;
     int slots;
-    if (env.fault_bad_reads != 0 && find_element(frame, ElemRdReq, first, slots)) begin
+    // Fault only frames whose first read header arrives before the last beat, so that the read
+    // can be issued early at all.
+    if (env.fault_bad_reads != 0 && find_element(frame, ElemRdReq, first, slots)
+        && (first * SlotBytes) / LineBytes < (frame.data.size() - 1) / LineBytes) begin
       env.fault_bad_reads--;
       frame.bad = 1;
       frame.stall = env.fault_stall;

@@ -111,6 +111,8 @@
       for (int k = 0; k < 4; k++) begin
         issue(make_txn(0, KindRead, fab_addr(1, other + 64 * k), part, 8 + k, 6, 0, BurstIncr));
       end
+      // let the reads lead the frame
+      wait_cycles(4);
       issue(make_txn(0, KindWrite, fab_addr(1, block), part, 1, 7, 1, BurstIncr));
       issue(make_txn(0, KindRead, fab_addr(1, block + 64), part, 12, 6, 0, BurstIncr));
       issue(make_txn(0, KindWrite, fab_addr(1, block + 128), part, 2, 5, 1, BurstIncr));
