@@ -1,7 +1,8 @@
 // APB4 registers, table staging and the fault log.
-// Every transfer completes in its access cycle. Window and guard entries are built in staging
-// registers and leave as one registered pulse when software writes the commit register, so a unit
-// never sees a half-written entry.
+// Every transfer completes in its access cycle. The address is decoded in the setup phase, and the
+// read select, PSLVERR and the write select are registered there, so the port and every write enable
+// start at flops. Window and guard entries are built in staging registers and leave as one registered
+// pulse when software writes the commit register, so a unit never sees a half-written entry.
 module hsk_csr
   import hsk_pkg::*;
   import hsk_shaper_pkg::*;
@@ -107,9 +108,7 @@ module hsk_csr
   // -------------------------------------------------------------------------
 
   logic ready_q;
-  logic access;
-  logic write;
-  logic read;
+  logic setup;
   word_addr_t word_addr;
   logic [ApbDataW-1:0] byte_mask;
   logic [ApbDataW-1:0] wdata;
@@ -120,9 +119,9 @@ module hsk_csr
     else ready_q <= 1'b1;
   end
 
-  assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
-  assign write = access && apb_req_i.pwrite;
-  assign read = access && !apb_req_i.pwrite;
+  // A transfer is decoded in the cycle before it completes: its setup phase, or the access that
+  // PREADY held in the first cycle after reset.
+  assign setup = apb_req_i.psel && !(apb_req_i.penable && ready_q);
   assign word_addr = apb_req_i.paddr[ApbAddrW-1:2];
 
   for (genvar b = 0; b < ApbDataW / 8; b++) begin : gen_byte_mask
@@ -186,18 +185,43 @@ module hsk_csr
     end
   end
 
-  logic write_ok;
-  logic slverr;
+  logic setup_error;
 
-  assign write_ok = write && (reg_access inside {AccessRw, AccessWo});
-  assign slverr = access && ((reg_access == AccessNone) ||
-                             (apb_req_i.pwrite && (reg_access == AccessRo)) ||
-                             (!apb_req_i.pwrite && (reg_access == AccessWo)));
+  assign setup_error = (reg_access == AccessNone) ||
+      (apb_req_i.pwrite && (reg_access == AccessRo)) ||
+      (!apb_req_i.pwrite && (reg_access == AccessWo));
 
   function automatic logic write_to(input logic enable, input word_addr_t address,
                                     input word_addr_t target);
     return enable && (address == target);
   endfunction
+
+  // Write select
+  // PREADY is high once out of reset, so the cycle after a setup phase is always its access, with
+  // the same address. The write is therefore decoded in the setup phase and only its data is taken
+  // from the access phase.
+  logic write_q;
+  word_addr_t write_addr_q;
+  logic write_guard_row_q;
+  logic [GuardWinIdxW-1:0] write_window;
+  logic [1:0] write_field;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_addr_q <= '0;
+      write_guard_row_q <= 1'b0;
+    end else begin
+      write_q <= setup && apb_req_i.pwrite && (reg_access inside {AccessRw, AccessWo});
+      if (setup) begin
+        write_addr_q <= word_addr;
+        write_guard_row_q <= guard_row_hit;
+      end
+    end
+  end
+
+  assign write_window = write_addr_q[GuardFieldW+:GuardWinIdxW];
+  assign write_field  = write_addr_q[GuardFieldW-1:0];
 
   // -------------------------------------------------------------------------
   // Configuration registers
@@ -253,8 +277,8 @@ module hsk_csr
       win_limit_hi_q <= '0;
       win_remote_lo_q <= '0;
       win_remote_hi_q <= '0;
-    end else if (write_ok) begin
-      unique case (word_addr)
+    end else if (write_q) begin
+      unique case (write_addr_q)
         RegCtrl: ctrl_q <= merge(ctrl_q, apb_req_i.pwdata, byte_mask & CtrlBits);
         RegOwnPeer: own_peer_q <= merge(own_peer_q, apb_req_i.pwdata, byte_mask & PeerBits);
         RegMacLo: mac_lo_q <= merge(mac_lo_q, apb_req_i.pwdata, byte_mask & MacLoBits);
@@ -312,23 +336,23 @@ module hsk_csr
       guard_limit_q <= '0;
       guard_reloc_q <= '0;
       guard_ctrl_q  <= '0;
-    end else if (write_ok && guard_row_hit) begin
-      unique case (guard_field)
+    end else if (write_q && write_guard_row_q) begin
+      unique case (write_field)
         GuardFieldBase:
-        guard_base_q[guard_window] <= merge(
-            guard_base_q[guard_window], apb_req_i.pwdata, byte_mask & GuardPageBits
+        guard_base_q[write_window] <= merge(
+            guard_base_q[write_window], apb_req_i.pwdata, byte_mask & GuardPageBits
         );
         GuardFieldLimit:
-        guard_limit_q[guard_window] <= merge(
-            guard_limit_q[guard_window], apb_req_i.pwdata, byte_mask & GuardPageBits
+        guard_limit_q[write_window] <= merge(
+            guard_limit_q[write_window], apb_req_i.pwdata, byte_mask & GuardPageBits
         );
         GuardFieldReloc:
-        guard_reloc_q[guard_window] <= merge(
-            guard_reloc_q[guard_window], apb_req_i.pwdata, byte_mask & GuardPageBits
+        guard_reloc_q[write_window] <= merge(
+            guard_reloc_q[write_window], apb_req_i.pwdata, byte_mask & GuardPageBits
         );
-        default:
-        guard_ctrl_q[guard_window] <= merge(
-            guard_ctrl_q[guard_window], apb_req_i.pwdata, byte_mask & GuardCtrlBits
+        GuardFieldCtrl:
+        guard_ctrl_q[write_window] <= merge(
+            guard_ctrl_q[write_window], apb_req_i.pwdata, byte_mask & GuardCtrlBits
         );
       endcase
     end
@@ -377,8 +401,8 @@ module hsk_csr
       drr_quantum_q <= ApbDataW'(ResetQuantum);
       tag_cap_rd_q <= ApbDataW'(Cfg.NumRdTags);
       tag_cap_wr_q <= ApbDataW'(Cfg.NumWrTags);
-    end else if (write_ok) begin
-      unique case (word_addr)
+    end else if (write_q) begin
+      unique case (write_addr_q)
         RegAclReadLo: acl_read_q[0] <= merge(acl_read_q[0], apb_req_i.pwdata, byte_mask & AllBits);
         RegAclReadHi: acl_read_q[1] <= merge(acl_read_q[1], apb_req_i.pwdata, byte_mask & AllBits);
         RegAclWriteLo:
@@ -420,11 +444,11 @@ module hsk_csr
   logic bucket_commit;
   logic cap_commit;
 
-  assign win_commit = write_to(write_ok, word_addr, RegWinCommit);
-  assign guard_commit = write_to(write_ok, word_addr, RegGuardCommit);
-  assign acl_commit = write_to(write_ok, word_addr, RegAclCommit);
-  assign bucket_commit = write_to(write_ok, word_addr, RegBucketCommit);
-  assign cap_commit = write_to(write_ok, word_addr, RegTagCapCommit);
+  assign win_commit = write_to(write_q, write_addr_q, RegWinCommit);
+  assign guard_commit = write_to(write_q, write_addr_q, RegGuardCommit);
+  assign acl_commit = write_to(write_q, write_addr_q, RegAclCommit);
+  assign bucket_commit = write_to(write_q, write_addr_q, RegBucketCommit);
+  assign cap_commit = write_to(write_q, write_addr_q, RegTagCapCommit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -504,7 +528,7 @@ module hsk_csr
   logic [OverflowW-1:0] overflow_count;
   logic fault_overflow;
 
-  assign fault_pop = write_to(write_ok, word_addr, RegFaultPop);
+  assign fault_pop = write_to(write_q, write_addr_q, RegFaultPop);
 
   hsk_csr_fault_log #(
       .NumSources(NumFaultSources),
@@ -534,8 +558,8 @@ module hsk_csr
   logic irq_clear_fault;
   logic irq_clear_overflow;
 
-  assign irq_clear_fault = write_to(write_ok, word_addr, RegIrqStatus) && wdata[0];
-  assign irq_clear_overflow = write_to(write_ok, word_addr, RegIrqStatus) && wdata[1];
+  assign irq_clear_fault = write_to(write_q, write_addr_q, RegIrqStatus) && wdata[0];
+  assign irq_clear_overflow = write_to(write_q, write_addr_q, RegIrqStatus) && wdata[1];
 
   // FAULT stays set while the log holds entries, so a clear only takes once it is empty.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -554,75 +578,198 @@ module hsk_csr
   // Read data
   // -------------------------------------------------------------------------
 
-  logic [ApbDataW-1:0] rdata;
+  // The read is split over the two phases. The setup phase decodes the address into one select bit
+  // per readable word, and the access phase ORs the selected word onto PRDATA, so the port sees a
+  // flat AND-OR behind flops and the registers are read in the access cycle.
+  typedef enum logic [5:0] {
+    ReadId,
+    ReadCtrl,
+    ReadOwnPeer,
+    ReadMacLo,
+    ReadMacHi,
+    ReadEtype,
+    ReadIncarnation,
+    ReadRtxTimeout,
+    ReadRetryLimit,
+    ReadBusyBackoff,
+    ReadE2eTimeout,
+    ReadIrqStatus,
+    ReadIrqEnable,
+    ReadFaultStatus,
+    ReadFaultInfo,
+    ReadFaultAddrLo,
+    ReadFaultAddrHi,
+    ReadWinBaseLo,
+    ReadWinBaseHi,
+    ReadWinLimitLo,
+    ReadWinLimitHi,
+    ReadWinRemoteLo,
+    ReadWinRemoteHi,
+    ReadGuardCommit,
+    ReadAclReadLo,
+    ReadAclReadHi,
+    ReadAclWriteLo,
+    ReadAclWriteHi,
+    ReadAclAtomicLo,
+    ReadAclAtomicHi,
+    ReadBucketRate,
+    ReadBucketBurst,
+    ReadDrrQuantum,
+    ReadTagCapRd,
+    ReadTagCapWr,
+    ReadSessUpLo,
+    ReadSessUpHi,
+    ReadNone
+  } read_reg_e;
+
+  localparam int unsigned NumReadRegs = 37;
+  localparam int unsigned GuardWords = GuardWindows * 4;
+
+  read_reg_e read_reg;
+  logic [NumReadRegs-1:0] read_sel_q;
+  logic [GuardWords-1:0] guard_sel_q;
+  logic [NumReadRegs-1:0][ApbDataW-1:0] read_value;
+  logic [GuardWords-1:0][ApbDataW-1:0] guard_value;
+  logic [ApbDataW-1:0] fault_info;
+  logic [ApbDataW-1:0] prdata;
+  logic pslverr_q;
 
   always_comb begin
-    rdata = '0;
-    if (guard_row_hit) begin
-      unique case (guard_field)
-        GuardFieldBase: rdata = guard_base_q[guard_window];
-        GuardFieldLimit: rdata = guard_limit_q[guard_window];
-        GuardFieldReloc: rdata = guard_reloc_q[guard_window];
-        default: rdata = guard_ctrl_q[guard_window];
-      endcase
+    unique case (word_addr)
+      RegId: read_reg = ReadId;
+      RegCtrl: read_reg = ReadCtrl;
+      RegOwnPeer: read_reg = ReadOwnPeer;
+      RegMacLo: read_reg = ReadMacLo;
+      RegMacHi: read_reg = ReadMacHi;
+      RegEtype: read_reg = ReadEtype;
+      RegIncarnation: read_reg = ReadIncarnation;
+      RegRtxTimeout: read_reg = ReadRtxTimeout;
+      RegRetryLimit: read_reg = ReadRetryLimit;
+      RegBusyBackoff: read_reg = ReadBusyBackoff;
+      RegE2eTimeout: read_reg = ReadE2eTimeout;
+      RegIrqStatus: read_reg = ReadIrqStatus;
+      RegIrqEnable: read_reg = ReadIrqEnable;
+      RegFaultStatus: read_reg = ReadFaultStatus;
+      RegFaultInfo: read_reg = ReadFaultInfo;
+      RegFaultAddrLo: read_reg = ReadFaultAddrLo;
+      RegFaultAddrHi: read_reg = ReadFaultAddrHi;
+      RegWinBaseLo: read_reg = ReadWinBaseLo;
+      RegWinBaseHi: read_reg = ReadWinBaseHi;
+      RegWinLimitLo: read_reg = ReadWinLimitLo;
+      RegWinLimitHi: read_reg = ReadWinLimitHi;
+      RegWinRemoteLo: read_reg = ReadWinRemoteLo;
+      RegWinRemoteHi: read_reg = ReadWinRemoteHi;
+      RegGuardCommit: read_reg = ReadGuardCommit;
+      RegAclReadLo: read_reg = ReadAclReadLo;
+      RegAclReadHi: read_reg = ReadAclReadHi;
+      RegAclWriteLo: read_reg = ReadAclWriteLo;
+      RegAclWriteHi: read_reg = ReadAclWriteHi;
+      RegAclAtomicLo: read_reg = ReadAclAtomicLo;
+      RegAclAtomicHi: read_reg = ReadAclAtomicHi;
+      RegBucketRate: read_reg = ReadBucketRate;
+      RegBucketBurst: read_reg = ReadBucketBurst;
+      RegDrrQuantum: read_reg = ReadDrrQuantum;
+      RegTagCapRd: read_reg = ReadTagCapRd;
+      RegTagCapWr: read_reg = ReadTagCapWr;
+      RegSessUpLo: read_reg = ReadSessUpLo;
+      RegSessUpHi: read_reg = ReadSessUpHi;
+      default: read_reg = ReadNone;
+    endcase
+  end
+
+  // Select
+  // The select is cleared in every cycle that is not a read setup phase, so it is set only in the
+  // access cycle of a read. Write-only and unmapped words select nothing and read as zero.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_sel_q  <= '0;
+      guard_sel_q <= '0;
+      pslverr_q   <= 1'b0;
     end else begin
-      unique case (word_addr)
-        RegId: rdata = IdValue;
-        RegCtrl: rdata = ctrl_q;
-        RegOwnPeer: rdata = own_peer_q;
-        RegMacLo: rdata = mac_lo_q;
-        RegMacHi: rdata = mac_hi_q;
-        RegEtype: rdata = etype_q;
-        RegIncarnation: rdata = incarnation_q;
-        RegRtxTimeout: rdata = rtx_timeout_q;
-        RegRetryLimit: rdata = retry_limit_q;
-        RegBusyBackoff: rdata = busy_backoff_q;
-        RegE2eTimeout: rdata = e2e_timeout_q;
-        RegIrqStatus: rdata = {30'b0, irq_overflow_q, irq_fault_q};
-        RegIrqEnable: rdata = irq_enable_q;
-        RegFaultStatus: rdata = {overflow_count, 8'b0, 8'(fault_count)};
-        RegFaultInfo: begin
-          rdata[31] = fault_head_valid;
-          rdata[27:24] = fault_head.code;
-          rdata[21:16] = fault_head.peer;
-          rdata[13:8] = fault_head.part;
-        end
-        RegFaultAddrLo: rdata = fault_head.addr[31:0];
-        RegFaultAddrHi: rdata = {16'b0, fault_head.addr[FabAddrW-1:32]};
-        RegWinBaseLo: rdata = win_base_lo_q;
-        RegWinBaseHi: rdata = win_base_hi_q;
-        RegWinLimitLo: rdata = win_limit_lo_q;
-        RegWinLimitHi: rdata = win_limit_hi_q;
-        RegWinRemoteLo: rdata = win_remote_lo_q;
-        RegWinRemoteHi: rdata = win_remote_hi_q;
-        RegGuardCommit: rdata = {18'b0, guard_last_part_q, 7'b0, guard_busy};
-        RegAclReadLo: rdata = acl_read_q[0];
-        RegAclReadHi: rdata = acl_read_q[1];
-        RegAclWriteLo: rdata = acl_write_q[0];
-        RegAclWriteHi: rdata = acl_write_q[1];
-        RegAclAtomicLo: rdata = acl_atomic_q[0];
-        RegAclAtomicHi: rdata = acl_atomic_q[1];
-        RegBucketRate: rdata = bucket_rate_q;
-        RegBucketBurst: rdata = bucket_burst_q;
-        RegDrrQuantum: rdata = drr_quantum_q;
-        RegTagCapRd: rdata = tag_cap_rd_q;
-        RegTagCapWr: rdata = tag_cap_wr_q;
-        RegSessUpLo: rdata = sess_up_i[31:0];
-        RegSessUpHi: rdata = sess_up_i[63:32];
-        default: ;
-      endcase
+      read_sel_q  <= '0;
+      guard_sel_q <= '0;
+      pslverr_q   <= setup && setup_error;
+      if (setup && !apb_req_i.pwrite) begin
+        if (guard_row_hit) guard_sel_q[{guard_window, guard_field}] <= 1'b1;
+        else if (read_reg != ReadNone) read_sel_q[read_reg] <= 1'b1;
+      end
     end
+  end
+
+  // Values
+  always_comb begin
+    fault_info = '0;
+    fault_info[31] = fault_head_valid;
+    fault_info[27:24] = fault_head.code;
+    fault_info[21:16] = fault_head.peer;
+    fault_info[13:8] = fault_head.part;
+  end
+
+  always_comb begin
+    read_value[ReadId] = IdValue;
+    read_value[ReadCtrl] = ctrl_q;
+    read_value[ReadOwnPeer] = own_peer_q;
+    read_value[ReadMacLo] = mac_lo_q;
+    read_value[ReadMacHi] = mac_hi_q;
+    read_value[ReadEtype] = etype_q;
+    read_value[ReadIncarnation] = incarnation_q;
+    read_value[ReadRtxTimeout] = rtx_timeout_q;
+    read_value[ReadRetryLimit] = retry_limit_q;
+    read_value[ReadBusyBackoff] = busy_backoff_q;
+    read_value[ReadE2eTimeout] = e2e_timeout_q;
+    read_value[ReadIrqStatus] = {30'b0, irq_overflow_q, irq_fault_q};
+    read_value[ReadIrqEnable] = irq_enable_q;
+    read_value[ReadFaultStatus] = {overflow_count, 8'b0, 8'(fault_count)};
+    read_value[ReadFaultInfo] = fault_info;
+    read_value[ReadFaultAddrLo] = fault_head.addr[31:0];
+    read_value[ReadFaultAddrHi] = {16'b0, fault_head.addr[FabAddrW-1:32]};
+    read_value[ReadWinBaseLo] = win_base_lo_q;
+    read_value[ReadWinBaseHi] = win_base_hi_q;
+    read_value[ReadWinLimitLo] = win_limit_lo_q;
+    read_value[ReadWinLimitHi] = win_limit_hi_q;
+    read_value[ReadWinRemoteLo] = win_remote_lo_q;
+    read_value[ReadWinRemoteHi] = win_remote_hi_q;
+    read_value[ReadGuardCommit] = {18'b0, guard_last_part_q, 7'b0, guard_busy};
+    read_value[ReadAclReadLo] = acl_read_q[0];
+    read_value[ReadAclReadHi] = acl_read_q[1];
+    read_value[ReadAclWriteLo] = acl_write_q[0];
+    read_value[ReadAclWriteHi] = acl_write_q[1];
+    read_value[ReadAclAtomicLo] = acl_atomic_q[0];
+    read_value[ReadAclAtomicHi] = acl_atomic_q[1];
+    read_value[ReadBucketRate] = bucket_rate_q;
+    read_value[ReadBucketBurst] = bucket_burst_q;
+    read_value[ReadDrrQuantum] = drr_quantum_q;
+    read_value[ReadTagCapRd] = tag_cap_rd_q;
+    read_value[ReadTagCapWr] = tag_cap_wr_q;
+    read_value[ReadSessUpLo] = sess_up_i[31:0];
+    read_value[ReadSessUpHi] = sess_up_i[63:32];
+  end
+
+  for (genvar w = 0; w < GuardWindows; w++) begin : gen_guard_value
+    assign guard_value[4*w+int'(GuardFieldBase)]  = guard_base_q[w];
+    assign guard_value[4*w+int'(GuardFieldLimit)] = guard_limit_q[w];
+    assign guard_value[4*w+int'(GuardFieldReloc)] = guard_reloc_q[w];
+    assign guard_value[4*w+int'(GuardFieldCtrl)]  = guard_ctrl_q[w];
+  end
+
+  always_comb begin
+    prdata = '0;
+    for (int i = 0; i < NumReadRegs; i++) prdata |= {ApbDataW{read_sel_q[i]}} & read_value[i];
+    for (int i = 0; i < GuardWords; i++) prdata |= {ApbDataW{guard_sel_q[i]}} & guard_value[i];
   end
 
   always_comb begin
     apb_rsp_o = '0;
     apb_rsp_o.pready = ready_q;
-    apb_rsp_o.pslverr = slverr;
-    apb_rsp_o.prdata = (read && !slverr) ? rdata : '0;
+    apb_rsp_o.pslverr = pslverr_q;
+    apb_rsp_o.prdata = prdata;
   end
 
 `ifndef SYNTHESIS
+  logic access;
   logic setup_seen_q;
+
+  assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
 
   // last cycle was a setup phase or a stalled access
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -638,6 +785,17 @@ module hsk_csr
       apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable && $stable(
       {apb_req_i.paddr, apb_req_i.pwrite, apb_req_i.pwdata, apb_req_i.pstrb}
   ));
+  a_response_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pslverr_q || (read_sel_q != '0) || (guard_sel_q != '0) |-> access);
+  a_select_on_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (read_sel_q != '0) || (guard_sel_q != '0) |-> !apb_req_i.pwrite && !pslverr_q);
+  a_one_read_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({read_sel_q, guard_sel_q}));
+  a_write_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_q |-> access && apb_req_i.pwrite && (word_addr == write_addr_q));
   a_enable_needs_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel);
   a_win_commit_pulse :

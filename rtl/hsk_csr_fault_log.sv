@@ -1,6 +1,8 @@
 // Fault log: a small FIFO that takes several reports a cycle.
 // Reports arriving together are stored in port order while room remains; the rest are counted in a
-// saturating overflow count and dropped. Software reads the oldest entry and pops it.
+// saturating overflow count and dropped. Software reads the oldest entry and pops it. The pop comes
+// from a flop (the CSR decodes it in the APB setup phase), and the dropped reports are added to the
+// overflow count a cycle later, so nothing from the APB port or the accept logic meets the adder.
 module hsk_csr_fault_log
   import hsk_pkg::*;
 #(
@@ -36,28 +38,30 @@ module hsk_csr_fault_log
   logic [NumSources-1:0][PtrW-1:0] slot;
   logic [SrcCountW-1:0] num_accepted;
   logic [SrcCountW-1:0] num_dropped;
+  logic [SrcCountW-1:0] dropped_q;
 
   assign pop  = pop_i && (count_q != '0);
   assign room = CountW'(Depth) - count_q + CountW'(pop);
 
-  // place each report behind the ones of lower port number
+  // Place each report behind the ones of lower port number. Every source compares its own rank
+  // with the room in parallel, rather than walking a chain over the sources.
   always_comb begin
     logic [SrcCountW-1:0] ahead;
-    ahead = '0;
-    num_dropped = '0;
     for (int i = 0; i < NumSources; i++) begin
-      accept[i] = 1'b0;
+      ahead = '0;
+      for (int k = 0; k < i; k++) ahead = ahead + SrcCountW'(report_valid_i[k]);
+      accept[i] = report_valid_i[i] && (CountW'(ahead) < room);
       slot[i]   = wr_ptr_q + PtrW'(ahead);
-      if (report_valid_i[i]) begin
-        if (CountW'(ahead) < room) begin
-          accept[i] = 1'b1;
-          ahead = ahead + 1'b1;
-        end else begin
-          num_dropped = num_dropped + 1'b1;
-        end
-      end
     end
-    num_accepted = ahead;
+  end
+
+  always_comb begin
+    num_accepted = '0;
+    num_dropped  = '0;
+    for (int i = 0; i < NumSources; i++) begin
+      num_accepted = num_accepted + SrcCountW'(accept[i]);
+      num_dropped  = num_dropped + SrcCountW'(report_valid_i[i] && !accept[i]);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -72,13 +76,15 @@ module hsk_csr_fault_log
       wr_ptr_q <= '0;
       count_q <= '0;
       overflow_count_q <= '0;
+      dropped_q <= '0;
     end else begin
       wr_ptr_q <= wr_ptr_q + PtrW'(num_accepted);
       if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
-      count_q <= count_q + CountW'(num_accepted) - CountW'(pop);
-      if (num_dropped != '0) begin
-        if (overflow_count_q > ~OverflowW'(num_dropped)) overflow_count_q <= '1;
-        else overflow_count_q <= overflow_count_q + OverflowW'(num_dropped);
+      count_q   <= count_q + CountW'(num_accepted) - CountW'(pop);
+      dropped_q <= num_dropped;
+      if (dropped_q != '0) begin
+        if (overflow_count_q > ~OverflowW'(dropped_q)) overflow_count_q <= '1;
+        else overflow_count_q <= overflow_count_q + OverflowW'(dropped_q);
       end
     end
   end

@@ -6,10 +6,19 @@ fabric window table, the guard table, the source ACL, the token buckets and the 
 log and the interrupt. The register map itself is
 in the interface specification.
 
-Every transfer completes in its access cycle (PREADY high), so read data and PSLVERR are decoded
-combinationally from the address in that cycle. PREADY comes from a flop that is cleared by reset
-and set on the first clock edge after it, so no transfer can complete while ``rst_ni`` is low. A
-setup phase in the first cycle after reset is served normally.
+Every transfer completes in its access cycle (PREADY high). Because PREADY is never low outside
+reset, the cycle after a setup phase is always its access, with the same address, direction and
+strobes. We therefore decode the address in the setup phase and register what the access needs: a
+one-hot read select (one bit per readable word), PSLVERR and the write select. In the access cycle
+PRDATA is a flat AND-OR of the selected word, PSLVERR comes straight from a flop, and a write takes
+only its data and strobes from the bus. Registers are still read in the access cycle, so a read
+whose setup phase directly follows a write already sees it. Write-only and unmapped words select
+nothing and read as zero.
+
+PREADY comes from a flop that is cleared by reset and set on the first clock edge after it, so no
+transfer can complete while ``rst_ni`` is low. A setup phase in the first cycle after reset is served
+normally. An access that PREADY held in that cycle is decoded in the same way as a setup phase, so it
+completes one cycle later with its write or read data intact.
 
 .. list-table:: Outputs to the units
    :header-rows: 1
@@ -70,8 +79,11 @@ Fault log
 The fault log (``hsk_csr_fault_log``) is a 16-entry FIFO in flops, fed by the five fault ports. In
 one cycle any number of them can report. The reports are placed in port order (ingress, shaper,
 guard, complete, tx) behind the existing entries as long as room remains, and room counts an entry
-that software pops in the same cycle. Reports that do not fit are counted in a 16-bit saturating
-overflow count and dropped. For example, with 14 entries held and ingress, guard and tx reporting
+that software pops in the same cycle. The pop comes from the registered write select, so neither the
+APB port nor the pop reaches the room calculation late in the cycle, and each source compares its own
+rank with the room in parallel. Reports that do not fit are counted in a 16-bit saturating overflow
+count and dropped. The dropped reports are registered and added to the count in the next cycle, so
+``FAULT_STATUS[31:16]`` lags the drop by one cycle while ``IRQ_STATUS.OVERFLOW`` is set at once. For example, with 14 entries held and ingress, guard and tx reporting
 together, the ingress and guard reports are stored and the tx report is counted.
 
 ``IRQ_STATUS.FAULT`` is set in every cycle that the log holds an entry and stays set until software
@@ -82,7 +94,8 @@ Assertions
 ^^^^^^^^^^
 
 In simulation the unit checks the APB protocol (PENABLE only after a setup cycle with PSEL, address,
-direction, data and strobes stable into the access phase, PENABLE only with PSEL), that the commit
-pulses follow commit writes, and that the log's count stays within its depth. The fault log checks
+direction, data and strobes stable into the access phase, PENABLE only with PSEL), that a registered
+write select and a registered response only appear in an access phase of the same address, that the
+commit pulses follow commit writes, and that the log's count stays within its depth. The fault log checks
 that its pointers agree with its count, that the count moves by exactly the accepted reports minus
 the pop, and that reports are dropped only when the log is full.
