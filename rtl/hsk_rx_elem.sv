@@ -1,8 +1,9 @@
 // Element pipeline: takes one item a cycle from the parser in arrival order.
-// Stage 0 starts the guard lookup, stage 1 checks sessions and the stream at a frame's slot 0 and
-// reserves target resources for each element, and stage 2 pushes elements with the guard result and
-// ends the frame. A response frame's end then waits until its data has been written, and items of
-// later response frames wait behind it, so complete sees the headers of one frame at a time.
+// Stage 0 registers the item and starts the guard lookup from that register, stage 1 checks
+// sessions and the stream at a frame's slot 0 and reserves target resources for each element, and
+// stage 2 pushes elements with the guard result and ends the frame. A response frame's end then
+// waits until its data has been written, and items of later response frames wait behind it, so
+// complete sees the headers of one frame at a time.
 module hsk_rx_elem
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
@@ -75,11 +76,14 @@ module hsk_rx_elem
   // Stage 0: issue and guard lookup
   // -------------------------------------------------------------------------
 
+  logic p0_valid_q;
+  rx_item_t p0_item_q;
   logic p1_valid_q;
   rx_item_t p1_item_q;
   logic p2_valid_q;
   rx_item_t p2_item_q;
 
+  logic p0_rsp_end;
   logic p1_rsp_end;
   logic p2_rsp_end;
   logic rsp_wait_q;
@@ -90,15 +94,20 @@ module hsk_rx_elem
   rx_elem_t p0_elem;
   // verilator lint_on UNUSEDSIGNAL
 
+  assign p0_rsp_end = p0_valid_q && p0_item_q.is_end && p0_item_q.rsp_frame;
   assign p1_rsp_end = p1_valid_q && p1_item_q.is_end && p1_item_q.rsp_frame;
   assign p2_rsp_end = p2_valid_q && p2_item_q.is_end && p2_item_q.rsp_frame;
-  assign stall = item_i.rsp_frame && (p1_rsp_end || p2_rsp_end || rsp_wait_q);
+  assign stall = item_i.rsp_frame && (p0_rsp_end || p1_rsp_end || p2_rsp_end || rsp_wait_q);
   assign item_ready_o = !stall;
   assign issue = item_valid_i && !stall;
-  assign p0_elem = item_elem(item_i);
 
-  assign guard_req_valid_o = issue && item_i.is_elem && item_i.req_frame;
-  assign frame_boundary_o = issue && item_i.is_start && item_i.req_frame;
+  // The lookup starts from the stage 0 register rather than from the item queue, because the
+  // queue passes a new item straight through from the parser and the guard needs its macro
+  // address early in the cycle.
+  assign p0_elem = item_elem(p0_item_q);
+
+  assign guard_req_valid_o = p0_valid_q && p0_item_q.is_elem && p0_item_q.req_frame;
+  assign frame_boundary_o = p0_valid_q && p0_item_q.is_start && p0_item_q.req_frame;
 
   always_comb begin
     guard_req_o = '{
@@ -368,18 +377,21 @@ module hsk_rx_elem
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
       p2_push_q  <= 1'b0;
     end else begin
-      p1_valid_q <= issue;
+      p0_valid_q <= issue;
+      p1_valid_q <= p0_valid_q;
       p2_valid_q <= p1_valid_q;
       p2_push_q  <= elem_push;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) p1_item_q <= item_i;
+    if (issue) p0_item_q <= item_i;
+    if (p0_valid_q) p1_item_q <= p0_item_q;
     if (p1_valid_q) p2_item_q <= p1_item_q;
   end
 
@@ -584,6 +596,9 @@ module hsk_rx_elem
   a_rsp_behind_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p1_valid_q && p1_item_q.rsp_frame |-> !p2_rsp_end && !rsp_wait_q);
+  a_rsp_behind_end_p0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p0_valid_q && p0_item_q.rsp_frame |-> !p1_rsp_end && !p2_rsp_end && !rsp_wait_q);
 `endif
 
 endmodule

@@ -17,14 +17,22 @@ module hsk_rx_freelist #(
   logic [IdxW-1:0] rd_ptr_q;
   logic [IdxW-1:0] wr_ptr_q;
   logic [CountW-1:0] count_q;
+  logic [1:0] pops_q;
   logic [1:0] pops;
   logic [1:0] pushes;
+  logic [IdxW-1:0] rd_ptr;
+  logic [CountW-1:0] count;
 
-  assign head_o[0] = mem_q[rd_ptr_q];
-  assign head_o[1] = mem_q[rd_ptr_q+1'b1];
-  assign count_o = count_q;
+  // The pops arrive late from the parser, so they are registered and taken off the read pointer
+  // and the count in the next cycle, after the flops. rd_ptr and count are the exact values.
   assign pops = 2'(pop_i[0]) + 2'(pop_i[1]);
   assign pushes = 2'(push_valid_i[0]) + 2'(push_valid_i[1]);
+  assign rd_ptr = rd_ptr_q + IdxW'(pops_q);
+  assign count = count_q - CountW'(pops_q);
+
+  assign head_o[0] = mem_q[rd_ptr];
+  assign head_o[1] = mem_q[rd_ptr+1'b1];
+  assign count_o = count;
 
   // the list starts full, holding every line of the bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -33,12 +41,14 @@ module hsk_rx_freelist #(
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
       count_q  <= CountW'(Depth);
+      pops_q   <= '0;
     end else begin
       if (push_valid_i[0]) mem_q[wr_ptr_q] <= push_idx_i[0];
       if (push_valid_i[1]) mem_q[wr_ptr_q+IdxW'(push_valid_i[0])] <= push_idx_i[1];
       wr_ptr_q <= wr_ptr_q + IdxW'(pushes);
-      rd_ptr_q <= rd_ptr_q + IdxW'(pops);
-      count_q  <= count_q + CountW'(pushes) - CountW'(pops);
+      rd_ptr_q <= rd_ptr;
+      count_q  <= count + CountW'(pushes);
+      pops_q   <= pops;
     end
   end
 
@@ -46,10 +56,10 @@ module hsk_rx_freelist #(
   a_pop_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[1] |-> pop_i[0]);
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(pops) <= int'(count_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(pops) <= int'(count));
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(count_q) + int'(pushes) - int'(pops) <= Depth);
+      int'(count) + int'(pushes) - int'(pops) <= Depth);
 `endif
 
 endmodule

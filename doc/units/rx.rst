@@ -60,7 +60,8 @@ enough for a frame of 46 reads arriving one beat a cycle while the pipeline take
 Element pipeline
 ^^^^^^^^^^^^^^^^
 
-The pipeline takes one item a cycle, straight from the parser when the queue is empty.
+The pipeline takes one item a cycle into its stage 0 register, straight from the parser when the
+queue is empty.
 
 .. list-table:: Pipeline stages
    :header-rows: 1
@@ -79,11 +80,14 @@ The pipeline takes one item a cycle, straight from the parser when the queue is 
      - push to the target with the guard result, response result to the data writer, frame end
 
 The guard is asked for every request element in stage 0, before its CRC is known, and its answer
-comes back exactly in stage 2. Reservations are checked in stage 1 against ``rsv_i``, minus what the
-element in stage 2 is pushing in that cycle (``rsv_i`` has not seen it yet). A read needs a response
-entry, a response unit and a read-queue slot. A write needs an entry, a hazard entry and a
-write-queue slot, and an atomic all four. Writes also need their landing lines, which the parser has
-already taken. Once one element of a frame fails, no later element of that frame is pushed.
+comes back exactly in stage 2. The request and ``frame_boundary_o`` leave from the stage 0 register,
+because the guard must have its RAM address early in the cycle, and the item queue's fall-through
+from the parser arrives too late for that. Reservations are checked in stage 1 against ``rsv_i``,
+minus what the element in stage 2 is pushing in that cycle (``rsv_i`` has not seen it yet). A read
+needs a response entry, a response unit and a read-queue slot. A write needs an entry, a hazard entry
+and a write-queue slot, and an atomic all four. Writes also need their landing lines, which the
+parser has already taken. Once one element of a frame fails, no later element of that frame is
+pushed.
 
 A request frame gets a frame number (0 to 15 in turn) at its slot 0 when it is taken, unless
 ``rsv_i.fnum_busy`` shows that number still in use. Then the frame is refused BUSY without a number
@@ -187,27 +191,37 @@ Latency and limits
    * - Path
      - Cycles
    * - beat with a read header at the port to ``rd_elem_valid_o`` (header in the first beat)
-     - 4
+     - 5
    * - last beat at the port to ``fend_valid_o`` (write header alone in the last beat)
-     - 3
+     - 4
    * - last beat at the port to ``fend_valid_o``, write in the last beat behind 28 reads
-     - 25
+     - 26
 
 A header behind slot 0 in the same beat waits one cycle for it, and every element waits for the
 elements ahead of it, since the guard takes one lookup a cycle. With the target's two cycles from
-``fend`` to AWVALID, a write alone in a frame's last beat reaches AWVALID five cycles after the
-beat, one more than the four-cycle target, and a write behind many reads later still. Sustained
-traffic of more than one element a cycle (frames of small reads or small responses at line rate)
-overruns the item queue. Request frames are then refused BUSY and response frames discarded, and the
-senders replay them.
+``rd_elem_valid_o`` to ARVALID, a read reaches the HBM port seven cycles after its beat, within the
+eight-cycle target. With its two cycles from ``fend`` to AWVALID, a write alone in a frame's last beat
+reaches AWVALID six cycles after the beat, two more than the four-cycle target, and a write behind
+many reads later still. Sustained traffic of more than one element a cycle (frames of small reads or
+small responses at line rate) overruns the item queue. Request frames are then refused BUSY and
+response frames discarded, and the senders replay them.
 
-Synthesized alone at the slow corner, with the RAM wrappers left as black boxes and 20% of the
-period kept for every port, the unit is about 95,600 cells, 18,500 of them flops. The synthesis
-estimate of the layout meets the 3.0 ns clock with almost nothing to spare (4 ps in the last run).
-The tightest path is the guard request in stage 0, which leaves the unit about 2.1 ns after the
-clock edge (the slot 0 checks, the lane walk, the item queue's fall-through and the request fields),
-so the guard must take it into its RAM or a register within the remaining 0.9 ns. Next come the
-session check into the frame state and the walk into the item queue, with some 40 ps each.
+Timing
+^^^^^^
+
+The guard request is registered in stage 0, which takes the slot 0 checks, the lane walk and the item
+queue's fall-through off the path into the guard's RAM address. It costs one cycle on every element
+and every frame end. The landing free lists register the pops that the parser takes late in the
+cycle, and take them off the read pointer and the count after the flops in the next cycle, so no
+adder follows the lane walk. The count that the parser sees is still exact.
+
+Synthesized together with the guard at the slow corner, with the RAMs as macros and 40% of the period
+given to the far side of every port, the two units are about 170,000 cells, 39,000 of them flops.
+The guard's RAM address then has about 80 ps to spare and the free-line counts over 900 ps. The
+longest path left starts at the stage 1 register and runs through the session compare of slot 0 (a
+20-bit serial-number compare) and the stream check into the frame state (``acc_refused_q``,
+``next_fnum_q``). It misses the clock by about 150 ps in that run and by about 250 ps in the
+whole-block synthesis.
 
 Verification
 ^^^^^^^^^^^^
