@@ -52,6 +52,11 @@
   // -------------------------------------------------------------------------
 
   task automatic reset_all();
+    // From a random start state the reset must fall, or the asynchronous reset waits for a clock.
+    if ($time == 0) begin
+      for (int n = 0; n < NumNodes; n++) rst_n[n] = 1'b1;
+      #1;
+    end
     for (int n = 0; n < NumNodes; n++) rst_n[n] = 1'b0;
     repeat (8) @(posedge clk);
     @(negedge clk);
