@@ -2,6 +2,7 @@
 """Draw RTL lines for one-line mutants and write dv/mutants/mutants.tsv."""
 
 import argparse
+import hashlib
 import os
 import re
 import subprocess
@@ -128,8 +129,11 @@ def mutate(text, offset):
 
 def shuffled(items, seed):
     """Order items with shuf, seeded so that a draw can be repeated."""
-    with tempfile.NamedTemporaryFile("w", delete=False) as source:
-        source.write((seed + "\n") * 100000)
+    # A repeated seed string makes shuf's permutation far from uniform, so the random source is a
+    # SHA-256 stream in counter mode keyed by the seed.
+    with tempfile.NamedTemporaryFile("wb", delete=False) as source:
+        for block in range(65536):
+            source.write(hashlib.sha256(("%s:%d" % (seed, block)).encode()).digest())
     try:
         result = subprocess.run(["shuf", "--random-source=" + source.name],
                                 input="".join(item + "\n" for item in items),
