@@ -20,7 +20,7 @@ include tools/tools.mk
 .DEFAULT_GOAL := ci
 .PHONY: ci tools-check lint lint-verilator lint-slang test elab model mutants clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 tools-check:
 	@for tool in $(TEAM_TOOLS) verilator slang; do \
@@ -74,7 +74,7 @@ model:
 # one-line RTL faults against the tests that should catch them
 
 mutants:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)

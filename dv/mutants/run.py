@@ -100,6 +100,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--known", default="dv/mutants/known.tsv")
     parser.add_argument("ids", nargs="*", help="mutant ids, all when none")
     args = parser.parse_args()
 
@@ -114,16 +115,33 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_row(root, build, args.timeout, row), rows))
 
+    # survivors already known: id, a tab, the reason (a waiver or the test still to be written)
+    known = {}
+    if os.path.exists(args.known):
+        with open(args.known) as listing:
+            for line in listing:
+                if line[:1].isdigit():
+                    key, _, reason = line.rstrip("\n").partition("\t")
+                    known[key] = reason
+
     killed = 0
+    open_rows = 0
     with open(os.path.join(build, "results.tsv"), "w") as results:
         for row, outcome in outcomes:
             killed += outcome == "killed"
-            line = "%s\t%s\t%s:%s\t%s\t%s" % (row["id"], row["unit"], row["file"], row["line"],
-                                             row["test"], outcome)
+            note = ""
+            if outcome != "killed":
+                if row["id"] in known:
+                    note = "\t(known: %s)" % known[row["id"]]
+                else:
+                    open_rows += 1
+            line = "%s\t%s\t%s:%s\t%s\t%s%s" % (row["id"], row["unit"], row["file"],
+                                               row["line"], row["test"], outcome, note)
             results.write(line + "\n")
             print(line)
-    print("%d killed, %d not killed" % (killed, len(outcomes) - killed))
-    sys.exit(0 if killed == len(outcomes) else 1)
+    print("%d killed, %d not killed, %d of them not yet known" %
+          (killed, len(outcomes) - killed, open_rows))
+    sys.exit(0 if open_rows == 0 else 1)
 
 
 if __name__ == "__main__":
