@@ -2,7 +2,8 @@
 // Every partition keeps its requests in acceptance order as a linked list of queue ids, with the
 // first two entries and the id of the third held in flops, so a grant never waits for a table
 // read. Deficit round-robin picks among partitions whose head is eligible (write data complete,
-// peer not blocked, bucket holding the charge) and charges the winner only at the handshake.
+// peer not blocked, bucket holding the charge), a cycle ahead, so the grant leaves from flops.
+// The winner is charged only at the handshake.
 module hsk_shaper
   import hsk_pkg::*;
   import hsk_shaper_pkg::*;
@@ -41,6 +42,7 @@ module hsk_shaper
   localparam int unsigned CostW = 11;
   localparam int unsigned DeficitW = QuantumW + 1;
   localparam int unsigned CountW = QidW + 1;
+  localparam int unsigned LevelW = BurstW + RateFracW;
 
   typedef struct packed {
     logic [QidW-1:0] qid;
@@ -179,18 +181,29 @@ module hsk_shaper
   logic [NumParts-1:0] head_valid;
   logic [NumParts-1:0] head_ready;
   logic [NumParts-1:0] bucket_ok;
+  logic [NumParts-1:0] committing;
   logic [NumParts-1:0] eligible;
   logic [NumParts-1:0] keep_ok;
   logic [NumParts-1:0] visit_ok;
   logic [NumParts-1:0][DeficitW-1:0] visit_deficit;
+  logic [NumParts-1:0][LevelW-1:0] level;
 
+  // registered grant
+  logic grant_valid_q;
+  logic grant_keep_q;
+  logic [PartW-1:0] grant_part_q;
+  entry_t grant_entry_q;
   logic grant_fire;
-  logic [PartW-1:0] pick;
 
   for (genvar p = 0; p < NumParts; p++) begin : gen_part
+    // A partition whose settings change this cycle sits out one pick, because its bucket may be
+    // clamped or enabled at the edge that presents the grant.
+    assign committing[p] = bucket_commit_i.valid && (bucket_commit_i.part == PartW'(p));
+
     assign head_valid[p] = count_q[p] != '0;
     assign head_ready[p] = head_valid[p] && head_done_q[p];
-    assign eligible[p] = head_ready[p] && !peer_blocked_i[head_q[p].peer] && bucket_ok[p];
+    assign eligible[p] = head_ready[p] && !peer_blocked_i[head_q[p].peer] && bucket_ok[p] &&
+        !committing[p];
 
     // DRR compares, one per partition ahead of the pick
     assign visit_deficit[p] = deficit_q[p] + DeficitW'(quantum_q[p]);
@@ -209,8 +222,9 @@ module hsk_shaper
         .rate_i  (rate_q[p]),
         .burst_i (burst_next[p]),
         .cost_i  (head_q[p].cost),
-        .take_i  (grant_fire && (pick == PartW'(p))),
-        .ok_o    (bucket_ok[p])
+        .take_i  (grant_fire && (grant_part_q == PartW'(p))),
+        .ok_o    (bucket_ok[p]),
+        .level_o (level[p])
     );
   end
 
@@ -218,56 +232,155 @@ module hsk_shaper
   // Deficit round-robin pick
   // -------------------------------------------------------------------------
 
-  function automatic logic [PartW-1:0] lowest_set(input logic [NumParts-1:0] bits);
+  // The grant leaves from flops, so the pick for the next cycle is made now, once for the case
+  // that tx takes the present grant and once for the case that it does not. Only the handshake
+  // selects between them at the end of the cycle.
+
+  // Round-robin choice: the lowest set bit after a position, wrapping to the lowest of all. Both
+  // halves go through one prefix OR tree, so no wide select waits for a test of the upper half,
+  // and a priority loop would be a chain of 64 muxes. The one-hot result selects the head flops
+  // directly, and its index is encoded alongside.
+  function automatic logic [NumParts-1:0] after_onehot(input logic [NumParts-1:0] bits,
+                                                       input logic [NumParts-1:0] after);
+    logic [2*NumParts-1:0] both;
+    logic [2*NumParts-1:0] below;
+    logic [2*NumParts-1:0] first;
+    both  = {bits, bits & after};
+    below = both << 1;
+    for (int shift = 1; shift < 2 * NumParts; shift *= 2) below |= below << shift;
+    first = both & ~below;
+    return first[NumParts-1:0] | first[2*NumParts-1:NumParts];
+  endfunction
+
+  function automatic logic [PartW-1:0] index_of(input logic [NumParts-1:0] onehot);
     logic [PartW-1:0] index;
     index = '0;
-    for (int i = NumParts - 1; i >= 0; i--) begin
-      if (bits[i]) index = PartW'(i);
+    for (int i = 0; i < NumParts; i++) begin
+      if (onehot[i]) index |= PartW'(i);
     end
     return index;
   endfunction
 
+  function automatic entry_t select_head(input logic [NumParts-1:0] onehot,
+                                         input entry_t heads[NumParts]);
+    entry_t entry;
+    entry = '0;
+    for (int i = 0; i < NumParts; i++) begin
+      if (onehot[i]) entry |= heads[i];
+    end
+    return entry;
+  endfunction
+
   logic [NumParts-1:0] after_turn;
-  logic [NumParts-1:0] eligible_after_turn;
   logic keep;
   logic found;
+  logic [NumParts-1:0] next_onehot;
   logic [PartW-1:0] next;
+  logic [NumParts-1:0] pick_onehot;
   logic move;
-  logic move_now;
+  logic pass;
+  logic [PartW-1:0] pick;
+  logic pick_valid;
 
-  logic [NumParts-1:0] turn_onehot;
+  assign after_turn = ({NumParts{1'b1}} << turn_q) << 1;
 
-  assign turn_onehot = NumParts'(1) << turn_q;
-  assign after_turn = ~((turn_onehot - 1'b1) | turn_onehot);
-
-  // The search runs over the partitions after the turn first and wraps to the turn itself last,
-  // so a lone partition short of deficit gets its next quantum.
-  assign eligible_after_turn = eligible & after_turn;
+  // Without a handshake: the search runs over the partitions after the turn first and wraps to
+  // the turn itself last, so a lone partition short of deficit gets its next quantum.
   assign found = |eligible;
-  assign next = (eligible_after_turn != '0) ? lowest_set(
-      eligible_after_turn
-  ) : lowest_set(
-      eligible
-  );
+  assign next_onehot = after_onehot(eligible, after_turn);
+  assign next = index_of(next_onehot);
 
   assign keep = eligible[turn_q] && keep_ok[turn_q];
   assign move = !keep && found;
   assign pick = keep ? turn_q : next;
+  assign pick_onehot = keep ? NumParts'(1) << turn_q : next_onehot;
+  assign pick_valid = keep || (move && |(visit_ok & next_onehot));
 
-  assign grant_valid_o = keep || (move && visit_ok[next]);
-  assign grant_fire = grant_valid_o && grant_ready_i;
+  // A move that cannot afford its head passes the turn on and grants nothing. The pass is
+  // registered and takes effect in the next cycle, which offers nothing either, so the deficits
+  // stay off the end of the search.
+  logic pass_pending_q;
+  logic pass_zero_q;
+  logic [PartW-1:0] pass_from_q;
+  logic [PartW-1:0] pass_to_q;
 
-  // A move that cannot afford its head passes the turn on at once. An affordable one waits for
-  // the handshake, so a pick that tx refuses moves nothing.
-  assign move_now = move && (grant_fire || !visit_ok[next]);
+  assign pass = move && !(|(visit_ok & next_onehot)) && !pass_pending_q;
+
+  // With a handshake: the granted partition holds the turn and may go on with its second entry,
+  // judged against its bucket and deficit after this charge. Otherwise the search runs from the
+  // granted partition as above, but without it, because its next state is not known in time. A
+  // lone partition that runs out of deficit therefore waits one cycle for its next quantum.
+  logic [CostW:0] pair_cost;
+  logic [DeficitW-1:0] grant_deficit;
+  logic cont_done;
+  logic cont_bucket_ok;
+  logic cont_ready;
+  logic cont_valid;
+  logic [NumParts-1:0] grant_onehot;
+  logic [NumParts-1:0] after_grant;
+  logic [NumParts-1:0] other_eligible;
+  logic [NumParts-1:0] other_onehot;
+  logic [PartW-1:0] other_next;
+  logic other_move;
+  logic cont_pick_valid;
+  logic cont_pass;
+
+  assign pair_cost = (CostW + 1)'(head_q[grant_part_q].cost) +
+      (CostW + 1)'(second_q[grant_part_q].cost);
+  assign grant_deficit = grant_keep_q ? deficit_q[grant_part_q] : visit_deficit[grant_part_q];
+  assign cont_done = second_done_q[grant_part_q] || wdone_now(
+      second_q[grant_part_q].qid, wdone_valid_i, wdone_wtag_i
+  );
+
+  // The level is compared before this cycle's refill, which can only leave it short.
+  assign cont_bucket_ok = !bucket_enable_q[grant_part_q] ||
+      (level[grant_part_q] >= {{(LevelW - CostW - 1 - RateFracW) {1'b0}}, pair_cost,
+                               {RateFracW{1'b0}}});
+
+  assign cont_ready = count_q[grant_part_q] >= CountW'(2) && cont_done &&
+      !peer_blocked_i[second_q[grant_part_q].peer] && cont_bucket_ok && !committing[grant_part_q];
+  assign cont_valid = cont_ready && (grant_deficit >= DeficitW'(pair_cost));
+
+  assign grant_onehot = NumParts'(1) << grant_part_q;
+  assign after_grant = ({NumParts{1'b1}} << grant_part_q) << 1;
+  assign other_eligible = eligible & ~grant_onehot;
+  assign other_onehot = after_onehot(other_eligible, after_grant);
+  assign other_next = index_of(other_onehot);
+
+  assign other_move = !cont_valid && (other_eligible != '0);
+  assign cont_pick_valid = cont_valid || (other_move && |(visit_ok & other_onehot));
+  assign cont_pass = other_move && !(|(visit_ok & other_onehot));
+
+  assign grant_fire = grant_valid_q && grant_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_valid_q <= 1'b0;
+      grant_keep_q  <= 1'b0;
+      grant_part_q  <= '0;
+      grant_entry_q <= '0;
+    end else if (grant_fire) begin
+      grant_valid_q <= cont_pick_valid;
+      grant_keep_q  <= cont_valid;
+      grant_part_q  <= cont_valid ? grant_part_q : other_next;
+      grant_entry_q <= cont_valid ? second_q[grant_part_q] : select_head(other_onehot, head_q);
+    end else begin
+      grant_valid_q <= pick_valid && !pass_pending_q;
+      grant_keep_q  <= keep;
+      grant_part_q  <= pick;
+      grant_entry_q <= select_head(pick_onehot, head_q);
+    end
+  end
+
+  assign grant_valid_o = grant_valid_q;
 
   always_comb begin
     grant_o = '0;
-    grant_o.qid = head_q[pick].qid;
-    grant_o.kind = head_q[pick].kind;
-    grant_o.part = pick;
-    grant_o.peer = head_q[pick].peer;
-    grant_o.req_slots = head_q[pick].req_slots;
+    grant_o.qid = grant_entry_q.qid;
+    grant_o.kind = grant_entry_q.kind;
+    grant_o.part = grant_part_q;
+    grant_o.peer = grant_entry_q.peer;
+    grant_o.req_slots = grant_entry_q.req_slots;
   end
 
   // deficit and turn
@@ -275,14 +388,42 @@ module hsk_shaper
     for (int p = 0; p < NumParts; p++) deficit_d[p] = deficit_q[p];
     turn_d = turn_q;
 
-    if (keep && grant_fire) begin
-      deficit_d[turn_q] = deficit_q[turn_q] - DeficitW'(head_q[turn_q].cost);
+    if (grant_fire) begin
+      if (grant_keep_q) begin
+        deficit_d[grant_part_q] = deficit_q[grant_part_q] - DeficitW'(grant_entry_q.cost);
+      end else begin
+        if (!eligible[turn_q]) deficit_d[turn_q] = '0;
+        deficit_d[grant_part_q] = visit_deficit[grant_part_q] - DeficitW'(grant_entry_q.cost);
+        turn_d = grant_part_q;
+      end
+
     end
 
-    if (move_now) begin
-      if (!eligible[turn_q]) deficit_d[turn_q] = '0;
-      deficit_d[next] = visit_deficit[next] - (grant_fire ? DeficitW'(head_q[next].cost) : '0);
-      turn_d = next;
+    if (pass_pending_q) begin
+      if (pass_zero_q) deficit_d[pass_from_q] = '0;
+      deficit_d[pass_to_q] = visit_deficit[pass_to_q];
+      turn_d = pass_to_q;
+    end
+  end
+
+  // After a handshake the turn passes on from the granted partition, which keeps what is left of
+  // its deficit only while its next entry could go.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_pending_q <= 1'b0;
+      pass_zero_q <= 1'b0;
+      pass_from_q <= '0;
+      pass_to_q <= '0;
+    end else if (grant_fire) begin
+      pass_pending_q <= cont_pass;
+      pass_zero_q <= !cont_ready;
+      pass_from_q <= grant_part_q;
+      pass_to_q <= other_next;
+    end else begin
+      pass_pending_q <= pass;
+      pass_zero_q <= !eligible[turn_q];
+      pass_from_q <= turn_q;
+      pass_to_q <= next;
     end
   end
 
@@ -301,7 +442,7 @@ module hsk_shaper
     rd_info_t rd_info;
     wr_info = '0;
     rd_info = '0;
-    refill_qid = third_q[pick];
+    refill_qid = third_q[grant_part_q];
     refill_entry.qid = refill_qid;
     if (is_read_qid(refill_qid)) begin
       rd_info = rd_info_q[rtag_of(refill_qid)];
@@ -330,7 +471,7 @@ module hsk_shaper
       logic enqueued;
       logic [CountW-1:0] remaining;
 
-      granted  = grant_fire && (pick == PartW'(p));
+      granted  = grant_fire && (grant_part_q == PartW'(p));
       enqueued = enq_fire && (enq_i.part == PartW'(p));
 
       // shift
@@ -504,16 +645,33 @@ module hsk_shaper
   a_grant_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> queued_q[grant_o.qid]);
   a_grant_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> head_valid[pick]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o |-> head_valid[grant_part_q] && grant_entry_q == head_q[grant_part_q]);
   a_grant_write_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_valid_o && grant_o.kind != ReqRead |-> wdone_q[grant_o.qid[WrTagW-1:0]]);
-  a_grant_peer_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid_o |-> !peer_blocked_i[grant_o.peer]);
+  a_grant_bucket :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> bucket_ok[grant_part_q]);
   a_grant_deficit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid_o |-> (keep ? deficit_q[pick] : visit_deficit[pick]) >= DeficitW'(head_q[pick].cost));
+      grant_valid_o |-> (grant_keep_q ? deficit_q[grant_part_q] : visit_deficit[grant_part_q]) >=
+          DeficitW'(grant_entry_q.cost));
+  a_pass_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_pending_q |-> !grant_valid_o);
+  a_grant_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o && grant_keep_q |-> grant_part_q == turn_q);
+
+  // The pick sees the blocked peers of the cycle before it is presented. tx checks them again.
+  logic [MaxPeers-1:0] blocked_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) blocked_seen_q <= '1;
+    else blocked_seen_q <= peer_blocked_i;
+  end
+
+  a_grant_peer_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o |-> !blocked_seen_q[grant_o.peer]);
 
   a_counts_consistent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_sum == queued_total_q);

@@ -22,8 +22,8 @@ handshake.
      - pulse when the last W beat of a write tag is in the write-data buffer
    * - ``grant_valid_o``, ``grant_ready_i``, ``grant_o``
      - out
-     - the current pick (``grant_t``). It may change or drop while not accepted. The handshake is the
-       grant.
+     - the current pick (``grant_t``), from flops. It may change or drop while not accepted. The
+       handshake is the grant.
    * - ``peer_blocked_i``
      - in
      - tx cannot take requests for these peers now
@@ -106,26 +106,52 @@ partition whose turn comes always sends at least one request. In each cycle:
    picked.
 2. Otherwise the pick is the next eligible partition after the turn, wrapping round to the turn
    itself last. It is offered with its deficit plus one quantum. If that does not cover the head's
-   cost (only possible with a quantum below the largest cost), the turn passes to it at once
-   without a grant and its deficit keeps the quantum.
+   cost (only possible with a quantum below the largest cost), the turn passes to it without a
+   grant and its deficit keeps the quantum. The pass is registered and takes effect in the next
+   cycle, which offers no grant either.
 3. Deficits and the turn change only at the handshake. A move takes the turn to the picked
    partition, adds the quantum and subtracts the cost. The partition that lost the turn keeps its
    deficit if it is still eligible and drops it to zero if not, so an idle or blocked partition
    never saves up credit.
 
+The grant leaves the shaper from flops, because tx, ingress, the target and complete all act on
+the handshake in the same cycle. We therefore make the pick for the next cycle in the current one,
+twice, and the handshake only chooses between the two:
+
+* Without a handshake, the pick is made from the current state as in steps 1 and 2.
+* With a handshake, the granted partition holds the turn. It is offered again with its second
+  entry if that entry's write data is complete, its peer is not blocked, its bucket holds both
+  charges and its deficit after this charge covers the second cost. Otherwise the search of step 2
+  runs from the granted partition over the others. If that visit cannot afford its head, the turn
+  passes to it as in step 2, and the granted partition keeps what is left of its deficit only if
+  its second entry could have gone.
+
 As an example, take partitions 3 and 7 backlogged with 256-byte reads (600 bytes) and the turn at
 3 with a deficit of 40. Partition 3 cannot afford its head, so partition 7 is offered with 0 + 640.
-At the handshake 7 gets the turn with 40 left, and 3 keeps its 40. Next cycle 7 cannot afford
-another read, so 3 is offered with 40 + 640 = 680 and keeps 80 after its grant.
+At the handshake 7 gets the turn with 40 left, and 3 keeps its 40. In that same cycle the pick for
+the next one finds that 7 cannot afford another read, so 3 is offered next with 40 + 640 = 680 and
+keeps 80 after its grant. The grants follow each other on consecutive cycles.
+
+Making the pick a cycle early has a few effects, all on the safe side:
+
+* A request enqueued into an idle shaper is offered two cycles later.
+* The pick sees ``peer_blocked_i`` a cycle before the grant is offered. tx checks the peer again
+  and refuses a grant that has become blocked, and the pick then changes.
+* Buckets are compared before the refill of the cycle in which the pick is made, so a bucket can
+  only hold more than the pick assumed. A partition whose settings are committed in a cycle takes
+  no part in that cycle's picks, because the commit may lower its burst or switch its bucket on.
+* The search after a handshake leaves the granted partition out, because its next state is not
+  known in time. A lone backlogged partition that runs out of deficit is therefore offered again
+  one cycle later, with its next quantum.
 
 Within one round every backlogged partition sends at most one quantum plus one request, which is
 what the loaded latency budget relies on. Over any interval in which two partitions stay backlogged
 their charged bytes differ by at most one quantum plus two maximum costs (1,904 bytes).
 
 Each partition's two deficit compares (deficit against cost, deficit plus quantum against cost)
-are made in parallel ahead of the pick, so the grant path is the eligibility vector, the
-round-robin search, and a 64-way select of the head flops. The pick is not registered: a request
-enqueued into an idle shaper is offered in the next cycle.
+are made in parallel ahead of the pick, so a pick is the eligibility vector, the round-robin
+search, and a 64-way select of the head flops, and it ends in the grant flops. The handshake
+drives only the final selects of the grant flops, the deficits and the queues.
 
 ``peer_wanted_o[p]`` is set when some partition's head is for peer ``p``, its write data is
 complete, and ``p`` is blocked. tx uses it to open a session with ``p``.
@@ -136,8 +162,10 @@ Token buckets
 Each partition has its own ``hsk_token_bucket``. The level is in bytes with 16 fractional bits. It
 gains the rate (bytes per cycle, 8.16) every cycle, loses the charge at a grant, saturates at the
 burst (up to 64 KiB) and never goes negative. Both next values, with and without the charge, are
-saturated before the pick is known, so the grant handshake only drives the final select. The
-bucket starts full at 64 KiB after reset.
+saturated before the grant is known, so the handshake only drives the final select. The bucket
+starts full at 64 KiB after reset. Charges and bursts are whole bytes, so only the integer part
+of a sum is compared with them, and the integer sums are built for both carries out of the
+fraction. The level is also an output, for the shaper's check of two charges after a handshake.
 
 Rate, burst, quantum and an enable bit per partition sit in flops here and are written by
 ``bucket_commit_i``, all four at once. A disabled bucket still counts but always reports that it
@@ -167,8 +195,9 @@ Assertions
 The module checks, in simulation:
 
 - a qid is never enqueued while it is still queued, and a granted qid is queued,
-- every grant is the head of a non-empty queue whose write data is complete, whose peer is not
-  blocked and whose deficit (with a quantum when it is a move) covers its cost,
+- every grant is the head of a non-empty queue whose write data is complete, whose peer was not
+  blocked in the cycle before, whose bucket holds its charge and whose deficit (with a quantum when
+  it is a move) covers its cost, and a grant that keeps the turn is for the partition holding it,
 - the queue counts add up to the number of queued ids, and the head, second, third and tail of each
   queue are queued and distinct,
 - reads use read qids and writes and atomics write qids, and no write tag gets two ``wdone``
@@ -180,8 +209,9 @@ level never exceeds the burst it was given in the cycle before.
 Measured
 ^^^^^^^^
 
-A unit testbench compares every grant, cycle by cycle, with a model of the queues, the deficit
-round-robin and the buckets written from this description. Random runs commit random settings to
+These figures come from a unit-level testbench run during development. It compares every grant,
+cycle by cycle, with a model of the queues, the deficit round-robin and the buckets written from
+this description. Random runs commit random settings to
 random partitions while traffic flows. In the accuracy run, 16 partitions with rates between 2 and
 30 bytes a cycle and a 2,048-byte burst share the grants with one unshaped partition, all of them
 backlogged.
@@ -192,12 +222,15 @@ backlogged.
    * - Quantity
      - Result
    * - Enqueue into an idle shaper to grant
-     - 1 cycle
+     - 2 cycles
    * - Spread of charged bytes, 64 backlogged partitions, 20,000 cycles
-     - 1,608 bytes (bound 1,904)
+     - 1,752 bytes (bound 1,904)
    * - Worst rate error of a shaped partition over 200,000 cycles
-     - 0.036%
+     - 0.072%
+   * - Grants in the accuracy run (17 backlogged partitions, tx always ready)
+     - 160,775 in 202,064 cycles
    * - Bytes of a shaped partition above burst plus rate times interval
      - none
-   * - Synthesis of the unit alone at 3.0 ns, slow corner
-     - met by the layout estimate, with ``peer_blocked_i`` to ``grant_o`` as the worst path
+   * - Synthesis of the shaper and tx together at 3.0 ns, slow corner
+     - every path between registers met, the worst (+84 ps) from tx's replay line count through
+       its grant decision to its class deficit
