@@ -144,6 +144,8 @@ module hsk_tx
   logic [NumPeers-1:0] down_want;
   logic down_fire;
   logic [PeerIdxW-1:0] down_peer;
+  logic down_cand_valid_q;
+  logic [PeerIdxW-1:0] down_cand_q;
   logic take_lerr;
   logic lerr_valid_q;
   cpl_lerr_t lerr_q;
@@ -472,23 +474,30 @@ module hsk_tx
   // -------------------------------------------------------------------------
 
   // One peer is given up a cycle, never in a cycle with a session restart from rx, because both
-  // reach the replay control through its one restart port.
+  // reach the replay control through its one restart port. The peer is chosen a cycle ahead and
+  // checked again when it goes, so the 64-way choice stays off the restart path.
   assign down_want = (expired | probes_out_q) & ~down_q;
 
-  always_comb begin
-    down_fire = 1'b0;
-    down_peer = '0;
-    for (int peer = NumPeers - 1; peer >= 0; peer--) begin
-      if (down_want[peer]) begin
-        down_fire = 1'b1;
-        down_peer = PeerIdxW'(peer);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_cand_valid_q <= 1'b0;
+      down_cand_q <= '0;
+    end else begin
+      down_cand_valid_q <= 1'b0;
+      for (int peer = NumPeers - 1; peer >= 0; peer--) begin
+        if (down_want[peer]) begin
+          down_cand_valid_q <= 1'b1;
+          down_cand_q <= PeerIdxW'(peer);
+        end
       end
     end
-    if (sess_restart_valid_i) down_fire = 1'b0;
   end
 
+  assign down_peer = down_cand_q;
+  assign down_fire = down_cand_valid_q && down_want[down_cand_q] && !sess_restart_valid_i;
+
   assign restart_valid = sess_restart_valid_i || down_fire;
-  assign restart_peer  = sess_restart_valid_i ? sess_restart_peer_i : PeerW'(down_peer);
+  assign restart_peer = sess_restart_valid_i ? sess_restart_peer_i : PeerW'(down_peer);
 
   // A peer stays down until its session comes up again, which rx shows as a rising sess_up.
   always_ff @(posedge clk_i or negedge rst_ni) begin

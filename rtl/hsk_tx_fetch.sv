@@ -131,7 +131,9 @@ module hsk_tx_fetch
   // Stage 1
   // -------------------------------------------------------------------------
 
+  elem_hdr_t header_body;
   elem_hdr_t header;
+  logic [15:0] header_crc;
   logic s1_write;
   logic s1_rsp_data;
   logic [SlotIdxW-1:0] first_slot;
@@ -152,33 +154,42 @@ module hsk_tx_fetch
 
   // header
   always_comb begin
-    header = '0;
+    header_body = '0;
     if (s1_class_q == ClassReq) begin
       unique case (desc_rd_i.kind)
-        ReqWrite:  header.kind = ElemWrReq;
-        ReqAtomic: header.kind = ElemAtReq;
-        default:   header.kind = ElemRdReq;
+        ReqWrite:  header_body.kind = ElemWrReq;
+        ReqAtomic: header_body.kind = ElemAtReq;
+        default:   header_body.kind = ElemRdReq;
       endcase
-      header.part  = desc_rd_i.part;
-      header.wtag  = desc_rd_i.wtag;
-      header.wgen  = desc_rd_i.wgen;
-      header.rtag  = desc_rd_i.rtag;
-      header.rgen  = desc_rd_i.rgen;
-      header.block = desc_rd_i.block;
-      header.atop  = desc_rd_i.atop;
-      header.asize = desc_rd_i.asize;
+      header_body.part  = desc_rd_i.part;
+      header_body.wtag  = desc_rd_i.wtag;
+      header_body.wgen  = desc_rd_i.wgen;
+      header_body.rtag  = desc_rd_i.rtag;
+      header_body.rgen  = desc_rd_i.rgen;
+      header_body.block = desc_rd_i.block;
+      header_body.atop  = desc_rd_i.atop;
+      header_body.asize = desc_rd_i.asize;
     end else begin
-      header.kind   = s1_rsp_q.kind;
-      header.part   = s1_rsp_q.part;
-      header.wtag   = s1_rsp_q.wtag;
-      header.wgen   = s1_rsp_q.wgen;
-      header.rtag   = s1_rsp_q.rtag;
-      header.rgen   = s1_rsp_q.rgen;
-      header.status = s1_rsp_q.status;
+      header_body.kind   = s1_rsp_q.kind;
+      header_body.part   = s1_rsp_q.part;
+      header_body.wtag   = s1_rsp_q.wtag;
+      header_body.wgen   = s1_rsp_q.wgen;
+      header_body.rtag   = s1_rsp_q.rtag;
+      header_body.rgen   = s1_rsp_q.rgen;
+      header_body.status = s1_rsp_q.status;
     end
-    header.first_byte = first_byte;
-    header.last_byte = last_byte;
-    header.crc = crc16_slot(SlotW'(header));
+    header_body.first_byte = first_byte;
+    header_body.last_byte  = last_byte;
+  end
+
+  hsk_tx_crc16 u_header_crc (
+      .slot_i(SlotW'(header_body)),
+      .crc_o (header_crc)
+  );
+
+  always_comb begin
+    header = header_body;
+    header.crc = header_crc;
   end
 
   // data reads

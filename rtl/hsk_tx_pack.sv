@@ -230,10 +230,19 @@ module hsk_tx_pack
   // cycle with the CRC of everything else, and the link state's share of the CRC is added in the
   // next. The CRC is linear, so the two shares and the CRC of an all-zero slot combine by XOR.
   // Slot 0 then stands in for held lane 0 right at the output and hold muxes.
-  assign crc_fixed = crc16_slot(slot0_raw & ~StateMask);
-  assign slot0_built = {
-    crc_fixed_q ^ crc16_slot(slot0_raw_q & StateMask) ^ ZeroCrc, slot0_raw_q[SlotW-17:0]
-  };
+  logic [15:0] crc_state;
+
+  hsk_tx_crc16 u_crc_fixed (
+      .slot_i(slot0_raw & ~StateMask),
+      .crc_o (crc_fixed)
+  );
+
+  hsk_tx_crc16 u_crc_state (
+      .slot_i(slot0_raw_q & StateMask),
+      .crc_o (crc_state)
+  );
+
+  assign slot0_built = {crc_fixed_q ^ crc_state ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
 
 
   assign link_peer_o = s0_peer;

@@ -112,7 +112,11 @@ module hsk_tx_replay
   logic walk_eof;
   logic walk_rsp;
   logic [NumStreams-1:0] returnable_any;
+  logic [NumStreams-1:0] returned_last;
+  logic walk_done_q;
+  logic [StreamW-1:0] walk_done_stream_q;
   logic [StreamW-1:0] walk_pick;
+  logic [NumStreams-1:0] walk_upper_q;
 
   // acknowledgement decode
   logic [1:0] ack_hit;
@@ -138,10 +142,14 @@ module hsk_tx_replay
   logic [SeqW-1:0] rp_seq_q;
   logic rp_in_frame_q;
   logic rp_abort_q;
+  logic [NumStreams-1:0] rp_wanted;
   logic [NumStreams-1:0] rp_ready;
   logic [StreamW-1:0] rp_pick;
-  logic [StreamW-1:0] rp_last_q;
+  logic [NumStreams-1:0] rp_upper_q;
   logic rp_pick_valid;
+  logic rp_sel_valid_q;
+  logic [StreamW-1:0] rp_sel_q;
+  logic rp_load;
   logic rp_frame_end;
   logic rp_done;
   logic [NumStreams-1:0] locked;
@@ -149,6 +157,21 @@ module hsk_tx_replay
   // appends, always to the stream being built
   logic append_to_chain;
   logic [StreamW-1:0] beat_stream;
+
+  // Round robin as a one-hot vector: the lowest set bit after a position, wrapping to the lowest
+  // of all. Both halves go through one prefix OR tree. The usual x & -x is a 128-bit ripple chain,
+  // and a select between two such picks waits for the test of the upper half.
+  function automatic logic [NumStreams-1:0] after_onehot(input logic [NumStreams-1:0] bits,
+                                                         input logic [NumStreams-1:0] after);
+    logic [2*NumStreams-1:0] both;
+    logic [2*NumStreams-1:0] below;
+    logic [2*NumStreams-1:0] first;
+    both  = {bits, bits & after};
+    below = both << 1;
+    for (int shift = 1; shift < 2 * NumStreams; shift *= 2) below |= below << shift;
+    first = both & ~below;
+    return first[NumStreams-1:0] | first[2*NumStreams-1:NumStreams];
+  endfunction
 
   function automatic logic [StreamW-1:0] stream_of(input logic [PeerW-1:0] peer, input logic rsp);
     return {PeerIdxW'(peer), rsp};
@@ -228,18 +251,32 @@ module hsk_tx_replay
   // -------------------------------------------------------------------------
 
   // The walker stays off a stream while it is replayed, because the replay reads its chain.
-  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_returnable
-    assign locked[stream] = rp_active_q && rp_stream_q == StreamW'(stream);
-    assign returnable_any[stream] = returnable_q[stream] != '0 && !locked[stream];
+  // The frame whose last line the walker returned is taken off its stream's count a cycle later,
+  // because the end-of-frame flag comes through two table lookups. Until then the count reads
+  // one less wherever it is used.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_done_q <= 1'b0;
+      walk_done_stream_q <= '0;
+    end else begin
+      walk_done_q <= walk_valid && walk_eof;
+      walk_done_stream_q <= walk_stream_q;
+    end
   end
 
-  // round robin after the stream walked last, as two lowest-set-bit picks
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_returnable
+    assign locked[stream] = rp_active_q && rp_stream_q == StreamW'(stream);
+    assign returned_last[stream] = walk_done_q && walk_done_stream_q == StreamW'(stream);
+    assign returnable_any[stream] = returnable_q[stream] > FrameCntW'(returned_last[stream]) &&
+        !locked[stream];
+  end
+
+  // Round robin after the stream walked last. The mask of streams above the last one is taken
+  // from the walker's flop a cycle late, which keeps the shifter out of the loop. Any returnable
+  // stream is a correct pick, so the late mask only shifts the order.
   always_comb begin
-    logic [NumStreams-1:0] upper;
     logic [NumStreams-1:0] lowest;
-    upper = returnable_any & (({NumStreams{1'b1}} << walk_stream_q) << 1);
-    if (upper != '0) lowest = upper & (~upper + 1'b1);
-    else lowest = returnable_any & (~returnable_any + 1'b1);
+    lowest = after_onehot(returnable_any, walk_upper_q);
     walk_pick = '0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       if (lowest[stream]) walk_pick = walk_pick | StreamW'(stream);
@@ -258,8 +295,10 @@ module hsk_tx_replay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_stream_q <= '0;
-    end else if (!walk_valid) begin
-      walk_stream_q <= walk_pick;
+      walk_upper_q  <= {NumStreams{1'b1}} << 1;
+    end else begin
+      if (!walk_valid) walk_stream_q <= walk_pick;
+      walk_upper_q <= ({NumStreams{1'b1}} << walk_stream_q) << 1;
     end
   end
 
@@ -274,20 +313,33 @@ module hsk_tx_replay
         PeerIdxW'(restart_peer_i) == PeerIdxW'(stream >> 1);
     assign ended_any[stream] = int'(unacked_q[stream]) >
         int'(building_q && build_stream_q == StreamW'(stream));
-    assign rp_ready[stream] = want_q[stream] && !backoff_q[stream] && ended_any[stream] &&
-        returnable_q[stream] == '0 && !restarting[stream];
+    assign rp_wanted[stream] = want_q[stream] && !backoff_q[stream] && ended_any[stream] &&
+        returnable_q[stream] == FrameCntW'(returned_last[stream]);
+    assign rp_ready[stream] = rp_wanted[stream] && !restarting[stream];
   end
 
+  // The stream is picked a cycle before the replay loads its chain, and is checked again then,
+  // so the wide pick and the reads of the picked stream's state fall in different cycles. The
+  // pick ignores restarts, which only the check sees, to keep the restart port off the pick.
   always_comb begin
-    logic [NumStreams-1:0] upper;
     logic [NumStreams-1:0] lowest;
-    upper = rp_ready & (({NumStreams{1'b1}} << rp_last_q) << 1);
-    if (upper != '0) lowest = upper & (~upper + 1'b1);
-    else lowest = rp_ready & (~rp_ready + 1'b1);
-    rp_pick_valid = !rp_active_q && rp_ready != '0;
+    lowest = after_onehot(rp_wanted, rp_upper_q);
+    rp_pick_valid = !rp_active_q && !rp_load && rp_wanted != '0;
     rp_pick = '0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       if (lowest[stream]) rp_pick = rp_pick | StreamW'(stream);
+    end
+  end
+
+  assign rp_load = rp_sel_valid_q && !rp_active_q && rp_ready[rp_sel_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rp_sel_valid_q <= 1'b0;
+      rp_sel_q <= '0;
+    end else begin
+      rp_sel_valid_q <= rp_pick_valid;
+      rp_sel_q <= rp_pick;
     end
   end
 
@@ -310,14 +362,14 @@ module hsk_tx_replay
       rp_seq_q <= '0;
       rp_in_frame_q <= 1'b0;
       rp_abort_q <= 1'b0;
-      rp_last_q <= '0;
+      rp_upper_q <= {NumStreams{1'b1}} << 1;
     end else begin
-      if (rp_pick_valid) begin
+      if (rp_load) begin
         rp_active_q <= 1'b1;
-        rp_stream_q <= rp_pick;
-        rp_last_q <= rp_pick;
-        rp_line_q <= head_q[rp_pick];
-        rp_seq_q <= seq_q[rp_pick] - SeqW'(unacked_q[rp_pick]);
+        rp_stream_q <= rp_sel_q;
+        rp_upper_q <= ({NumStreams{1'b1}} << rp_sel_q) << 1;
+        rp_line_q <= head_q[rp_sel_q];
+        rp_seq_q <= seq_q[rp_sel_q] - SeqW'(unacked_q[rp_sel_q]);
         rp_abort_q <= 1'b0;
       end else begin
         if (rp_start_i) rp_in_frame_q <= 1'b1;
@@ -377,7 +429,7 @@ module hsk_tx_replay
         if (busy) want_q[stream] <= 1'b0;
         else if (nak || backoff_over || (expiry && tries_q[stream] != retry_limit_i))
           want_q[stream] <= 1'b1;
-        else if (rp_pick_valid && rp_pick == StreamW'(stream)) want_q[stream] <= 1'b0;
+        else if (rp_load && rp_sel_q == StreamW'(stream)) want_q[stream] <= 1'b0;
         else if (!ended_any[stream]) want_q[stream] <= 1'b0;
 
         // BUSY backoff
@@ -481,6 +533,7 @@ module hsk_tx_replay
         logic appends;
         logic [FrameCntW-1:0] acked;
         logic [FrameCntW-1:0] ended;
+        logic [FrameCntW-1:0] returned;
 
         restart = restart_valid_i && PeerIdxW'(restart_peer_i) == PeerIdxW'(stream >> 1) &&
             int'(restart_peer_i) < NumPeers;
@@ -501,14 +554,15 @@ module hsk_tx_replay
           // session and is returned when it ends.
           seq_q[stream] <= '0;
           unacked_q[stream] <= '0;
-          returnable_q[stream] <= returnable_q[stream] + ended + FrameCntW'(ends)
-              - FrameCntW'(walks && walk_eof);
+          returned = returnable_q[stream] + ended + FrameCntW'(ends) -
+              FrameCntW'(returned_last[stream]);
         end else begin
           if (starts) seq_q[stream] <= seq_q[stream] + 1'b1;
           unacked_q[stream] <= unacked_q[stream] - acked + FrameCntW'(starts);
-          returnable_q[stream] <= returnable_q[stream] + acked
-              + FrameCntW'(ends && stale_q) - FrameCntW'(walks && walk_eof);
+          returned = returnable_q[stream] + acked + FrameCntW'(ends && stale_q) -
+              FrameCntW'(returned_last[stream]);
         end
+        returnable_q[stream] <= returned;
 
         // chain
         if (appends) begin

@@ -29,13 +29,14 @@ The unit has four parts:
 Fetch pipeline
 ^^^^^^^^^^^^^^
 
-The front end takes at most one element a cycle, a grant, a response or a control frame. A grant
-reads its descriptor in the accept cycle. In the next cycle we build the element header and its
-CRC-16 from the descriptor and read the mask and the touched data slots from the write-data buffer,
-all macros at once. In the third cycle the data arrives and the whole element (up to ten slots) is
-captured into the element queue. A response follows the same three stages with its data from the
-response data buffer, and its unit is released the cycle after that read. Data slots are packed from
-the first touched block slot, so a 64-byte write to block bytes 96 to 159 carries header, mask, block
+The front end takes at most one element a cycle, a grant, a response or a control frame. The
+shaper's grant comes from flops, so the front end decides early in the cycle. A grant reads its
+descriptor in the accept cycle. In the next cycle we build the element header and its CRC-16 from
+the descriptor and read the mask and the touched data slots from the write-data buffer, all macros
+at once. In the third cycle the data arrives and the whole element (up to ten slots) is captured
+into the element queue. A response follows the same three stages with its data from the response
+data buffer, and its unit is released the cycle after that read. Data slots are packed from the
+first touched block slot, so a 64-byte write to block bytes 96 to 159 carries header, mask, block
 slot 3 and block slot 4.
 
 Acceptance is credit based. An element is taken only if the elements in stages one and two plus
@@ -48,7 +49,10 @@ A frame opens when the packer is idle and an element is queued or on its way. In
 we sample ``link_state_i`` for that peer and the stream's sequence number, and ``ack_sent_valid_o``
 pulses. The link state comes back combinationally through rx, so slot 0 is registered together
 with the CRC of all its other fields, and the link state's share of the CRC is added in the next
-cycle (the CRC is linear, so the shares combine by XOR). Slot 0 is the first slot of a hold register
+cycle (the CRC is linear, so the shares combine by XOR). Every CRC-16 in tx, here and in the
+element header, is built as one XOR tree per bit (``hsk_tx_crc16``), whose bit sets are taken from
+the serial definition at elaboration. The serial form gave a chain of about 25 XOR gates, which did
+not fit in the cycle behind the peer choice. Slot 0 is the first slot of a hold register
 of up to four slots. Each cycle, up to four slots of the head element join the
 held slots. A full beat is pushed to the two-entry output queue only once a later slot of the frame
 exists, because until then the held slots may still have to become the last beat.
@@ -61,16 +65,16 @@ The frame ends (the held slots are pushed with TLAST) in these cases:
   would drop next cycle;
 * the element is a control frame.
 
-The third rule is what keeps TVALID high inside every frame. We never wait for an element that is not
-yet fetched. If the MAC drains the output faster than elements arrive, the frame simply ends early,
-and the rest of the run goes into the next frame. The MAC can drop TREADY at any time, and the output
-queue holds the beat.
+The third rule is what keeps TVALID high inside every frame. We never wait for an element that is
+not yet fetched. If the MAC drains the output faster than elements arrive, the frame simply ends
+early, and the rest of the run goes into the next frame. The MAC can drop TREADY at any time, and
+the output queue holds the beat.
 
 At idle a read reaches the wire four cycles after its grant. The grant is taken in cycle 0. In cycle
-1 the header is built and the frame opens from the element in stage one. Slot 0 is completed in cycle
-2, and in cycle 3 the element joins it and the frame is closed because nothing else is coming. TVALID
-is high in cycle 4. A frame takes at least two packer cycles, which is about what the MAC needs for a
-one-beat frame with its FCS, preamble and gap.
+1 the header is built and the frame opens from the element in stage one. Slot 0 is completed in
+cycle 2, and in cycle 3 the element joins it and the frame is closed because nothing else is coming.
+TVALID is high in cycle 4. A frame takes at least two packer cycles, which is about what the MAC
+needs for a one-beat frame with its FCS, preamble and gap.
 
 .. list-table:: Pipeline latency at idle
    :header-rows: 1
@@ -116,10 +120,15 @@ boundaries in the chain. The next pointers and flags are flops, because the list
 straight out of reset and is read and written in the same cycle.
 
 A cumulative acknowledgement for next sequence number n moves the frames below n from unacknowledged
-to returnable. All three ack kinds (ACK, NAK, BUSY) name the next frame the peer expects, so all three
-release the frames below it. An acknowledgement is ignored unless it advances by between 1 and the
-number of ended unacknowledged frames. A walker returns the lines of returnable frames one line a
-cycle, round robin over streams. Since at most one line is written a cycle, this keeps up.
+to returnable. All three ack kinds (ACK, NAK, BUSY) name the next frame the peer expects, so all
+three release the frames below it. An acknowledgement is ignored unless it advances by between 1 and
+the number of ended unacknowledged frames. A walker returns the lines of returnable frames one line
+a cycle, round robin over streams. Since at most one line is written a cycle, this keeps up. The
+mask of streams after the last one walked is taken from the walker's stream register a cycle late,
+which keeps the 128-bit shifter out of the walker's loop. Any stream with lines to return is a
+correct choice, so the late mask only changes the order. The walked line's end-of-frame flag comes
+through two table lookups, so a frame whose last line has gone is taken off its stream's count of
+returnable frames a cycle later, and the count reads one less until then.
 
 Line accounting
 """""""""""""""
@@ -169,13 +178,13 @@ Control frames are raised per peer for three reasons:
 
 Probes and answers share one rate limit per peer. A free-running interval counter ticks every
 ``RTX_TIMEOUT`` cycles, and a peer may send a session frame only after two ticks since its last
-control frame, so two of them are always more than one interval and at most two intervals apart.
-The acknowledgement frame is raised nine cycles before the 16-cycle ack delay. At idle it reaches
-TVALID six cycles after it is raised (13 cycles after ``ack_pending_i`` rises), which leaves three
-cycles for rx between the frame end and ``ack_pending_i``. Under load a control frame still waits
-for the frame on the wire and at most one replayed frame, so the delay from ``ack_pending_i`` to
-slot 0 grows with the MAC's backpressure (see Results). While a control frame to p is in the pipeline
-no other is raised for p.
+control frame, so two of them are always more than one interval and at most two intervals apart. The
+acknowledgement frame is raised nine cycles before the 16-cycle ack delay. At idle it reaches TVALID
+six cycles after it is raised (13 cycles after ``ack_pending_i`` rises), which leaves three cycles
+for rx between the frame end and ``ack_pending_i``. Under load a control frame still waits for the
+frame on the wire and at most one replayed frame, so the delay from ``ack_pending_i`` to slot 0
+grows with the MAC's backpressure (see Results). While a control frame to p is in the pipeline no
+other is raised for p.
 
 A session restart for p resets both streams to p to sequence 0. Frames already ended become
 returnable at once. A frame still being built carries the old session, so it is returned as soon as
@@ -220,12 +229,14 @@ frames already in the fetch pipeline may still go out, and the replay covers the
 
 One replay engine serves all streams. It picks a marked stream round robin once the walker has
 returned that stream's acknowledged lines, so that the head of the chain is the first line of the
-oldest unacknowledged frame, and locks it. While a stream is locked the walker leaves its chain
-alone and the packer opens no new frame for it. The engine hands the packer one frame at a time
-from the chain, with its sequence number, until it has sent the newest frame of the stream. Acks
-that arrive meanwhile free nothing until the lock is released, and the frames they cover are
-still sent (the peer drops them as duplicates). A BUSY or a session restart for the locked stream
-ends the replay at the next frame boundary.
+oldest unacknowledged frame, and locks it. The pick is registered, and in the next cycle the engine
+checks that the stream is still ready and only then loads its chain head and first sequence number,
+so the 128-way pick and the reads of that stream's state fall in different cycles. While a stream is
+locked the walker leaves its chain alone and the packer opens no new frame for it. The engine hands
+the packer one frame at a time from the chain, with its sequence number, until it has sent the
+newest frame of the stream. Acks that arrive meanwhile free nothing until the lock is released, and
+the frames they cover are still sent (the peer drops them as duplicates). A BUSY or a session
+restart for the locked stream ends the replay at the next frame boundary.
 
 The packer opens a replayed frame like a new one: it samples ``link_state_i``, pulses
 ``ack_sent_valid_o`` and builds a new slot 0 with current acknowledgements and sessions, the
@@ -268,10 +279,12 @@ The count clears when the session comes up.
 Peers down
 ^^^^^^^^^^
 
-A peer is given up in a cycle with no ``sess_restart_valid_i``, one peer a cycle, because both
-reach the replay control through one restart port. In that cycle ``peer_down_valid_o`` pulses, both
-streams to the peer are reset to sequence 0 and their lines freed (as for a session restart), and a
-fault report with ``FaultPeerDown`` follows on the next cycle.
+A peer is given up in a cycle with no ``sess_restart_valid_i``, one peer a cycle, because both reach
+the replay control through one restart port. The lowest peer that has run out of retries is chosen a
+cycle ahead and checked again when it goes, because the 64-way choice in front of the restart port
+was the start of the longest path in tx. In that cycle ``peer_down_valid_o`` pulses, both streams to
+the peer are reset to sequence 0 and their lines freed (as for a session restart), and a fault
+report with ``FaultPeerDown`` follows on the next cycle.
 
 While a peer is down:
 
@@ -385,16 +398,16 @@ default build (four peers, 64 lines), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF
    * - Case
      - Result
    * - NAK delivered to the replayed frame's slot 0
-     - 3 cycles
+     - 4 cycles
    * - BUSY delivered to the replayed frame's slot 0
-     - 215 to 255 cycles (backoff 200 to 250, plus the frame in progress)
+     - 209 to 259 cycles (backoff 200 to 250, plus the frame in progress)
    * - every acknowledgement lost to the first timer replay
-     - 319 to 385 cycles (interval 300)
+     - 317 to 371 cycles (interval 300)
    * - peer stops answering to peer given up
-     - 1,852 to 1,908 cycles (five expiries of 300 to 375 cycles)
+     - 1,872 to 1,938 cycles (five expiries of 300 to 375 cycles)
    * - requests wait for a peer without session to peer given up
-     - 2,153 to 2,331 cycles (five probes one to two intervals apart)
+     - 2,143 to 2,404 cycles (five probes one to two intervals apart)
    * - ``ack_pending_i`` to TVALID of the control frame at idle
      - 13 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 26 to 36 cycles
+     - 19 to 40 cycles
