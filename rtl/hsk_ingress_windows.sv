@@ -56,13 +56,13 @@ module hsk_ingress_windows
       end
     end
 
+    // The matches below each window are a prefix OR built as a tree. A running flag over the
+    // windows gives a 64-gate chain behind the compares.
     always_comb begin
-      logic seen;
-      seen = 1'b0;
-      for (int unsigned win = 0; win < NumWindows; win++) begin
-        first[win] = match[win] && !seen;
-        seen = seen || match[win];
-      end
+      logic [NumWindows-1:0] below;
+      below = match << 1;
+      for (int shift = 1; shift < NumWindows; shift *= 2) below |= below << shift;
+      first = match & ~below;
     end
 
     always_comb begin

@@ -79,7 +79,9 @@ The 64 windows sit in flops. Each entry keeps its valid bit, base and limit page
 difference between the remote page and the base page, so that the issue stage needs a single add
 (page plus difference) to form the remote block. Both lanes compare their page against every entry
 and select the lowest matching index in the same cycle, so a request always sees one consistent
-version of the table. A write from the CSR takes effect for lookups from the next cycle on.
+version of the table. The select masks every match that has a lower match below it, with the
+matches below each entry built as a tree of ORs rather than a running flag over the 64 entries. A
+write from the CSR takes effect for lookups from the next cycle on.
 
 Tags and what each request takes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
