@@ -147,6 +147,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", default="hornshark")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=None,
+                        help="rows in control logic, half the count when not given")
     parser.add_argument("--root", default=".")
     parser.add_argument("--out", default="dv/mutants/mutants.tsv")
     args = parser.parse_args()
@@ -158,13 +160,14 @@ def main():
     start = 0
     if os.path.exists(args.out):
         with open(args.out) as table:
-            start = sum(1 for line in table if line[:1].isdigit())
+            start = max([int(line.split("\t")[0]) for line in table if line[:1].isdigit()] or [0])
         taken = open(args.out).read()
     else:
         taken = ""
 
     rows = []
-    per_kind = {"control": args.count // 2, "data": args.count - args.count // 2}
+    control = args.count // 2 if args.control is None else args.control
+    per_kind = {"control": control, "data": args.count - control}
     for unit, path, number, text, kind in order:
         if per_kind[kind] == 0 or "\t%s\t%d\t" % (path, number) in taken:
             continue
