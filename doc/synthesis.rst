@@ -291,6 +291,33 @@ pick late in the cycle, and tx, ingress, target and the shaper itself all act on
 the same cycle. A registered grant (the next pick computed a cycle ahead, which the interface
 allows because a grant may change while it is not accepted) removes all of them.
 
+After the timing changes
+------------------------
+
+The figures above are from the first whole-block run. Since then the shaper's grant comes from
+flops, tx computes its CRC-16 as XOR trees and registers its replay pick, the fabric window select is
+a tree, the CSR decodes APB in the setup phase, and rx registers the guard request. A ``make synth``
+run on a snapshot of the tree taken just before the last of these changes (the tx give-up pick, timed
+only in a tx-alone run) gave:
+
+.. list-table:: Whole block after the timing changes, slow corner, 3,000 ps
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Worst slack (ps)
+     - -351
+   * - Total negative slack (ps)
+     - -105,399
+   * - Estimate after layout
+     - met by 21 ps
+
+Every path of the table above now meets the clock. The remaining worst paths end in
+``u_complete/u_rd_order.head_q`` (-140 to -351 ps from one run to the next), rx's item queue
+(``u_rx/u_items``, -396 ps in one run) and the target's epoch counters (-8 to -32 ps). The slack of
+the same RTL moves by about 150 ps from one whole-block run to the next. ``make synth`` has not been
+run on the final tree.
+
 Not covered here
 ----------------
 
