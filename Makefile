@@ -16,6 +16,7 @@ UNITS    := target tx rx complete
 
 include tools/tools.mk
 -include formal/formal.mk
+-include dv/coverage/coverage.mk
 
 .DEFAULT_GOAL := ci
 .PHONY: ci tools-check lint lint-verilator lint-slang test elab model mutants clean

@@ -1,0 +1,22 @@
+# Line and branch coverage of rtl/, measured in Verilator over the top-level and unit test lists
+
+COVERAGE_BUILD  ?= build/coverage
+COVERAGE_JOBS   ?= 4
+COVERAGE_TARGET ?= 90
+COVERAGE_TIMEOUT ?= 1800
+
+.PHONY: coverage coverage-report
+
+# Runs every test, then reports even when a test failed, so the figures are never lost.
+coverage:
+	@status=0; \
+	python3 dv/coverage/run.py -j $(COVERAGE_JOBS) -s $(COVERAGE_TIMEOUT) -o $(COVERAGE_BUILD) \
+	  -k $(or $(KNOWN),dv/tests/known_issues.list) || status=1; \
+	python3 dv/coverage/report.py $(COVERAGE_BUILD)/merged.dat --target $(COVERAGE_TARGET) \
+	  -o $(COVERAGE_BUILD)/report.txt || status=1; \
+	exit $$status
+
+# the report alone, from the data of the last run
+coverage-report:
+	python3 dv/coverage/report.py $(COVERAGE_BUILD)/merged.dat --target $(COVERAGE_TARGET) \
+	  -o $(COVERAGE_BUILD)/report.txt

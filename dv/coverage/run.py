@@ -1,0 +1,264 @@
+#!/usr/bin/env python3
+"""Builds the testbenches in Verilator with coverage, runs every listed test and merges the data."""
+
+import argparse
+import concurrent.futures
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "--coverage-line",
+    "--timescale",
+    "1ns/1ps",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    # The bus models and the HBM model drive their outputs from more than one process, which
+    # Verilator reports but simulates as written.
+    "-Wno-MULTIDRIVEN",
+    # Verilator inlines every testbench task at each call, which leaves coroutines of over 10 MB of
+    # C++. The C++ compiler needs minutes for each of them even unoptimized, and far longer at the
+    # default -Os, so we build unoptimized and inline less.
+    "-fno-inline-funcs-eager",
+    "-MAKEFLAGS",
+    "OPT_FAST=-O0",
+]
+
+PASS_WORD = re.compile(r"\bPASS(ED)?\b")
+FAIL_WORD = re.compile(r"\bFAIL(ED)?\b")
+
+
+class Bench:
+    def __init__(self, name, files, top, tests):
+        self.name = name
+        self.files = files
+        self.top = top
+        self.tests = tests
+
+
+class Test:
+    def __init__(self, bench, name, seed, args):
+        self.bench = bench
+        self.name = name
+        self.seed = seed
+        # a define, in either spelling, is a compile option and gets a build of its own
+        self.defines = sorted(a for a in args if a.startswith(("-D", "+define+")))
+        self.plusargs = [a for a in args if a.startswith("+") and a not in self.defines]
+        self.verdict = "NOT RUN"
+        self.seconds = 0
+
+    @property
+    def variant(self):
+        if not self.defines:
+            return self.bench.name
+        names = (re.sub(r"^(-D|\+define\+)", "", d) for d in self.defines)
+        tag = "_".join(n.split("=")[0].lower() for n in names)
+        return f"{self.bench.name}_{tag}"
+
+
+def read_list(path, bench):
+    tests = []
+    for line in Path(path).read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        tests.append(Test(bench, fields[0], fields[1], fields[2:]))
+    return tests
+
+
+def find_benches(root):
+    benches = []
+    top = Bench("top", "dv/tb.f", "hsk_tb", [])
+    top.tests = read_list(root / "dv/tests/tests.list", top)
+    benches.append(top)
+    for unit_dir in sorted((root / "dv/unit").iterdir()):
+        unit = unit_dir.name
+        test_list = unit_dir / "tests.list"
+        files = unit_dir / f"tb_{unit}.f"
+        if not (test_list.is_file() and files.is_file()):
+            continue
+        bench = Bench(unit, str(files.relative_to(root)), f"tb_{unit}", [])
+        bench.tests = read_list(test_list, bench)
+        benches.append(bench)
+    return benches
+
+
+def build(root, out, bench, defines, variant, build_jobs):
+    obj = out / "obj" / variant
+    obj.mkdir(parents=True, exist_ok=True)
+    log = out / "logs" / f"build_{variant}.log"
+    cmd = (
+        ["verilator"]
+        + VERILATOR_FLAGS
+        + defines
+        + [
+            "--top-module",
+            bench.top,
+            "-f",
+            bench.files,
+            "--Mdir",
+            str(obj),
+            "-o",
+            "Vtb",
+            "--build-jobs",
+            str(build_jobs),
+        ]
+    )
+    start = time.time()
+    with open(log, "w") as stream:
+        stream.write(" ".join(cmd) + "\n")
+        stream.flush()
+        rc = subprocess.call(cmd, cwd=root, stdout=stream, stderr=subprocess.STDOUT)
+    ok = rc == 0 and (obj / "Vtb").is_file()
+    print(f"{'BUILT' if ok else 'BUILD FAILED'} {variant} {time.time() - start:.0f}s", flush=True)
+    return variant, ok
+
+
+def run_test(root, out, test, limit):
+    binary = out / "obj" / test.variant / "Vtb"
+    data = out / "data" / f"{test.bench.name}.{test.name}.dat"
+    log = out / "logs" / f"{test.bench.name}.{test.name}.log"
+    data.unlink(missing_ok=True)
+    cmd = [str(binary), f"+verilator+seed+{test.seed}", f"+verilator+coverage+file+{data}"]
+
+    # +init=random starts the design from random register and memory contents
+    if "+init=random" in test.plusargs:
+        cmd.append("+verilator+rand+reset+2")
+    cmd += test.plusargs
+
+    start = time.time()
+    try:
+        with open(log, "w") as stream:
+            stream.write(" ".join(cmd) + "\n")
+            stream.flush()
+            rc = subprocess.call(
+                cmd, cwd=root, stdout=stream, stderr=subprocess.STDOUT, timeout=limit
+            )
+    except subprocess.TimeoutExpired:
+        rc = 124
+    test.seconds = time.time() - start
+
+    text = log.read_text(errors="replace")
+    if rc == 124:
+        test.verdict = "TIMEOUT"
+    elif rc == 0 and PASS_WORD.search(text) and not FAIL_WORD.search(text):
+        test.verdict = "PASS"
+    else:
+        test.verdict = "FAIL"
+    if not data.is_file():
+        test.verdict = "FAIL" if test.verdict == "PASS" else test.verdict
+        print(f"no coverage data from {test.bench.name}.{test.name}", flush=True)
+    print(f"{test.verdict:7} {test.bench.name}.{test.name} {test.seconds:.0f}s", flush=True)
+    return test
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("-o", "--out", default="build/coverage")
+    parser.add_argument("-s", "--timeout", type=int, default=1800)
+    parser.add_argument("-k", "--known", default="dv/tests/known_issues.list")
+    parser.add_argument("--bench", action="append", help="only these benches (top or a unit)")
+    parser.add_argument("--test", action="append", help="only these tests")
+    args = parser.parse_args()
+
+    root = Path(__file__).resolve().parents[2]
+    out = (root / args.out).resolve()
+    for folder in ("obj", "data", "logs"):
+        (out / folder).mkdir(parents=True, exist_ok=True)
+    for stale in (out / "data").glob("*.dat"):
+        stale.unlink()
+
+    benches = find_benches(root)
+    if args.bench:
+        benches = [b for b in benches if b.name in args.bench]
+    tests = [t for b in benches for t in b.tests]
+    if args.test:
+        tests = [t for t in tests if t.name in args.test]
+    if not tests:
+        print("no test selected")
+        return 1
+
+    known = set()
+    known_path = root / args.known
+    if known_path.is_file():
+        for line in known_path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                known.add(line.split()[0])
+
+    # builds: one per bench and set of defines, two at a time to stay within the job budget
+    variants = {}
+    for test in tests:
+        variants.setdefault(test.variant, (test.bench, test.defines))
+    build_jobs = max(1, args.jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=min(2, args.jobs)) as pool:
+        built = dict(
+            pool.map(
+                lambda item: build(root, out, item[1][0], item[1][1], item[0], build_jobs),
+                variants.items(),
+            )
+        )
+
+    # longest first, by the times of the last run, so the slow tests do not trail at the end
+    last_times = {}
+    table = out / "tests.txt"
+    if table.is_file():
+        for line in table.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 4:
+                last_times[(fields[1], fields[2])] = float(fields[3])
+    runnable = [t for t in tests if built[t.variant]]
+    runnable.sort(key=lambda t: -last_times.get((t.bench.name, t.name), 1e9))
+    for test in tests:
+        if not built[test.variant]:
+            test.verdict = "NO BUILD"
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(lambda t: run_test(root, out, t, args.timeout), runnable))
+
+    # merge every data file, including those of failed tests
+    data_files = sorted(str(p) for p in (out / "data").glob("*.dat"))
+    merged = out / "merged.dat"
+    status = 0
+    if data_files:
+        rc = subprocess.call(["verilator_coverage", "--write", str(merged)] + data_files, cwd=root)
+        annotate = out / "annotate"
+        shutil.rmtree(annotate, ignore_errors=True)
+        subprocess.call(
+            ["verilator_coverage", "--annotate", str(annotate), str(merged)],
+            cwd=root,
+            stdout=subprocess.DEVNULL,
+        )
+        if rc != 0:
+            print("merging the coverage data failed")
+            status = 1
+    else:
+        print("no coverage data")
+        status = 1
+
+    failed = [t for t in tests if t.verdict != "PASS" and t.name not in known]
+    known_failed = [t for t in tests if t.verdict != "PASS" and t.name in known]
+    with open(out / "tests.txt", "w") as table:
+        for test in tests:
+            table.write(f"{test.verdict}\t{test.bench.name}\t{test.name}\t{test.seconds:.0f}\n")
+    for test in known_failed:
+        print(f"known issue: {test.bench.name}.{test.name} {test.verdict}")
+    for test in failed:
+        print(f"failed: {test.bench.name}.{test.name} {test.verdict}")
+    passed = sum(t.verdict == "PASS" for t in tests)
+    print(f"{passed} passed, {len(failed)} failed, {len(known_failed)} known issues")
+    if failed:
+        status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
