@@ -57,7 +57,7 @@ package hsk_pkg;
   // link
   localparam int unsigned SeqWireW = 16;
   localparam int unsigned IncW = 16;
-  localparam int unsigned RestartW = 4;
+  localparam int unsigned RestartW = 12;
   localparam int unsigned SessW = IncW + RestartW;
   localparam int unsigned MaxFrameSlots = 47;
   localparam int unsigned FrameSlotW = $clog2(MaxFrameSlots + 1);
@@ -83,6 +83,7 @@ package hsk_pkg;
   localparam int unsigned RspEntryW = $clog2(RspEntries);
   localparam int unsigned HazardEntries = 64;
   localparam int unsigned EpochW = 2;
+  localparam int unsigned StreamGenW = 8;
 
   // CSR counters and timers
   localparam int unsigned TimerW = 24;
@@ -355,7 +356,6 @@ package hsk_pkg;
   typedef struct packed {
     logic [15:0] crc;
     logic ask;
-    logic [15:0] rsvd;
     logic [SeqWireW-1:0] rsp_ack_seq;
     ack_kind_e rsp_ack_kind;
     logic [SeqWireW-1:0] req_ack_seq;
@@ -720,6 +720,43 @@ package hsk_pkg;
     logic peer_sess_valid;
     logic sess_up;
   } link_state_t;
+
+  // one event for one peer, a pulse
+  typedef struct packed {
+    logic valid;
+    logic [PeerW-1:0] peer;
+  } peer_event_t;
+
+  // generation of the send streams to one peer, advanced at every abandonment
+  typedef logic [StreamGenW-1:0] stream_gen_t;
+
+  // tx -> csr: link counter events, at most one of each kind a cycle
+  typedef struct packed {
+    peer_event_t rtx_expire;
+    peer_event_t nak_rx;
+    peer_event_t busy_rx;
+    peer_event_t replay_frame;
+  } tx_count_t;
+
+  // rx -> csr: link counter events and frame discards by reason
+  typedef struct packed {
+    peer_event_t nak_tx;
+    peer_event_t busy_tx;
+    logic fcs;
+    logic hdr_crc;
+    logic elem_crc;
+    logic truncated;
+    logic seq_gap;
+    logic duplicate;
+    logic refused;
+    logic session;
+  } rx_count_t;
+
+  // target -> csr: HBM answers that match nothing outstanding
+  typedef struct packed {
+    logic stray_r;
+    logic stray_b;
+  } tgt_count_t;
 
   // fault log entry
   typedef enum logic [3:0] {

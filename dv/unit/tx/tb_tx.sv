@@ -826,7 +826,6 @@ module tb_tx;
     if (eth.src != peer_mac(cfg.mac_prefix, cfg.own_peer)) fail("source MAC");
     if (eth.etype != cfg.etype) fail("EtherType");
     if (link.version != LinkVersion || link.src_peer != cfg.own_peer) fail("link header constants");
-    if (link.rsvd != 0) fail("link header reserved bits");
     if (samples.size() == 0) begin
       fail("frame without an ack_sent pulse");
       return;
