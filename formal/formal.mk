@@ -16,7 +16,15 @@ FORMAL_TASKS := \
 	hsk_rx_stream_ack.cover \
 	hsk_tx_replay.pointers \
 	hsk_tx_replay.lines \
-	hsk_tx_replay.cover
+	hsk_tx_replay.cover \
+	hsk_tx_replay_buf.lines4 \
+	hsk_tx_replay_buf.lines8 \
+	hsk_tx_replay_buf.cover \
+	hsk_complete_order.prove \
+	hsk_complete_order.cover \
+	hsk_target_hazard.prove \
+	hsk_target_hazard.wide \
+	hsk_target_hazard.cover
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_TASKS)))
 

@@ -2,7 +2,7 @@
 bind hsk_rx_stream hsk_rx_stream_ack_props #(
     .NumPeers(NumPeers),
     .SeqW(SeqW)
-) u_props (
+) u_ack_props (
     .clk_i,
     .rst_ni,
     .check_peer_i,
