@@ -4,7 +4,7 @@ set -euo pipefail
 
 usage() {
   echo "usage: $0 [-j jobs] [-C root] [-o outdir] [-k known_issues] [-s timeout_s]" \
-    "-f filelist -t top [-m dut_module] list [name...]" >&2
+    "[-T durations] -f filelist -t top [-m dut_module] list [name...]" >&2
   exit 2
 }
 
@@ -16,7 +16,8 @@ limit=1800
 files=
 top=
 dut=
-while getopts "j:C:o:k:s:f:t:m:" opt; do
+durations=
+while getopts "j:C:o:k:s:f:t:m:T:" opt; do
   case $opt in
     j) jobs=$OPTARG ;;
     C) root=$OPTARG ;;
@@ -26,6 +27,7 @@ while getopts "j:C:o:k:s:f:t:m:" opt; do
     f) files=$OPTARG ;;
     t) top=$OPTARG ;;
     m) dut=$OPTARG ;;
+    T) durations=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -51,6 +53,17 @@ while read -r name seed rest; do
 done < "$list"
 [[ -s $sel ]] || { echo "no test selected from $list"; exit 1; }
 
+# Start the slowest tests first, by the seconds of an earlier run, so that none trails at the
+# end. Tests without a figure go first.
+run_order=$out/run_order.list
+if [[ -n $durations && -f $durations ]]; then
+  awk 'NR == FNR { if ($1 !~ /^#/) secs[$1] = $2; next }
+       { print (($1 in secs) ? secs[$1] : 1e9) "\t" $0 }' "$durations" "$sel" \
+    | sort -t $'\t' -k1,1 -g -r -s | cut -f2- > "$run_order"
+else
+  cp "$sel" "$run_order"
+fi
+
 run_one() {
   local name seed rest log extra=()
   read -r name seed rest <<< "$1"
@@ -75,7 +88,15 @@ export -f run_one
 export OUT=$out ROOT=$root FILES=$files TOP=$top DUT=$dut LIMIT=$limit
 
 rm -f "$out"/*.result
-tr '\n' '\0' < "$sel" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+tr '\n' '\0' < "$run_order" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+# seconds of each test of this run, for the next run's order
+durations_out=$out/durations.txt
+: > "$durations_out"
+while read -r name _; do
+  read -r _ _ secs < "$out/$name.result"
+  printf '%s %s\n' "$name" "$secs" >> "$durations_out"
+done < "$sel"
 
 passed=0
 failed=0
