@@ -9,7 +9,7 @@ low. A C header with the offsets, fields and fault codes is delivered with the b
 
 A write updates only the byte lanes whose PSTRB bit is set. For command registers (``WIN_COMMIT``,
 ``FAULT_POP``, the write side of ``GUARD_COMMIT``, ``IRQ_STATUS``, ``ACL_COMMIT``,
-``BUCKET_COMMIT`` and ``TAG_CAP_COMMIT``) a lane without its strobe is taken as zero. Bits that no field defines read as zero and ignore writes. The transfer answers
+``BUCKET_COMMIT``, ``TAG_CAP_COMMIT`` and ``PEER_RESTART``) a lane without its strobe is taken as zero. Bits that no field defines read as zero and ignore writes. The transfer answers
 PSLVERR, and has no effect, for an offset not in the table below, a write to an RO register, and a
 read of a WO register.
 
@@ -77,6 +77,11 @@ read of a WO register.
      - RW
      - 1048576
      - [23:0] end-to-end deadline from the grant, in cycles (0 turns the deadline off)
+   * - 0x030
+     - ``PEER_RESTART``
+     - WO
+     - none
+     - [5:0] peer: abandons both streams with that peer
    * - 0x040
      - ``IRQ_STATUS``
      - RW1C
@@ -252,6 +257,91 @@ read of a WO register.
      - WO
      - none
      - [5:0] partition: writes the staged caps
+   * - 0x400
+     - ``CNT_PEER_SEL``
+     - RW
+     - 0
+     - [5:0] peer whose counters the ``CNT_PEER`` registers show
+   * - 0x404
+     - ``CNT_CLEAR``
+     - WO
+     - none
+     - any write clears every counter
+   * - 0x410
+     - ``CNT_RTX_EXPIRE``
+     - RO
+     - 0
+     - [15:0] retransmit timer expiries for the selected peer
+   * - 0x414
+     - ``CNT_NAK_RX``
+     - RO
+     - 0
+     - [15:0] NAKs received from the selected peer
+   * - 0x418
+     - ``CNT_BUSY_RX``
+     - RO
+     - 0
+     - [15:0] BUSYs received from the selected peer
+   * - 0x41C
+     - ``CNT_REPLAY``
+     - RO
+     - 0
+     - [15:0] frames replayed to the selected peer
+   * - 0x420
+     - ``CNT_NAK_TX``
+     - RO
+     - 0
+     - [15:0] NAKs sent to the selected peer
+   * - 0x424
+     - ``CNT_BUSY_TX``
+     - RO
+     - 0
+     - [15:0] BUSYs sent to the selected peer
+   * - 0x440
+     - ``CNT_DISC_FCS``
+     - RO
+     - 0
+     - frames discarded for a bad FCS
+   * - 0x444
+     - ``CNT_DISC_HDR_CRC``
+     - RO
+     - 0
+     - frames discarded for a bad link header CRC
+   * - 0x448
+     - ``CNT_DISC_ELEM_CRC``
+     - RO
+     - 0
+     - frames discarded for a bad element CRC
+   * - 0x44C
+     - ``CNT_DISC_TRUNC``
+     - RO
+     - 0
+     - frames discarded as truncated
+   * - 0x450
+     - ``CNT_DISC_SEQ_GAP``
+     - RO
+     - 0
+     - frames discarded for a sequence gap
+   * - 0x454
+     - ``CNT_DISC_DUP``
+     - RO
+     - 0
+     - frames discarded as duplicates
+   * - 0x458
+     - ``CNT_DISC_REFUSED``
+     - RO
+     - 0
+     - frames refused for want of a reservation
+   * - 0x45C
+     - ``CNT_DISC_SESSION``
+     - RO
+     - 0
+     - frames discarded for their session
+   * - 0x460
+     - ``HBM_STRAY``
+     - RO
+     - 0
+     - HBM R beats and Bs that matched nothing outstanding
 
 Configuration
 ~~~~~~~~~~~~~
@@ -364,6 +454,51 @@ is returned. AW and AR are accepted into one queue, so while it waits it also st
 and AR, of every partition. The fabric must therefore keep each partition within its caps: at most
 ``TAG_CAP_RD`` reads and data-returning atomics, and at most ``TAG_CAP_WR`` writes and atomics,
 outstanding per partition. A cap of zero stops the port at that partition's next request.
+
+Link counters
+~~~~~~~~~~~~~
+
+The counters report link events. Each one counts up by one for every event and stops at its
+largest value. The per-peer counters are 16 bits wide and there is a set of six for each of the 64
+peers. Software writes the peer number into ``CNT_PEER_SEL`` and then reads that peer's set at
+0x410 to 0x424. A read in the transfer that follows the ``CNT_PEER_SEL`` write already shows the
+new peer. The per-node counters at 0x440 to 0x460 are 32 bits wide.
+
+.. list-table:: Counted events
+   :header-rows: 1
+
+   * - Register
+     - Counted when
+   * - ``CNT_RTX_EXPIRE``
+     - the retransmit timer of the peer expires
+   * - ``CNT_NAK_RX``, ``CNT_BUSY_RX``
+     - a NAK or BUSY from the peer is received
+   * - ``CNT_REPLAY``
+     - a frame to the peer is sent again by a replay
+   * - ``CNT_NAK_TX``, ``CNT_BUSY_TX``
+     - this node sends a NAK or BUSY to the peer
+   * - ``CNT_DISC_*``
+     - a received frame is discarded for that reason (one reason per frame)
+   * - ``HBM_STRAY``
+     - an R beat or a B arrives on the HBM port with nothing outstanding that matches it (a stray R
+       beat and a stray B in one cycle count two)
+
+A count can be read at most four cycles after the unit reports the event. A write to
+``CNT_CLEAR`` clears the counters of all peers and the per-node counters. Events reported before its
+access cycle are cleared with them, and events from the access cycle on are counted from zero.
+Reset also clears the counters.
+
+For example, to read how often frames to peer 9 were replayed, software writes 9 to
+``CNT_PEER_SEL`` and reads ``CNT_REPLAY``.
+
+Restart command
+~~~~~~~~~~~~~~~
+
+A write of peer number p to ``PEER_RESTART`` abandons both streams with peer p, as a peer-down
+does: every request to p that was accepted at the fabric before the write and has not completed
+ends with SLVERR, and requests accepted later are sent in a new session. The command is passed on
+in the cycle after the access. A node advances its restart count for one peer at most once per
+``RTX_TIMEOUT`` interval, so a command that comes sooner takes effect when that interval has passed.
 
 Fault log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -3,52 +3,70 @@
 #define HSK_REGS_H
 
 /* Offsets */
-#define HSK_REG_ID              0x000u
-#define HSK_REG_CTRL            0x004u
-#define HSK_REG_OWN_PEER        0x008u
-#define HSK_REG_MAC_LO          0x00Cu
-#define HSK_REG_MAC_HI          0x010u
-#define HSK_REG_ETYPE           0x014u
-#define HSK_REG_INCARNATION     0x018u
-#define HSK_REG_RTX_TIMEOUT     0x01Cu
-#define HSK_REG_RETRY_LIMIT     0x020u
-#define HSK_REG_BUSY_BACKOFF    0x024u
-#define HSK_REG_E2E_TIMEOUT     0x028u
-#define HSK_REG_IRQ_STATUS      0x040u
-#define HSK_REG_IRQ_ENABLE      0x044u
-#define HSK_REG_FAULT_STATUS    0x050u
-#define HSK_REG_FAULT_INFO      0x054u
-#define HSK_REG_FAULT_ADDR_LO   0x058u
-#define HSK_REG_FAULT_ADDR_HI   0x05Cu
-#define HSK_REG_FAULT_POP       0x060u
-#define HSK_REG_WIN_BASE_LO     0x080u
-#define HSK_REG_WIN_BASE_HI     0x084u
-#define HSK_REG_WIN_LIMIT_LO    0x088u
-#define HSK_REG_WIN_LIMIT_HI    0x08Cu
-#define HSK_REG_WIN_REMOTE_LO   0x090u
-#define HSK_REG_WIN_REMOTE_HI   0x094u
-#define HSK_REG_WIN_COMMIT      0x098u
-#define HSK_REG_GUARD_BASE(w)   (0x100u + 16u * (unsigned)(w))
-#define HSK_REG_GUARD_LIMIT(w)  (0x104u + 16u * (unsigned)(w))
-#define HSK_REG_GUARD_RELOC(w)  (0x108u + 16u * (unsigned)(w))
-#define HSK_REG_GUARD_CTRL(w)   (0x10Cu + 16u * (unsigned)(w))
-#define HSK_REG_GUARD_COMMIT    0x180u
-#define HSK_REG_SESS_UP_LO      0x200u
-#define HSK_REG_SESS_UP_HI      0x204u
-#define HSK_REG_ACL_READ_LO     0x300u
-#define HSK_REG_ACL_READ_HI     0x304u
-#define HSK_REG_ACL_WRITE_LO    0x308u
-#define HSK_REG_ACL_WRITE_HI    0x30Cu
-#define HSK_REG_ACL_ATOMIC_LO   0x310u
-#define HSK_REG_ACL_ATOMIC_HI   0x314u
-#define HSK_REG_ACL_COMMIT      0x318u
-#define HSK_REG_BUCKET_RATE     0x340u
-#define HSK_REG_BUCKET_BURST    0x344u
-#define HSK_REG_DRR_QUANTUM     0x348u
-#define HSK_REG_BUCKET_COMMIT   0x34Cu
-#define HSK_REG_TAG_CAP_RD      0x380u
-#define HSK_REG_TAG_CAP_WR      0x384u
-#define HSK_REG_TAG_CAP_COMMIT  0x388u
+#define HSK_REG_ID                0x000u
+#define HSK_REG_CTRL              0x004u
+#define HSK_REG_OWN_PEER          0x008u
+#define HSK_REG_MAC_LO            0x00Cu
+#define HSK_REG_MAC_HI            0x010u
+#define HSK_REG_ETYPE             0x014u
+#define HSK_REG_INCARNATION       0x018u
+#define HSK_REG_RTX_TIMEOUT       0x01Cu
+#define HSK_REG_RETRY_LIMIT       0x020u
+#define HSK_REG_BUSY_BACKOFF      0x024u
+#define HSK_REG_E2E_TIMEOUT       0x028u
+#define HSK_REG_PEER_RESTART      0x030u
+#define HSK_REG_IRQ_STATUS        0x040u
+#define HSK_REG_IRQ_ENABLE        0x044u
+#define HSK_REG_FAULT_STATUS      0x050u
+#define HSK_REG_FAULT_INFO        0x054u
+#define HSK_REG_FAULT_ADDR_LO     0x058u
+#define HSK_REG_FAULT_ADDR_HI     0x05Cu
+#define HSK_REG_FAULT_POP         0x060u
+#define HSK_REG_WIN_BASE_LO       0x080u
+#define HSK_REG_WIN_BASE_HI       0x084u
+#define HSK_REG_WIN_LIMIT_LO      0x088u
+#define HSK_REG_WIN_LIMIT_HI      0x08Cu
+#define HSK_REG_WIN_REMOTE_LO     0x090u
+#define HSK_REG_WIN_REMOTE_HI     0x094u
+#define HSK_REG_WIN_COMMIT        0x098u
+#define HSK_REG_GUARD_BASE(w)     (0x100u + 16u * (unsigned)(w))
+#define HSK_REG_GUARD_LIMIT(w)    (0x104u + 16u * (unsigned)(w))
+#define HSK_REG_GUARD_RELOC(w)    (0x108u + 16u * (unsigned)(w))
+#define HSK_REG_GUARD_CTRL(w)     (0x10Cu + 16u * (unsigned)(w))
+#define HSK_REG_GUARD_COMMIT      0x180u
+#define HSK_REG_SESS_UP_LO        0x200u
+#define HSK_REG_SESS_UP_HI        0x204u
+#define HSK_REG_ACL_READ_LO       0x300u
+#define HSK_REG_ACL_READ_HI       0x304u
+#define HSK_REG_ACL_WRITE_LO      0x308u
+#define HSK_REG_ACL_WRITE_HI      0x30Cu
+#define HSK_REG_ACL_ATOMIC_LO     0x310u
+#define HSK_REG_ACL_ATOMIC_HI     0x314u
+#define HSK_REG_ACL_COMMIT        0x318u
+#define HSK_REG_BUCKET_RATE       0x340u
+#define HSK_REG_BUCKET_BURST      0x344u
+#define HSK_REG_DRR_QUANTUM       0x348u
+#define HSK_REG_BUCKET_COMMIT     0x34Cu
+#define HSK_REG_TAG_CAP_RD        0x380u
+#define HSK_REG_TAG_CAP_WR        0x384u
+#define HSK_REG_TAG_CAP_COMMIT    0x388u
+#define HSK_REG_CNT_PEER_SEL      0x400u
+#define HSK_REG_CNT_CLEAR         0x404u
+#define HSK_REG_CNT_RTX_EXPIRE    0x410u
+#define HSK_REG_CNT_NAK_RX        0x414u
+#define HSK_REG_CNT_BUSY_RX       0x418u
+#define HSK_REG_CNT_REPLAY        0x41Cu
+#define HSK_REG_CNT_NAK_TX        0x420u
+#define HSK_REG_CNT_BUSY_TX       0x424u
+#define HSK_REG_CNT_DISC_FCS      0x440u
+#define HSK_REG_CNT_DISC_HDR_CRC  0x444u
+#define HSK_REG_CNT_DISC_ELEM_CRC 0x448u
+#define HSK_REG_CNT_DISC_TRUNC    0x44Cu
+#define HSK_REG_CNT_DISC_SEQ_GAP  0x450u
+#define HSK_REG_CNT_DISC_DUP      0x454u
+#define HSK_REG_CNT_DISC_REFUSED  0x458u
+#define HSK_REG_CNT_DISC_SESSION  0x45Cu
+#define HSK_REG_HBM_STRAY         0x460u
 
 /* Sizes */
 #define HSK_ID_VALUE            0x48534B01u
@@ -161,6 +179,15 @@
 /* TAG_CAP_RD, TAG_CAP_WR */
 #define HSK_TAG_CAP_RD_MASK              0x000001FFu
 #define HSK_TAG_CAP_WR_MASK              0x000000FFu
+
+/* PEER_RESTART, CNT_PEER_SEL */
+#define HSK_PEER_RESTART_MASK            0x0000003Fu
+#define HSK_CNT_PEER_SEL_MASK            0x0000003Fu
+
+/* Counters: per-peer counters stop at 0xFFFF, per-node counters at 0xFFFFFFFF */
+#define HSK_CNT_PEER_MASK                0x0000FFFFu
+#define HSK_CNT_PEER_MAX                 0x0000FFFFu
+#define HSK_CNT_NODE_MAX                 0xFFFFFFFFu
 
 /* Reset settings */
 #define HSK_BUCKET_RATE_RESET            0x00FFFFFFu
