@@ -153,33 +153,30 @@ from bit 0 of byte 14 (slot bit 112).
    * - 17:12
      - dst_peer
      - receiver's peer number
-   * - 37:18
+   * - 45:18
      - src_sess
-     - sender's session for this receiver: {incarnation[15:0], restart count[3:0]}
-   * - 57:38
+     - sender's session for this receiver: {incarnation[15:0], restart count[11:0]}
+   * - 73:46
      - echo_sess
      - the session the sender holds for the receiver
-   * - 58
+   * - 74
      - echo_valid
      - the sender holds a session for the receiver
-   * - 74:59
+   * - 90:75
      - seq
      - sequence number of this frame in its class's stream (0 in control frames)
-   * - 76:75
+   * - 92:91
      - req_ack_kind
      - acknowledgement of the receiver's request stream: 0 none, 1 ACK, 2 NAK, 3 BUSY
-   * - 92:77
+   * - 108:93
      - req_ack_seq
      - sequence number that the acknowledgement names
-   * - 94:93
+   * - 110:109
      - rsp_ack_kind
      - acknowledgement of the receiver's response stream
-   * - 110:95
+   * - 126:111
      - rsp_ack_seq
      - sequence number that the acknowledgement names
-   * - 126:111
-     - reserved
-     - 0
    * - 127
      - ask
      - the sender's session with the receiver is not up: answer with a frame
@@ -326,12 +323,17 @@ Sessions
 
 A node's session with peer p is {incarnation, restart count}. Software writes a new incarnation,
 newer as a 16-bit serial number than the one of the previous boot (incrementing it is enough), before
-it sets ``CTRL.LINK_EN``. The restart count (per peer, 4 bits) advances whenever this node abandons
+it sets ``CTRL.LINK_EN``. The restart count (per peer, 12 bits) advances whenever this node abandons
 its streams with p. Sessions are compared by incarnation as 16-bit serial numbers and, where the
-incarnations are equal, by restart count as 4-bit serial numbers. A source session that differs from
-the recorded one and is not older counts as newer. A node's restart count for one peer must not
-advance by more than 7 before that peer has seen a frame of the newer session, so software issues no
-more than 7 restart commands for one peer without the session coming up in between.
+incarnations are equal, by restart count as 12-bit serial numbers. A source session that differs
+from the recorded one and is not older counts as newer.
+
+The restart count for one peer advances at most once per ``RTX_TIMEOUT`` interval. A restart that
+comes sooner (a peer down or a restart command) takes effect when that interval has passed since the
+previous advance. The network must deliver or drop every frame within 2\ :sup:`20` cycles (3.1 ms at
+333 MHz), and ``RTX_TIMEOUT`` must be at least 1,024 cycles. Within a frame's lifetime the count
+therefore advances at most 1,024 times, less than half of its serial space, so a frame of an
+abandoned session always compares older and is dropped, however many restarts it was held across.
 
 A frame whose source session is older than the one recorded for its sender is stale and dropped. A
 newer one means that the peer has abandoned its streams: the receiver records it, restarts its
@@ -346,6 +348,26 @@ per retransmit interval per peer; without the ask bit a restarted node whose pee
 would never see its session echoed. Recording a newer source session resets the receive streams from
 that peer and restarts the send streams to it at sequence 0 in one step. The first frame from a peer
 that this node holds no session for is taken as a newer session.
+
+A node abandons its streams with peer p when it marks p down, when software writes p into
+``PEER_RESTART``, and when it records a newer session from p. Every request to p that was accepted at
+the fabric port before the abandonment and has not completed then ends with SLVERR, and none of them
+is sent after it:
+
+- a request that has already been sent ends with SLVERR within 1,024 cycles of the abandonment;
+- a request still waiting in its partition's queue ends with SLVERR when its turn comes, without
+  being sent.
+
+Requests accepted after the abandonment are sent in the new session. A request sent in the abandoned
+session can execute at p only before p has recorded the new session, so it never executes after a
+request of the new session. For one source and one peer, the writes and atomics that execute are
+therefore some first part, in send order, of those accepted before the abandonment, followed by those
+accepted after it. The target side drops every response it still holds for p.
+
+When a node resets, its peers see a newer incarnation. With no frame lost, once the reset node has
+written its new incarnation and set ``CTRL.LINK_EN``, its sessions with every live peer that has a
+request waiting for it, or for which it has a request waiting, are up within 4 x ``RTX_TIMEOUT``
+cycles, with no software action at the peers.
 
 HBM port
 --------
@@ -369,7 +391,7 @@ effect in send order.
 
 The HBM network is not reset with the block, so after a reset it may still return R beats and B
 responses to requests issued before it. The block takes every R beat and B whose ID has nothing
-outstanding and drops it, with no other effect. That covers a read ID whose unit has no read in
+outstanding and drops it. Its only effect is a count in ``HBM_STRAY``. That covers a read ID whose unit has no read in
 flight, a write ID whose source has no write awaiting its B, an atomic ID whose source has no atomic
 awaiting that response, an R beat with a write ID and a B with a read ID. The block cannot tell such
 an answer from the answer to a new request that reuses its ID. Software must therefore not set
@@ -457,11 +479,11 @@ Errors
    * - Lost frame or acknowledgement
      - NAK on the next gap, or retransmit timer
    * - Peer down
-     - session restarted, outstanding requests to it end with SLVERR by their deadline, new requests
-       to it complete with SLVERR while it stays down, responses to it dropped
-   * - Peer reset or peer restart
-     - streams with that peer restart at zero, requests lost with the old streams end with SLVERR by
-       their deadline
+     - streams abandoned (see Sessions), requests to it accepted before end with SLVERR, new
+       requests to it complete with SLVERR while it stays down, responses to it dropped
+   * - Peer reset, peer restart or ``PEER_RESTART`` write
+     - streams abandoned and restarted at zero (see Sessions), requests to that peer accepted before
+       end with SLVERR
    * - Stale session or stale echo
      - frame dropped
    * - End-to-end deadline passes
