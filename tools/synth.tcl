@@ -41,7 +41,6 @@ set_keep_hierarchy {*}$units
 read_rtl -top hsk_top -define HSK_RAM_MACROS {*}[read_file_list rtl/hsk.f]
 link_design hsk_top
 read_sdc -read_dir syn syn/hsk_top.sdc
-read_sdc -read_dir syn syn/hsk_top_prects.sdc
 
 synthesize -effort medium
 
