@@ -563,6 +563,8 @@ package hsk_pkg;
     logic [GenW-1:0] wgen;
     logic [RdTagW-1:0] rtag;
     logic [GenW-1:0] rgen;
+    // send-stream generation of the peer at acceptance
+    logic [StreamGenW-1:0] stream_gen;
   } req_desc_t;
 
   // ingress -> complete: per accepted request, in acceptance order per channel
@@ -579,6 +581,7 @@ package hsk_pkg;
     logic [1:0] burst;
     logic [ByteIdxW-1:0] addr_lo;
     logic [1:0] status;
+    logic [StreamGenW-1:0] stream_gen;
   } cpl_alloc_t;
 
   // local completion with an error status (shaper ACL, tx peer down)
