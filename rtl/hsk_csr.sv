@@ -22,8 +22,13 @@ module hsk_csr
     output fab_win_wr_t                   win_wr_o,
     output guard_commit_t                 guard_commit_o,
     input  logic                          guard_busy_i,
-    // status
+    // status and link counter events
     input  logic           [MaxPeers-1:0] sess_up_i,
+    input  tx_count_t                     tx_count_i,
+    input  rx_count_t                     rx_count_i,
+    input  tgt_count_t                    tgt_count_i,
+    // restart command to tx
+    output peer_event_t                   restart_o,
     // fault reports
     input  logic                          ingress_fault_valid_i,
     input  fault_t                        ingress_fault_i,
@@ -56,6 +61,7 @@ module hsk_csr
   localparam word_addr_t RegRetryLimit = word_addr_t'('h020 >> 2);
   localparam word_addr_t RegBusyBackoff = word_addr_t'('h024 >> 2);
   localparam word_addr_t RegE2eTimeout = word_addr_t'('h028 >> 2);
+  localparam word_addr_t RegPeerRestart = word_addr_t'('h030 >> 2);
   localparam word_addr_t RegIrqStatus = word_addr_t'('h040 >> 2);
   localparam word_addr_t RegIrqEnable = word_addr_t'('h044 >> 2);
   localparam word_addr_t RegFaultStatus = word_addr_t'('h050 >> 2);
@@ -87,6 +93,23 @@ module hsk_csr
   localparam word_addr_t RegTagCapRd = word_addr_t'('h380 >> 2);
   localparam word_addr_t RegTagCapWr = word_addr_t'('h384 >> 2);
   localparam word_addr_t RegTagCapCommit = word_addr_t'('h388 >> 2);
+  localparam word_addr_t RegCntPeerSel = word_addr_t'('h400 >> 2);
+  localparam word_addr_t RegCntClear = word_addr_t'('h404 >> 2);
+  localparam word_addr_t RegCntRtxExpire = word_addr_t'('h410 >> 2);
+  localparam word_addr_t RegCntNakRx = word_addr_t'('h414 >> 2);
+  localparam word_addr_t RegCntBusyRx = word_addr_t'('h418 >> 2);
+  localparam word_addr_t RegCntReplay = word_addr_t'('h41C >> 2);
+  localparam word_addr_t RegCntNakTx = word_addr_t'('h420 >> 2);
+  localparam word_addr_t RegCntBusyTx = word_addr_t'('h424 >> 2);
+  localparam word_addr_t RegCntDiscFcs = word_addr_t'('h440 >> 2);
+  localparam word_addr_t RegCntDiscHdrCrc = word_addr_t'('h444 >> 2);
+  localparam word_addr_t RegCntDiscElemCrc = word_addr_t'('h448 >> 2);
+  localparam word_addr_t RegCntDiscTrunc = word_addr_t'('h44C >> 2);
+  localparam word_addr_t RegCntDiscSeqGap = word_addr_t'('h450 >> 2);
+  localparam word_addr_t RegCntDiscDup = word_addr_t'('h454 >> 2);
+  localparam word_addr_t RegCntDiscRefused = word_addr_t'('h458 >> 2);
+  localparam word_addr_t RegCntDiscSession = word_addr_t'('h45C >> 2);
+  localparam word_addr_t RegHbmStray = word_addr_t'('h460 >> 2);
 
   // guard staging row: 0x100 + 16 * window + 4 * field
   localparam logic [WordW-1:0] GuardRowBase = WordW'('h100 >> 2);
@@ -102,6 +125,10 @@ module hsk_csr
   localparam int unsigned OverflowW = 16;
   localparam int unsigned FaultDepth = 16;
   localparam int unsigned NumFaultSources = 5;
+  localparam int unsigned PeerCountW = 16;
+  localparam int unsigned NodeCountW = 32;
+  localparam int unsigned NumPeerCounters = 6;
+  localparam int unsigned NumNodeCounters = 9;
 
   // -------------------------------------------------------------------------
   // APB access
@@ -173,12 +200,15 @@ module hsk_csr
         RegWinBaseLo, RegWinBaseHi, RegWinLimitLo, RegWinLimitHi, RegWinRemoteLo,
         RegWinRemoteHi, RegGuardCommit, RegAclReadLo, RegAclReadHi, RegAclWriteLo, RegAclWriteHi,
         RegAclAtomicLo, RegAclAtomicHi, RegBucketRate, RegBucketBurst, RegDrrQuantum,
-        RegTagCapRd, RegTagCapWr:
+        RegTagCapRd, RegTagCapWr, RegCntPeerSel:
         reg_access = AccessRw;
         RegId, RegFaultStatus, RegFaultInfo, RegFaultAddrLo, RegFaultAddrHi, RegSessUpLo,
-        RegSessUpHi:
+        RegSessUpHi, RegCntRtxExpire, RegCntNakRx, RegCntBusyRx, RegCntReplay, RegCntNakTx,
+        RegCntBusyTx, RegCntDiscFcs, RegCntDiscHdrCrc, RegCntDiscElemCrc, RegCntDiscTrunc,
+        RegCntDiscSeqGap, RegCntDiscDup, RegCntDiscRefused, RegCntDiscSession, RegHbmStray:
         reg_access = AccessRo;
-        RegWinCommit, RegFaultPop, RegAclCommit, RegBucketCommit, RegTagCapCommit:
+        RegWinCommit, RegFaultPop, RegAclCommit, RegBucketCommit, RegTagCapCommit,
+        RegPeerRestart, RegCntClear:
         reg_access = AccessWo;
         default: reg_access = AccessNone;
       endcase
@@ -244,6 +274,7 @@ module hsk_csr
   logic [ApbDataW-1:0] win_limit_hi_q;
   logic [ApbDataW-1:0] win_remote_lo_q;
   logic [ApbDataW-1:0] win_remote_hi_q;
+  logic [ApbDataW-1:0] cnt_peer_sel_q;
 
   // implemented bits of each register
   localparam logic [ApbDataW-1:0] CtrlBits = 32'h0000_0001;
@@ -277,6 +308,7 @@ module hsk_csr
       win_limit_hi_q <= '0;
       win_remote_lo_q <= '0;
       win_remote_hi_q <= '0;
+      cnt_peer_sel_q <= '0;
     end else if (write_q) begin
       unique case (write_addr_q)
         RegCtrl: ctrl_q <= merge(ctrl_q, apb_req_i.pwdata, byte_mask & CtrlBits);
@@ -303,6 +335,8 @@ module hsk_csr
         win_remote_lo_q <= merge(win_remote_lo_q, apb_req_i.pwdata, byte_mask & PageLoBits);
         RegWinRemoteHi:
         win_remote_hi_q <= merge(win_remote_hi_q, apb_req_i.pwdata, byte_mask & RemoteHiBits);
+        RegCntPeerSel:
+        cnt_peer_sel_q <= merge(cnt_peer_sel_q, apb_req_i.pwdata, byte_mask & PeerBits);
         default: ;
       endcase
     end
@@ -516,6 +550,42 @@ module hsk_csr
   assign guard_busy = guard_busy_i || guard_commit_o.valid || guard_commit_seen_q;
 
   // -------------------------------------------------------------------------
+  // Restart command and link counters
+  // -------------------------------------------------------------------------
+
+  logic peer_restart;
+  logic cnt_clear;
+  logic [NumPeerCounters-1:0][PeerCountW-1:0] peer_count;
+  logic [NumNodeCounters-1:0][NodeCountW-1:0] node_count;
+
+  assign peer_restart = write_to(write_q, write_addr_q, RegPeerRestart);
+  assign cnt_clear = write_to(write_q, write_addr_q, RegCntClear);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_o <= '0;
+    end else begin
+      restart_o.valid <= peer_restart;
+      if (peer_restart) restart_o.peer <= wdata[PeerW-1:0];
+    end
+  end
+
+  hsk_csr_counters #(
+      .PeerCountW(PeerCountW),
+      .NodeCountW(NodeCountW)
+  ) u_counters (
+      .clk_i,
+      .rst_ni,
+      .tx_count_i,
+      .rx_count_i,
+      .tgt_count_i,
+      .clear_i     (cnt_clear),
+      .peer_sel_i  (cnt_peer_sel_q[PeerW-1:0]),
+      .peer_count_o(peer_count),
+      .node_count_o(node_count)
+  );
+
+  // -------------------------------------------------------------------------
   // Fault log and interrupt
   // -------------------------------------------------------------------------
 
@@ -619,10 +689,26 @@ module hsk_csr
     ReadTagCapWr,
     ReadSessUpLo,
     ReadSessUpHi,
+    ReadCntPeerSel,
+    ReadCntRtxExpire,
+    ReadCntNakRx,
+    ReadCntBusyRx,
+    ReadCntReplay,
+    ReadCntNakTx,
+    ReadCntBusyTx,
+    ReadCntDiscFcs,
+    ReadCntDiscHdrCrc,
+    ReadCntDiscElemCrc,
+    ReadCntDiscTrunc,
+    ReadCntDiscSeqGap,
+    ReadCntDiscDup,
+    ReadCntDiscRefused,
+    ReadCntDiscSession,
+    ReadHbmStray,
     ReadNone
   } read_reg_e;
 
-  localparam int unsigned NumReadRegs = 37;
+  localparam int unsigned NumReadRegs = 53;
   localparam int unsigned GuardWords = GuardWindows * 4;
 
   read_reg_e read_reg;
@@ -673,6 +759,22 @@ module hsk_csr
       RegTagCapWr: read_reg = ReadTagCapWr;
       RegSessUpLo: read_reg = ReadSessUpLo;
       RegSessUpHi: read_reg = ReadSessUpHi;
+      RegCntPeerSel: read_reg = ReadCntPeerSel;
+      RegCntRtxExpire: read_reg = ReadCntRtxExpire;
+      RegCntNakRx: read_reg = ReadCntNakRx;
+      RegCntBusyRx: read_reg = ReadCntBusyRx;
+      RegCntReplay: read_reg = ReadCntReplay;
+      RegCntNakTx: read_reg = ReadCntNakTx;
+      RegCntBusyTx: read_reg = ReadCntBusyTx;
+      RegCntDiscFcs: read_reg = ReadCntDiscFcs;
+      RegCntDiscHdrCrc: read_reg = ReadCntDiscHdrCrc;
+      RegCntDiscElemCrc: read_reg = ReadCntDiscElemCrc;
+      RegCntDiscTrunc: read_reg = ReadCntDiscTrunc;
+      RegCntDiscSeqGap: read_reg = ReadCntDiscSeqGap;
+      RegCntDiscDup: read_reg = ReadCntDiscDup;
+      RegCntDiscRefused: read_reg = ReadCntDiscRefused;
+      RegCntDiscSession: read_reg = ReadCntDiscSession;
+      RegHbmStray: read_reg = ReadHbmStray;
       default: read_reg = ReadNone;
     endcase
   end
@@ -743,6 +845,13 @@ module hsk_csr
     read_value[ReadTagCapWr] = tag_cap_wr_q;
     read_value[ReadSessUpLo] = sess_up_i[31:0];
     read_value[ReadSessUpHi] = sess_up_i[63:32];
+    read_value[ReadCntPeerSel] = cnt_peer_sel_q;
+    for (int k = 0; k < NumPeerCounters; k++) begin
+      read_value[int'(ReadCntRtxExpire)+k] = ApbDataW'(peer_count[k]);
+    end
+    for (int k = 0; k < NumNodeCounters; k++) begin
+      read_value[int'(ReadCntDiscFcs)+k] = node_count[k];
+    end
   end
 
   for (genvar w = 0; w < GuardWindows; w++) begin : gen_guard_value

@@ -53,6 +53,15 @@ module hsk_top
   logic tx_fault_valid;
   fault_t tx_fault;
 
+  // link counter events and the restart command
+  tx_count_t tx_count;
+  rx_count_t rx_count;
+  tgt_count_t tgt_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // tx has no restart command input yet
+  peer_event_t peer_restart;
+  // verilator lint_on UNUSEDSIGNAL
+
   // shaping settings from the CSR
   hsk_shaper_pkg::acl_commit_t acl_commit;
   hsk_shaper_pkg::bucket_commit_t bucket_commit;
@@ -165,6 +174,11 @@ module hsk_top
   assign link_restart_valid = sess_restart_valid || peer_down_valid;
   assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;
 
+  // tx, rx and the target report no counter events yet, so every counter reads zero.
+  assign tx_count = '0;
+  assign rx_count = '0;
+  assign tgt_count = '0;
+
   always_comb begin
     fab_rsp_o = complete_fab_rsp;
     fab_rsp_o.aw_ready = ingress_fab_rsp.aw_ready;
@@ -187,6 +201,10 @@ module hsk_top
       .guard_commit_o(guard_commit),
       .guard_busy_i(guard_busy),
       .sess_up_i(sess_up),
+      .tx_count_i(tx_count),
+      .rx_count_i(rx_count),
+      .tgt_count_i(tgt_count),
+      .restart_o(peer_restart),
       .ingress_fault_valid_i(ingress_fault_valid),
       .ingress_fault_i(ingress_fault),
       .shaper_fault_valid_i(shaper_fault_valid),

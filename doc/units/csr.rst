@@ -2,9 +2,9 @@ hsk_csr
 ~~~~~~~
 
 The CSR unit is the APB4 slave. It holds the global configuration, the staging registers for the
-fabric window table, the guard table, the source ACL, the token buckets and the tag caps, the fault
-log and the interrupt. The register map itself is
-in the interface specification.
+fabric window table, the guard table, the source ACL, the token buckets and the tag caps, the link
+counters, the restart command, the fault log and the interrupt. The register map itself is in the
+interface specification.
 
 Every transfer completes in its access cycle (PREADY high). Because PREADY is never low outside
 reset, the cycle after a setup phase is always its access, with the same address, direction and
@@ -49,9 +49,28 @@ completes one cycle later with its write or read data intact.
      - pulse
      - a partition number with its read and write tag caps, the cycle after a write to
        ``TAG_CAP_COMMIT``
+   * - ``restart_o``
+     - pulse
+     - a peer number, the cycle after a write to ``PEER_RESTART``, to tx
    * - ``irq_o``
      - level
      - OR of the enabled interrupt status bits
+
+.. list-table:: Counter event inputs
+   :header-rows: 1
+
+   * - Input
+     - From
+     - Events, at most one of each kind a cycle
+   * - ``tx_count_i``
+     - tx
+     - per peer: retransmit timer expiries, NAKs and BUSYs received, replayed frames
+   * - ``rx_count_i``
+     - rx
+     - per peer: NAKs and BUSYs sent. Per node: discards by reason
+   * - ``tgt_count_i``
+     - target
+     - stray R beats and stray Bs on the HBM port
 
 Staging and commits
 ^^^^^^^^^^^^^^^^^^^
@@ -72,6 +91,33 @@ high until no access checked under the old row is in flight. Because the guard r
 cycle or two after our pulse, ``GUARD_COMMIT.BUSY`` is also forced high for the pulse cycle and the
 cycle after it. A read that directly follows the commit write therefore never reports the old table
 as retired.
+
+Link counters
+^^^^^^^^^^^^^
+
+``hsk_csr_counters`` keeps six 16-bit counters for each of the 64 peers and nine 32-bit counters
+for the node, all saturating. Every event input is registered first. Since a unit reports at most
+one event of each kind a cycle, each per-peer kind needs a single read-modify-write: the registered
+event's peer selects the count, one saturating increment is formed, and the result is written back
+to that peer's entry. A stray R beat and a stray B can come in the same cycle, so ``HBM_STRAY`` adds
+up to two.
+
+The per-peer counters are read through ``CNT_PEER_SEL``. A register per kind is loaded every cycle
+with the selected peer's count, so PRDATA still sees a flat AND-OR of flops. The view lags the
+select and the counts by one cycle, which a read never notices because the next access phase is at
+least two cycles after a ``CNT_PEER_SEL`` write. An event reaches the view three cycles after its
+pulse.
+
+A ``CNT_CLEAR`` write clears every counter at the end of its access cycle. A registered event that
+would be counted at that same edge is lost with the rest, so the clear covers every event reported
+before the access cycle, and events from the access cycle on are counted.
+
+Restart command
+^^^^^^^^^^^^^^^
+
+A ``PEER_RESTART`` write is turned into a one-cycle ``restart_o`` pulse with the peer number in the
+cycle after the access. The unit does not rate-limit commands. tx applies the spacing of restarts
+per peer.
 
 Fault log
 ^^^^^^^^^
@@ -98,4 +144,6 @@ direction, data and strobes stable into the access phase, PENABLE only with PSEL
 write select and a registered response only appear in an access phase of the same address, that the
 commit pulses follow commit writes, and that the log's count stays within its depth. The fault log checks
 that its pointers agree with its count, that the count moves by exactly the accepted reports minus
-the pop, and that reports are dropped only when the log is full.
+the pop, and that reports are dropped only when the log is full. The counters check that a per-node
+kind other than ``HBM_STRAY`` never gets two events at once, that a saturated count stays put, and
+that a clear leaves the per-node counts at zero.
