@@ -449,11 +449,20 @@ returned. Software writes both staging registers and then the partition number i
 throughput. Software sets the shares, keeping the sum of the caps of each pool within the pool so
 that no partition can be starved of tags by another.
 
-A request from a partition at its cap waits at the fabric port until one of that partition's tags
-is returned. AW and AR are accepted into one queue, so while it waits it also stops every later AW
-and AR, of every partition. The fabric must therefore keep each partition within its caps: at most
-``TAG_CAP_RD`` reads and data-returning atomics, and at most ``TAG_CAP_WR`` writes and atomics,
-outstanding per partition. A cap of zero stops the port at that partition's next request.
+Caps are applied at the AW and AR handshakes. A partition's requests count against its caps from
+the handshake until their tags are returned, so AWREADY or ARREADY stays low for a request whose
+partition is at its cap in a pool it needs, until one of that partition's tags comes back. For
+example, with a read cap of 2, a third AR from the partition is accepted only after the R of one
+of the first two has completed. A data-returning atomic and an AR of the same partition in one
+cycle both need a read tag, and when the partition has room for only one, the atomic is accepted
+and the AR waits. READY therefore depends on the partition in AxUSER, through one registered bit
+per partition and pool.
+
+A request held at its cap holds only its own channel, and requests of other partitions on the other
+channel go on. Behind it on the same channel the fabric cannot present another request, so the
+fabric should keep each partition within its caps: at most ``TAG_CAP_RD`` reads and data-returning
+atomics, and at most ``TAG_CAP_WR`` writes and atomics, outstanding per partition. A cap of zero
+holds the partition's next request on its channel for good.
 
 Link counters
 ~~~~~~~~~~~~~

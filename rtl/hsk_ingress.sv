@@ -1,8 +1,9 @@
-// Fabric AXI4 slave. AW and AR accepted in one cycle travel together as one bundle
-// through a window lookup stage and an issue stage, which checks the source ACL and the
-// partition's tag caps, hands out tags, writes the request table and reports the
-// allocation to complete, one request a cycle and the write first. Mapped requests then wait in a short queue for the shaper. W beats
-// are assembled per write tag and written into the write-data buffer.
+// Fabric AXI4 slave. A partition at its tag cap is held at the AW or AR handshake. AW and AR
+// accepted in one cycle travel together as one bundle through a window lookup stage and an issue
+// stage, which checks the source ACL, hands out tags, stamps the peer's stream generation, writes
+// the request table and reports the allocation to complete, one request a cycle and the write
+// first. Mapped requests then wait in a short queue for the shaper. W beats are assembled per
+// write tag and written into the write-data buffer.
 module hsk_ingress
   import hsk_pkg::*;
   import hsk_shaper_pkg::*;
@@ -49,7 +50,10 @@ module hsk_ingress
     output fault_t                                    fault_o,
     // source ACL rows and tag caps from the CSR
     input  acl_commit_t                               acl_commit_i,
-    input  cap_commit_t                               cap_commit_i
+    input  cap_commit_t                               cap_commit_i,
+    // send-stream generations and abandonments from tx
+    input  stream_gen_t [   MaxPeers-1:0]             stream_gen_i,
+    input  peer_event_t                               abandon_i
 );
 
   localparam int unsigned NumLanes = 2;
@@ -90,7 +94,11 @@ module hsk_ingress
   logic active_q;
   logic w_ready;
 
+  localparam int unsigned AcceptDepth = 2;
+  localparam int unsigned AcceptCountW = $clog2(AcceptDepth + 1);
+
   addr_beat_t [NumLanes-1:0] accept_in;
+  logic [AcceptCountW-1:0] accept_count;
   addr_beat_t [NumLanes-1:0] accept_head;
   logic accept_push_ready;
   logic accept_valid;
@@ -109,12 +117,17 @@ module hsk_ingress
   lookup_t [NumLanes-1:0] lookup_d;
   lookup_t [NumLanes-1:0] lookup_q;
   logic [NumLanes-1:0] pending_q;
+  logic [NumLanes-1:0] stale_d;
+  logic [NumLanes-1:0] stale_q;
 
   lookup_t cur;
   logic cur_write;
   logic cur_mapped;
   logic cur_allowed;
   logic cur_sent;
+  logic cur_stale;
+  stream_gen_t cur_gen;
+  stream_gen_t cur_stamp;
   logic [1:0] cur_status;
   logic [SlotIdxW:0] cur_slots;
   logic [HbmAddrW-ByteIdxW-1:0] cur_block;
@@ -130,10 +143,8 @@ module hsk_ingress
   logic need_rtag;
   logic acl_busy;
   logic [NumLanes-1:0] allow;
-  logic [NumLanes-1:0] rd_room;
-  logic [NumLanes-1:0] wr_room;
-  logic cur_rd_room;
-  logic cur_wr_room;
+  logic aw_room;
+  logic ar_room;
   logic enq_push_ready;
   logic info_ready;
   req_desc_t desc;
@@ -153,9 +164,10 @@ module hsk_ingress
   end
 
   // AW and AR acceptance
+  // READY depends on AxUSER through the partition's room bit, a short path from flops.
   assign fab_rsp_o = '{
-          aw_ready: active_q && accept_push_ready,
-          ar_ready: active_q && accept_push_ready,
+          aw_ready: active_q && accept_push_ready && aw_room,
+          ar_ready: active_q && accept_push_ready && ar_room,
           w_ready: w_ready,
           default: '0
       };
@@ -186,7 +198,7 @@ module hsk_ingress
 
   hsk_fifo #(
       .data_t(addr_beat_t[NumLanes-1:0]),
-      .Depth (2)
+      .Depth (AcceptDepth)
   ) u_accept (
       .clk_i,
       .rst_ni,
@@ -196,8 +208,32 @@ module hsk_ingress
       .pop_valid_o (accept_valid),
       .pop_ready_i (accept_pop),
       .pop_data_o  (accept_head),
-      .count_o     ()
+      .count_o     (accept_count)
   );
+
+  // Abandonments while a request waits
+  // A request accepted before its peer's streams were abandoned belongs to the old streams, even
+  // when it reaches the issue stage later. Each accept queue entry collects the peers abandoned
+  // since its handshake, and each lane of the issue stage keeps a flag for its own peer.
+  logic [MaxPeers-1:0] abandon_mask;
+  logic [AcceptDepth-1:0][MaxPeers-1:0] abandoned_q;
+  logic [AcceptDepth-1:0][MaxPeers-1:0] abandoned_d;
+  logic [MaxPeers-1:0] head_abandoned;
+
+  assign abandon_mask   = abandon_i.valid ? (MaxPeers'(1) << abandon_i.peer) : '0;
+  assign head_abandoned = abandoned_q[0] | abandon_mask;
+
+  // Free slots may collect bits too, because a push clears its slot.
+  always_comb begin
+    abandoned_d[0] = (accept_pop ? abandoned_q[1] : abandoned_q[0]) | abandon_mask;
+    abandoned_d[1] = (accept_pop ? '0 : abandoned_q[1]) | abandon_mask;
+    if (aw_fire || ar_fire) abandoned_d[accept_count-AcceptCountW'(accept_pop)] = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) abandoned_q <= '0;
+    else abandoned_q <= abandoned_d;
+  end
 
   // window lookup and burst check
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lookup
@@ -282,11 +318,8 @@ module hsk_ingress
 
   assign need_wtag = cur_write;
   assign need_rtag = cur.returns_data;
-  assign cur_wr_room = wr_room[WriteLane];
-  assign cur_rd_room = cur_write ? rd_room[WriteLane] : rd_room[ReadLane];
-  assign issue = (pending_q != '0) && (!need_wtag || (wtag_avail && cur_wr_room)) &&
-      (!need_rtag || (rtag_avail && cur_rd_room)) && (!cur_mapped || enq_push_ready) &&
-      (!cur_write || info_ready);
+  assign issue = (pending_q != '0) && (!need_wtag || wtag_avail) && (!need_rtag || rtag_avail) &&
+      (!cur_mapped || enq_push_ready) && (!cur_write || info_ready);
 
   always_comb begin
     pending_next[WriteLane] = pending_q[WriteLane] && !(issue && cur_write);
@@ -308,6 +341,23 @@ module hsk_ingress
   always_ff @(posedge clk_i) begin
     if (accept_pop) lookup_q <= lookup_d;
   end
+
+  // stream generation stamp
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_stale
+    assign stale_d[lane] = head_abandoned[peer[lane]];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) stale_q[lane] <= 1'b0;
+      else if (accept_pop) stale_q[lane] <= stale_d[lane];
+      else if (abandon_i.valid && (abandon_i.peer == lookup_q[lane].peer)) stale_q[lane] <= 1'b1;
+    end
+  end
+
+  // An old request gets a generation that cannot be the current one.
+  assign cur_stale = (cur_write ? stale_q[WriteLane] : stale_q[ReadLane]) ||
+      (abandon_i.valid && (abandon_i.peer == cur.peer));
+  assign cur_gen = stream_gen_i[cur.peer];
+  assign cur_stamp = cur_stale ? cur_gen - 1'b1 : cur_gen;
 
   // tag pools
   hsk_ingress_tag_pool #(
@@ -340,26 +390,29 @@ module hsk_ingress
       .free_count_o()
   );
 
-  // A partition at its cap waits here, and so does every request behind it.
+  // tag caps at the handshakes
   hsk_ingress_caps #(
-      .Cfg(Cfg),
-      .NumLanes(NumLanes)
+      .Cfg(Cfg)
   ) u_caps (
       .clk_i,
       .rst_ni,
-      .commit_i     (cap_commit_i),
-      .lane_part_i  ({lookup_q[ReadLane].part, lookup_q[WriteLane].part}),
-      .rd_room_o    (rd_room),
-      .wr_room_o    (wr_room),
-      .take_rd_i    (issue && need_rtag),
-      .take_rd_tag_i(rtag),
-      .take_wr_i    (issue && need_wtag),
-      .take_wr_tag_i(wtag),
-      .take_part_i  (cur.part),
-      .free_rd_i    (tag_free_rd_valid_i),
-      .free_rd_tag_i(tag_free_rd_tag_i),
-      .free_wr_i    (tag_free_wr_valid_i),
-      .free_wr_tag_i(tag_free_wr_tag_i)
+      .commit_i         (cap_commit_i),
+      .aw_part_i        (fab_req_i.aw.user[PartW-1:0]),
+      .aw_returns_data_i(fab_req_i.aw.atop[5]),
+      .ar_part_i        (fab_req_i.ar.user[PartW-1:0]),
+      .aw_room_o        (aw_room),
+      .ar_room_o        (ar_room),
+      .aw_fire_i        (aw_fire),
+      .ar_fire_i        (ar_fire),
+      .take_rd_i        (issue && need_rtag),
+      .take_rd_tag_i    (rtag),
+      .take_wr_i        (issue && need_wtag),
+      .take_wr_tag_i    (wtag),
+      .take_part_i      (cur.part),
+      .free_rd_i        (tag_free_rd_valid_i),
+      .free_rd_tag_i    (tag_free_rd_tag_i),
+      .free_wr_i        (tag_free_wr_valid_i),
+      .free_wr_tag_i    (tag_free_wr_tag_i)
   );
 
   // request table
@@ -376,7 +429,8 @@ module hsk_ingress
         wtag: cur_write ? wtag : '0,
         wgen: cur_write ? wgen : '0,
         rtag: need_rtag ? rtag : '0,
-        rgen: need_rtag ? rgen : '0
+        rgen: need_rtag ? rgen : '0,
+        stream_gen: cur_stamp
     };
   end
 
@@ -433,7 +487,8 @@ module hsk_ingress
         size: cur.size,
         burst: cur.burst,
         addr_lo: cur.addr[ByteIdxW-1:0],
-        status: cur_status
+        status: cur_status,
+        stream_gen: cur_stamp
     };
   end
 

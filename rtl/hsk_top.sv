@@ -62,6 +62,10 @@ module hsk_top
   peer_event_t peer_restart;
   // verilator lint_on UNUSEDSIGNAL
 
+  // send-stream generations and abandonments
+  stream_gen_t [MaxPeers-1:0] stream_gen;
+  peer_event_t abandon;
+
   // shaping settings from the CSR
   hsk_shaper_pkg::acl_commit_t acl_commit;
   hsk_shaper_pkg::bucket_commit_t bucket_commit;
@@ -179,6 +183,11 @@ module hsk_top
   assign rx_count = '0;
   assign tgt_count = '0;
 
+  // tx does not publish its stream generations yet. With every generation at zero no request is
+  // taken for an old stream, and the abandonment sweep in complete ends nothing.
+  assign stream_gen = '0;
+  assign abandon = '{valid: link_restart_valid, peer: link_restart_peer};
+
   always_comb begin
     fab_rsp_o = complete_fab_rsp;
     fab_rsp_o.aw_ready = ingress_fab_rsp.aw_ready;
@@ -253,7 +262,9 @@ module hsk_top
       .fault_valid_o(ingress_fault_valid),
       .fault_o(ingress_fault),
       .acl_commit_i(acl_commit),
-      .cap_commit_i(cap_commit)
+      .cap_commit_i(cap_commit),
+      .stream_gen_i(stream_gen),
+      .abandon_i(abandon)
   );
 
   hsk_shaper #(
