@@ -3,7 +3,7 @@
 // its response has been handshaken at the fabric. Response headers from rx are matched on tag,
 // generation and peer, held until their frame is accepted and matched again then. Per-ID lists
 // return R and B in acceptance order, and R data is gathered from the read-data buffer at one
-// beat a cycle.
+// beat a cycle. After an abandonment a sweep ends every tag sent in an old stream with SLVERR.
 module hsk_complete
   import hsk_pkg::*;
   import hsk_complete_pkg::*;
@@ -12,46 +12,49 @@ module hsk_complete
     parameter type fab_req_t = hsk_pkg::fab_req_t,
     parameter type fab_rsp_t = hsk_pkg::fab_rsp_t
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  csr_cfg_t                       cfg_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  csr_cfg_t                        cfg_i,
     // fabric R and B (only the R and B fields of fab_rsp_o are used)
-    input  fab_req_t                       fab_req_i,
-    output fab_rsp_t                       fab_rsp_o,
+    input  fab_req_t                        fab_req_i,
+    output fab_rsp_t                        fab_rsp_o,
     // allocations from ingress
-    input  logic                           rd_alloc_valid_i,
-    input  cpl_alloc_t                     rd_alloc_i,
-    input  logic                           wr_alloc_valid_i,
-    input  cpl_alloc_t                     wr_alloc_i,
+    input  logic                            rd_alloc_valid_i,
+    input  cpl_alloc_t                      rd_alloc_i,
+    input  logic                            wr_alloc_valid_i,
+    input  cpl_alloc_t                      wr_alloc_i,
     // last W beat of each write or atomic
-    input  logic                           wdone_valid_i,
-    input  logic       [       WrTagW-1:0] wdone_wtag_i,
+    input  logic                            wdone_valid_i,
+    input  logic        [       WrTagW-1:0] wdone_wtag_i,
     // grants (deadline start)
-    input  logic                           grant_fire_i,
-    input  grant_t                         grant_i,
+    input  logic                            grant_fire_i,
+    input  grant_t                          grant_i,
     // local errors
-    input  logic                           shaper_lerr_valid_i,
-    input  cpl_lerr_t                      shaper_lerr_i,
-    input  logic                           tx_lerr_valid_i,
-    input  cpl_lerr_t                      tx_lerr_i,
+    input  logic                            shaper_lerr_valid_i,
+    input  cpl_lerr_t                       shaper_lerr_i,
+    input  logic                            tx_lerr_valid_i,
+    input  cpl_lerr_t                       tx_lerr_i,
     // tags back to ingress
-    output logic                           tag_free_rd_valid_o,
-    output logic       [       RdTagW-1:0] tag_free_rd_tag_o,
-    output logic                           tag_free_wr_valid_o,
-    output logic       [       WrTagW-1:0] tag_free_wr_tag_o,
+    output logic                            tag_free_rd_valid_o,
+    output logic        [       RdTagW-1:0] tag_free_rd_tag_o,
+    output logic                            tag_free_wr_valid_o,
+    output logic        [       WrTagW-1:0] tag_free_wr_tag_o,
     // response elements from rx
-    input  logic                           rsp_hdr_valid_i,
-    input  cpl_rsp_t                       rsp_hdr_i,
-    output logic                           rsp_hdr_ok_o,
-    input  logic                           rsp_fend_valid_i,
-    input  logic                           rsp_fend_accept_i,
-    input  rdb_wr_t    [SlotsPerBlock-1:0] rdb_wr_i,
+    input  logic                            rsp_hdr_valid_i,
+    input  cpl_rsp_t                        rsp_hdr_i,
+    output logic                            rsp_hdr_ok_o,
+    input  logic                            rsp_fend_valid_i,
+    input  logic                            rsp_fend_accept_i,
+    input  rdb_wr_t     [SlotsPerBlock-1:0] rdb_wr_i,
     // session restarts
-    input  logic                           sess_restart_valid_i,
-    input  logic       [        PeerW-1:0] sess_restart_peer_i,
+    input  logic                            sess_restart_valid_i,
+    input  logic        [        PeerW-1:0] sess_restart_peer_i,
+    // abandoned send streams
+    input  peer_event_t                     abandon_i,
+    input  stream_gen_t [     MaxPeers-1:0] stream_gen_i,
     // fault log
-    output logic                           fault_valid_o,
-    output fault_t                         fault_o
+    output logic                            fault_valid_o,
+    output fault_t                          fault_o
 );
 
   localparam int unsigned NumRd = Cfg.NumRdTags;
@@ -73,6 +76,8 @@ module hsk_complete
   logic [2:0] rd_size_q[NumRd];
   logic [1:0] rd_burst_q[NumRd];
   logic [ByteIdxW-1:0] rd_addr_q[NumRd];
+  logic [NumRd-1:0] rd_sent_q;
+  stream_gen_t rd_stream_q[NumRd];
 
   // write tags
   logic [NumWr-1:0] wr_live_q;
@@ -84,6 +89,8 @@ module hsk_complete
   logic [PeerW-1:0] wr_peer_q[NumWr];
   logic [1:0] wr_resp_q[NumWr];
   logic [RdTagW-1:0] wr_rtag_q[NumWr];
+  logic [NumWr-1:0] wr_sent_q;
+  stream_gen_t wr_stream_q[NumWr];
 
   // allocation
   logic atomic_alloc;
@@ -159,6 +166,18 @@ module hsk_complete
   logic [PartW-1:0] wr_report_part;
   logic fault_valid_q;
   fault_t fault_q;
+
+  // abandonment sweep
+  logic grant_in_stream;
+  logic [RdTagW:0] sweep_left_q;
+  logic [RdTagW-1:0] sweep_tag_q;
+  logic [WrTagW-1:0] sweep_wtag;
+  logic rd_abandon;
+  logic wr_abandon;
+  logic rd_abandon_q;
+  logic wr_abandon_q;
+  logic [RdTagW-1:0] rd_abandon_tag_q;
+  logic [WrTagW-1:0] wr_abandon_tag_q;
 
   // -------------------------------------------------------------------------
   // Response match
@@ -310,14 +329,15 @@ module hsk_complete
       rd_data_q   <= '0;
       rd_atomic_q <= '0;
       for (int unsigned t = 0; t < NumRd; t++) begin
-        rd_gen_q[t]   <= '0;
-        rd_peer_q[t]  <= '0;
-        rd_resp_q[t]  <= RespOkay;
-        rd_rot_q[t]   <= '0;
-        rd_len_q[t]   <= '0;
-        rd_size_q[t]  <= '0;
+        rd_stream_q[t] <= '0;
+        rd_gen_q[t] <= '0;
+        rd_peer_q[t] <= '0;
+        rd_resp_q[t] <= RespOkay;
+        rd_rot_q[t] <= '0;
+        rd_len_q[t] <= '0;
+        rd_size_q[t] <= '0;
         rd_burst_q[t] <= BurstIncr;
-        rd_addr_q[t]  <= '0;
+        rd_addr_q[t] <= '0;
       end
     end else begin
       for (int unsigned t = 0; t < NumRd; t++) begin
@@ -342,6 +362,7 @@ module hsk_complete
           rd_size_q[t] <= rd_alloc_i.size;
           rd_burst_q[t] <= rd_alloc_i.burst;
           rd_addr_q[t] <= rd_alloc_i.addr_lo;
+          rd_stream_q[t] <= rd_alloc_i.stream_gen;
         end
         if (atomic_alloc && (wr_alloc_i.rtag == RdTagW'(t))) begin
           rd_live_q[t] <= 1'b1;
@@ -356,6 +377,7 @@ module hsk_complete
           rd_size_q[t] <= wr_alloc_i.size;
           rd_burst_q[t] <= wr_alloc_i.burst;
           rd_addr_q[t] <= wr_alloc_i.addr_lo;
+          rd_stream_q[t] <= wr_alloc_i.stream_gen;
         end
 
         // response
@@ -376,7 +398,8 @@ module hsk_complete
           rd_done_q[t]  <= 1'b1;
           rd_resp_q[t]  <= tx_lerr_i.status;
         end
-        if (rd_expire[t]) begin
+        if (rd_expire[t] || (rd_abandon_q && rd_await_q[t] && (rd_abandon_tag_q == RdTagW'(t))))
+        begin
           rd_await_q[t] <= 1'b0;
           rd_done_q[t]  <= 1'b1;
           rd_data_q[t]  <= 1'b0;
@@ -394,7 +417,8 @@ module hsk_complete
       wr_wdone_q  <= '0;
       wr_atomic_q <= '0;
       for (int unsigned t = 0; t < NumWr; t++) begin
-        wr_gen_q[t]  <= '0;
+        wr_stream_q[t] <= '0;
+        wr_gen_q[t] <= '0;
         wr_peer_q[t] <= '0;
         wr_resp_q[t] <= RespOkay;
         wr_rtag_q[t] <= '0;
@@ -421,6 +445,7 @@ module hsk_complete
           wr_peer_q[t] <= wr_alloc_i.peer;
           wr_resp_q[t] <= wr_alloc_i.status;
           wr_rtag_q[t] <= wr_alloc_i.rtag;
+          wr_stream_q[t] <= wr_alloc_i.stream_gen;
         end
 
         // response
@@ -439,7 +464,8 @@ module hsk_complete
           wr_done_q[t]  <= 1'b1;
           wr_resp_q[t]  <= tx_lerr_i.status;
         end
-        if (wr_expire[t]) begin
+        if (wr_expire[t] || (wr_abandon_q && wr_await_q[t] && (wr_abandon_tag_q == WrTagW'(t))))
+        begin
           wr_await_q[t] <= 1'b0;
           wr_done_q[t]  <= 1'b1;
           wr_resp_q[t]  <= RespSlvErr;
@@ -678,6 +704,57 @@ module hsk_complete
   assign fault_o = fault_q;
 
   // -------------------------------------------------------------------------
+  // Abandonment sweep
+  // -------------------------------------------------------------------------
+
+  // A tag counts as sent when tx took its grant in the stream it was stamped for. One granted
+  // from an old stream is ended by tx itself, so the sweep leaves it alone.
+  assign grant_in_stream = grant_wr ? (wr_stream_q[grant_wtag] == stream_gen_i[grant_i.peer]) :
+      (rd_stream_q[grant_rtag] == stream_gen_i[grant_i.peer]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_sent_q <= '0;
+      wr_sent_q <= '0;
+    end else begin
+      if (rd_alloc_valid_i) rd_sent_q[rd_alloc_i.rtag] <= 1'b0;
+      if (atomic_alloc) rd_sent_q[wr_alloc_i.rtag] <= 1'b0;
+      if (wr_alloc_valid_i) wr_sent_q[wr_alloc_i.wtag] <= 1'b0;
+      if (grant_rd) rd_sent_q[grant_rtag] <= grant_in_stream;
+      if (grant_wr) wr_sent_q[grant_wtag] <= grant_in_stream;
+    end
+  end
+
+  // Every abandonment starts a full pass over the read tags, one read and one write tag a cycle,
+  // from wherever the sweep stands. A pass takes 256 cycles.
+  assign sweep_wtag = WrTagW'(sweep_tag_q);
+  assign rd_abandon = (sweep_left_q != '0) && rd_await_q[sweep_tag_q] && rd_sent_q[sweep_tag_q] &&
+      (rd_stream_q[sweep_tag_q] != stream_gen_i[rd_peer_q[sweep_tag_q]]);
+  assign wr_abandon = (sweep_left_q != '0) && wr_await_q[sweep_wtag] && wr_sent_q[sweep_wtag] &&
+      (wr_stream_q[sweep_wtag] != stream_gen_i[wr_peer_q[sweep_wtag]]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_left_q <= '0;
+      sweep_tag_q <= '0;
+      rd_abandon_q <= 1'b0;
+      wr_abandon_q <= 1'b0;
+      rd_abandon_tag_q <= '0;
+      wr_abandon_tag_q <= '0;
+    end else begin
+      if (abandon_i.valid) sweep_left_q <= (RdTagW + 1)'(NumRd);
+      else if (sweep_left_q != '0) sweep_left_q <= sweep_left_q - 1'b1;
+      if (sweep_left_q != '0)
+        sweep_tag_q <= (sweep_tag_q == RdTagW'(NumRd - 1)) ? '0 : sweep_tag_q + 1'b1;
+
+      rd_abandon_q <= rd_abandon;
+      wr_abandon_q <= wr_abandon;
+      rd_abandon_tag_q <= sweep_tag_q;
+      wr_abandon_tag_q <= sweep_wtag;
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
 
@@ -695,7 +772,12 @@ module hsk_complete
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i, fab_req_i, grant_i, rd_alloc_i.wtag, rd_alloc_i.wgen,
-                           rd_alloc_i.kind, unused_b_count};
+                           rd_alloc_i.kind, unused_b_count, abandon_i.peer};
+
+  // the sweep covers the write tags with the low bits of the read tag count
+  if (NumWr > NumRd) begin : gen_sweep_check
+    $error("hsk_complete: the abandonment sweep needs no more write tags than read tags");
+  end
 
 `ifndef SYNTHESIS
   a_r_stable :

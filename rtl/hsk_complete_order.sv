@@ -1,8 +1,9 @@
 // Per-ID ordered lists of tags with a round-robin pick among the ready list heads.
 // Each AXI ID keeps a singly linked list of its tags in acceptance order, and only a list head
-// may be picked. Picking a tag removes it and makes its successor the head in the same cycle, so
-// one ID can be served on consecutive cycles. Two appends a cycle are taken (A ahead of B), and
-// either may land in a list whose last tag is being picked.
+// may be picked. The pick is a register loaded a cycle ahead from the heads as they will stand
+// once the current pick leaves, its successor included, so one ID can still be served on
+// consecutive cycles. Two appends a cycle are taken (A ahead of B), and either may land in a
+// list whose last tag is being picked.
 module hsk_complete_order #(
     parameter int unsigned NumTags = 256,
     parameter int unsigned TagW = 8,
@@ -18,7 +19,8 @@ module hsk_complete_order #(
     input  logic               b_valid_i,
     input  logic [    IdW-1:0] b_id_i,
     input  logic [   TagW-1:0] b_tag_i,
-    // tags whose response may go out once they head their list
+    // tags whose response may go out once they head their list (a ready bit never falls while
+    // its tag is listed)
     input  logic [NumTags-1:0] ready_i,
     // pick
     output logic               pick_valid_o,
@@ -35,12 +37,26 @@ module hsk_complete_order #(
   logic [NumIds-1:0] busy_q;
   logic [NumTags-1:0] rr_mask_q;
 
+  // registered pick and a copy of its link
+  logic pick_valid_q;
+  logic [TagW-1:0] pick_tag_q;
+  logic [IdW-1:0] pick_id_q;
+  logic pick_has_next_q;
+  logic [TagW-1:0] pick_next_q;
+
+  logic [TagW-1:0] next_d[NumTags];
+  logic [NumTags-1:0] has_next_d;
+  logic [NumTags-1:0] head_d;
+
   logic [NumTags-1:0] candidates;
   logic [NumTags-1:0] upper_candidates;
+  logic new_valid;
+  logic [TagW-1:0] new_tag;
+  logic load;
   logic pick_fire;
   logic pop_last;
-  logic [IdW-1:0] pick_id;
-  logic [TagW-1:0] pick_next;
+  logic a_link;
+  logic b_link;
   logic a_empty;
   logic b_empty;
   logic same_list;
@@ -56,26 +72,61 @@ module hsk_complete_order #(
     return index;
   endfunction
 
-  // The round-robin pointer is kept as a mask of the tags above the last pick.
-  assign candidates = head_q & ready_i;
-  assign upper_candidates = candidates & rr_mask_q;
-
-  assign pick_valid_o = |candidates;
-  assign pick_tag_o = (|upper_candidates) ? lowest_set(upper_candidates) : lowest_set(candidates);
-  assign pick_id = id_q[pick_tag_o];
-  assign pick_id_o = pick_id;
-  assign pick_fire = pick_valid_o && pick_ready_i;
-  assign pick_next = next_q[pick_tag_o];
-  assign pop_last = pick_fire && !has_next_q[pick_tag_o];
+  assign pick_valid_o = pick_valid_q;
+  assign pick_tag_o = pick_tag_q;
+  assign pick_id_o = pick_id_q;
+  assign pick_fire = pick_valid_q && pick_ready_i;
+  assign pop_last = pick_fire && !pick_has_next_q;
 
   // A list whose last tag leaves in this cycle takes an append as a new head.
   assign a_tail = tail_q[a_id_i];
   assign b_tail = tail_q[b_id_i];
-  assign a_empty = !busy_q[a_id_i] || (pop_last && (pick_id == a_id_i));
-  assign b_empty = !busy_q[b_id_i] || (pop_last && (pick_id == b_id_i));
+  assign a_empty = !busy_q[a_id_i] || (pop_last && (pick_id_q == a_id_i));
+  assign b_empty = !busy_q[b_id_i] || (pop_last && (pick_id_q == b_id_i));
   assign same_list = a_valid_i && b_valid_i && (a_id_i == b_id_i);
 
-  // per-tag links
+  // Linking behind a tail that leaves in this cycle is harmless, and keeps the fire out of the
+  // next-pointer path.
+  assign a_link = a_valid_i && busy_q[a_id_i];
+  assign b_link = b_valid_i && !same_list && busy_q[b_id_i];
+
+  // next state of the links
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      head_d[t] = head_q[t];
+      has_next_d[t] = has_next_q[t];
+      next_d[t] = next_q[t];
+
+      // pick
+      if (pick_fire && (pick_tag_q == TagW'(t))) begin
+        head_d[t] = 1'b0;
+        has_next_d[t] = 1'b0;
+      end
+      if (pick_fire && pick_has_next_q && (pick_next_q == TagW'(t))) head_d[t] = 1'b1;
+
+      // appends behind a tail
+      if (a_link && (a_tail == TagW'(t))) begin
+        has_next_d[t] = 1'b1;
+        next_d[t] = a_tag_i;
+      end
+      if (b_link && (b_tail == TagW'(t))) begin
+        has_next_d[t] = 1'b1;
+        next_d[t] = b_tag_i;
+      end
+
+      // new tags
+      if (a_valid_i && (a_tag_i == TagW'(t))) begin
+        head_d[t] = a_empty;
+        has_next_d[t] = same_list;
+        next_d[t] = b_tag_i;
+      end
+      if (b_valid_i && (b_tag_i == TagW'(t))) begin
+        head_d[t] = !same_list && b_empty;
+        has_next_d[t] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
@@ -85,37 +136,12 @@ module hsk_complete_order #(
         next_q[t] <= '0;
       end
     end else begin
+      head_q <= head_d;
+      has_next_q <= has_next_d;
       for (int unsigned t = 0; t < NumTags; t++) begin
-        // pick
-        if (pick_fire && (pick_tag_o == TagW'(t))) begin
-          head_q[t] <= 1'b0;
-          has_next_q[t] <= 1'b0;
-        end
-        if (pick_fire && has_next_q[pick_tag_o] && (pick_next == TagW'(t))) head_q[t] <= 1'b1;
-
-        // Linking behind a tail that leaves in this cycle is harmless, and keeps the pick out
-        // of the next-pointer path.
-        if (a_valid_i && busy_q[a_id_i] && (a_tail == TagW'(t))) begin
-          has_next_q[t] <= 1'b1;
-          next_q[t] <= a_tag_i;
-        end
-        if (b_valid_i && !same_list && busy_q[b_id_i] && (b_tail == TagW'(t))) begin
-          has_next_q[t] <= 1'b1;
-          next_q[t] <= b_tag_i;
-        end
-
-        // new tags
-        if (a_valid_i && (a_tag_i == TagW'(t))) begin
-          id_q[t] <= a_id_i;
-          head_q[t] <= a_empty;
-          has_next_q[t] <= same_list;
-          next_q[t] <= b_tag_i;
-        end
-        if (b_valid_i && (b_tag_i == TagW'(t))) begin
-          id_q[t] <= b_id_i;
-          head_q[t] <= !same_list && b_empty;
-          has_next_q[t] <= 1'b0;
-        end
+        next_q[t] <= next_d[t];
+        if (a_valid_i && (a_tag_i == TagW'(t))) id_q[t] <= a_id_i;
+        if (b_valid_i && (b_tag_i == TagW'(t))) id_q[t] <= b_id_i;
       end
     end
   end
@@ -127,7 +153,7 @@ module hsk_complete_order #(
       for (int unsigned x = 0; x < NumIds; x++) tail_q[x] <= '0;
     end else begin
       for (int unsigned x = 0; x < NumIds; x++) begin
-        if (pop_last && (pick_id == IdW'(x))) busy_q[x] <= 1'b0;
+        if (pop_last && (pick_id_q == IdW'(x))) busy_q[x] <= 1'b0;
         if (a_valid_i && (a_id_i == IdW'(x))) begin
           busy_q[x] <= 1'b1;
           tail_q[x] <= a_tag_i;
@@ -140,11 +166,42 @@ module hsk_complete_order #(
     end
   end
 
+  // Next pick
+  // The candidates are the ready heads without the current pick, plus its successor, which
+  // becomes a head when the pick leaves. They are used only when the pick leaves or is empty.
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      candidates[t] = head_q[t] && ready_i[t] && !(pick_valid_q && (pick_tag_q == TagW'(t)));
+      if (pick_valid_q && pick_has_next_q && (pick_next_q == TagW'(t))) candidates[t] = ready_i[t];
+    end
+  end
+
+  // The round-robin pointer is kept as a mask of the tags above the current pick.
+  assign upper_candidates = candidates & rr_mask_q;
+  assign new_valid = |candidates;
+  assign new_tag = (|upper_candidates) ? lowest_set(upper_candidates) : lowest_set(candidates);
+  assign load = !pick_valid_q || pick_fire;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_tag_q <= '0;
+      pick_id_q <= '0;
+      pick_has_next_q <= 1'b0;
+      pick_next_q <= '0;
       rr_mask_q <= '1;
-    end else if (pick_fire) begin
-      for (int unsigned t = 0; t < NumTags; t++) rr_mask_q[t] <= (TagW'(t) > pick_tag_o);
+    end else if (load) begin
+      pick_valid_q <= new_valid;
+      pick_tag_q <= new_tag;
+      pick_id_q <= id_q[new_tag];
+      pick_has_next_q <= has_next_d[new_tag];
+      pick_next_q <= next_d[new_tag];
+      if (new_valid) begin
+        for (int unsigned t = 0; t < NumTags; t++) rr_mask_q[t] <= (TagW'(t) > new_tag);
+      end
+    end else begin
+      pick_has_next_q <= has_next_d[pick_tag_q];
+      pick_next_q <= next_d[pick_tag_q];
     end
   end
 
@@ -176,6 +233,18 @@ module hsk_complete_order #(
       (!a_valid_i || int'(a_tag_i) < NumTags) && (!b_valid_i || int'(b_tag_i) < NumTags));
   a_pick_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_fire |-> listed_q[pick_tag_o]);
+  a_pick_is_ready_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q |-> head_q[pick_tag_q] && ready_i[pick_tag_q] && (id_q[pick_tag_q] == pick_id_q));
+  a_pick_link_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q |-> (pick_has_next_q == has_next_q[pick_tag_q])
+      && (!pick_has_next_q || (pick_next_q == next_q[pick_tag_q])));
+  a_pick_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q && !pick_ready_i |=> pick_valid_q && $stable(
+      pick_tag_q
+  ));
 
   for (genvar t = 0; t < NumTags; t++) begin : g_tag_checks
     a_head_listed :

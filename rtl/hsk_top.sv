@@ -470,6 +470,8 @@ module hsk_top
       .rdb_wr_i(rdb_wr),
       .sess_restart_valid_i(link_restart_valid),
       .sess_restart_peer_i(link_restart_peer),
+      .abandon_i(abandon),
+      .stream_gen_i(stream_gen),
       .fault_valid_o(complete_fault_valid),
       .fault_o(complete_fault)
   );

@@ -48,6 +48,8 @@ module tb_complete;
   grant_t grant;
   logic sess_restart_valid;
   logic [PeerW-1:0] sess_restart_peer;
+  peer_event_t abandon;
+  stream_gen_t [MaxPeers-1:0] stream_gen;
 
   hsk_complete dut (
       .clk_i(clk),
@@ -79,6 +81,8 @@ module tb_complete;
       .rdb_wr_i(rdb_wr),
       .sess_restart_valid_i(sess_restart_valid),
       .sess_restart_peer_i(sess_restart_peer),
+      .abandon_i(abandon),
+      .stream_gen_i(stream_gen),
       .fault_valid_o(fault_valid),
       .fault_o(fault)
   );
@@ -122,6 +126,14 @@ module tb_complete;
     bit r_done;
     bit b_done;
     byte unsigned data[256];
+    // abandonment
+    int stream;
+    bit in_stream;
+    bit abandoned;
+    int abandon_cycle;
+    bit ended_seen;
+    bit either;
+    int alt_status;
   endclass
 
   class elem_c;
@@ -205,6 +217,13 @@ module tb_complete;
   int hold_cases;
   int timeout_min = 1000000;
   int timeout_max;
+  int p_abandon;
+  int stream_gen_m[MaxPeers];
+  int abandons;
+  int abandoned_reqs;
+  int either_reqs;
+  int stale_grants;
+  int abandon_end_max;
 
   function automatic int rnd(int n);
     return (n <= 0) ? 0 : int'($urandom_range(n - 1, 0));
@@ -344,6 +363,7 @@ module tb_complete;
     issued_groups.delete();
     pending_groups.delete();
     burst_req = null;
+    for (int p = 0; p < MaxPeers; p++) stream_gen_m[p] = 0;
   endfunction
 
   function automatic req_c new_req(int kind);
@@ -352,7 +372,9 @@ module tb_complete;
     r.uid = uid_next++;
     r.kind = kind;
     r.id = pick_id();
-    r.peer = rnd(64);
+    // few peers, so that an abandonment catches many requests
+    r.peer = (p_abandon > 0) ? rnd(4) : rnd(64);
+    r.stream = stream_gen_m[r.peer];
     shape(r, kind >= KindAtomicData);
     r.local_status = int'(RespOkay);
     if (chance(p_local_err)) r.local_status = chance(60) ? int'(RespDecErr) : int'(RespSlvErr);
@@ -369,6 +391,7 @@ module tb_complete;
     r.alloc_cycle = cycle;
     r.fate = (e2e_timeout == 0) ? 0 : chance(80) ? 0 : chance(50) ? 1 : 2;
     if (test_name == "deadline_burst") r.fate = chance(30) ? 0 : 1;
+    if (p_abandon > 0) r.fate = 0;
     if (r.fate != 0) r.lerr_planned = 0;
     r.rsp_status = chance(90) ? int'(RespOkay) : int'(RespSlvErr);
     r.wdone_due  = cycle + rnd(20) - (chance(10) ? 1 : 0);
@@ -394,6 +417,7 @@ module tb_complete;
     a.burst = 2'(r.burst);
     a.addr_lo = ByteIdxW'(r.addr);
     a.status = 2'(r.local_status);
+    a.stream_gen = StreamGenW'(r.stream);
     return a;
   endfunction
 
@@ -504,17 +528,25 @@ module tb_complete;
             WrTagW'(r.wtag)
         );
         grant.part <= PartW'(r.part);
+        grant.peer <= PeerW'(r.peer);
         r.granted = 1;
         r.grant_cycle = cycle;
         grant_used = 1;
+        // tx ends a request of an abandoned stream itself when it takes the grant
+        r.in_stream = (r.stream == stream_gen_m[r.peer]);
+        if (!r.in_stream) begin
+          r.lerr_planned = 1;
+          stale_grants++;
+        end
         case (r.fate)
           0: r.rsp_due = cycle + 2 + rnd(300);
           1: r.rsp_due = -1;
           default: r.rsp_due = cycle + e2e_timeout + 500 + rnd(500);
         endcase
-        r.lerr_due = cycle + 1 + rnd(30);
+        r.lerr_due = cycle + 1 + (r.in_stream ? rnd(30) : rnd(4));
       end
-      if (r.granted && r.fate != 0 && !r.timed_out && cycle >= r.grant_cycle + e2e_timeout) begin
+      if (r.granted && r.fate != 0 && !r.timed_out && !r.abandoned
+          && cycle >= r.grant_cycle + e2e_timeout) begin
         r.timed_out = 1;
         r.committed = 1;
         r.commit_cycle = cycle;
@@ -563,6 +595,84 @@ module tb_complete;
       clear_stale(0, 0, 0, peer, 1);
       restarts++;
       if ($test$plusargs("trace")) $display("[%0d] restart peer %0d", cycle, peer);
+    end
+  endtask
+
+  // Abandonments
+  // The stand-in for tx advances the peer's stream generation and pulses the event in one cycle.
+  // Every request to that peer granted in its own stream and not yet answered must end with
+  // SLVERR. A request answered in the last cycles, or whose response header is already on its way,
+  // may end either way, because the sweep and the response race for it.
+  task automatic drive_abandon();
+    int peer;
+    abandon.valid <= 1'b0;
+    if (!chance(p_abandon) || !generating) return;
+    peer = rnd(4);
+    stream_gen_m[peer] = (stream_gen_m[peer] + 1) % 256;
+    abandon.valid <= 1'b1;
+    abandon.peer <= PeerW'(peer);
+    stream_gen[peer] <= StreamGenW'(stream_gen_m[peer]);
+    abandons++;
+    foreach (live[i]) begin
+      req_c r;
+      r = live[i];
+      if (r.peer != peer || !r.granted || !r.in_stream || r.local_status != int'(RespOkay))
+        continue;
+      if (r.committed) begin
+        if (cycle - r.commit_cycle < 32 && !r.either) begin
+          r.either = 1;
+          r.alt_status = int'(RespSlvErr);
+          either_reqs++;
+        end
+        continue;
+      end
+      r.abandoned = 1;
+      r.abandon_cycle = cycle;
+      r.committed = 1;
+      r.commit_cycle = cycle;
+      r.final_status = int'(RespSlvErr);
+      r.rsp_due = -1;
+      abandoned_reqs++;
+    end
+    // Responses not yet sent are never sent, and a header already sent may still be taken.
+    for (int i = elem_queue.size() - 1; i >= 0; i--) begin
+      if (elem_queue[i].req != null && elem_queue[i].req.abandoned
+          && elem_queue[i].req.abandon_cycle == cycle) begin
+        elem_queue.delete(i);
+      end
+    end
+    foreach (frame[i]) begin
+      req_c r;
+      r = frame[i].req;
+      if (r == null || !r.abandoned || r.abandon_cycle != cycle || r.either) continue;
+      if (i < frame_next || frame[i] == issued) begin
+        r.either = 1;
+        r.alt_status = frame[i].status;
+        either_reqs++;
+      end
+    end
+  endtask
+
+  // Each abandoned tag must end within 1,024 cycles. The end is seen at the tag's done flag, since
+  // its R or B can wait behind older requests of its ID.
+  task automatic check_abandon_bound();
+    foreach (live[i]) begin
+      req_c r;
+      bit   ended;
+      r = live[i];
+      if (!r.abandoned || r.ended_seen) continue;
+      ended = (r.wtag >= 0) ? !dut.wr_await_q[r.wtag] : !dut.rd_await_q[r.rtag];
+      if (ended) begin
+        r.ended_seen = 1;
+        if (cycle - r.abandon_cycle > abandon_end_max) abandon_end_max = cycle - r.abandon_cycle;
+      end else if (cycle - r.abandon_cycle > 1024) begin
+        fail($sformatf(
+             "uid %0d still awaits its response 1024 cycles after its peer %0d was abandoned",
+             r.uid,
+             r.peer
+             ));
+        r.ended_seen = 1;
+      end
     end
   endtask
 
@@ -873,6 +983,10 @@ module tb_complete;
     end
 
     // headers, one a cycle while the data queue is short
+    while (frame_next < frame.size() && frame[frame_next].req != null
+           && frame[frame_next].req.abandoned && !frame[frame_next].req.either) begin
+      frame_next++;
+    end
     if (frame_next < frame.size()) begin
       if (data_fifo.size() < 3 && chance(85)) begin
         issued = frame[frame_next];
@@ -896,6 +1010,7 @@ module tb_complete;
         elem_c e;
         e = frame[i];
         if (e.req == null || e.late) continue;
+        if (e.req.abandoned && (!e.req.either || i >= frame_next)) continue;
         if (!e.expect_ok) begin
           fail("a planned response did not match");
           continue;
@@ -903,6 +1018,7 @@ module tb_complete;
         if (e2e_timeout != 0 && cycle > e.req.grant_cycle + e2e_timeout - 400) begin
           fail($sformatf("testbench: response of uid %0d too close to its deadline", e.req.uid));
         end
+        if (e.req.abandoned) continue;
         if (accept) begin
           e.req.committed = 1;
           e.req.commit_cycle = cycle;
@@ -935,6 +1051,9 @@ module tb_complete;
         if (burst_req != null && burst_req != h) fail("R burst is not the ID's oldest");
         if (!h.committed && h.local_status == int'(RespOkay)) begin
           fail($sformatf("R for uid %0d before its response was accepted", h.uid));
+        end
+        if (h.r_beats == 0 && h.either && int'(fab_rsp.r.resp) == h.alt_status) begin
+          h.final_status = h.alt_status;
         end
         if (int'(fab_rsp.r.resp) != h.final_status) begin
           fail($sformatf("R resp %0d, expected %0d (uid %0d)", fab_rsp.r.resp, h.final_status, h.uid
@@ -1006,6 +1125,7 @@ module tb_complete;
           fail($sformatf(
                "B of uid %0d timed out %0d cycles after its grant", h.uid, cycle - h.grant_cycle));
         end
+        if (h.either && int'(fab_rsp.b.resp) == h.alt_status) h.final_status = h.alt_status;
         if (int'(fab_rsp.b.resp) != h.final_status) begin
           fail($sformatf("B resp %0d, expected %0d (uid %0d)", fab_rsp.b.resp, h.final_status, h.uid
                ));
@@ -1095,6 +1215,8 @@ module tb_complete;
     grant <= '0;
     sess_restart_valid <= 1'b0;
     sess_restart_peer <= '0;
+    abandon <= '0;
+    stream_gen <= '0;
     fab_req <= '0;
     rd_alloc_valid <= 1'b0;
     rd_alloc <= '0;
@@ -1115,6 +1237,8 @@ module tb_complete;
 
   task automatic step();
     check_fabric();
+    if (p_abandon > 0) check_abandon_bound();
+    drive_abandon();
     drive_allocs();
     drive_events();
     drive_deadline();
@@ -1193,6 +1317,7 @@ module tb_complete;
     wide_ids = 0;
     e2e_timeout = 0;
     reset_at = -1;
+    p_abandon = 0;
     case (test_name)
       "random": ;
       "busy_fabric": begin
@@ -1240,6 +1365,22 @@ module tb_complete;
       "atomics": begin
         p_ar = 60;
         p_aw = 60;
+      end
+      // deadlines far off, so every SLVERR after a grant comes from an abandonment
+      "abandon": begin
+        e2e_timeout = 100000;
+        p_abandon   = 1;
+      end
+      "abandon_busy": begin
+        e2e_timeout = 100000;
+        p_abandon   = 1;
+        p_r_ready   = 20;
+        p_b_ready   = 20;
+      end
+      "abandon_reset": begin
+        e2e_timeout = 100000;
+        p_abandon = 1;
+        reset_at = test_cycles / 2;
       end
       "rate":   ;
       default: begin
@@ -1308,6 +1449,12 @@ module tb_complete;
       $display("deadline: %0d tags finished while their next generation was stale", hold_cases);
       $display("MEASURE grant_to_timeout_r_cycles min=%0d max=%0d (timeout %0d)", timeout_min,
                timeout_max, e2e_timeout);
+    end
+    if (p_abandon > 0) begin
+      $display("abandon: %0d abandonments, %0d requests ended, %0d either way, %0d stale grants",
+               abandons, abandoned_reqs, either_reqs, stale_grants);
+      $display("MEASURE abandon_to_end_cycles_max=%0d (bound 1024)", abandon_end_max);
+      if (abandoned_reqs == 0 || stale_grants == 0) fail("no abandonment caught a request");
     end
     if (rd_pool.size() != NumRd || wr_pool.size() != NumWr) fail("tags missing at the end");
     $display("%s: %0d requests, %0d R beats, %0d B", test_name, reqs_done, r_beats_total, b_total);
