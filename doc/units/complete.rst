@@ -68,6 +68,10 @@ at once.
      -
      - yes
      - the read tag of a data-returning atomic
+   * - stream, sent
+     - yes
+     - yes
+     - the peer's stream generation stamped by ingress, and whether the grant was taken in it
 
 A request that failed in ingress (DECERR or SLVERR) arrives with done already set and await clear,
 so it simply waits for its turn in the ID order. The wdone bit is kept apart from the allocation
@@ -86,8 +90,17 @@ Every AXI ID has a singly linked list of read tags and one of write tags, in acc
 lists keep a tail and a busy bit per ID, and per tag a next pointer, a has-next bit and a head bit.
 Only a list head is ever considered, and a tag becomes a candidate when it is a head and done (and,
 for writes, has its wdone). One candidate a cycle is picked round-robin over the tag numbers.
-Picking a tag removes it from its list and sets the head bit of its successor in the same cycle, so
-one ID can be served on consecutive cycles.
+
+The pick is a register. A 256-way pick followed by the ID and next-pointer selects and the list
+update did not fit in one cycle, so the next pick is chosen a cycle ahead, as the shaper does with
+its grants. The candidates for it are the ready heads without the current pick, plus the current
+pick's successor when it is ready, which is what the heads will be once the current pick leaves.
+The register also keeps the pick's ID and a copy of its next pointer and has-next bit, which an
+append behind the pick updates. When the pick is taken, the list update works from these flops
+alone: the pick loses its head bit, its successor gains one, and the new pick is loaded in the same
+cycle, so one ID can still be served on consecutive cycles. A pick that is not taken stays as it
+is. This relies on a done bit never falling while its tag is listed, which holds because done is
+only cleared when the R or B goes out.
 
 The read lists take two appends a cycle. A data-returning atomic puts its read tag on the read list
 of its AWID, ahead of an AR accepted in the same cycle, which is the acceptance order across the two
@@ -95,9 +108,9 @@ channels. Both appends can land in the same list, and either can land in a list 
 being picked in that cycle, which then takes the new tag as its head.
 
 For example, take ID 5 with reads on tags 12 and 40, where 40 gets its response first. Tag 40 is
-done but not a head, so nothing goes out. When 12 is committed it becomes a candidate, is picked,
-and in that cycle 40 becomes the head. It is picked in the next cycle, and its beats follow those
-of 12 with no gap.
+done but not a head, so nothing goes out. When 12 is committed it becomes a candidate and is loaded
+into the pick register. When the sequencer takes it, 40 becomes the head and, being 12's ready
+successor, is loaded as the next pick in the same cycle. Its beats follow those of 12 with no gap.
 
 Response match
 ^^^^^^^^^^^^^^
@@ -168,14 +181,16 @@ output queue. Bytes outside a beat's active lanes, and every byte of an error be
    * - 1
      - walker commits the header, row updated
    * - 2
-     - tag is a candidate and is picked
+     - tag is a candidate and is loaded into the pick register
    * - 3
-     - sequencer loads the burst from the row
+     - sequencer takes the pick
    * - 4
-     - first beat accepted by the assembly, bank reads issued
+     - sequencer loads the burst from the row
    * - 5
-     - data returns, beat moves to the output queue
+     - first beat accepted by the assembly, bank reads issued
    * - 6
+     - data returns, beat moves to the output queue
+   * - 7
      - RVALID
 
 B channel
@@ -222,6 +237,35 @@ Each tag has room for one mark. If a tag times out again while its first mark is
 second timeout is kept on the tag's own row (its current generation and peer), and the tag is held
 until the first mark clears. Then the second one takes its place and the tag goes back.
 
+Abandonment
+^^^^^^^^^^^
+
+When tx abandons its streams with a peer, it advances that peer's stream generation
+(``stream_gen_i``) and pulses ``abandon_i``. No response from the old streams can be accepted after
+that, so every request to the peer that was sent in them must be ended here. Requests of the old
+streams that were not sent yet are ended by tx when it takes their grant, and requests accepted
+after the abandonment carry the new generation and must not be touched.
+
+Each tag keeps the generation that ingress stamped on its request, and a sent bit. At the grant,
+sent is set when the stamp equals the peer's current generation, that is, when tx takes the grant
+in the stream the request belongs to. A grant from an old stream leaves sent clear, because tx ends
+that request with a local error a few cycles later.
+
+Every ``abandon_i`` starts a full pass of a sweep that visits one read tag and one write tag a cycle
+(the write tags twice per pass). A visited tag is ended when it still awaits a response, is sent,
+and its stamp differs from the current generation of its peer. The decision is registered and
+applied in the next cycle, only if the tag still awaits. Ending sets done and the status SLVERR,
+like an expiry, but it marks no stale generation and reports no fault, because no answer from the
+old streams can arrive any more. The R or B then goes out in its turn in the ID order, and a B never
+before its wdone. An abandonment during a pass restarts the count, so every tag is visited within
+256 cycles of the last abandonment, well within the 1,024 cycles that the specification allows.
+
+For example, peer 9 is abandoned while read tag 17 (sent, stamp 4) awaits data and read tag 30
+(stamp 4) waits in the shaper. tx moves peer 9 to generation 5. The sweep reaches tag 17 within 256
+cycles and ends it with SLVERR. When tag 30 is granted, its stamp differs from 5, so sent stays
+clear, tx reports a local error for it, and it ends with SLVERR too. A read to peer 9 accepted after
+the abandonment is stamped 5 and is left alone.
+
 Tag return
 ^^^^^^^^^^
 
@@ -239,7 +283,8 @@ The assertions at the end of each file cover R and B stability under backpressur
 tag that is still live, a return of a tag that is not live or still awaits, a return into a stale
 generation, a second wdone, a B before wdone, a local error or grant for a tag that awaits nothing,
 the per-ID lists (every head is listed, every successor is in the same list, every tail is listed
-and last, one head per busy list), the bank grants (never on a bank rx writes), and overflow of the
+and last, one head per busy list, the pick register holds a ready head with its own ID and link, and
+a pick not taken stays), the bank grants (never on a bank rx writes), and overflow of the
 header store and the frame marks.
 
 Verification
@@ -255,7 +300,16 @@ return and every timeout fault. It also checks that no tag goes back into a stal
 that no request times out before ``E2E_TIMEOUT``. The random test also ran from a random initial
 state.
 
-.. list-table:: Unit tests (Poppy, seeds 1 to 8, deadline tests seeds 1 to 6)
+For the abandonment tests the stand-in for tx keeps its own stream generation per peer, stamps the
+allocations with it, and abandons one of four peers in about 1% of cycles. Its model ends every
+request to that peer that was granted in its own stream and not yet answered, stops sending the
+responses still queued for it, and ends requests granted from an old stream with a local error.
+A request answered in the 32 cycles before the abandonment, or whose response header was already
+sent, may end with either status, because its commit and the sweep race for it. The bench also
+reads each abandoned tag's await flag and fails if it is still set 1,024 cycles after the
+abandonment.
+
+.. list-table:: Unit tests (the simulator, seeds as in the test list)
    :header-rows: 1
 
    * - Test
@@ -291,6 +345,15 @@ state.
    * - rate
      - R beat rate while rx writes a group of banks every cycle
      - pass, see below
+   * - abandon
+     - abandonments of four peers in mixed traffic, deadlines far off
+     - pass
+   * - abandon_busy
+     - the same with RREADY and BREADY 20%
+     - pass
+   * - abandon_reset
+     - the same with a reset in mid-traffic
+     - pass
 
 .. list-table:: Measured R rate with half the tags answered and rx writing the other half (seed 1)
    :header-rows: 1
@@ -302,7 +365,7 @@ state.
    * - 64 bytes, one beat
      - 1.000
    * - 128 bytes, one beat
-     - 0.994
+     - 0.995
    * - 224 bytes, two beats
      - 1.000
    * - 256 bytes, two beats
@@ -310,11 +373,15 @@ state.
 
 With two assembly entries instead of three, 128-byte reads reached only 0.92 beats a cycle in the
 same test, which is why we gather three beats. The idle latency from ``rsp_fend_valid_i`` to RVALID
-measured 6 cycles, as in the table above. In the deadline test no timeout came earlier than
+measured 7 cycles, as in the table above. In the abandonment tests each test ended 1,298 to 1,918
+requests by abandonment, and the longest time from an abandonment to the end of a tag was 258
+cycles. In the deadline test no timeout came earlier than
 ``E2E_TIMEOUT`` after the grant, and tags were held back for a stale generation 143 times
 (seed 2).
 
-Nineteen faults planted by hand in a copy of the RTL were each caught by one of these tests. Fourteen
+Nineteen faults planted by hand in a copy of the RTL were each caught by one of these tests, before
+the pick register and the sweep were added. A copy with the read side of the sweep turned off
+fails abandon. Fourteen
 were in the main path (rotation, list links and pops, wdone, frame verdict, generation match, WRAP
 addressing, same-cycle appends, atomic local errors, bank bypass, frame counts, bank priority,
 the commit of an atomic's read tag), and five in the deadline (expiry age, stale hold, second
@@ -325,7 +392,8 @@ Synthesis
 ^^^^^^^^^
 
 The unit alone was synthesized at the slow corner of the ASAP7 RVT libraries with a 3.0 ns clock
-and the eight banks as black boxes. This is a check of the unit, not the project's synthesis run.
+and the eight banks as black boxes, before the pick register and the sweep were added. This is a
+check of the unit, not the project's synthesis run, which gives the unit's current paths.
 
 .. list-table:: Unit synthesis
    :header-rows: 1

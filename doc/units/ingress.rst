@@ -36,12 +36,14 @@ channels is kept without any sequence numbers. A read at idle goes through it li
 
 The issue stage handles one request a cycle, the write lane of a bundle first. A bundle holding both
 an AW and an AR therefore spends two cycles there, which is the shaper's rate anyway. A request
-waits in the issue stage while its tag pool is empty, while its partition is at its cap in that
-pool, while the two-entry shaper queue is full, or (for a write) while the AW queue of the W side is
-full. Because the two channels share the accept
-queue, a waiting request soon holds AWREADY and ARREADY low together. AWREADY and ARREADY come from
-flops (the accept queue's count and a flop that rises in the first cycle after reset), so no
-combinational path runs from another unit to the fabric.
+waits in the issue stage while its tag pool is empty, while the two-entry shaper queue is full, or
+(for a write) while the AW queue of the W side is full. Because the two channels share the accept
+queue, a waiting request soon holds AWREADY and ARREADY low together. A partition at its tag cap
+never gets this far, because its request is held at the handshake (see Tag caps).
+
+AWREADY and ARREADY come from flops (the accept queue's count, a flop that rises in the first cycle
+after reset and the partitions' room bits). The room bit is selected by AxUSER, so READY depends on
+the request on the channel, but no combinational path runs from another unit to the fabric.
 
 Bursts
 ^^^^^^
@@ -132,23 +134,61 @@ Tag caps
 ^^^^^^^^
 
 Each partition has a cap in each pool, written by ``cap_commit_i`` (read and write cap of one
-partition at once) and equal to the whole pool after reset. ``hsk_ingress_caps`` counts the tags
-every partition holds in each pool. A tag is charged to the partition that took it, and a flop per
-tag records that partition so that a free from complete can be charged back. Every tag counts,
-those of locally failed requests included, and an atomic that returns data holds one of each.
+partition at once) and equal to the whole pool after reset. The caps are applied at the handshake
+rather than in the issue stage. A capped partition that waited in the issue stage would hold the
+shared accept queue, and with it every other partition on both channels, while its request also
+counted as accepted long before it had a tag.
 
-The issue stage must not wait for a count and a compare, so a room bit per partition and pool is
-kept in flops. It is computed for the next cycle from the count after this cycle's free and take,
-with both outcomes of the take worked out ahead and the issue decision selecting between them. A
-lane then needs only a 64-to-1 select of room bits by its partition. A commit takes effect for the
-room bits at its clock edge.
+``hsk_ingress_caps`` therefore counts, per partition and pool, the requests that are open: from
+the AW or AR handshake until complete returns the tag. Requests still in the accept queue or the
+issue stage count too, since every accepted request takes its tags there, failed ones included. A
+read and a data-returning atomic count in the read pool, and a write or any atomic in the write
+pool. The tag taken at issue records its partition in a flop per tag, so that a free from complete
+can be charged back.
 
-A request from a partition at its cap waits in the issue stage, and AW and AR share the accept
-queue, so it also stops every request behind it on both channels. Caps protect other partitions
-only when the fabric keeps each partition within its caps, which the interface specification
-requires. For example, with a write cap of 2 for partition 4, a third AW from partition 4 stops
-the channels until one of its two write tags comes back, while the fabric should have held that AW
-back. A cap of zero stops the channels at the partition's next request.
+The handshake must not wait for a count and a compare, so each partition keeps registered room bits:
+room for one more read, for two more reads, and for one more write. They are computed for the next
+cycle from the count after this cycle's free, for every number of new requests this cycle (none,
+one or two reads, none or one write), and the handshakes select the outcome at the end. The
+channels then need only a 64-to-1 select of room bits by AxUSER.
+
+.. list-table:: Room at the handshakes
+   :header-rows: 1
+
+   * - Channel
+     - Accepted when
+   * - AW, write or AtomicStore
+     - room for one more write
+   * - AW, data-returning atomic
+     - room for one more write and one more read
+   * - AR
+     - room for one more read, or for two when an AW of the same partition that takes a read tag
+       is accepted in the same cycle
+
+A commit takes effect for the room bits at its clock edge, and a cap below the current count simply
+holds the partition until enough tags have come back. For example, with a read cap of 2 for
+partition 6, two ARs from partition 6 are accepted at once and a third is held on the AR channel
+until the first R of the two has completed and complete has returned its tag. Only that channel is
+held, and only because AXI lets nothing pass a request on its channel. The interface specification
+asks the fabric to keep each partition within its caps, so that this does not happen. A cap of zero
+holds the partition's next request for good.
+
+Stream generation
+^^^^^^^^^^^^^^^^^
+
+tx keeps a generation per peer (``stream_gen_i``) and advances it whenever it abandons its streams
+with that peer, with a one-cycle ``abandon_i`` pulse. The issue stage writes the peer's generation
+into the request table entry and the allocation record (``stream_gen``), and tx compares it with the
+current one when it takes the grant, so a request of an abandoned stream is never sent.
+
+A request belongs to the streams that were current at its handshake, but its peer is only known
+after the window lookup. Each entry of the accept queue therefore collects the peers abandoned
+since its handshake as a 64-bit mask, and each lane of the issue stage keeps one flag for its own
+peer. An abandonment in the issue cycle itself counts as well. A request with its flag set is
+stamped with the current generation minus one, which can never be the current one. For example, a
+read to peer 3 that is accepted while the issue stage waits for a free read tag, and that waits
+through an abandonment of peer 3, is stamped as old and ends with SLVERR at its grant, while a read
+to peer 3 accepted in the cycle of the abandonment or later is sent in the new streams.
 
 Source ACL
 ^^^^^^^^^^
@@ -220,10 +260,10 @@ dropped, and its wdone still pulses at WLAST.
      - 128 words x 256 bits
      - write tag
    * - Request table, write qids
-     - 2 banks x 128 words x 90 bits
+     - 2 banks x 128 words x 98 bits
      - write tag
    * - Request table, read qids
-     - 2 banks x 256 words x 90 bits
+     - 2 banks x 256 words x 98 bits
      - read tag
    * - Source ACL, read lane
      - 64 words x 64 bits
@@ -236,7 +276,7 @@ Assertions
 ^^^^^^^^^^
 
 The unit checks that AW, AR, W and the shaper handshake hold their data while waiting, that no
-partition takes a tag at its cap and no free is charged to a partition holding none, that the ACL
+request is accepted at its partition's cap and no free is charged to a partition holding none, that the ACL
 RAMs are never looked up while a commit writes them, that every ACL denial is reported, that no ready
 is high in reset or in the first cycle after it, that no tag is handed out twice and no tag is freed
 unless it is allocated, that the pool counts stay in range and add up, that WLAST comes exactly at
@@ -272,3 +312,8 @@ Expected values come from its own AXI beat model.
    * - Synthesis of the unit alone at 3.0 ns, RAMs as black boxes
      - met by the layout estimate, with the issue stage to the request table's write data as the
        worst path
+
+The two cap rows and the unit synthesis were measured while the caps were still applied in the
+issue stage, and the stream generation stamp did not exist yet. Caps at the handshakes and the stamp
+were run only at the top level (``tag_cap``, ``slow_partition`` and the tests listed in the
+verification plan), and timed in ``make synth``.
