@@ -158,12 +158,12 @@ module hsk_complete
   logic wr_late;
   logic rd_report_valid;
   logic rd_report_ready;
-  logic [RdTagW-1:0] rd_report_tag;
   logic [PartW-1:0] rd_report_part;
+  logic [PeerW-1:0] rd_report_peer;
   logic wr_report_valid;
   logic wr_report_ready;
-  logic [WrTagW-1:0] wr_report_tag;
   logic [PartW-1:0] wr_report_part;
+  logic [PeerW-1:0] wr_report_peer;
   logic fault_valid_q;
   fault_t fault_q;
 
@@ -641,8 +641,8 @@ module hsk_complete
       .free_tag_o     (tag_free_rd_tag_o),
       .report_valid_o (rd_report_valid),
       .report_ready_i (rd_report_ready),
-      .report_tag_o   (rd_report_tag),
-      .report_part_o  (rd_report_part)
+      .report_part_o  (rd_report_part),
+      .report_peer_o  (rd_report_peer)
   );
 
   hsk_complete_deadline #(
@@ -674,8 +674,8 @@ module hsk_complete
       .free_tag_o     (tag_free_wr_tag_o),
       .report_valid_o (wr_report_valid),
       .report_ready_i (wr_report_ready),
-      .report_tag_o   (wr_report_tag),
-      .report_part_o  (wr_report_part)
+      .report_part_o  (wr_report_part),
+      .report_peer_o  (wr_report_peer)
   );
 
   // timeout faults, writes first
@@ -692,10 +692,10 @@ module hsk_complete
       fault_q.addr  <= '0;
       if (wr_report_valid) begin
         fault_q.part <= wr_report_part;
-        fault_q.peer <= wr_peer_q[wr_report_tag];
+        fault_q.peer <= wr_report_peer;
       end else begin
         fault_q.part <= rd_report_part;
-        fault_q.peer <= rd_peer_q[rd_report_tag];
+        fault_q.peer <= rd_report_peer;
       end
     end
   end

@@ -40,8 +40,8 @@ module hsk_complete_deadline
     // timeout reports
     output logic               report_valid_o,
     input  logic               report_ready_i,
-    output logic [   TagW-1:0] report_tag_o,
-    output logic [  PartW-1:0] report_part_o
+    output logic [  PartW-1:0] report_part_o,
+    output logic [  PeerW-1:0] report_peer_o
 );
 
   localparam logic [AgeW-1:0] ExpireAge = AgeW'(9);
@@ -62,14 +62,22 @@ module hsk_complete_deadline
   logic [NumTags-1:0] clear_second;
   logic free_valid_q;
   logic [TagW-1:0] free_tag_q;
-  logic [TagW-1:0] free_pick;
-  logic [TagW-1:0] report_pick;
+  logic [NumTags-1:0] free_pick;
+  logic [NumTags-1:0] report_pick;
 
-  function automatic logic [TagW-1:0] lowest_set(input logic [NumTags-1:0] bits);
+  // lowest set bit through a prefix OR tree, since a priority loop becomes a chain of muxes
+  function automatic logic [NumTags-1:0] lowest_onehot(input logic [NumTags-1:0] bits);
+    logic [NumTags-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < NumTags; shift *= 2) below |= below << shift;
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [TagW-1:0] index_of(input logic [NumTags-1:0] onehot);
     logic [TagW-1:0] index;
     index = '0;
-    for (int i = NumTags - 1; i >= 0; i--) begin
-      if (bits[i]) index = TagW'(i);
+    for (int i = 0; i < NumTags; i++) begin
+      if (onehot[i]) index |= TagW'(i);
     end
     return index;
   endfunction
@@ -133,10 +141,10 @@ module hsk_complete_deadline
             stale_peer_q[t] <= peer_i[t];
           end
         end
-        if (report_valid_o && report_ready_i && (report_pick == TagW'(t))) report_q[t] <= 1'b0;
+        if (report_valid_o && report_ready_i && report_pick[t]) report_q[t] <= 1'b0;
 
         if (finish_valid_i && (finish_tag_i == TagW'(t))) finished_q[t] <= 1'b1;
-        if (releasable[t] && (free_pick == TagW'(t))) begin
+        if (free_pick[t]) begin
           finished_q[t] <= 1'b0;
           armed_q[t] <= 1'b0;
         end
@@ -146,7 +154,7 @@ module hsk_complete_deadline
 
   // return to the pool, one tag a cycle
   assign releasable = finished_q & ~hold;
-  assign free_pick  = lowest_set(releasable);
+  assign free_pick  = lowest_onehot(releasable);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,7 +162,7 @@ module hsk_complete_deadline
       free_tag_q   <= '0;
     end else begin
       free_valid_q <= |releasable;
-      if (|releasable) free_tag_q <= free_pick;
+      if (|releasable) free_tag_q <= index_of(free_pick);
     end
   end
 
@@ -162,10 +170,17 @@ module hsk_complete_deadline
   assign free_tag_o = free_tag_q;
 
   // timeout reports, one a cycle
-  assign report_pick = lowest_set(report_q);
+  assign report_pick = lowest_onehot(report_q);
   assign report_valid_o = |report_q;
-  assign report_tag_o = report_pick;
-  assign report_part_o = part_q[report_pick];
+
+  always_comb begin
+    report_part_o = '0;
+    report_peer_o = '0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      report_part_o = report_part_o | ({PartW{report_pick[t]}} & part_q[t]);
+      report_peer_o = report_peer_o | ({PeerW{report_pick[t]}} & peer_i[t]);
+    end
+  end
 
 `ifndef SYNTHESIS
   a_free_not_stale :

@@ -49,9 +49,12 @@ module hsk_complete_order #(
   logic [NumTags-1:0] head_d;
 
   logic [NumTags-1:0] candidates;
-  logic [NumTags-1:0] upper_candidates;
+  logic [NumTags-1:0] new_onehot;
   logic new_valid;
   logic [TagW-1:0] new_tag;
+  logic [IdW-1:0] new_id;
+  logic new_has_next;
+  logic [TagW-1:0] new_next;
   logic load;
   logic pick_fire;
   logic pop_last;
@@ -63,13 +66,35 @@ module hsk_complete_order #(
   logic [TagW-1:0] a_tail;
   logic [TagW-1:0] b_tail;
 
-  function automatic logic [TagW-1:0] lowest_set(input logic [NumTags-1:0] bits);
+  // Round-robin choice: the lowest set bit after the pointer, wrapping to the lowest of all. Both
+  // halves go through one prefix OR tree, since a priority loop becomes a chain of 256 muxes.
+  function automatic logic [NumTags-1:0] after_onehot(input logic [NumTags-1:0] bits,
+                                                      input logic [NumTags-1:0] after);
+    logic [2*NumTags-1:0] both;
+    logic [2*NumTags-1:0] below;
+    logic [2*NumTags-1:0] first;
+    both  = {bits, bits & after};
+    below = both << 1;
+    for (int shift = 1; shift < 2 * NumTags; shift *= 2) below |= below << shift;
+    first = both & ~below;
+    return first[NumTags-1:0] | first[2*NumTags-1:NumTags];
+  endfunction
+
+  function automatic logic [TagW-1:0] index_of(input logic [NumTags-1:0] onehot);
     logic [TagW-1:0] index;
     index = '0;
-    for (int i = NumTags - 1; i >= 0; i--) begin
-      if (bits[i]) index = TagW'(i);
+    for (int i = 0; i < NumTags; i++) begin
+      if (onehot[i]) index |= TagW'(i);
     end
     return index;
+  endfunction
+
+  // tags above a one-hot position
+  function automatic logic [NumTags-1:0] above(input logic [NumTags-1:0] onehot);
+    logic [NumTags-1:0] mask;
+    mask = onehot << 1;
+    for (int shift = 1; shift < NumTags; shift *= 2) mask |= mask << shift;
+    return mask;
   endfunction
 
   assign pick_valid_o = pick_valid_q;
@@ -176,11 +201,23 @@ module hsk_complete_order #(
     end
   end
 
-  // The round-robin pointer is kept as a mask of the tags above the current pick.
-  assign upper_candidates = candidates & rr_mask_q;
+  // The round-robin pointer is kept as a mask of the tags above the current pick. The one-hot
+  // choice selects the new pick's ID and link directly.
+  assign new_onehot = after_onehot(candidates, rr_mask_q);
   assign new_valid = |candidates;
-  assign new_tag = (|upper_candidates) ? lowest_set(upper_candidates) : lowest_set(candidates);
+  assign new_tag = index_of(new_onehot);
   assign load = !pick_valid_q || pick_fire;
+
+  always_comb begin
+    new_id = '0;
+    new_has_next = 1'b0;
+    new_next = '0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      new_id = new_id | ({IdW{new_onehot[t]}} & id_q[t]);
+      new_has_next = new_has_next | (new_onehot[t] & has_next_d[t]);
+      new_next = new_next | ({TagW{new_onehot[t]}} & next_d[t]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,12 +230,10 @@ module hsk_complete_order #(
     end else if (load) begin
       pick_valid_q <= new_valid;
       pick_tag_q <= new_tag;
-      pick_id_q <= id_q[new_tag];
-      pick_has_next_q <= has_next_d[new_tag];
-      pick_next_q <= next_d[new_tag];
-      if (new_valid) begin
-        for (int unsigned t = 0; t < NumTags; t++) rr_mask_q[t] <= (TagW'(t) > new_tag);
-      end
+      pick_id_q <= new_id;
+      pick_has_next_q <= new_has_next;
+      pick_next_q <= new_next;
+      if (new_valid) rr_mask_q <= above(new_onehot);
     end else begin
       pick_has_next_q <= has_next_d[pick_tag_q];
       pick_next_q <= next_d[pick_tag_q];

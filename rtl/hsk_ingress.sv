@@ -117,8 +117,7 @@ module hsk_ingress
   lookup_t [NumLanes-1:0] lookup_d;
   lookup_t [NumLanes-1:0] lookup_q;
   logic [NumLanes-1:0] pending_q;
-  logic [NumLanes-1:0] stale_d;
-  logic [NumLanes-1:0] stale_q;
+  logic [MaxPeers-1:0] issue_abandoned_q;
 
   lookup_t cur;
   logic cur_write;
@@ -213,8 +212,9 @@ module hsk_ingress
 
   // Abandonments while a request waits
   // A request accepted before its peer's streams were abandoned belongs to the old streams, even
-  // when it reaches the issue stage later. Each accept queue entry collects the peers abandoned
-  // since its handshake, and each lane of the issue stage keeps a flag for its own peer.
+  // when it reaches the issue stage later. Each accept queue entry, and the bundle in the issue
+  // stage, collects the peers abandoned since its handshake. The mask moves on whole rather than
+  // as one bit per lane, which would put a select by the looked-up peer behind the window lookup.
   logic [MaxPeers-1:0] abandon_mask;
   logic [AcceptDepth-1:0][MaxPeers-1:0] abandoned_q;
   logic [AcceptDepth-1:0][MaxPeers-1:0] abandoned_d;
@@ -343,19 +343,14 @@ module hsk_ingress
   end
 
   // stream generation stamp
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_stale
-    assign stale_d[lane] = head_abandoned[peer[lane]];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) stale_q[lane] <= 1'b0;
-      else if (accept_pop) stale_q[lane] <= stale_d[lane];
-      else if (abandon_i.valid && (abandon_i.peer == lookup_q[lane].peer)) stale_q[lane] <= 1'b1;
-    end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) issue_abandoned_q <= '0;
+    else if (accept_pop) issue_abandoned_q <= head_abandoned;
+    else issue_abandoned_q <= issue_abandoned_q | abandon_mask;
   end
 
   // An old request gets a generation that cannot be the current one.
-  assign cur_stale = (cur_write ? stale_q[WriteLane] : stale_q[ReadLane]) ||
-      (abandon_i.valid && (abandon_i.peer == cur.peer));
+  assign cur_stale = issue_abandoned_q[cur.peer] || (abandon_i.valid && (abandon_i.peer == cur.peer));
   assign cur_gen = stream_gen_i[cur.peer];
   assign cur_stamp = cur_stale ? cur_gen - 1'b1 : cur_gen;
 
@@ -397,6 +392,7 @@ module hsk_ingress
       .clk_i,
       .rst_ni,
       .commit_i         (cap_commit_i),
+      .aw_valid_i       (fab_req_i.aw_valid),
       .aw_part_i        (fab_req_i.aw.user[PartW-1:0]),
       .aw_returns_data_i(fab_req_i.aw.atop[5]),
       .ar_part_i        (fab_req_i.ar.user[PartW-1:0]),

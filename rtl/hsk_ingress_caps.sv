@@ -13,6 +13,7 @@ module hsk_ingress_caps
     input  logic                     rst_ni,
     input  cap_commit_t              commit_i,
     // fabric address channels
+    input  logic                     aw_valid_i,
     input  logic        [ PartW-1:0] aw_part_i,
     input  logic                     aw_returns_data_i,
     input  logic        [ PartW-1:0] ar_part_i,
@@ -47,10 +48,12 @@ module hsk_ingress_caps
   logic [RdCapW-1:0] rd_open_q[MaxParts];
   logic [WrCapW-1:0] wr_open_q[MaxParts];
 
-  // room for one more, and for two more, request in each pool
+  // room for one more request in each pool, for a write and a read together, and the case where
+  // an atomic would take the last read tag
   logic [MaxParts-1:0] rd_room_q;
-  logic [MaxParts-1:0] rd_room2_q;
   logic [MaxParts-1:0] wr_room_q;
+  logic [MaxParts-1:0] both_room_q;
+  logic [MaxParts-1:0] squeeze_q;
 
   logic [PartW-1:0] rd_owner_q[NumRdTags];
   logic [PartW-1:0] wr_owner_q[NumWrTags];
@@ -63,13 +66,16 @@ module hsk_ingress_caps
   assign rd_free_part = rd_owner_q[free_rd_tag_i];
   assign wr_free_part = wr_owner_q[free_wr_tag_i];
 
-  // channel rooms
+  // Channel rooms
   // A data-returning atomic takes a read tag as well. When an AR of the same partition comes in
-  // the same cycle, the AR is taken only if the partition has room for both.
-  assign aw_room_o = wr_room_q[aw_part_i] && (!aw_returns_data_i || rd_room_q[aw_part_i]);
-  assign aw_wants_rd = aw_fire_i && aw_returns_data_i;
+  // the same cycle and only one read tag is left, the atomic goes first. Both channels share the
+  // other READY terms, so an atomic with room is always accepted, and the AR need not wait for
+  // the AW handshake. The paths run from AxUSER to READY, so each is one select of flops.
+  assign aw_room_o = aw_returns_data_i ? both_room_q[aw_part_i] : wr_room_q[aw_part_i];
   assign same_part = (aw_part_i == ar_part_i);
-  assign ar_room_o = rd_room_q[ar_part_i] && !(aw_wants_rd && same_part && !rd_room2_q[ar_part_i]);
+  assign ar_room_o = rd_room_q[ar_part_i] &&
+      !(aw_valid_i && aw_returns_data_i && same_part && squeeze_q[ar_part_i]);
+  assign aw_wants_rd = aw_fire_i && aw_returns_data_i;
 
   // owners of taken tags
   always_ff @(posedge clk_i) begin
@@ -134,9 +140,10 @@ module hsk_ingress_caps
         rd_open_q[p] <= '0;
         wr_open_q[p] <= '0;
       end
-      rd_room_q  <= '1;
-      rd_room2_q <= '1;
-      wr_room_q  <= '1;
+      rd_room_q   <= '1;
+      wr_room_q   <= '1;
+      both_room_q <= '1;
+      squeeze_q   <= '0;
     end else begin
       for (int p = 0; p < MaxParts; p++) begin
         rd_cap_q[p]  <= rd_cap_d[p];
@@ -144,9 +151,10 @@ module hsk_ingress_caps
         rd_open_q[p] <= rd_open_d[p];
         wr_open_q[p] <= wr_open_d[p];
       end
-      rd_room_q  <= rd_room_d;
-      rd_room2_q <= rd_room2_d;
-      wr_room_q  <= wr_room_d;
+      rd_room_q   <= rd_room_d;
+      wr_room_q   <= wr_room_d;
+      both_room_q <= wr_room_d & rd_room_d;
+      squeeze_q   <= wr_room_d & ~rd_room2_d;
     end
   end
 
@@ -170,6 +178,11 @@ module hsk_ingress_caps
   a_ar_within_cap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire_i |-> rd_room_q[ar_part_i])
   else $error("ingress caps: partition %0d accepted an AR at its cap", ar_part_i);
+  a_two_reads_within_cap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_fire_i && aw_wants_rd && same_part |-> RdSumW'(rd_open_q[ar_part_i]) + 2 <= RdSumW'(
+      rd_cap_q[ar_part_i]))
+  else $error("ingress caps: partition %0d took two read tags with room for one", ar_part_i);
   a_rd_free_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_rd_i |-> rd_open_q[rd_free_part] != '0);
   a_wr_free_counted :
