@@ -411,6 +411,37 @@ package hsk_pkg;
     return crc;
   endfunction
 
+  // CRC-16 as one XOR tree per bit. The CRC is linear, so each bit is the XOR of a fixed set of
+  // message bits and one bit of the initial value's term. The sets come from the serial form at
+  // elaboration, which gives balanced trees instead of a 240-step chain.
+  typedef logic [15:0][CrcBytes*8-1:0] crc16_rows_t;
+
+  function automatic crc16_rows_t crc16_rows();
+    crc16_rows_t rows;
+    logic [SlotW-1:0] one_hot;
+    logic [15:0] column;
+    rows = '0;
+    for (int unsigned k = 0; k < CrcBytes * 8; k++) begin
+      one_hot = '0;
+      one_hot[k] = 1'b1;
+      column = crc16_slot(one_hot) ^ crc16_slot('0);
+      for (int unsigned i = 0; i < 16; i++) rows[i][k] = column[i];
+    end
+    return rows;
+  endfunction
+
+  localparam crc16_rows_t Crc16Rows = crc16_rows();
+  localparam logic [15:0] Crc16InitTerm = crc16_slot('0);
+
+  // bytes 30 and 31 of the slot hold the CRC itself and are ignored
+  function automatic logic [15:0] crc16_tree(input logic [SlotW-1:0] slot);
+    logic [15:0] crc;
+    for (int unsigned i = 0; i < 16; i++) begin
+      crc[i] = Crc16InitTerm[i] ^ (^(slot[CrcBytes*8-1:0] & Crc16Rows[i]));
+    end
+    return crc;
+  endfunction
+
   // slot 0 assembly
   function automatic logic [SlotW-1:0] pack_slot0(input eth_hdr_t eth, input link_hdr_t link);
     logic [SlotW-1:0] slot;

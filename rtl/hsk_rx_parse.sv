@@ -185,7 +185,7 @@ module hsk_rx_parse
     for (int j = 0; j < SlotsPerBeat; j++) begin
       lane[j] = beat_data[SlotW*j+:SlotW];
       lane_present[j] = s1_present_q[j];
-      lane_crc_ok[j] = (crc16_tree(lane[j][CrcMsgBits-1:0]) == lane[j][SlotW-1-:16]);
+      lane_crc_ok[j] = (crc16_tree(lane[j]) == lane[j][SlotW-1-:16]);
     end
   end
 

@@ -83,52 +83,6 @@ package hsk_rx_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // CRC-16 of a slot as one XOR tree per bit. The CRC is linear, so each bit is the XOR of a fixed set
-  // of message bits and a term from the initial value. The sets are worked out at elaboration.
-  localparam int unsigned CrcMsgBits = CrcBytes * 8;
-
-  typedef logic [15:0][CrcMsgBits-1:0] crc_rows_t;
-
-  function automatic logic [15:0] crc16_serial(input logic [CrcMsgBits-1:0] msg,
-                                               input logic [15:0] init);
-    logic [15:0] crc;
-    logic feedback;
-    crc = init;
-    for (int unsigned byte_idx = 0; byte_idx < CrcBytes; byte_idx++) begin
-      for (int bit_idx = 7; bit_idx >= 0; bit_idx--) begin
-        feedback = crc[15] ^ msg[byte_idx*8+bit_idx];
-        crc = {crc[14:0], 1'b0};
-        if (feedback) crc = crc ^ Crc16Poly;
-      end
-    end
-    return crc;
-  endfunction
-
-  function automatic crc_rows_t crc16_rows();
-    crc_rows_t rows;
-    logic [CrcMsgBits-1:0] one_hot;
-    logic [15:0] column;
-    rows = '0;
-    for (int unsigned k = 0; k < CrcMsgBits; k++) begin
-      one_hot = '0;
-      one_hot[k] = 1'b1;
-      column = crc16_serial(one_hot, 16'h0000);
-      for (int unsigned i = 0; i < 16; i++) rows[i][k] = column[i];
-    end
-    return rows;
-  endfunction
-
-  localparam crc_rows_t CrcRows = crc16_rows();
-  localparam logic [15:0] CrcInitTerm = crc16_serial('0, Crc16Init);
-
-  function automatic logic [15:0] crc16_tree(input logic [CrcMsgBits-1:0] msg);
-    logic [15:0] crc;
-    for (int unsigned i = 0; i < 16; i++) begin
-      crc[i] = CrcInitTerm[i] ^ (^(msg & CrcRows[i]));
-    end
-    return crc;
-  endfunction
-
   // one stored beat of a response frame, lanes that carry response data
   typedef struct packed {
     logic [RspTagW-1:0] rsp_tag;

@@ -38,8 +38,8 @@ Parser
 ^^^^^^
 
 A beat is registered at the port and parsed in the next cycle. The four CRC-16 checks run in
-parallel, each as one XOR tree per CRC bit (the serial form in the package is too deep for one
-cycle). Slot 0 passes when the destination MAC, EtherType, link-header CRC, version and destination
+parallel, each through the package's ``crc16_tree`` (one XOR tree per CRC bit, because the serial
+form is too deep for one cycle). Slot 0 passes when the destination MAC, EtherType, link-header CRC, version and destination
 peer are right, the source peer exists and ``link_en`` is set. A frame that fails is dropped whole
 and leaves no trace, not even an acknowledgement.
 
