@@ -307,6 +307,25 @@ again. Acknowledgements reach the wire within 16 cycles of the end of the frame 
 piggybacked on a frame to that peer or in a control frame. Acknowledgement fields are used only from
 frames with a good link-header CRC, current sessions and good FCS.
 
+A request frame is refused BUSY only when the target cannot reserve what its elements need:
+response entries and units, element-queue space, hazard entries, and one of 16 frame slots, which
+are freed as HBM answers. So that a source with large frames is not refused forever while smaller
+frames from other sources take every freed resource, the target keeps the sources it has refused in
+the order of their first refusal, and the oldest one holds a claim. While it does, frames from other
+sources may use only the resources beyond what its refused frame needs, so that what is freed
+collects for it. The claim passes to the next waiting source when a frame from the claimant is
+accepted, when this node abandons its streams with the claimant, or when no frame from it has been
+refused for ``BUSY_BACKOFF`` + ``RTX_TIMEOUT`` cycles since it took the claim or was last refused.
+A waiting source also leaves the order when one of its frames is accepted or its streams are
+abandoned. The claimant's frame is accepted at its first arrival that begins after everything it
+needs and a frame slot are free. The sender replays between 1 and 5/4 ``BUSY_BACKOFF`` intervals
+after the BUSY, so this comes at most 5/4 x ``BUSY_BACKOFF`` + 2D + 128 cycles after that point,
+where D is the one-way network delay between the two nodes. A BUSY counts as progress against
+``RETRY_LIMIT``, and a source that keeps being refused is never marked down. For example, when node
+0 sends frames of 32 reads to node 2 while other peers keep node 2's response units nearly full,
+node 0 takes the claim at its first refusal if no other source waits, and its frame is accepted
+within that bound once node 2 has freed 32 units by sending answers to other peers.
+
 Sequence numbers are compared as serial numbers. A receiver takes a frame equal to its expected
 value, treats one 1 to 2\ :sup:`15`-1 ahead as a gap and anything else as a duplicate. A gap is NAKed
 once (again only after the expected value has advanced). A sender keeps at most 2\ :sup:`15` frames
