@@ -678,6 +678,43 @@ package hsk_pkg;
     logic [NumFnums-1:0] fnum_busy;
   } tgt_rsv_t;
 
+  // target -> rx: the refused source that holds the claim, and the counts left to all others
+  typedef struct packed {
+    logic valid;
+    logic [PeerW-1:0] src;
+    logic [RspEntryW:0] rsp_entries;
+    logic [RspUnitW:0] rsp_units;
+    logic [$clog2(HazardEntries):0] hazards;
+    logic [7:0] rd_queue;
+    logic [7:0] wr_queue;
+  } tgt_claim_t;
+
+  // counts that a request frame from src may reserve
+  function automatic tgt_rsv_t rsv_for_src(input tgt_rsv_t rsv, input tgt_claim_t claim,
+                                           input logic [PeerW-1:0] src);
+    tgt_rsv_t view;
+    view = rsv;
+    if (claim.valid && (claim.src != src)) begin
+      view.rsp_entries = claim.rsp_entries;
+      view.rsp_units = claim.rsp_units;
+      view.hazards = claim.hazards;
+      view.rd_queue = claim.rd_queue;
+      view.wr_queue = claim.wr_queue;
+    end
+    return view;
+  endfunction
+
+  // rx -> target: a request frame refused BUSY, with its elements by kind
+  localparam int unsigned FrameElemW = $clog2(MaxFrameSlots);
+
+  typedef struct packed {
+    logic valid;
+    logic [PeerW-1:0] src;
+    logic [FrameElemW-1:0] reads;
+    logic [FrameElemW-1:0] writes;
+    logic [FrameElemW-1:0] atomics;
+  } tgt_refusal_t;
+
   // landing buffer line: one HBM W beat
   typedef struct packed {
     logic [DataW-1:0] data;

@@ -24,6 +24,8 @@ module hsk_target
     input  logic                                           fend_valid_i,
     input  tgt_fend_t                                      fend_i,
     output tgt_rsv_t                                       rsv_o,
+    output tgt_claim_t                                     claim_o,
+    input  tgt_refusal_t                                   refusal_i,
     // landing buffer in rx (data on the next cycle after ready)
     output logic                                           land_rd_valid_o,
     output logic         [    LandLineW-1:0]               land_rd_line_o,
@@ -38,13 +40,17 @@ module hsk_target
     output logic         [SlotsPerBlock-1:0][   SlotW-1:0] rsb_rd_data_o,
     input  logic                                           rsp_release_valid_i,
     input  logic         [     RspUnitW-1:0]               rsp_release_unit_i,
-    // session restarts
-    input  logic                                           sess_restart_valid_i,
-    input  logic         [        PeerW-1:0]               sess_restart_peer_i,
+    // abandoned streams and claim timeout
+    input  peer_event_t                                    abandon_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the two timer intervals are read
+    input  csr_cfg_t                                       cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     // guard epochs and faults
     output logic         [    2**EpochW-1:0]               epoch_busy_o,
     output logic                                           guard_fault_valid_o,
-    output fault_t                                         guard_fault_o
+    output fault_t                                         guard_fault_o,
+    output tgt_count_t                                     count_o
 );
 
   localparam int unsigned Units = Cfg.NumRspUnits;
@@ -54,6 +60,11 @@ module hsk_target
   localparam int unsigned NumEpochs = 2 ** EpochW;
   localparam int unsigned ElemCountW = 7;
   localparam int unsigned EpochCountW = 10;
+
+  function automatic logic [8:0] left_over(input logic [8:0] free,
+                                           input logic [FrameElemW-1:0] need);
+    return (free > 9'(need)) ? free - 9'(need) : '0;
+  endfunction
 
   typedef enum logic [1:0] {
     FnumIdle,
@@ -71,6 +82,7 @@ module hsk_target
   logic [NumFnums-1:0] fnum_discard;
   logic [NumFnums-1:0] fnum_open;
   logic [NumFnums-1:0] splice_busy;
+  logic [NumFnums-1:0][PeerW-1:0] fnum_src_q;
 
   // out of reset
   logic active_q;
@@ -157,6 +169,28 @@ module hsk_target
   logic [NumEpochs-1:0][EpochCountW-1:0] epoch_count_q;
   logic push_wr_entry;
   logic push_wr_unit;
+  logic [RspEntryW:0] free_entries_d;
+  logic [RspUnitW:0] free_units_d;
+  logic [7:0] free_rd_queue_d;
+  logic [7:0] free_wr_queue_d;
+  logic [HazIdxW:0] free_hazards_d;
+
+  // refused-source claim
+  logic accept_valid;
+  logic [PeerW-1:0] accept_src;
+  logic [TimerW:0] claim_timeout_q;
+  logic claim_valid;
+  logic [PeerW-1:0] claim_src;
+  rsv_need_t claim_need;
+  logic [RspEntryW:0] other_entries_q;
+  logic [RspUnitW:0] other_units_q;
+  logic [7:0] other_rd_queue_q;
+  logic [7:0] other_wr_queue_q;
+  logic [HazIdxW:0] other_hazards_q;
+
+  // stray HBM answers
+  logic r_stray;
+  logic b_stray;
 
   // Frame state, this cycle's frame end included
   always_comb begin
@@ -204,6 +238,20 @@ module hsk_target
     end
   end
 
+  // Source of each open frame, from its first push
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fnum_src_q <= '0;
+    end else begin
+      if (rd_elem_valid_i && (fnum_state_q[rd_elem_i.fnum] == FnumIdle)) begin
+        fnum_src_q[rd_elem_i.fnum] <= rd_elem_i.src;
+      end
+      if (wr_elem_valid_i && (fnum_state_q[wr_elem_i.fnum] == FnumIdle)) begin
+        fnum_src_q[wr_elem_i.fnum] <= wr_elem_i.src;
+      end
+    end
+  end
+
   // R and B are refused until the first edge after reset, as the buffers behind them would take
   // a beat while still held in reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,8 +281,8 @@ module hsk_target
   // restart cycle still belongs to the old session.
   always_comb begin
     restart_gen_now = restart_gen_q;
-    if (sess_restart_valid_i) begin
-      restart_gen_now[sess_restart_peer_i] = restart_gen_q[sess_restart_peer_i] + 1'b1;
+    if (abandon_i.valid) begin
+      restart_gen_now[abandon_i.peer] = restart_gen_q[abandon_i.peer] + 1'b1;
     end
   end
 
@@ -327,6 +375,7 @@ module hsk_target
       .r_valid_i           (hbm_rsp_i.r_valid && active_q),
       .r_i                 (hbm_rsp_i.r),
       .r_ready_o           (rd_r_ready),
+      .r_stray_o           (r_stray),
       .rsb_rd_valid_i,
       .rsb_rd_unit_i,
       .rsb_rd_data_o
@@ -388,7 +437,8 @@ module hsk_target
       .w_ready_i           (hbm_rsp_i.w_ready),
       .b_valid_i           (hbm_rsp_i.b_valid && active_q),
       .b_i                 (hbm_rsp_i.b),
-      .b_ready_o           (wr_b_ready)
+      .b_ready_o           (wr_b_ready),
+      .b_stray_o           (b_stray)
   );
 
   // Responses
@@ -431,8 +481,8 @@ module hsk_target
       .rsp_o,
       .rsp_release_valid_i,
       .rsp_release_unit_i,
-      .sess_restart_valid_i,
-      .sess_restart_peer_i,
+      .sess_restart_valid_i(abandon_i.valid),
+      .sess_restart_peer_i (abandon_i.peer),
       .entries_freed_o     (entries_freed),
       .units_freed_o       (units_freed),
       .fault_valid_o       (guard_fault_valid_o),
@@ -445,6 +495,16 @@ module hsk_target
   assign push_wr_unit = wr_elem_valid_i && wr_elem_i.is_atomic && (wr_elem_i.atop[5:4] != AtopStore);
   assign push_wr_entry = wr_elem_valid_i && !push_wr_unit;
 
+  assign free_entries_d = free_entries_q + (RspEntryW + 1)'(entries_freed) +
+      (RspEntryW + 1)'(wr_drop_entry) - (RspEntryW + 1)'(push_wr_entry);
+  assign free_units_d = free_units_q + (RspUnitW + 1)'(units_freed) +
+      (RspUnitW + 1)'(rd_drop_valid) + (RspUnitW + 1)'(wr_drop_unit) -
+      (RspUnitW + 1)'(rd_elem_valid_i) - (RspUnitW + 1)'(push_wr_unit);
+  assign free_rd_queue_d = free_rd_queue_q + 8'(rdq_pop) - 8'(rd_elem_valid_i);
+  assign free_wr_queue_d = free_wr_queue_q + 8'(wr_remove) - 8'(wr_elem_valid_i);
+  assign free_hazards_d = hazard_count + (HazIdxW + 1)'(hazard_free_num) -
+      (HazIdxW + 1)'(wr_elem_valid_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_entries_q <= (RspEntryW + 1)'(WrEntries);
@@ -452,13 +512,51 @@ module hsk_target
       free_rd_queue_q <= 8'(Cfg.RdElemDepth);
       free_wr_queue_q <= 8'(Cfg.WrElemDepth);
     end else begin
-      free_entries_q <= free_entries_q + (RspEntryW + 1)'(entries_freed) +
-          (RspEntryW + 1)'(wr_drop_entry) - (RspEntryW + 1)'(push_wr_entry);
-      free_units_q <= free_units_q + (RspUnitW + 1)'(units_freed) +
-          (RspUnitW + 1)'(rd_drop_valid) + (RspUnitW + 1)'(wr_drop_unit) -
-          (RspUnitW + 1)'(rd_elem_valid_i) - (RspUnitW + 1)'(push_wr_unit);
-      free_rd_queue_q <= free_rd_queue_q + 8'(rdq_pop) - 8'(rd_elem_valid_i);
-      free_wr_queue_q <= free_wr_queue_q + 8'(wr_remove) - 8'(wr_elem_valid_i);
+      free_entries_q <= free_entries_d;
+      free_units_q <= free_units_d;
+      free_rd_queue_q <= free_rd_queue_d;
+      free_wr_queue_q <= free_wr_queue_d;
+    end
+  end
+
+  // Refused-source claim
+  // A frame counts as accepted for the claim at its frame end, under the source of its first push.
+  assign accept_valid = fend_valid_i && fend_i.accept && (fnum_state_q[fend_i.fnum] != FnumIdle);
+  assign accept_src   = fnum_src_q[fend_i.fnum];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) claim_timeout_q <= '0;
+    else claim_timeout_q <= {1'b0, cfg_i.busy_backoff} + {1'b0, cfg_i.rtx_timeout};
+  end
+
+  hsk_target_claim u_claim (
+      .clk_i,
+      .rst_ni,
+      .refusal_i,
+      .accept_valid_i(accept_valid),
+      .accept_src_i  (accept_src),
+      .abandon_i,
+      .timeout_i     (claim_timeout_q),
+      .claim_valid_o (claim_valid),
+      .claim_src_o   (claim_src),
+      .need_o        (claim_need)
+  );
+
+  // Other sources see the counts less the claimant's need. The need is a cycle behind the counts,
+  // which only delays the hold by a cycle when a claim is taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_entries_q <= (RspEntryW + 1)'(WrEntries);
+      other_units_q <= (RspUnitW + 1)'(Units);
+      other_rd_queue_q <= 8'(Cfg.RdElemDepth);
+      other_wr_queue_q <= 8'(Cfg.WrElemDepth);
+      other_hazards_q <= (HazIdxW + 1)'(HazEntries);
+    end else begin
+      other_entries_q <= (RspEntryW + 1)'(left_over(9'(free_entries_d), claim_need.rsp_entries));
+      other_units_q <= (RspUnitW + 1)'(left_over(9'(free_units_d), claim_need.rsp_units));
+      other_rd_queue_q <= 8'(left_over(9'(free_rd_queue_d), claim_need.rd_queue));
+      other_wr_queue_q <= 8'(left_over(9'(free_wr_queue_d), claim_need.wr_queue));
+      other_hazards_q <= (HazIdxW + 1)'(left_over(9'(free_hazards_d), claim_need.hazards));
     end
   end
 
@@ -470,6 +568,22 @@ module hsk_target
     rsv_o.rd_queue = free_rd_queue_q;
     rsv_o.wr_queue = free_wr_queue_q;
     rsv_o.fnum_busy = fnum_busy_q;
+  end
+
+  assign claim_o = '{
+          valid: claim_valid,
+          src: claim_src,
+          rsp_entries: other_entries_q,
+          rsp_units: other_units_q,
+          hazards: ($clog2(HazardEntries) + 1)'(other_hazards_q),
+          rd_queue: other_rd_queue_q,
+          wr_queue: other_wr_queue_q
+      };
+
+  // Stray HBM answers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) count_o <= '0;
+    else count_o <= '{stray_r: r_stray, stray_b: b_stray};
   end
 
   // Accesses in flight per guard epoch

@@ -42,6 +42,15 @@ package hsk_target_pkg;
     logic [1:0] status;
   } done_t;
 
+  // what the claimant's refused frame needs of each reservation count
+  typedef struct packed {
+    logic [FrameElemW-1:0] rsp_entries;
+    logic [FrameElemW-1:0] rsp_units;
+    logic [FrameElemW-1:0] hazards;
+    logic [FrameElemW-1:0] rd_queue;
+    logic [FrameElemW-1:0] wr_queue;
+  } rsv_need_t;
+
   // 64-byte lines of a block from the first to the last touched one
   function automatic logic [3:0] line64_mask(input logic [1:0] first_line,
                                              input logic [1:0] last_line);

@@ -64,6 +64,7 @@ module hsk_target_rd
     input  logic                                          r_valid_i,
     input  hbm_r_t                                        r_i,
     output logic                                          r_ready_o,
+    output logic                                          r_stray_o,
     // response data buffer, tx side
     input  logic     [SlotsPerBlock-1:0]                  rsb_rd_valid_i,
     input  logic     [SlotsPerBlock-1:0][   RspUnitW-1:0] rsb_rd_unit_i,
@@ -306,6 +307,7 @@ module hsk_target_rd
   assign r_write = r_head_valid && r_known && ((rsb_rd_valid_i & r_lanes) == '0) &&
       (!(r_head.last && r_is_read) || !done_valid_q || done_ready_i);
   assign r_head_pop = r_write || (r_head_valid && !r_known);
+  assign r_stray_o = r_head_valid && !r_known;
 
   // The completion of a read is registered before it goes to the response manager.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -78,7 +78,8 @@ module hsk_target_wr
     input  logic                                            w_ready_i,
     input  logic                                            b_valid_i,
     input  hbm_b_t                                          b_i,
-    output logic                                            b_ready_o
+    output logic                                            b_ready_o,
+    output logic                                            b_stray_o
 );
 
   localparam int unsigned JobDepth = 4;
@@ -485,6 +486,7 @@ module hsk_target_wr
   assign b_write_done = b_write_wait && done_free;
   assign b_atomic_take = b_head_valid && b_is_atomic && b_known;
   assign b_head_pop = b_write_done || b_atomic_take || (b_head_valid && !b_known);
+  assign b_stray_o = b_head_valid && !b_known;
 
   // Atomic completion
   // Both the B and, for a data-returning atomic, the R must be in before its response is posted.

@@ -149,6 +149,12 @@ module hsk_top
   logic fend_valid;
   tgt_fend_t fend;
   tgt_rsv_t rsv;
+  peer_event_t tgt_abandon;
+  // verilator lint_off UNUSEDSIGNAL
+  // claim for rx, counter events for the CSR
+  tgt_claim_t tgt_claim;
+  tgt_count_t tgt_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
   logic land_rd_ready;
@@ -164,6 +170,7 @@ module hsk_top
   // marks a peer down in the cycle of a session restart from rx.
   assign link_restart_valid = sess_restart_valid || peer_down_valid;
   assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;
+  assign tgt_abandon = '{valid: link_restart_valid, peer: link_restart_peer};
 
   always_comb begin
     fab_rsp_o = complete_fab_rsp;
@@ -388,6 +395,8 @@ module hsk_top
       .fend_valid_i(fend_valid),
       .fend_i(fend),
       .rsv_o(rsv),
+      .claim_o(tgt_claim),
+      .refusal_i('0),
       .land_rd_valid_o(land_rd_valid),
       .land_rd_line_o(land_rd_line),
       .land_rd_ready_i(land_rd_ready),
@@ -400,11 +409,12 @@ module hsk_top
       .rsb_rd_data_o(rsb_rd_data),
       .rsp_release_valid_i(rsp_release_valid),
       .rsp_release_unit_i(rsp_release_unit),
-      .sess_restart_valid_i(link_restart_valid),
-      .sess_restart_peer_i(link_restart_peer),
+      .abandon_i(tgt_abandon),
+      .cfg_i(cfg),
       .epoch_busy_o(epoch_busy),
       .guard_fault_valid_o(guard_fault_valid),
-      .guard_fault_o(guard_fault)
+      .guard_fault_o(guard_fault),
+      .count_o(tgt_count)
   );
 
   hsk_complete #(

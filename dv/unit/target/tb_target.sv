@@ -32,6 +32,9 @@ module tb_target;
   int unsigned num_sources = 4;
   int reset_at = -1;
   bit hbm_stray = 0;
+  int unsigned busy_backoff = 256;
+  int unsigned rtx_timeout = 2048;
+  int unsigned claim_frames = 0;
   bit debug = 0;
 
   logic clk = 1'b0;
@@ -64,8 +67,11 @@ module tb_target;
   logic [SlotsPerBlock-1:0][SlotW-1:0] rsb_rd_data;
   logic rsp_release_valid;
   logic [RspUnitW-1:0] rsp_release_unit;
-  logic sess_restart_valid;
-  logic [PeerW-1:0] sess_restart_peer;
+  peer_event_t abandon;
+  tgt_claim_t claim;
+  tgt_refusal_t refusal;
+  csr_cfg_t cfg;
+  tgt_count_t count;
   logic [2**EpochW-1:0] epoch_busy;
   logic guard_fault_valid;
   fault_t guard_fault;
@@ -84,6 +90,8 @@ module tb_target;
       .fend_valid_i(fend_valid),
       .fend_i(fend),
       .rsv_o(rsv),
+      .claim_o(claim),
+      .refusal_i(refusal),
       .land_rd_valid_o(land_rd_valid),
       .land_rd_line_o(land_rd_line),
       .land_rd_ready_i(land_rd_ready),
@@ -96,11 +104,12 @@ module tb_target;
       .rsb_rd_data_o(rsb_rd_data),
       .rsp_release_valid_i(rsp_release_valid),
       .rsp_release_unit_i(rsp_release_unit),
-      .sess_restart_valid_i(sess_restart_valid),
-      .sess_restart_peer_i(sess_restart_peer),
+      .abandon_i(abandon),
+      .cfg_i(cfg),
       .epoch_busy_o(epoch_busy),
       .guard_fault_valid_o(guard_fault_valid),
-      .guard_fault_o(guard_fault)
+      .guard_fault_o(guard_fault),
+      .count_o(count)
   );
 
   // -------------------------------------------------------------------------
@@ -179,6 +188,12 @@ module tb_target;
         cover_atomic_wait++;
       end
     end
+  end
+
+  // stray HBM answers counted by the design
+  int stray_counted = 0;
+  always @(posedge clk) begin
+    if (rst_n) stray_counted += int'(count.stray_r) + int'(count.stray_b);
   end
 
   function automatic logic [7:0] init_byte(longint addr);
@@ -328,23 +343,43 @@ module tb_target;
   endfunction
 
   // room for a write or atomic and a read pushed in the same cycle
+  // A source other than the claimant sees the counts less the claimant's share.
   function automatic bit can_reserve_pair(elem_t e);
     bit data_atomic;
+    tgt_rsv_t view;
+    view = rsv_for_src(rsv, claim, PeerW'(e.src));
     data_atomic = returns_data(e);
-    return rsv.rsp_entries >= 2 && rsv.rsp_units >= (data_atomic ? 2 : 1) && rsv.rd_queue != 0;
+    return view.rsp_entries >= 2 && view.rsp_units >= (data_atomic ? 2 : 1) && view.rd_queue != 0;
   endfunction
 
   function automatic bit can_reserve(elem_t e);
     int lines;
+    tgt_rsv_t view;
+    view  = rsv_for_src(rsv, claim, PeerW'(e.src));
     lines = (e.last_byte / StrbW) - (e.first_byte / StrbW) + 1;
     case (e.kind)
-      ReqRead: return rsv.rsp_entries != 0 && rsv.rsp_units != 0 && rsv.rd_queue != 0;
+      ReqRead: return view.rsp_entries != 0 && view.rsp_units != 0 && view.rd_queue != 0;
       ReqWrite:
-      return rsv.rsp_entries != 0 && rsv.hazards != 0 && rsv.wr_queue != 0 && land_free_count >= lines;
-      default:
-      return rsv.rsp_entries != 0 && rsv.rsp_units != 0 && rsv.hazards != 0 && rsv.wr_queue != 0 &&
+      return view.rsp_entries != 0 && view.hazards != 0 && view.wr_queue != 0 &&
           land_free_count >= lines;
+      default:
+      return view.rsp_entries != 0 && view.rsp_units != 0 && view.hazards != 0 &&
+          view.wr_queue != 0 && land_free_count >= lines;
     endcase
+  endfunction
+
+  // refused frame report, elements counted by kind up to and including the one that failed
+  function automatic tgt_refusal_t refusal_of(int src, elem_t ops[$]);
+    tgt_refusal_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.src = PeerW'(src);
+    foreach (ops[k]) begin
+      if (ops[k].kind == ReqRead) r.reads++;
+      else if (ops[k].kind == ReqWrite) r.writes++;
+      else r.atomics++;
+    end
+    return r;
   endfunction
 
   task automatic push_elem(ref elem_t e);
@@ -487,7 +522,9 @@ module tb_target;
     bit accept;
     bit reserve_failed;
     int fnum;
+    tgt_refusal_t frame_refusal;
 
+    frame_refusal = '0;
     fnum = fnum_next;
     while (rsv.fnum_busy[fnum]) @(posedge clk);
     fnum_next = (fnum_next + 1) % NumFnums;
@@ -508,6 +545,11 @@ module tb_target;
           make_elem(src, fnum, ReqRead, pair);
       // The free counts seen now include every push up to the last cycle.
       if (!can_reserve(e) || (paired && !can_reserve_pair(e))) begin
+        elem_t refused_ops[$];
+        refused_ops = frame_ops;
+        refused_ops.push_back(e);
+        if (paired) refused_ops.push_back(pair);
+        frame_refusal  = refusal_of(src, refused_ops);
         reserve_failed = 1;
         reserve_fails++;
         break;
@@ -539,6 +581,7 @@ module tb_target;
     #(Skew);
     fend_valid = 1'b1;
     fend = '{fnum: FnumW'(fnum), accept: accept};
+    refusal = frame_refusal;
     if (debug) $display("%0d fend fnum %0d accept %0d", cycle, fnum, accept);
     end_frame(accept);
     if (accept) frames_accepted++;
@@ -546,6 +589,7 @@ module tb_target;
     @(posedge clk);
     #(Skew);
     fend_valid = 1'b0;
+    refusal = '0;
     @(posedge clk);
   endtask
 
@@ -960,8 +1004,7 @@ module tb_target;
   task automatic restart_source(int src);
     string keys[$];
     #(Skew);
-    sess_restart_valid = 1'b1;
-    sess_restart_peer  = PeerW'(src);
+    abandon = '{valid: 1'b1, peer: PeerW'(src)};
     @(posedge clk);
     // forgive what is still owed only after the handshakes of this edge have been counted
     #(Skew / 2);
@@ -980,7 +1023,7 @@ module tb_target;
       restart_dropped++;
     end
     #(Skew / 2);
-    sess_restart_valid = 1'b0;
+    abandon = '0;
   endtask
 
   // -------------------------------------------------------------------------
@@ -1001,6 +1044,7 @@ module tb_target;
     rd_elem_valid = 1'b0;
     wr_elem_valid = 1'b0;
     fend_valid = 1'b0;
+    refusal = '0;
     repeat (3) @(posedge clk);
     #(Skew);
     expected.delete();
@@ -1104,6 +1148,188 @@ module tb_target;
   endtask
 
   // -------------------------------------------------------------------------
+  // Refused-source claim
+  // -------------------------------------------------------------------------
+
+  // Source 0 sends frames of ClaimReads reads and replays a refused one after the backoff, while
+  // the other sources keep the response units nearly full with small frames that tx drains slowly.
+  localparam int ClaimReads = 32;
+  localparam int ClaimTries = 16;
+
+  int claim_accepted = 0;
+  int claim_refusals = 0;
+  int other_refusals_held = 0;
+  int claim_max_attempts = 0;
+  longint claim_max_wait = 0;
+  bit src0_pushing = 0;
+  int hold_floor = -1;
+  int hold_age = 0;
+
+  // One frame of reads from src; returns whether it was accepted.
+  task automatic read_frame(int src, int reads, output bit accepted);
+    int fnum;
+    bit failed;
+    tgt_refusal_t frame_refusal;
+    fnum = fnum_next;
+    while (rsv.fnum_busy[fnum]) @(posedge clk);
+    fnum_next = (fnum_next + 1) % NumFnums;
+    failed = 0;
+    #(Skew);
+    for (int k = 0; k < reads; k++) begin
+      elem_t e;
+      void'(make_elem(src, fnum, ReqRead, e));
+      if (!can_reserve(e)) begin
+        failed = 1;
+        break;
+      end
+      if (src == 0) src0_pushing = 1;
+      push_elem(e);
+      @(posedge clk);
+      #(Skew);
+      rd_elem_valid = 1'b0;
+    end
+    frame_refusal = '0;
+    if (failed) begin
+      frame_refusal = '{valid: 1'b1, src: PeerW'(src), reads: FrameElemW'(reads), default: '0};
+      if (claim.valid && claim.src == 0 && src != 0) other_refusals_held++;
+    end
+    fend_valid = 1'b1;
+    fend = '{fnum: FnumW'(fnum), accept: !failed};
+    refusal = frame_refusal;
+    end_frame(!failed);
+    if (!failed) frames_accepted++;
+    else frames_discarded++;
+    @(posedge clk);
+    #(Skew);
+    fend_valid = 1'b0;
+    refusal = '0;
+    src0_pushing = 0;
+    accepted = !failed;
+  endtask
+
+  // Units held for source 0 must not be taken by others: once the claim is settled, the free
+  // count seen by source 0 never falls below the least of its need and what was free before.
+  always @(posedge clk) begin
+    #(Skew);
+    if (rst_n && claim_frames != 0 && claim.valid && claim.src == 0 && !src0_pushing) begin
+      hold_age++;
+      if (hold_age > 3) begin
+        if (hold_floor >= 0 && int'(rsv.rsp_units) < hold_floor) begin
+          $error("tb: units held for the claimant fell from %0d to %0d", hold_floor, rsv.rsp_units);
+          errors++;
+        end
+        if (int'(rsv.rsp_units) > hold_floor)
+          hold_floor = (int'(rsv.rsp_units) < ClaimReads) ? int'(rsv.rsp_units) : ClaimReads;
+      end
+    end else begin
+      hold_age   = 0;
+      hold_floor = -1;
+    end
+  end
+
+  task automatic run_claim();
+    longint retry_at;
+    longint first_refused;
+    int attempts;
+    bit accepted;
+    retry_at = 0;
+    first_refused = -1;
+    attempts = 0;
+    while (claim_accepted < int'(claim_frames)) begin
+      if (cycle >= retry_at) begin
+        bit enough;
+        // held for it and free: the frame must go in at this arrival
+        enough = claim.valid && claim.src == 0 && rsv.rsp_units >= ClaimReads &&
+            rsv.rsp_entries >= ClaimReads && rsv.rd_queue >= ClaimReads;
+        attempts++;
+        read_frame(0, ClaimReads, accepted);
+        if (enough && !accepted) begin
+          $error("tb: claimant refused with its share free");
+          errors++;
+        end
+        if (accepted) begin
+          if (first_refused >= 0 && cycle - first_refused > claim_max_wait)
+            claim_max_wait = cycle - first_refused;
+          if (attempts > claim_max_attempts) claim_max_attempts = attempts;
+          claim_accepted++;
+          first_refused = -1;
+          attempts = 0;
+          retry_at = cycle + $urandom_range(40);
+        end else begin
+          claim_refusals++;
+          if (first_refused < 0) first_refused = cycle;
+          retry_at = cycle + busy_backoff;
+          if (attempts == ClaimTries) begin
+            $error("tb: claimant refused %0d times in a row", attempts);
+            errors++;
+            break;
+          end
+        end
+      end else begin
+        read_frame(1 + $urandom_range(num_sources - 2), $urandom_range(4, 1), accepted);
+      end
+    end
+  endtask
+
+  // Order, abandonment and timeout, with no traffic
+  task automatic pulse_refusal(int src);
+    #(Skew);
+    refusal = '{valid: 1'b1, src: PeerW'(src), reads: 1, default: '0};
+    @(posedge clk);
+    #(Skew);
+    refusal = '0;
+  endtask
+
+  task automatic expect_claim(bit valid, int src, string what);
+    repeat (3) @(posedge clk);
+    #(Skew);
+    if (claim.valid != valid || (valid && int'(claim.src) != src)) begin
+      $error("tb: %s: claim %0d source %0d, expected %0d source %0d", what, claim.valid, claim.src,
+             valid, src);
+      errors++;
+    end
+  endtask
+
+  task automatic claim_order_check();
+    bit accepted;
+    longint start;
+    // sources still waiting from the traffic time out first
+    start = cycle;
+    while ((claim.valid || dut.u_claim.order_valid) && cycle - start < 100000) @(posedge clk);
+    pulse_refusal(2);
+    pulse_refusal(3);
+    pulse_refusal(4);
+    expect_claim(1, 2, "first refused source");
+    if (claim.rsp_units != rsv.rsp_units - 1 || claim.rsp_entries != rsv.rsp_entries - 1 ||
+        claim.rd_queue != rsv.rd_queue - 1 || claim.wr_queue != rsv.wr_queue) begin
+      $error("tb: counts left to others wrong while a one-read frame holds the claim");
+      errors++;
+    end
+    #(Skew);
+    abandon = '{valid: 1'b1, peer: PeerW'(3)};
+    @(posedge clk);
+    #(Skew);
+    abandon = '0;
+    read_frame(2, 1, accepted);
+    expect_claim(1, 4, "abandoned waiting source skipped");
+    start = cycle;
+    while (claim.valid && cycle - start < busy_backoff + rtx_timeout + 20) @(posedge clk);
+    if (claim.valid || cycle - start + 6 < busy_backoff + rtx_timeout) begin
+      $error("tb: claim of a silent source ended after %0d cycles, timeout %0d", cycle - start,
+             busy_backoff + rtx_timeout);
+      errors++;
+    end
+    pulse_refusal(5);
+    expect_claim(1, 5, "refused again");
+    #(Skew);
+    abandon = '{valid: 1'b1, peer: PeerW'(5)};
+    @(posedge clk);
+    #(Skew);
+    abandon = '0;
+    expect_claim(0, 0, "claimant abandoned");
+  endtask
+
+  // -------------------------------------------------------------------------
   // Run
   // -------------------------------------------------------------------------
 
@@ -1117,6 +1343,16 @@ module tb_target;
     end
     if (epoch_busy != 0) begin
       $error("tb: epoch_busy %0b at idle", epoch_busy);
+      errors++;
+    end
+    if (claim.valid || claim.rsp_units != rsv.rsp_units || claim.rsp_entries != rsv.rsp_entries ||
+        claim.hazards != rsv.hazards || claim.rd_queue != rsv.rd_queue ||
+        claim.wr_queue != rsv.wr_queue) begin
+      $error("tb: claim %0d (source %0d) or its counts still held at idle", claim.valid, claim.src);
+      errors++;
+    end
+    if (stray_counted != stray_beats) begin
+      $error("tb: %0d stray R beats and B counted, %0d sent", stray_counted, stray_beats);
       errors++;
     end
     if (land_free_count != LandLines) begin
@@ -1163,6 +1399,9 @@ module tb_target;
     void'($value$plusargs("LAND_READY_PCT=%d", land_ready_pct));
     void'($value$plusargs("RESTART_PCT=%d", restart_pct));
     void'($value$plusargs("SOURCES=%d", num_sources));
+    void'($value$plusargs("BUSY_BACKOFF=%d", busy_backoff));
+    void'($value$plusargs("RTX_TIMEOUT=%d", rtx_timeout));
+    void'($value$plusargs("CLAIM_FRAMES=%d", claim_frames));
     void'($value$plusargs("RESET_AT=%d", reset_at));
     hbm_stray = $test$plusargs("HBM_STRAY");
     void'($value$plusargs("READ_PCT=%d", read_pct));
@@ -1179,8 +1418,11 @@ module tb_target;
     rd_elem = '0;
     wr_elem = '0;
     fend = '0;
-    sess_restart_valid = 1'b0;
-    sess_restart_peer = '0;
+    abandon = '0;
+    refusal = '0;
+    cfg = '0;
+    cfg.busy_backoff = TimerW'(busy_backoff);
+    cfg.rtx_timeout = TimerW'(rtx_timeout);
     rsp_ready = 1'b0;
     rsb_rd_valid = '0;
     rsb_rd_unit = '0;
@@ -1197,6 +1439,10 @@ module tb_target;
     measure_latency();
 
     traffic_on = 1;
+    if (claim_frames != 0) begin
+      run_claim();
+      num_frames = 0;
+    end
     for (int f = 0; f < num_frames; f++) begin
       run_frame();
       if (restart_pct != 0 && $urandom_range(99) < restart_pct) begin
@@ -1219,12 +1465,29 @@ module tb_target;
         end
       end
     end
-    gen_done = 1;
+    gen_done   = 1;
     traffic_on = 0;
+    if (claim_frames != 0) begin
+      tx_ready_pct = 100;
+      wait_cycles  = 0;
+      while (expected.size() != 0 && wait_cycles < 200000) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      claim_order_check();
+      $display(
+          "tb_target: claimant frames %0d accepted after %0d refusals, at most %0d tries and %0d cycles from its first refusal, %0d refusals of others while it held the claim",
+          claim_accepted, claim_refusals, claim_max_attempts, claim_max_wait, other_refusals_held);
+      if (claim_refusals == 0 || other_refusals_held == 0) begin
+        $error("tb: the claim was never contended");
+        errors++;
+      end
+    end
 
     wait_cycles = 0;
     while ((expected.size() != 0 || jobs.size() != 0 || r_inflight.size() != 0 ||
-            b_queue.size() != 0 || rsv.rsp_units != Units || rsv.rsp_entries != WrEntries) &&
+            b_queue.size() != 0 || rsv.rsp_units != Units || rsv.rsp_entries != WrEntries ||
+            claim.valid || dut.u_claim.order_valid) &&
            wait_cycles < 200000) begin
       @(posedge clk);
       wait_cycles++;
