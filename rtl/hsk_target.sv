@@ -21,6 +21,8 @@ module hsk_target
     input  tgt_rd_elem_t                                   rd_elem_i,
     input  logic                                           wr_elem_valid_i,
     input  tgt_wr_elem_t                                   wr_elem_i,
+    input  logic                                           decide_valid_i,
+    input  tgt_fend_t                                      decide_i,
     input  logic                                           fend_valid_i,
     input  tgt_fend_t                                      fend_i,
     output tgt_rsv_t                                       rsv_o,
@@ -83,6 +85,8 @@ module hsk_target
   logic [NumFnums-1:0] fnum_open;
   logic [NumFnums-1:0] splice_busy;
   logic [NumFnums-1:0][PeerW-1:0] fnum_src_q;
+  logic [NumFnums-1:0] early_accept_q;
+  logic [NumFnums-1:0] early_discard_q;
 
   // out of reset
   logic active_q;
@@ -139,6 +143,7 @@ module hsk_target
   logic [ClassIdxW-1:0] walloc_idx;
   logic wr_ralloc_valid;
   logic wr_ralloc_ready;
+  logic wr_ralloc_wait;
   alloc_t wr_alloc;
   logic wr_done_valid;
   logic wr_done_ready;
@@ -192,14 +197,37 @@ module hsk_target
   logic r_stray;
   logic b_stray;
 
-  // Frame state, this cycle's frame end included
+  // Frame state, this cycle's decision and frame end included
+  // The decision can come before the last elements of its frame are pushed. It releases writes and
+  // drops reads, while the frame end after the last push still drives the state below.
   always_comb begin
     for (int f = 0; f < NumFnums; f++) begin
       logic ends_now;
+      logic decided_now;
       ends_now = fend_valid_i && (fend_i.fnum == FnumW'(f));
-      fnum_accept[f] = (fnum_state_q[f] == FnumAccepted) || (ends_now && fend_i.accept);
-      fnum_discard[f] = (fnum_state_q[f] == FnumDiscarded) || (ends_now && !fend_i.accept);
+      decided_now = decide_valid_i && (decide_i.fnum == FnumW'(f));
+      fnum_accept[f] = (fnum_state_q[f] == FnumAccepted) || early_accept_q[f] ||
+          (decided_now && decide_i.accept) || (ends_now && fend_i.accept);
+      fnum_discard[f] = (fnum_state_q[f] == FnumDiscarded) || early_discard_q[f] ||
+          (decided_now && !decide_i.accept) || (ends_now && !fend_i.accept);
       fnum_open[f] = (fnum_state_q[f] == FnumOpen);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_accept_q  <= '0;
+      early_discard_q <= '0;
+    end else begin
+      for (int f = 0; f < NumFnums; f++) begin
+        if (fend_valid_i && (fend_i.fnum == FnumW'(f))) begin
+          early_accept_q[f]  <= 1'b0;
+          early_discard_q[f] <= 1'b0;
+        end else if (decide_valid_i && (decide_i.fnum == FnumW'(f))) begin
+          early_accept_q[f]  <= decide_i.accept;
+          early_discard_q[f] <= !decide_i.accept;
+        end
+      end
     end
   end
 
@@ -399,6 +427,7 @@ module hsk_target
       .walloc_idx_i        (walloc_idx),
       .ralloc_valid_o      (wr_ralloc_valid),
       .ralloc_ready_i      (wr_ralloc_ready),
+      .ralloc_wait_o       (wr_ralloc_wait),
       .ralloc_unit_i       (alloc_unit),
       .alloc_o             (wr_alloc),
       .done_valid_o        (wr_done_valid),
@@ -454,6 +483,7 @@ module hsk_target
       .atomic_alloc_valid_i(wr_ralloc_valid),
       .atomic_alloc_ready_o(wr_ralloc_ready),
       .atomic_alloc_i      (wr_alloc),
+      .atomic_alloc_wait_i (wr_ralloc_wait),
       .read_alloc_valid_i  (rd_alloc_valid),
       .read_alloc_ready_o  (rd_alloc_ready),
       .read_alloc_i        (rd_alloc),
@@ -627,6 +657,12 @@ module hsk_target
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_elem_valid_i |-> fnum_state_q[rd_elem_i.fnum] inside {FnumIdle, FnumOpen})
   else $error("hsk_target: element pushed into a frame that has ended");
+
+  a_decision_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fend_valid_i |-> !(early_accept_q[fend_i.fnum] && !fend_i.accept) &&
+                       !(early_discard_q[fend_i.fnum] && fend_i.accept))
+  else $error("hsk_target: frame end disagrees with the decision");
 
   a_counts_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

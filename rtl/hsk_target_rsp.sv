@@ -23,6 +23,7 @@ module hsk_target_rsp
     input  logic                      atomic_alloc_valid_i,
     output logic                      atomic_alloc_ready_o,
     input  alloc_t                    atomic_alloc_i,
+    input  logic                      atomic_alloc_wait_i,
     input  logic                      read_alloc_valid_i,
     output logic                      read_alloc_ready_o,
     input  alloc_t                    read_alloc_i,
@@ -308,11 +309,14 @@ module hsk_target_rsp
 
   assign walloc_ready_o = cls_ready[0];
   assign walloc_idx_o = cls_idx[0];
-  assign atomic_alloc_ready_o = cls_ready[1];
-  assign read_alloc_ready_o = cls_ready[1] && !atomic_alloc_valid_i;
+  // Reads go first unless an atomic lost the last round, so that neither side waits on the other's
+  // release decision in the same cycle.
+  assign atomic_alloc_ready_o = cls_ready[1] && (atomic_alloc_wait_i || !read_alloc_valid_i);
+  assign read_alloc_ready_o = cls_ready[1] && !atomic_alloc_wait_i;
   assign unit_o = RspUnitW'(cls_idx[1]);
   assign walloc_fire = walloc_valid_i && cls_ready[0];
-  assign ralloc_fire = (atomic_alloc_valid_i || read_alloc_valid_i) && cls_ready[1];
+  assign ralloc_fire = cls_ready[1] &&
+      (atomic_alloc_valid_i || (read_alloc_valid_i && !atomic_alloc_wait_i));
   assign cls_fire = {ralloc_fire, walloc_fire};
   assign ralloc = atomic_alloc_valid_i ? atomic_alloc_i : read_alloc_i;
   assign walloc_entry = {1'b0, cls_idx[0]};

@@ -1,9 +1,10 @@
 // Write and atomic release, W drain and B handling of the target.
-// Write elements wait in an age-ordered queue until their frame ends, and then leave one a cycle, in
-// order per source, to be released to HBM, dropped or answered with an error. A released write
-// drains its landing lines into W and joins its source's B order list, which the B responses of
-// that source's single HBM ID consume in order. An atomic waits until its source has no write
-// outstanding and holds later writes from that source until its B.
+// Write elements wait in an age-ordered queue until their frame is decided, and then leave one a
+// cycle, in order per source, straight into the AW register, or to be dropped or answered with an
+// error. An element pushed into a frame that is already decided can leave in its push cycle. A
+// released write drains its landing lines into W and joins its source's B order list, which the B
+// responses of that source's single HBM ID consume in order. An atomic waits until its source has
+// no write outstanding and holds later writes from that source until its B.
 module hsk_target_wr
   import hsk_pkg::*;
   import hsk_target_pkg::*;
@@ -33,6 +34,7 @@ module hsk_target_wr
     input  logic         [  ClassIdxW-1:0]                  walloc_idx_i,
     output logic                                            ralloc_valid_o,
     input  logic                                            ralloc_ready_i,
+    output logic                                            ralloc_wait_o,
     input  logic         [   RspUnitW-1:0]                  ralloc_unit_i,
     output alloc_t                                          alloc_o,
     // completions
@@ -105,14 +107,23 @@ module hsk_target_wr
   logic sel_valid;
   logic [$clog2(Depth)-1:0] sel_idx;
 
-  // release register
-  logic rel_valid_q;
-  logic rel_go;
+  // pick among the queue and the push
+  logic [Depth-1:0] q_decided;
+  logic [Depth-1:0] q_source_free;
+  logic push_older_queued;
+  logic push_decided;
+  logic push_eligible;
+  logic pick_valid;
+  logic pick_queued;
+  logic act;
+  logic bypass;
   tgt_wr_elem_t pick;
   logic [HazIdxW-1:0] pick_hazard;
   logic [RestartGenW-1:0] pick_gen;
-  logic source_free;
   logic alloc_ok;
+  logic ralloc_wait_q;
+  logic drop_free_q;
+  logic [HazIdxW-1:0] drop_free_hazard_q;
 
   // per source
   logic [MaxPeers-1:0][OutstandingW-1:0] outstanding_q;
@@ -218,8 +229,17 @@ module hsk_target_wr
     end
   end
 
+  // Source state per candidate
+  // Whether a source may release a write or an atomic comes from flops, corrected for a release
+  // of the same source in the last cycle.
+  function automatic logic source_free(input logic [PeerW-1:0] src, input logic atomic);
+    return (atomic ? atomic_ok_q[src] : write_ok_q[src]) &&
+        !(released_q && (released_src_q == src) && (released_atomic_q || atomic));
+  endfunction
+
   // Eligibility
-  // Elements from one source leave in order, and those of other sources pass a blocked one.
+  // Elements from one source leave in order, and those of other sources pass a blocked one. The
+  // decision for a frame counts in its own cycle, so the AW register loads at the next edge.
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
       q_valid[k] = (CountW'(k) < count_q);
@@ -227,23 +247,33 @@ module hsk_target_wr
       for (int j = 0; j < k; j++) begin
         if (q_elem_q[j].src == q_elem_q[k].src) older_same_src[k] = 1'b1;
       end
+      q_decided[k] = fnum_discard_i[q_elem_q[k].fnum] || fnum_accept_i[q_elem_q[k].fnum];
+      q_source_free[k] = fnum_discard_i[q_elem_q[k].fnum] || !q_elem_q[k].guard_ok ||
+          source_free(q_elem_q[k].src, q_elem_q[k].is_atomic);
+      eligible[k] = q_valid[k] && !older_same_src[k] && q_decided[k] && q_source_free[k];
     end
   end
 
-  assign aw_free  = !aw_valid_q || aw_ready_i;
+  always_comb begin
+    push_older_queued = 1'b0;
+    for (int k = 0; k < Depth; k++) begin
+      if (q_valid[k] && (q_elem_q[k].src == push_elem_i.src)) push_older_queued = 1'b1;
+    end
+  end
+
+  assign push_decided = fnum_discard_i[push_elem_i.fnum] || fnum_accept_i[push_elem_i.fnum];
+  assign push_eligible = push_i && !push_older_queued && push_decided &&
+      (fnum_discard_i[push_elem_i.fnum] || !push_elem_i.guard_ok ||
+       source_free(
+      push_elem_i.src, push_elem_i.is_atomic
+  ));
+
+  assign aw_free = !aw_valid_q || aw_ready_i;
   assign job_room = (job_count < ($clog2(JobDepth + 1))'(JobDepth));
 
   // Pick
-  // The oldest element whose frame has ended and that has no older element of its source queued is
-  // moved into the release register, and acts from there once its resources are free. A pick waits
-  // while the register holds an element that cannot act, which keeps each source in order.
-  always_comb begin
-    for (int k = 0; k < Depth; k++) begin
-      eligible[k] = q_valid[k] && !older_same_src[k] &&
-          (fnum_discard_i[q_elem_q[k].fnum] || fnum_accept_i[q_elem_q[k].fnum]);
-    end
-  end
-
+  // The oldest eligible queue entry goes first, and the element pushed in this cycle only when no
+  // queue entry is eligible.
   always_comb begin
     sel_valid = 1'b0;
     sel_idx   = '0;
@@ -255,39 +285,36 @@ module hsk_target_wr
     end
   end
 
-  assign remove = sel_valid && (!rel_valid_q || rel_go);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_valid_q <= 1'b0;
-    end else if (!rel_valid_q || rel_go) begin
-      rel_valid_q <= sel_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (remove) begin
-      pick <= q_elem_q[sel_idx];
-      pick_hazard <= q_hazard_q[sel_idx];
-      pick_gen <= q_gen_q[sel_idx];
-    end
-  end
+  assign pick_valid = sel_valid || push_eligible;
+  assign pick_queued = sel_valid;
+  assign pick = sel_valid ? q_elem_q[sel_idx] : push_elem_i;
+  assign pick_hazard = sel_valid ? q_hazard_q[sel_idx] : push_hazard_i;
+  assign pick_gen = sel_valid ? q_gen_q[sel_idx] : push_restart_gen_i;
 
   // Release
   assign pick_atomic = pick.is_atomic;
   assign pick_data_atomic = pick.is_atomic && (pick.atop[5:4] != AtopStore);
   assign discard_now = fnum_discard_i[pick.fnum];
   assign accept_now = !discard_now;
-  assign source_free = (pick_atomic ? atomic_ok_q[pick.src] : write_ok_q[pick.src]) &&
-      !(released_q && (released_src_q == pick.src) && (released_atomic_q || pick_atomic));
   assign alloc_ok = pick_data_atomic ? ralloc_ready_i : walloc_ready_i;
-  assign do_drop = rel_valid_q && discard_now && job_room;
-  assign do_fail = rel_valid_q && accept_now && !pick.guard_ok && alloc_ok && fail_ready_i &&
+  assign do_drop = pick_valid && discard_now && job_room;
+  assign do_fail = pick_valid && accept_now && !pick.guard_ok && alloc_ok && fail_ready_i &&
       job_room;
-  assign do_release = rel_valid_q && accept_now && pick.guard_ok && alloc_ok && aw_free &&
-      source_free && job_room;
-  assign rel_go = do_drop || do_fail || do_release;
+  assign do_release = pick_valid && accept_now && pick.guard_ok && alloc_ok && aw_free && job_room;
+  assign act = do_drop || do_fail || do_release;
+  assign remove = act && pick_queued;
+  assign bypass = act && !pick_queued;
   assign pick_lines = pick.line_used;
+
+  // A data-returning atomic that lost its unit to a read asks for the next one, so that a stream
+  // of reads cannot hold it off. Reads see the request from a flop, which keeps the read and
+  // write release paths apart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ralloc_wait_q <= 1'b0;
+    else ralloc_wait_q <= pick_valid && pick_data_atomic && accept_now && !ralloc_ready_i;
+  end
+
+  assign ralloc_wait_o = ralloc_wait_q;
 
   // Allocation
   assign walloc_valid_o = (do_fail || do_release) && !pick_data_atomic;
@@ -316,7 +343,7 @@ module hsk_target_wr
   assign fail_valid_o = do_fail;
   assign fail_o = '{entry: new_entry, status: RespSlvErr};
 
-  assign remove_o = remove;
+  assign remove_o = act;
   assign drop_valid_o = do_drop;
   assign drop_fnum_o = pick.fnum;
   assign drop_entry_o = do_drop && !pick_data_atomic;
@@ -334,7 +361,7 @@ module hsk_target_wr
     if (!rst_ni) begin
       count_q <= '0;
     end else begin
-      count_q <= count_q + CountW'(push_i) - CountW'(remove);
+      count_q <= count_q + CountW'(push_i && !bypass) - CountW'(remove);
     end
   end
 
@@ -346,7 +373,7 @@ module hsk_target_wr
         q_gen_q[k] <= q_gen_q[k+1];
       end
     end
-    if (push_i) begin
+    if (push_i && !bypass) begin
       q_elem_q[count_q-CountW'(remove)] <= push_elem_i;
       q_hazard_q[count_q-CountW'(remove)] <= push_hazard_i;
       q_gen_q[count_q-CountW'(remove)] <= push_restart_gen_i;
@@ -387,7 +414,7 @@ module hsk_target_wr
 
   // Landing line jobs
   // Dropped and refused writes still read their lines, because a granted read is what frees a line.
-  assign job_push = rel_go;
+  assign job_push = act;
   assign job_push_data = '{line: pick.line, used: pick_lines, discard: !do_release};
 
   hsk_fifo #(
@@ -530,14 +557,26 @@ module hsk_target_wr
   assign done_o = done_q;
 
   // Hazard entries and epochs
+  // A dropped or refused element frees its hazard entry a cycle later, so that the read side does
+  // not wait on the release pick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_free_q <= 1'b0;
+      drop_free_hazard_q <= '0;
+    end else begin
+      drop_free_q <= do_drop || do_fail;
+      drop_free_hazard_q <= pick_hazard;
+    end
+  end
+
   always_comb begin
     hazard_free_o = '0;
     if (b_write_done) hazard_free_o[b_hazard] = 1'b1;
     if (atomic_done_fire) hazard_free_o[atomic_hazard_q[atomic_done_src]] = 1'b1;
-    if (do_drop || do_fail) hazard_free_o[pick_hazard] = 1'b1;
+    if (drop_free_q) hazard_free_o[drop_free_hazard_q] = 1'b1;
   end
 
-  assign hazard_free_num_o = 2'(b_write_done) + 2'(atomic_done_fire) + 2'(do_drop || do_fail);
+  assign hazard_free_num_o = 2'(b_write_done) + 2'(atomic_done_fire) + 2'(drop_free_q);
 
   assign epoch_done_valid_o[0] = do_drop || do_fail;
   assign epoch_done_o[0] = pick.epoch;
@@ -626,8 +665,14 @@ module hsk_target_wr
   ));
 
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (count_q < CountW'(Depth)) || remove)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_i |-> (count_q < CountW'(Depth)) || remove || bypass)
   else $error("hsk_target_wr: write queue overflow");
+
+  a_source_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act && !pick_queued |-> !push_older_queued)
+  else $error("hsk_target_wr: pushed element passed an older one of its source");
 
   a_job_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_push_ready);

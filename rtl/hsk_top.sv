@@ -392,6 +392,8 @@ module hsk_top
       .rd_elem_i(rd_elem),
       .wr_elem_valid_i(wr_elem_valid),
       .wr_elem_i(wr_elem),
+      .decide_valid_i(fend_valid),
+      .decide_i(fend),
       .fend_valid_i(fend_valid),
       .fend_i(fend),
       .rsv_o(rsv),

@@ -35,6 +35,7 @@ module tb_target;
   int unsigned busy_backoff = 256;
   int unsigned rtx_timeout = 2048;
   int unsigned claim_frames = 0;
+  int unsigned early_pct = 30;
   bit debug = 0;
 
   logic clk = 1'b0;
@@ -54,6 +55,10 @@ module tb_target;
   tgt_wr_elem_t wr_elem;
   logic fend_valid;
   tgt_fend_t fend;
+  logic early_valid;
+  tgt_fend_t early;
+  logic decide_valid;
+  tgt_fend_t decide;
   tgt_rsv_t rsv;
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
@@ -87,6 +92,8 @@ module tb_target;
       .rd_elem_i(rd_elem),
       .wr_elem_valid_i(wr_elem_valid),
       .wr_elem_i(wr_elem),
+      .decide_valid_i(decide_valid),
+      .decide_i(decide),
       .fend_valid_i(fend_valid),
       .fend_i(fend),
       .rsv_o(rsv),
@@ -111,6 +118,11 @@ module tb_target;
       .guard_fault_o(guard_fault),
       .count_o(count)
   );
+
+  // The decision for a frame goes with its frame end, unless the rx model sends it early, before
+  // the last elements are pushed.
+  assign decide_valid = early_valid || fend_valid;
+  assign decide = early_valid ? early : fend;
 
   // -------------------------------------------------------------------------
   // Reference model
@@ -158,6 +170,7 @@ module tb_target;
   int frames_discarded = 0;
   int restart_dropped = 0;
   int reserve_fails = 0;
+  int early_decisions = 0;
 
   // Cover counts, read off the design's own events; they steer the knobs and check nothing.
   int cover_parked = 0;
@@ -522,6 +535,7 @@ module tb_target;
     bit accept;
     bit reserve_failed;
     int fnum;
+    bit decided;
     tgt_refusal_t frame_refusal;
 
     frame_refusal = '0;
@@ -532,6 +546,7 @@ module tb_target;
     count = $urandom_range(max_elems, 1);
     accept = ($urandom_range(99) >= discard_pct);
     reserve_failed = 0;
+    decided = 0;
 
     @(posedge clk);
     #(Skew);
@@ -539,6 +554,24 @@ module tb_target;
       elem_t e;
       elem_t pair;
       bit paired;
+      tgt_rsv_t view;
+      // Decide early only where the last pushes are sure to find room.
+      view = rsv_for_src(rsv, claim, PeerW'(src));
+      if (!decided && k + 2 >= count && $urandom_range(
+              99
+          ) < early_pct && view.rsp_entries >= 6 && view.rsp_units >= 6 && view.hazards >= 6 &&
+              view.rd_queue >= 6 && view.wr_queue >= 6 && land_free_count >= 12) begin
+        decided = 1;
+        early_valid = 1'b1;
+        early = '{fnum: FnumW'(fnum), accept: accept};
+        end_frame(accept);
+        early_decisions++;
+        if ($urandom_range(1) == 0) begin
+          @(posedge clk);
+          #(Skew);
+          early_valid = 1'b0;
+        end
+      end
       if (!make_elem(src, fnum, -1, e)) continue;
       // A read may ride with a write in one cycle; the write counts as the older one.
       paired = (e.kind != ReqRead) && (k + 1 < count) && ($urandom_range(3) == 0) &&
@@ -562,10 +595,12 @@ module tb_target;
         k++;
         cover_pairs++;
       end
+      if (decided) end_frame(accept);
       @(posedge clk);
       #(Skew);
       rd_elem_valid = 1'b0;
       wr_elem_valid = 1'b0;
+      early_valid   = 1'b0;
       if ($urandom_range(99) < gap_pct) begin
         repeat ($urandom_range(
             3, 1
@@ -579,6 +614,7 @@ module tb_target;
     if (reserve_failed) accept = 0;
     repeat ($urandom_range(2)) @(posedge clk);
     #(Skew);
+    early_valid = 1'b0;
     fend_valid = 1'b1;
     fend = '{fnum: FnumW'(fnum), accept: accept};
     refusal = frame_refusal;
@@ -1044,6 +1080,7 @@ module tb_target;
     rd_elem_valid = 1'b0;
     wr_elem_valid = 1'b0;
     fend_valid = 1'b0;
+    early_valid = 1'b0;
     refusal = '0;
     repeat (3) @(posedge clk);
     #(Skew);
@@ -1090,6 +1127,7 @@ module tb_target;
 
   int read_latency = -1;
   int write_latency = -1;
+  int late_write_latency = -1;
   longint mark_cycle;
 
   task automatic measure_latency();
@@ -1144,6 +1182,34 @@ module tb_target;
       #(Skew);
     end
     write_latency = int'(cycle - mark_cycle);
+    repeat (100) @(posedge clk);
+
+    // write pushed after its frame was decided: push to AWVALID
+    fnum = fnum_next;
+    fnum_next++;
+    void'(make_elem(0, fnum, ReqWrite, e));
+    #(Skew);
+    early_valid = 1'b1;
+    early = '{fnum: FnumW'(fnum), accept: 1'b1};
+    @(posedge clk);
+    #(Skew);
+    early_valid = 1'b0;
+    push_elem(e);
+    end_frame(1);
+    mark_cycle = cycle;
+    @(posedge clk);
+    #(Skew);
+    wr_elem_valid = 1'b0;
+    while (!hbm_req.aw_valid) begin
+      @(posedge clk);
+      #(Skew);
+    end
+    late_write_latency = int'(cycle - mark_cycle);
+    fend_valid = 1'b1;
+    fend = '{fnum: FnumW'(fnum), accept: 1'b1};
+    @(posedge clk);
+    #(Skew);
+    fend_valid = 1'b0;
     repeat (100) @(posedge clk);
   endtask
 
@@ -1402,6 +1468,7 @@ module tb_target;
     void'($value$plusargs("BUSY_BACKOFF=%d", busy_backoff));
     void'($value$plusargs("RTX_TIMEOUT=%d", rtx_timeout));
     void'($value$plusargs("CLAIM_FRAMES=%d", claim_frames));
+    void'($value$plusargs("EARLY_PCT=%d", early_pct));
     void'($value$plusargs("RESET_AT=%d", reset_at));
     hbm_stray = $test$plusargs("HBM_STRAY");
     void'($value$plusargs("READ_PCT=%d", read_pct));
@@ -1415,6 +1482,8 @@ module tb_target;
     rd_elem_valid = 1'b0;
     wr_elem_valid = 1'b0;
     fend_valid = 1'b0;
+    early_valid = 1'b0;
+    early = '0;
     rd_elem = '0;
     wr_elem = '0;
     fend = '0;
@@ -1503,9 +1572,9 @@ module tb_target;
     idle_check();
 
     $display(
-        "tb_target: read push to ARVALID %0d cycles (target 2), frame end to AWVALID %0d cycles (target 2)",
-        read_latency, write_latency);
-    if (read_latency > 2 || write_latency > 2) begin
+        "tb_target: read push to ARVALID %0d cycles (target 2), decision to AWVALID %0d cycles (target 1), write pushed after its decision to AWVALID %0d cycles (target 1)",
+        read_latency, write_latency, late_write_latency);
+    if (read_latency > 2 || write_latency > 1 || late_write_latency > 1) begin
       $error("tb: latency target missed");
       errors++;
     end
@@ -1517,6 +1586,7 @@ module tb_target;
         "tb_target: %0d frames short of resources, %0d reads parked, %0d R stall cycles, %0d reads dropped before issue, %0d atomic wait cycles, %0d read and write pairs",
         reserve_fails, cover_parked, cover_r_stall, cover_drained_reads, cover_atomic_wait,
         cover_pairs);
+    $display("tb_target: %0d frames decided before their last push", early_decisions);
     $display("tb_target: per cycle of traffic %0.3f AR, %0.3f AW, %0.3f answers to tx",
              real'(ar_count) / real'(traffic_cycles), real'(aw_count) / real'(traffic_cycles),
              real'(rsp_count) / real'(traffic_cycles));
