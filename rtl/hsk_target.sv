@@ -21,8 +21,8 @@ module hsk_target
     input  tgt_rd_elem_t                                   rd_elem_i,
     input  logic                                           wr_elem_valid_i,
     input  tgt_wr_elem_t                                   wr_elem_i,
-    input  logic                                           decide_valid_i,
-    input  tgt_fend_t                                      decide_i,
+    input  logic                                           fdec_valid_i,
+    input  tgt_fend_t                                      fdec_i,
     input  logic                                           fend_valid_i,
     input  tgt_fend_t                                      fend_i,
     output tgt_rsv_t                                       rsv_o,
@@ -205,11 +205,11 @@ module hsk_target
       logic ends_now;
       logic decided_now;
       ends_now = fend_valid_i && (fend_i.fnum == FnumW'(f));
-      decided_now = decide_valid_i && (decide_i.fnum == FnumW'(f));
+      decided_now = fdec_valid_i && (fdec_i.fnum == FnumW'(f));
       fnum_accept[f] = (fnum_state_q[f] == FnumAccepted) || early_accept_q[f] ||
-          (decided_now && decide_i.accept) || (ends_now && fend_i.accept);
+          (decided_now && fdec_i.accept) || (ends_now && fend_i.accept);
       fnum_discard[f] = (fnum_state_q[f] == FnumDiscarded) || early_discard_q[f] ||
-          (decided_now && !decide_i.accept) || (ends_now && !fend_i.accept);
+          (decided_now && !fdec_i.accept) || (ends_now && !fend_i.accept);
       fnum_open[f] = (fnum_state_q[f] == FnumOpen);
     end
   end
@@ -223,9 +223,9 @@ module hsk_target
         if (fend_valid_i && (fend_i.fnum == FnumW'(f))) begin
           early_accept_q[f]  <= 1'b0;
           early_discard_q[f] <= 1'b0;
-        end else if (decide_valid_i && (decide_i.fnum == FnumW'(f))) begin
-          early_accept_q[f]  <= decide_i.accept;
-          early_discard_q[f] <= !decide_i.accept;
+        end else if (fdec_valid_i && (fdec_i.fnum == FnumW'(f))) begin
+          early_accept_q[f]  <= fdec_i.accept;
+          early_discard_q[f] <= !fdec_i.accept;
         end
       end
     end

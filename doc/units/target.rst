@@ -10,9 +10,9 @@ buffer into W. Every access takes a response entry, and an answer is shown to tx
 has been accepted, because an early read can finish before its frame is discarded.
 
 The unit is split into a read side (``hsk_target_rd`` with its queue ``hsk_target_rdq``), a write
-side (``hsk_target_wr``), the hazard table (``hsk_target_hazard``) and the response manager
-(``hsk_target_rsp``). The top module keeps the frame states, the free counts exported to rx and the
-per-epoch access counts.
+side (``hsk_target_wr``), the hazard table (``hsk_target_hazard``), the response manager
+(``hsk_target_rsp``) and the claim of refused sources (``hsk_target_claim``). The top module keeps
+the frame states, the free counts exported to rx and the per-epoch access counts.
 
 .. list-table:: Ports of hsk_target
    :header-rows: 1
@@ -29,12 +29,21 @@ per-epoch access counts.
    * - ``wr_elem_valid_i``, ``wr_elem_i``
      - in
      - write or atomic element, its data already in the landing lines it names
+   * - ``fdec_valid_i``, ``fdec_i``
+     - in
+     - decision of a request frame (frame number and accept), at or before its end
    * - ``fend_valid_i``, ``fend_i``
      - in
-     - end of a request frame: frame number and accept
+     - end of a request frame after its last push, with the same accept as its decision
    * - ``rsv_o``
      - out
      - free counts and busy frame numbers, registered
+   * - ``claim_o``
+     - out
+     - the source holding the claim and the counts left to all other sources, registered
+   * - ``refusal_i``
+     - in
+     - a request frame refused BUSY: source and its reads, writes and atomics
    * - ``land_rd_*``
      - out, in
      - landing buffer read: granted in the same cycle, data in the next, the grant frees the line
@@ -47,15 +56,21 @@ per-epoch access counts.
    * - ``rsp_release_valid_i``, ``rsp_release_unit_i``
      - in
      - tx has read the last slot of a unit that carried data
-   * - ``sess_restart_valid_i``, ``sess_restart_peer_i``
+   * - ``abandon_i``
      - in
-     - the session with that peer restarted
+     - the streams with that peer were abandoned
+   * - ``cfg_i``
+     - in
+     - CSR settings, of which ``BUSY_BACKOFF`` and ``RTX_TIMEOUT`` set the claim timeout
    * - ``epoch_busy_o``
      - out
      - per guard epoch, some access checked under it is not yet answered
    * - ``guard_fault_valid_o``, ``guard_fault_o``
      - out
      - one guard refusal, logged once its frame has been accepted
+   * - ``count_o``
+     - out
+     - pulses for the ``HBM_STRAY`` counter: a stray R beat, a stray B
 
 Reads
 ^^^^^
@@ -91,11 +106,14 @@ Writes and atomics
 ^^^^^^^^^^^^^^^^^^
 
 Write elements wait in a 16-entry queue in flops (``Cfg.WrElemDepth``), kept in age order and
-collapsed when an entry leaves. Every cycle the oldest entry whose frame has ended (the frame-end
-cycle counts) and that has no older entry of its source queued moves into a release register. It
-acts from there as soon as what it needs is free, and the next entry can only follow once it has
-acted, which keeps each source in order while entries of other sources pass a blocked one in the
-queue. What a released element needs depends on the case:
+collapsed when an entry leaves. rx decides a frame on ``fdec`` as soon as its last beat is in, which
+can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
+frame is decided (the decision cycle counts), that has no older entry of its source queued, and
+whose source is free for it. If no queue entry qualifies, the element pushed in this cycle can be
+picked under the same rules, without entering the queue. The pick acts in the same cycle, so a
+write loads the AW register at the edge after its frame's decision, or after its own push when that
+comes later. Only the oldest element of each source can be picked, which keeps each source in
+order while the other sources pass a blocked one. What the pick needs depends on the case:
 
 .. list-table:: Release of a write element
    :header-rows: 1
@@ -115,6 +133,16 @@ queue. What a released element needs depends on the case:
    * - accepted atomic
      - as a write, and no write outstanding for the source
      - AW with ID {01, source} and AWATOP, later writes of the source wait for its B
+
+Whether a source is free for a write or an atomic is kept in flops and corrected for a release of
+that source in the last cycle, so an atomic waits a cycle behind a write just released and a write
+a cycle behind an atomic. A dropped or refused element frees its hazard entry one cycle after it
+leaves, so that the read side never waits on the write pick.
+
+The read class of entries is shared by reads and data-returning atomics. Reads allocate first. An
+atomic that lost a cycle to a read raises a request from a flop, and the next cycle belongs to it.
+Neither side then waits for the other's release decision in the same cycle, and a steady stream of
+reads cannot hold an atomic off.
 
 Every HBM write is INCR, size 7, aligned to its first 128-byte line, one beat per touched line, with
 strobes from the landing line. An atomic is a single beat at its own address (block and first byte)
@@ -171,7 +199,10 @@ Frames and free counts
 Each of the 16 frame numbers has a state (idle, open, accepted, discarded) and a count of elements
 not yet resolved. The first push makes a number open, the frame end moves it to accepted or
 discarded. It becomes idle again when its count is zero and its frame list has been spliced.
-``rsv_o.fnum_busy`` is set for every number that is not idle.
+``rsv_o.fnum_busy`` is set for every number that is not idle. A decision that comes before the frame
+end is kept in a flag per number until the frame end. It already releases or drops the frame's
+writes and drops its reads, while answers still join the peer lists only at the frame end, because
+elements can be pushed up to then.
 
 .. list-table:: Free counts in rsv_o
    :header-rows: 1
@@ -204,14 +235,51 @@ discarded. It becomes idle again when its count is zero and its frame list has b
 Note that ``rsp_entries`` counts write-class entries only. rx charges a read one entry as well, which
 is merely conservative for one cycle. An AtomicStore needs no unit, though rx reserves one for it.
 The reservations of a discarded frame come back as its elements reach the read head or the write
-release register, a few cycles after the frame end when the queues are short. Every count is back at its
+pick, a few cycles after the decision when the queues are short. Every count is back at its
 reset value when the unit is idle, which the unit testbench checks at the end of every run.
 
-Session restarts and guard epochs
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Refused sources and the claim
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A restart of peer p marks every allocated entry of source p to be dropped, and a response already in
-the output buffer is withdrawn. Elements of p that are still queued carry p's restart count from
+When rx refuses a request frame BUSY it reports the source and the frame's reads, writes and atomics
+on ``refusal_i``. Sources wait in a 64-entry FIFO in the order of their first refusal, each at most
+once, with a waiting bit and the mix of their last refused frame. When no claim is held, the head of
+the FIFO is popped and takes the claim if it is still waiting. A source leaves the waiting set when a
+frame of it is accepted (at the frame end, under the source of the frame's first push) or its
+streams are abandoned, and a stale FIFO entry is skipped when it reaches the head. The claimant's
+need follows rx's charges:
+
+.. list-table:: Need of a refused frame with r reads, w writes and a atomics
+   :header-rows: 1
+
+   * - Count
+     - Need
+   * - ``rsp_entries``
+     - r + w + a
+   * - ``rsp_units``
+     - r + a
+   * - ``hazards``, ``wr_queue``
+     - w + a
+   * - ``rd_queue``
+     - r
+
+``claim_o`` gives every other source each count less the need, at least zero, computed from the
+next-cycle counts so that it is registered like ``rsv_o``. rx checks a frame from the claimant
+against ``rsv_o`` and any other frame against ``claim_o`` (``rsv_for_src`` in the package). What is
+freed therefore stays with the claimant until its frame fits. The claim ends when a frame of the
+claimant is accepted, when its streams are abandoned, or when it has not been refused for
+``BUSY_BACKOFF`` + ``RTX_TIMEOUT`` cycles. A refusal of the claimant restarts that timer and updates
+its need.
+
+For example, with 20 units free and a claimant whose frame of 32 reads was refused, other sources
+see no free units, and the claimant's next arrival fits once 12 more units are freed.
+
+Abandoned streams and guard epochs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+When the streams with peer p are abandoned (``abandon_i``: peer down, restart command, or a newer
+session recorded from p), every allocated entry of source p is marked to be dropped, and a response
+already in the output buffer is withdrawn. Elements of p that are still queued carry p's restart count from
 their push. When one of them takes its entry later with an older count, the entry is marked to be
 dropped at once. Writes of an accepted frame still execute, only their answers are lost.
 
@@ -228,7 +296,7 @@ issued before it. We take every such answer whose ID has nothing outstanding and
 counts as known when its read unit is busy, or when it carries an atomic ID and that source's atomic
 still waits for its R. A B counts as known when its source has a write outstanding, or when it
 carries an atomic ID and that source's atomic still waits for its B. Anything else, including an R
-with a write ID and a B with a read ID, is popped from its buffer without touching the response
+with a write ID and a B with a read ID, is counted on ``count_o`` and popped from its buffer without touching the response
 data buffer, the hazard table, the epoch counts or the completions.
 
 For example, an R with ID {1, 0x5A} offered in the first cycle after reset is taken one cycle later,
@@ -277,14 +345,16 @@ Sizes and timing
    * - read pushed to ARVALID
      - 2
      - 2
-   * - frame end (accept) to AWVALID
-     - 2
-     - 2
+   * - decision (accept) to AWVALID, write already held
+     - 1
+     - 1
+   * - write pushed after its frame's decision to AWVALID
+     - 1
+     - 1
 
-With HBM and tx never stalling, the target keeps up with rx. In ``target_rate_reads`` every one of
-3,253 single-slot reads issued in the cycle after it left the queue, and the rate (0.80 AR a cycle)
-is that of the testbench's frames. In ``target_rate_writes`` the writes reach 0.60 AW a cycle, again
-the rate at which they arrive, and the release register never waited.
+With HBM and tx never stalling, the target keeps up with rx. In ``target_rate_reads`` the rate (0.80
+AR a cycle) is that of the testbench's frames. In ``target_rate_writes`` the writes reach 0.60 AW a
+cycle, again the rate at which they arrive.
 
 Synthesis of the unit alone at the slow corner, with its RAMs as black boxes and 600 ps of input
 and output delay on every port, gives about 110,000 cells (26,500 of them flops). Its layout
@@ -312,7 +382,9 @@ and predicts every answer from its own model of memory. It builds frames of up t
 elements from a few or all 64 sources on a small set of blocks per source, so that reads often
 overlap older writes and atomics. Each element is pushed as soon as the free counts allow it, a read
 sometimes in the same cycle as a write, and a frame is discarded at random or when a reservation
-fails. HBM applies random latency and backpressure on every channel, reorders reads across IDs,
+fails. A refused frame is reported on ``refusal_i``, and every push is checked against the counts
+that its source sees. In about a third of the frames the decision comes before the last one or two
+pushes, sometimes in the same cycle as a push. HBM applies random latency and backpressure on every channel, reorders reads across IDs,
 interleaves their beats and executes AtomicSwap, AtomicLoad EOR and AtomicStore EOR. One block per
 source always answers SLVERR. The tx model takes answers and reads their data lanes, at most four
 slots a cycle like tx itself, and also reads other lanes to collide with R.
@@ -323,8 +395,9 @@ exact, the testbench never writes a block that has a read outstanding from the s
 checks every field of every answer and its data, that each accepted write reaches HBM exactly once
 with the right ID, user, strobes and atomic opcode, that no read reaches HBM without a pushed
 element, that every access reaching HBM is counted under its guard epoch, the guard fault reports,
-and at the end the whole memory, the free counts, the busy frame numbers, the epoch counts and the
-landing lines.
+and at the end the whole memory, the free counts, the busy frame numbers, the epoch counts, the
+landing lines, that no claim is left, and that the stray count equals the R beats and B that HBM
+still held at a reset.
 
 .. list-table:: Unit tests (``dv/unit/target/tests.list``)
    :header-rows: 1
@@ -338,7 +411,7 @@ landing lines.
    * - ``target_sources``
      - all 64 sources, frames of up to 30 elements
    * - ``target_restart``
-     - session restarts of random sources between frames
+     - streams of random sources abandoned between frames
    * - ``target_reset``
      - reset in mid-traffic, with a frame starting in the first cycle after it
    * - ``target_reset_stray``
@@ -349,10 +422,22 @@ landing lines.
      - the same as ``target_random_1``, started from a random register state
    * - ``target_rate_reads``, ``target_rate_writes``
      - single-slot reads only, or writes only, pushed back to back without stalls, to measure rates
+   * - ``target_claim``
+     - source 0 sends frames of 32 reads and replays a refused one after ``BUSY_BACKOFF``, while 7
+       other sources keep the units nearly full with frames of 1 to 4 reads and tx takes answers in
+       15 % of the cycles
 
-All twelve pass in the simulator, each in under ten seconds. The first eleven also passed when the
-testbench was built with Verilator, before atomics went to HBM at their own size and before stray
-answers were dropped. Run there with line coverage, they reached every line and every branch point
-of the target's RTL at that time, and a further sweep of 40 seeds over these settings passed as
-well. The Verilator runs have not been repeated since. The guard has
-no unit testbench in the project and is covered by the top-level tests.
+``target_claim`` fails if source 0 is refused 16 times in a row, if it is refused at an arrival that
+finds its whole need free while it holds the claim, or if the units held for it ever fall. At the
+end it checks, with no traffic, that the first refused source takes the claim, that an abandoned
+waiting source is skipped, that a silent claimant keeps the claim for the whole timeout and no
+longer, and that abandoning the claimant ends its claim. In its run the 20 frames of source 0 were
+accepted after at most 4 tries and 672 cycles from their first refusal. Without the hold, source 0
+was refused 16 times in a row.
+
+All thirteen pass in the simulator, each in under ten seconds. The first eleven also passed when the
+testbench was built with Verilator, before atomics went to HBM at their own size, before stray
+answers were dropped and before the claim and the early decision. Run there with line coverage, they
+reached every line and every branch point of the target's RTL at that time. The Verilator runs have
+not been repeated since. The guard has no unit testbench in the project and is covered by the
+top-level tests.
