@@ -430,6 +430,101 @@ mixed reads and writes. A write-only load is bounded by the 128 write tags at th
 pod's 2.5 µs round trip it carries about 54 charged bytes per cycle, so it cannot reach the line
 rate, and the accuracy target does not apply above that.
 
+Throughput
+----------
+
+The link carries 200 Gb/s, which is 75 bytes a cycle at 333 MHz. On top of its stream bytes every
+frame takes 24 bytes of wire time (8 of preamble, 4 of FCS and 12 of inter-frame gap), and a frame
+shorter than 60 stream bytes is padded to 60. The table gives the rate that the wire allows when two
+nodes read from each other, or write to each other, at the same rate with every access of one size.
+Each direction then carries one node's request frames and the other node's response frames.
+
+We count a backlogged link, on which every frame holds as many elements of its class as its 46
+element slots take. An element never spans two frames and a frame never mixes classes. With two
+nodes every frame goes to the one peer, so acknowledgements ride in slot 0 and no control frame is
+needed. Each request then costs, in each direction, the wire bytes of a full request frame divided
+by the requests it holds, plus the same share of a full response frame. The link allows 75 bytes a
+cycle divided by that cost in requests a cycle, and the figure is that rate times the access size,
+counted at each node's fabric port.
+
+For example, with 32-byte reads a request frame holds 46 read requests in 1,528 wire bytes (33.2
+bytes each) and a response frame holds 23 two-slot responses in 1,528 bytes (66.4 bytes each). A
+read costs 99.7 wire bytes per direction, so the link carries 75 / 99.7 = 0.753 reads a cycle, which
+is 24.1 bytes a cycle per node.
+
+.. list-table:: Rate allowed by the wire, both directions loaded
+   :header-rows: 1
+
+   * - Access
+     - Request slots, per frame
+     - Response slots, per frame
+     - Wire bytes per access
+     - Accesses a cycle
+     - Bytes a cycle per node
+     - Gb/s per node
+   * - 32-byte read
+     - 1, 46
+     - 2, 23
+     - 99.7
+     - 0.753
+     - 24.1
+     - 64.2
+   * - 64-byte read
+     - 1, 46
+     - 3, 15
+     - 133.0
+     - 0.564
+     - 36.1
+     - 96.3
+   * - 224-byte read
+     - 1, 46
+     - 8, 5
+     - 300.4
+     - 0.250
+     - 55.9
+     - 149.1
+   * - 256-byte read
+     - 1, 46
+     - 9, 5
+     - 332.4
+     - 0.226
+     - 57.8
+     - 154.0
+   * - 32-byte write
+     - 3, 15
+     - 1, 46
+     - 133.0
+     - 0.564
+     - 18.0
+     - 48.1
+   * - 64-byte write
+     - 4, 11
+     - 1, 46
+     - 166.3
+     - 0.451
+     - 28.9
+     - 77.0
+   * - 224-byte write
+     - 9, 5
+     - 1, 46
+     - 332.4
+     - 0.226
+     - 50.5
+     - 134.8
+   * - 256-byte write
+     - 10, 4
+     - 1, 46
+     - 367.2
+     - 0.204
+     - 52.3
+     - 139.4
+
+Accesses are aligned to their size, and a 224-byte access covers block bytes 32 to 255 (seven
+slots). Partial beats do not lower these rates. A frame of n stream bytes takes n / 128 beats,
+rounded up, on the 1024-bit stream but (n + 24) / 75 cycles on the wire, and the wire time is always
+the longer (12 beats against 20.4 cycles for a full frame, one beat against 1.12 cycles for a
+control frame). The fabric takes one request a cycle, which is more than any row needs.
+
 Where requests meet
 -------------------
 
