@@ -141,6 +141,8 @@ class tb_env;
   int count_nak_sent[NumNodes][NumNodes];
   int count_ctrl_sent[NumNodes][NumNodes];
   tb_wire_frame wire_frames[NumNodes][$];
+  // every frame a node's MAC RX delivered while logging is on, with its first and last beat
+  tb_wire_frame wire_rx[NumNodes][$];
 
   // request frames that the switch delivers a second time, per mille, after up to sw_dup_delay
   // cycles, and the cycle each copy's last beat reached its node
@@ -806,6 +808,11 @@ class tb_env;
       seen.req_ack_kind = link.req_ack_kind;
       seen.req_ack_seq = int'(link.req_ack_seq) & mask;
       seen.replay = 0;
+      seen.rsp_ack_kind = link.rsp_ack_kind;
+      seen.rsp_ack_seq = int'(link.rsp_ack_seq) & mask;
+      seen.bytes = frame.data.size();
+      seen.src = node;
+      seen.end_cycle = frame.beat_cycle[$];
       wire_frames[node].push_back(seen);
     end
     if (link.fclass != ClassReq) return;

@@ -25,6 +25,33 @@ module hsk_tb_mac_rx
   tb_frame frame;
   int tready_low;
   int stall_left;
+  longint unsigned frame_first;
+
+  // slot 0 of a delivered frame, for the acknowledgement checks
+  function automatic void log_frame(tb_frame delivered, longint unsigned last_cycle);
+    tb_wire_frame seen = new();
+    logic [SlotW-1:0] slot = '0;
+    link_hdr_t link;
+    int mask = (1 << TbSeqW) - 1;
+    for (int k = 0; k < SlotBytes && k < delivered.data.size(); k++) begin
+      slot[k*8+:8] = delivered.data[k];
+    end
+    link = unpack_link(slot);
+    seen.cycle = frame_first;
+    seen.end_cycle = last_cycle;
+    seen.src = delivered.src;
+    seen.dst = Node;
+    seen.fclass = link.fclass;
+    seen.seq = int'(link.seq) & mask;
+    seen.req_ack_kind = link.req_ack_kind;
+    seen.req_ack_seq = int'(link.req_ack_seq) & mask;
+    seen.rsp_ack_kind = link.rsp_ack_kind;
+    seen.rsp_ack_seq = int'(link.rsp_ack_seq) & mask;
+    seen.bytes = delivered.data.size();
+    seen.bad = delivered.bad;
+    seen.replay = 0;
+    env.wire_rx[Node].push_back(seen);
+  endfunction
 
   initial begin
     void'($value$plusargs("rx_bubble_pct=%d", bubble_pct));
@@ -108,10 +135,12 @@ module hsk_tb_mac_rx
           link_hdr_t link;
           link = unpack_link(beat.data[SlotW-1:0]);
           env.log_rx_first[Node].push_back(env.cycle + 1);
+          frame_first = env.cycle + 1;
           env.log_rx_class[Node].push_back(link.fclass);
           env.log_rx_bad[Node].push_back(frame.bad);
         end
         if (beat.last) env.log_rx_last[Node].push_back(env.cycle + 1);
+        if (beat.last && env.wire_log_on) log_frame(frame, env.cycle + 1);
         if (beat.last && frame.copy) begin
           env.copy_end[Node].push_back(env.cycle + 1);
           env.copy_src[Node].push_back(frame.src);

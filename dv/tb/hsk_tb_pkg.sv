@@ -59,7 +59,7 @@ package hsk_tb_pkg;
     bit copy;
   endclass
 
-  // one frame seen leaving a MAC: its slot 0 and whether it was a replay
+  // one frame seen at a MAC: its slot 0, its first and last beat, and whether it was a replay
   class tb_wire_frame;
     longint unsigned cycle;
     int dst;
@@ -68,6 +68,12 @@ package hsk_tb_pkg;
     bit replay;
     ack_kind_e req_ack_kind;
     int req_ack_seq;
+    ack_kind_e rsp_ack_kind;
+    int rsp_ack_seq;
+    int bytes;
+    int src;
+    longint unsigned end_cycle;
+    bit bad;
   endclass
 
   // one request element seen leaving a MAC for the first time
