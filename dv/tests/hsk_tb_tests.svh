@@ -32,6 +32,17 @@
   localparam logic [ApbAddrW-1:0] RegGuardCtrl = 16'h10C;
   localparam logic [ApbAddrW-1:0] RegGuardCommit = 16'h180;
   localparam logic [ApbAddrW-1:0] RegSessUpLo = 16'h200;
+  localparam logic [ApbAddrW-1:0] RegPeerRestart = 16'h030;
+  localparam logic [ApbAddrW-1:0] RegCntPeerSel = 16'h400;
+  localparam logic [ApbAddrW-1:0] RegCntClear = 16'h404;
+  localparam logic [ApbAddrW-1:0] RegCntRtxExpire = 16'h410;
+  localparam logic [ApbAddrW-1:0] RegCntNakRx = 16'h414;
+  localparam logic [ApbAddrW-1:0] RegCntBusyRx = 16'h418;
+  localparam logic [ApbAddrW-1:0] RegCntReplay = 16'h41C;
+  localparam logic [ApbAddrW-1:0] RegCntNakTx = 16'h420;
+  localparam logic [ApbAddrW-1:0] RegCntBusyTx = 16'h424;
+  localparam logic [ApbAddrW-1:0] RegCntDiscFcs = 16'h440;
+  localparam logic [ApbAddrW-1:0] RegHbmStray = 16'h460;
   localparam logic [ApbDataW-1:0] BlockId = 32'h48534B01;
   localparam int FaultCapacity = 16;
   localparam logic [3:0] FaultCodeDecErr = 4'd1;
@@ -483,85 +494,6 @@
       end
     end
     wait_idle();
-  endtask
-
-  // idle latency at the ports, against the specification's targets
-  task automatic measure(string name, longint unsigned from, longint unsigned to, int target);
-    int cycles = int'(to - from);
-    $display("MEASURE %s=%0d target=%0d", name, cycles, target);
-    if (cycles > target) begin
-      env.error($sformatf("%s is %0d cycles, target %0d", name, cycles, target), 1);
-    end
-  endtask
-
-  function automatic longint unsigned first_req_frame(int node, longint unsigned after,
-                                                      bit rx_side, output int index);
-    index = -1;
-    if (rx_side) begin
-      for (int i = 0; i < env.log_rx_first[node].size(); i++) begin
-        if (env.log_rx_first[node][i] >= after && env.log_rx_class[node][i] == ClassReq) begin
-          index = i;
-          return env.log_rx_first[node][i];
-        end
-      end
-    end else begin
-      for (int i = 0; i < env.log_tx_start[node].size(); i++) begin
-        if (env.log_tx_start[node][i] >= after && env.log_tx_class[node][i] == ClassReq) begin
-          index = i;
-          return env.log_tx_start[node][i];
-        end
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic longint unsigned first_at_or_after(longint unsigned log[$],
-                                                        longint unsigned after);
-    foreach (log[i]) if (log[i] >= after) return log[i];
-    return 0;
-  endfunction
-
-  task automatic test_latency();
-    longint unsigned ar_cycle;
-    longint unsigned aw_cycle;
-    longint unsigned tx_cycle;
-    longint unsigned rx_cycle;
-    longint unsigned hbm_cycle;
-    int index;
-
-    // sessions up both ways first
-    issue(make_txn(0, KindWrite, fab_addr(1, 'h400), 1, 1, 7, 0, BurstIncr));
-    wait_idle();
-    issue(make_txn(1, KindWrite, fab_addr(0, 'h400), 1, 1, 7, 0, BurstIncr));
-    wait_idle();
-    wait_cycles(SettleCycles);
-
-    // read: AR to the first TX beat, and the RX beat with its header to ARVALID at HBM
-    issue(make_txn(0, KindRead, fab_addr(1, 'h400), 1, 2, 6, 0, BurstIncr));
-    wait_idle();
-    ar_cycle = env.log_fab_ar[0][$];
-    tx_cycle = first_req_frame(0, ar_cycle, 0, index);
-    rx_cycle = first_req_frame(1, tx_cycle, 1, index);
-    hbm_cycle = first_at_or_after(env.log_hbm_ar[1], rx_cycle);
-    if (index < 0 || tx_cycle == 0 || hbm_cycle == 0) env.error("latency: read frame not found");
-    else begin
-      measure("ar_to_tx_cycles", ar_cycle, tx_cycle, 10);
-      measure("rx_hdr_to_hbm_ar_cycles", rx_cycle, hbm_cycle, 8);
-    end
-    wait_cycles(SettleCycles);
-
-    // write: good FCS (last RX beat) to AWVALID at HBM
-    aw_cycle = env.cycle;
-    issue(make_txn(0, KindWrite, fab_addr(1, 'h460), 1, 2, 5, 0, BurstIncr));
-    wait_idle();
-    rx_cycle = first_req_frame(1, aw_cycle, 1, index);
-    if (index < 0) env.error("latency: write frame not found");
-    else begin
-      rx_cycle = env.log_rx_last[1][index];
-      hbm_cycle = first_at_or_after(env.log_hbm_aw[1], rx_cycle);
-      if (hbm_cycle == 0) env.error("latency: write never reached HBM");
-      else measure("fcs_to_hbm_aw_cycles", rx_cycle, hbm_cycle, 4);
-    end
   endtask
 
   `include "hsk_tb_tests_link.svh"

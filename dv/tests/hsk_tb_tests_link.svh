@@ -273,3 +273,177 @@
       $display("MEASURE node%0d_stray_hbm_responses_taken=%0d", node, env.count_stray_taken[node]);
     end
   endtask
+
+  // -------------------------------------------------------------------------
+  // Acknowledgement timing
+  // -------------------------------------------------------------------------
+
+  localparam int AckDueCycles = 16;
+
+  // a comes before b as a sequence number
+  function automatic bit serial_older(int a, int b);
+    int mask = (1 << TbSeqW) - 1;
+    int diff = (b - a) & mask;
+    return diff != 0 && diff < (1 << (TbSeqW - 1));
+  endfunction
+
+  // sequenced frames a node started in a cycle range that go back in their stream
+  function automatic int count_replays(int node, longint unsigned from, longint unsigned to);
+    int next[NumNodes][2];
+    int replays = 0;
+    for (int n = 0; n < NumNodes; n++) next[n] = '{-1, -1};
+    for (int k = 0; k < env.wire_frames[node].size(); k++) begin
+      tb_wire_frame f = env.wire_frames[node][k];
+      int c = int'(f.fclass);
+      if (c > 1) continue;
+      if (next[f.dst][c] >= 0 && serial_older(f.seq, next[f.dst][c])) begin
+        if (f.cycle >= from && f.cycle < to) replays++;
+      end else begin
+        next[f.dst][c] = (f.seq + 1) & ((1 << TbSeqW) - 1);
+      end
+    end
+    return replays;
+  endfunction
+
+  // requests from one node to one peer of random form, as fast as the fabric takes them
+  task automatic ack_load(int node, int peer, int count, int parts[$]);
+    for (int i = 0; i < count; i++) begin
+      longint unsigned offset;
+      int size;
+      int len;
+      logic [1:0] burst;
+      random_shape(hot_bytes, offset, size, len, burst);
+      issue(make_txn(node, ($urandom_range(1, 0) == 0) ? KindRead : KindWrite, fab_addr(peer, offset),
+                     parts[$urandom_range(parts.size() - 1, 0)], $urandom_range(3, 0), size, len,
+                     burst));
+      if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(12, 1));
+      while (env.aw_q[node].size() + env.ar_q[node].size() > 12) @(posedge clk);
+    end
+  endtask
+
+  // Every sequenced frame that node b takes from node a, or gets again as a duplicate, must be
+  // answered in a frame from b to a that starts after its last beat and no later than the first
+  // frame b starts more than AckDueCycles after it. A gap is not checked here because it is NAKed
+  // once only. Frames ending before split count as phase 0, the rest as phase 1.
+  function automatic void check_acks(int a, int b, longint unsigned split, ref int checked[2],
+                                     ref int missed[2], ref int worst[2]);
+    int expected[2] = '{-1, -1};
+    int base = 0;
+    for (int k = 0; k < env.wire_rx[b].size(); k++) begin
+      tb_wire_frame f = env.wire_rx[b][k];
+      int c = int'(f.fclass);
+      int phase = (f.end_cycle < split) ? 0 : 1;
+      bit duplicate;
+      longint unsigned due = 0;
+      longint unsigned answered = 0;
+      bit taken = 0;
+      tb_wire_frame late;
+      if (f.src != a || c > 1 || f.bad) continue;
+      if (expected[c] < 0) expected[c] = f.seq;
+      if (serial_older(expected[c], f.seq)) continue;
+      duplicate = serial_older(f.seq, expected[c]);
+      while (base < env.wire_frames[b].size() && env.wire_frames[b][base].cycle <= f.end_cycle) begin
+        base++;
+      end
+
+      for (int m = base; m < env.wire_frames[b].size(); m++) begin
+        if (env.wire_frames[b][m].cycle > f.end_cycle + AckDueCycles) begin
+          due = env.wire_frames[b][m].cycle;
+          late = env.wire_frames[b][m];
+          break;
+        end
+      end
+
+      // the first answer that covers the frame, in time or not, also tells whether b took it
+      for (int m = base; m < env.wire_frames[b].size(); m++) begin
+        tb_wire_frame g = env.wire_frames[b][m];
+        ack_kind_e kind = c ? g.rsp_ack_kind : g.req_ack_kind;
+        int number = c ? g.rsp_ack_seq : g.req_ack_seq;
+        if (g.cycle <= f.end_cycle || g.dst != a || kind == AckNone) continue;
+        if (serial_older(f.seq, number)) begin
+          answered = g.cycle;
+          taken = 1;
+          break;
+        end
+        if (!duplicate && kind == AckBusy && number == f.seq) begin
+          answered = g.cycle;
+          break;
+        end
+      end
+      if (taken && !duplicate) expected[c] = (f.seq + 1) & ((1 << TbSeqW) - 1);
+
+      checked[phase]++;
+      if (answered == 0 || (due != 0 && answered > due)) begin
+        missed[phase]++;
+        env.error($sformatf(
+                  "node%0d %s frame %0d%s from node%0d ended at %0d: answered at %0d, but node%0d started a frame to node%0d (%s%s) at %0d without it",
+                  b, c ? "response" : "request", f.seq, duplicate ? " (duplicate)" : "", a,
+                  f.end_cycle, answered, b, late == null ? -1 : late.dst,
+                  late == null ? "none" : late.fclass.name(),
+                  (late != null && late.replay) ? ", replay" : "", due));
+      end
+      if (answered != 0 && int'(answered - f.end_cycle) > worst[phase]) begin
+        worst[phase] = int'(answered - f.end_cycle);
+      end
+    end
+  endfunction
+
+  // Node 1 takes frames from nodes 0 and 2 and sends frames to both, so the next frame to start
+  // often goes to the other peer. The switch delivers some of node 0's request frames twice. In
+  // the second phase it also drops frames, so streams replay while acknowledgements fall due.
+  task automatic test_ack_sent_cycle();
+    int count = 300;
+    int drop = 15;
+    longint unsigned split;
+    int checked[2] = '{0, 0};
+    int missed[2] = '{0, 0};
+    int worst[2] = '{0, 0};
+    int replays = 0;
+    void'($value$plusargs("count=%d", count));
+    void'($value$plusargs("ack_drop=%d", drop));
+    bring_up(0, 1);
+    bring_up(1, 2);
+    env.sw_dup_req[0][1] = 100;
+    env.sw_dup_delay = 40;
+    for (int n = 0; n < NumNodes; n++) begin
+      env.wire_frames[n].delete();
+      env.wire_rx[n].delete();
+    end
+    env.wire_log_on = 1;
+
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 1) begin
+        split = env.cycle;
+        env.sw_drop = drop;
+      end
+      fork
+        ack_load(0, 1, count, '{1, 2});
+        ack_load(1, 0, count / 2, '{3});
+        ack_load(1, 2, count / 2, '{4});
+        ack_load(2, 1, count / 2, '{5});
+      join
+      wait_idle();
+    end
+    env.sw_drop = 0;
+    env.sw_dup_req[0][1] = 0;
+    wait_cycles(200);
+    env.wire_log_on = 0;
+
+    for (int b = 0; b < NumNodes; b++) begin
+      for (int a = 0; a < NumNodes; a++) if (a != b) check_acks(a, b, split, checked, missed, worst);
+      replays += count_replays(b, split, env.cycle);
+    end
+    for (int phase = 0; phase < 2; phase++) begin
+      $display("MEASURE ack_%s_worst_cycles=%0d frames=%0d late=%0d", phase ? "replay" : "load",
+               worst[phase], checked[phase], missed[phase]);
+    end
+    $display("MEASURE ack_replayed_frames=%0d duplicates_delivered=%0d dropped=%0d", replays,
+             env.copy_end[1].size(), env.count_frames_dropped);
+    if (checked[0] == 0 || checked[1] == 0) env.error("no frame was checked in one of the phases", 1);
+    if (env.copy_end[1].size() == 0) env.error("no request frame was delivered twice", 1);
+    if (replays == 0) env.error("no frame was replayed while acknowledgements were checked", 1);
+    if (missed[0] + missed[1] != 0) begin
+      env.error($sformatf("%0d acknowledgements left after the first frame due to carry them",
+                          missed[0] + missed[1]), 1);
+    end
+  endtask

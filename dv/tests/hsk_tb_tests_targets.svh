@@ -2,6 +2,8 @@
 
   localparam int GrantToWireSlack = 32;
   localparam int LoadedLatencyTarget = 1600;
+  localparam real LinkBytesPerCycle = 75.0;
+  localparam int FrameOverheadBytes = 24;
 
   // requests of one partition that are issued and not yet answered, by kind
   function automatic int count_live(ref tb_txn list[$], input bit reads);
@@ -20,8 +22,8 @@
     apb_write(node, RegBucketCommit, {15'h0, enable, 10'h0, 6'(part)});
   endtask
 
-  // a burst of one form: 32 or 64 bytes in one beat, 224 bytes as seven 32-byte beats, 256 bytes
-  // as two full beats, at a random block of the hot area
+  // a burst of one form at a random block of the hot area: 32 or 64 bytes in one beat, 224 bytes
+  // from block byte 32 and 256 bytes in two beats
   function automatic tb_txn sized_txn(int node, int target, txn_kind_e kind, int bytes, int part,
                                       int id);
     longint unsigned block = BlockBytes * $urandom_range(int'(hot_bytes / BlockBytes) - 1, 0);
@@ -30,8 +32,7 @@
                           5, 0, BurstIncr);
       64: return make_txn(node, kind, fab_addr(target, block + 64 * $urandom_range(3, 0)), part, id,
                           6, 0, BurstIncr);
-      224: return make_txn(node, kind, fab_addr(target, block + 32 * $urandom_range(1, 0)), part, id,
-                           5, 6, BurstIncr);
+      224: return make_txn(node, kind, fab_addr(target, block + 32), part, id, 7, 1, BurstIncr);
       default: return make_txn(node, kind, fab_addr(target, block), part, id, 7, 1, BurstIncr);
     endcase
   endfunction
@@ -58,53 +59,81 @@
   // Shaping accuracy and burst bound
   // -------------------------------------------------------------------------
 
-  // eight partitions of node 0 with rates summing to 69.75 bytes a cycle, kept backlogged with
-  // mixed reads and writes to nodes 1 and 2 at caps that together take both tag pools
-  task automatic test_shaping();
-    localparam int Parts = 8;
-    localparam int Burst = 4096;
-    int part_of[Parts] = '{1, 2, 3, 4, 5, 6, 7, 8};
-    real rate[Parts] = '{3.5, 4.0, 5.25, 6.0, 8.0, 10.0, 14.0, 19.0};
-    tb_txn live[Parts][$];
-    tb_txn all[Parts][$];
-    int warmup = 10000;
-    int window = 40000;
-    longint unsigned start;
+  localparam int ShapeBurst = 4096;
+  localparam int ShapeQuantum = 640;
+  localparam real ShapeTolerancePct = 1.0;
+
+  // a shaped partition of one node, sending to one peer or to either other node (peer -1), at tag
+  // caps that keep its shaper queue from running dry
+  class shape_flow;
+    int node;
+    int part;
+    real rate;
+    int peer;
+    int rd_cap;
+    int wr_cap;
+    tb_txn live[$];
+  endclass
+
+  function automatic shape_flow new_flow(int node, int part, real rate, int peer, int rd_cap,
+                                         int wr_cap);
+    shape_flow flow = new();
+    flow.node = node;
+    flow.part = part;
+    flow.rate = rate;
+    flow.peer = peer;
+    flow.rd_cap = rd_cap;
+    flow.wr_cap = wr_cap;
+    return flow;
+  endfunction
+
+  // Keeps every flow backlogged with mixed reads and writes, then checks each against its bucket.
+  // The rate is measured between the first and last element a flow put on the wire in the window,
+  // so that the bucket level at either end does not count. The burst bound is checked over every
+  // interval of the whole run.
+  task automatic shape_run(shape_flow flows[$], int warmup, int window);
     longint unsigned from;
     longint unsigned stop_at;
-    void'($value$plusargs("shape_warmup=%d", warmup));
-    void'($value$plusargs("shape_window=%d", window));
+    real worst_error = 0.0;
+    real worst_excess = -1.0e30;
     sparse_strobes = 0;
-
-    for (int p = 0; p < Parts; p++) begin
-      commit_bucket(0, part_of[p], rate[p], Burst, 640, 1);
-      env.part_rd_cap[0][part_of[p]] = 32;
-      env.part_wr_cap[0][part_of[p]] = 16;
+    foreach (flows[i]) begin
+      commit_bucket(flows[i].node, flows[i].part, flows[i].rate, ShapeBurst, ShapeQuantum, 1);
+      env.part_rd_cap[flows[i].node][flows[i].part] = flows[i].rd_cap;
+      env.part_wr_cap[flows[i].node][flows[i].part] = flows[i].wr_cap;
+    end
+    for (int n = 0; n < NumNodes; n++) begin
+      env.wire_req[n].delete();
+      env.wire_frames[n].delete();
     end
     env.wire_log_on = 1;
-    start = env.cycle;
-    from = start + longint'(warmup);
+    from = env.cycle + longint'(warmup);
     stop_at = from + longint'(window);
 
-    // feeder: every partition keeps its caps full, so its shaper queue never runs dry
     while (env.cycle < stop_at) begin
-      for (int p = 0; p < Parts; p++) begin
-        int reads = count_live(live[p], 1);
-        int writes = count_live(live[p], 0);
+      foreach (flows[i]) begin
+        shape_flow flow = flows[i];
+        int reads = count_live(flow.live, 1);
+        int writes = count_live(flow.live, 0);
         txn_kind_e kind = ($urandom_range(1, 0) == 0) ? KindRead : KindWrite;
-        tb_txn t;
+        int target = flow.peer;
         longint unsigned offset;
         int size;
         int len;
         logic [1:0] burst;
-        if (kind == KindRead && reads >= 32) kind = KindWrite;
-        if (kind == KindWrite && writes >= 16) kind = KindRead;
-        if ((kind == KindRead && reads >= 32) || (kind == KindWrite && writes >= 16)) continue;
+        tb_txn t;
+        if (kind == KindRead && reads >= flow.rd_cap) kind = KindWrite;
+        if (kind == KindWrite && writes >= flow.wr_cap) kind = KindRead;
+        if ((kind == KindRead && reads >= flow.rd_cap) || (kind == KindWrite && writes >= flow.wr_cap)) begin
+          continue;
+        end
+        if (target < 0) begin
+          do target = $urandom_range(NumNodes - 1, 0); while (target == flow.node);
+        end
         random_shape(hot_bytes, offset, size, len, burst);
-        t = make_txn(0, kind, fab_addr(1 + $urandom_range(1, 0), offset), part_of[p],
-                     4 * p + $urandom_range(1, 0), size, len, burst);
-        live[p].push_back(t);
-        all[p].push_back(t);
+        t = make_txn(flow.node, kind, fab_addr(target, offset), flow.part,
+                     4 * (i % 64) + $urandom_range(1, 0), size, len, burst);
+        flow.live.push_back(t);
         issue(t);
       end
       @(posedge clk);
@@ -112,57 +141,90 @@
     env.wire_log_on = 0;
     wait_idle();
 
-    for (int p = 0; p < Parts; p++) begin
+    foreach (flows[i]) begin
+      shape_flow flow = flows[i];
       tb_wire_elem elems[$];
+      longint unsigned first = 0;
+      longint unsigned last = 0;
+      real between = 0.0;
       real moved = 0.0;
-      real expected = rate[p] * real'(window);
+      int in_window = 0;
+      real measured;
       real error_pct;
       real excess;
-      int reads = 0;
-      for (int k = 0; k < env.wire_req[0].size(); k++) begin
-        tb_wire_elem e = env.wire_req[0][k];
-        if (e.part != part_of[p]) continue;
+      string label = $sformatf("n%0d_p%0d", flow.node, flow.part);
+      for (int k = 0; k < env.wire_req[flow.node].size(); k++) begin
+        tb_wire_elem e = env.wire_req[flow.node][k];
+        if (e.part != flow.part) continue;
         elems.push_back(e);
-        if (e.cycle >= from && e.cycle < stop_at) moved += real'(e.charge);
-        if (e.kind == ElemRdReq) reads++;
+        if (e.cycle < from || e.cycle >= stop_at) continue;
+        moved += real'(e.charge);
+        if (in_window != 0) between += real'(e.charge);
+        if (in_window == 0) first = e.cycle;
+        last = e.cycle;
+        in_window++;
       end
-      // a partition's elements leave in its acceptance order: queue wait and response time
-      begin
-        tb_txn accepted[$] = all[p];
-        real queue_wait = 0.0;
-        real response = 0.0;
-        int matched = 0;
-        accepted = accepted.find(t) with (t.accept_cycle != 0);
-        accepted.sort(t) with (t.accept_cycle);
-        foreach (elems[k]) begin
-          if (k >= accepted.size()) break;
-          queue_wait += real'(elems[k].cycle - accepted[k].accept_cycle);
-          response += real'(accepted[k].done_cycle - elems[k].cycle);
-          matched++;
-        end
-        if (matched != 0) begin
-          $display("MEASURE shaping_p%0d_mean_queue_cycles=%.0f mean_wire_to_response_cycles=%.0f",
-                   part_of[p], queue_wait / matched, response / matched);
-        end
+      if (in_window < 2 || last == first) begin
+        env.error($sformatf("shaping %s: %0d elements on the wire in the window", label, in_window), 1);
+        continue;
       end
-      error_pct = 100.0 * (moved - expected) / expected;
-      $display("MEASURE shaping_p%0d_rate_error_pct=%.3f target=1 (moved %.0f of %.0f bytes, %0d elements, %0d reads)",
-               part_of[p], error_pct, moved, expected, elems.size(), reads);
-      if (error_pct > 1.0 || error_pct < -1.0) begin
-        env.error($sformatf("partition %0d moved %.0f bytes in %0d cycles at %.4f bytes a cycle, %.2f%% off",
-                            part_of[p], moved, window, rate[p], error_pct), 1);
+      measured = between / real'(last - first);
+      error_pct = 100.0 * (measured - flow.rate) / flow.rate;
+      $display("MEASURE shaping_%s_rate_error_pct=%.3f target=%.0f (%.4f of %.4f bytes a cycle, %0d elements, %.0f bytes in the window)",
+               label, error_pct, ShapeTolerancePct, measured, flow.rate, in_window, moved);
+      if (error_pct > ShapeTolerancePct || error_pct < -ShapeTolerancePct) begin
+        env.error($sformatf("shaping %s moved %.4f bytes a cycle against %.4f, %.2f%% off", label,
+                            measured, flow.rate, error_pct), 1);
       end
-      excess = worst_bucket_excess(elems, rate[p], Burst, GrantToWireSlack);
-      $display("MEASURE shaping_p%0d_burst_excess_bytes=%.1f target=0", part_of[p], excess);
+      if (error_pct < 0.0) error_pct = -error_pct;
+      if (error_pct > worst_error) worst_error = error_pct;
+      excess = worst_bucket_excess(elems, flow.rate, ShapeBurst, GrantToWireSlack);
+      if (excess > worst_excess) worst_excess = excess;
       if (excess > 0.0) begin
-        env.error($sformatf("partition %0d exceeded burst + rate x interval by %.1f bytes",
-                            part_of[p], excess), 1);
+        env.error($sformatf("shaping %s exceeded burst + rate x interval by %.1f bytes", label,
+                            excess), 1);
       end
     end
-    for (int p = 0; p < Parts; p++) begin
-      env.part_rd_cap[0][part_of[p]] = -1;
-      env.part_wr_cap[0][part_of[p]] = -1;
+    $display("MEASURE shaping_worst_rate_error_pct=%.3f target=%.0f flows=%0d window=%0d",
+             worst_error, ShapeTolerancePct, flows.size(), window);
+    $display("MEASURE shaping_worst_burst_excess_bytes=%.1f target=0", worst_excess);
+    foreach (flows[i]) begin
+      env.part_rd_cap[flows[i].node][flows[i].part] = -1;
+      env.part_wr_cap[flows[i].node][flows[i].part] = -1;
     end
+  endtask
+
+  // Rates sum to the link rate in every run (75 charged bytes a cycle):
+  //   mixed     eight partitions of node 0 at different rates, to nodes 1 and 2
+  //   all       all 64 partitions of node 0, 0.78 to 1.56 bytes a cycle each
+  //   two_node  eight partitions each of nodes 0 and 1 sending to each other at half the rates of
+  //             mixed, so that each direction carries requests of one and responses of the other
+  task automatic test_shaping();
+    real rates[8] = '{3.75, 4.5, 5.25, 6.0, 8.0, 10.5, 15.0, 22.0};
+    string mode = "mixed";
+    int warmup = 10000;
+    int window = 40000;
+    shape_flow flows[$];
+    void'($value$plusargs("shape_mode=%s", mode));
+    void'($value$plusargs("shape_warmup=%d", warmup));
+    void'($value$plusargs("shape_window=%d", window));
+    case (mode)
+      "all": begin
+        for (int p = 0; p < MaxParts; p++) begin
+          flows.push_back(new_flow(0, p, 75.0 * real'(3 + p % 4) / 288.0, -1, 4, 2));
+        end
+      end
+      "two_node": begin
+        for (int node = 0; node < 2; node++) begin
+          for (int p = 0; p < 8; p++) flows.push_back(new_flow(node, p + 1, rates[p] / 2.0, 1 - node, 32, 16));
+        end
+      end
+      default: for (int p = 0; p < 8; p++) flows.push_back(new_flow(0, p + 1, rates[p], -1, 32, 16));
+    endcase
+    bring_up(0, 1);
+    bring_up(1, 2);
+    bring_up(0, 2);
+    shape_run(flows, warmup, window);
   endtask
 
   // -------------------------------------------------------------------------
@@ -184,6 +246,10 @@
     longint unsigned bytes_rsp = 0;
     int index = 0;
     bit stop = 0;
+    longint unsigned probe_from = 0;
+    longint unsigned probe_to = 0;
+    longint unsigned wire_time[3] = '{0, 0, 0};
+    real response_share;
     void'($value$plusargs("probes=%d", probes));
     sparse_strobes = 0;
     commit_bucket(0, 0, 1.0, 4096, 640, 1);
@@ -191,12 +257,14 @@
     fork
       begin
         wait_cycles(3000);
+        probe_from = env.cycle;
         for (int i = 0; i < probes; i++) begin
           tb_txn t = sized_txn(0, 1 + i % 2, KindRead, 256, 0, 200);
           probe.push_back(t);
           issue(t);
           wait_cycles(gap);
         end
+        probe_to = env.cycle;
         stop = 1;
       end
       while (!stop) begin
@@ -255,92 +323,344 @@
              worst, LoadedLatencyTarget, index ? total / index : 0, index);
     $display("MEASURE loaded_node0_elements=%0d replayed_frames=%0d", env.wire_req[0].size(),
              env.count_replayed[0]);
+    // the condition of the target: responses take about half of node 0's wire time
+    for (int k = 0; k < env.wire_frames[0].size(); k++) begin
+      tb_wire_frame f = env.wire_frames[0][k];
+      int stream = (f.bytes < MinFrameBytes) ? MinFrameBytes : f.bytes;
+      if (f.cycle < probe_from || f.cycle >= probe_to || int'(f.fclass) > 2) continue;
+      wire_time[int'(f.fclass)] += longint'(stream + FrameOverheadBytes);
+    end
+    response_share = real'(wire_time[1]) / real'(wire_time[0] + wire_time[1] + wire_time[2] + 1);
+    $display("MEASURE loaded_node0_response_share=%.3f link_busy=%.3f", response_share,
+             real'(wire_time[0] + wire_time[1] + wire_time[2]) / (LinkBytesPerCycle * real'(probe_to - probe_from)));
+    if (response_share < 0.45) begin
+      env.error($sformatf("loaded latency: responses took %.0f%% of node 0's wire time, not half",
+                          100.0 * response_share), 1);
+    end
     if (worst > LoadedLatencyTarget) begin
       env.error($sformatf("conforming partition waited %0d cycles to reach the wire", worst), 1);
     end
   endtask
 
   // -------------------------------------------------------------------------
+  // Idle latency
+  // -------------------------------------------------------------------------
+
+  localparam int ArToTxTarget = 10;
+  localparam int RxHeaderToArTarget = 8;
+  localparam int FcsToAwTarget = 4;
+
+  task automatic measure(string name, longint unsigned from, longint unsigned to, int target);
+    int cycles = int'(to - from);
+    $display("MEASURE %s=%0d target=%0d", name, cycles, target);
+    if (cycles > target) begin
+      env.error($sformatf("%s is %0d cycles, target %0d", name, cycles, target), 1);
+    end
+  endtask
+
+  function automatic longint unsigned first_req_frame(int node, longint unsigned after,
+                                                      bit rx_side, output int index);
+    index = -1;
+    if (rx_side) begin
+      for (int i = 0; i < env.log_rx_first[node].size(); i++) begin
+        if (env.log_rx_first[node][i] >= after && env.log_rx_class[node][i] == ClassReq) begin
+          index = i;
+          return env.log_rx_first[node][i];
+        end
+      end
+    end else begin
+      for (int i = 0; i < env.log_tx_start[node].size(); i++) begin
+        if (env.log_tx_start[node][i] >= after && env.log_tx_class[node][i] == ClassReq) begin
+          index = i;
+          return env.log_tx_start[node][i];
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic longint unsigned first_at_or_after(longint unsigned log[$],
+                                                        longint unsigned after);
+    foreach (log[i]) if (log[i] >= after) return log[i];
+    return 0;
+  endfunction
+
+  // one write alone from node 0 to node 1: its frame's last RX beat (good FCS) to AWVALID at
+  // HBM. The frame's beat count tells whether the header sat in an earlier beat or the last one.
+  task automatic write_fcs_to_aw(string name, tb_txn t, bit header_in_last, output int cycles);
+    longint unsigned after = env.cycle;
+    longint unsigned last_beat;
+    longint unsigned aw_cycle;
+    int index;
+    cycles = -1;
+    issue(t);
+    wait_idle();
+    void'(first_req_frame(1, after, 1, index));
+    if (index < 0) begin
+      env.error($sformatf("%s: write frame not found", name), 1);
+      return;
+    end
+    last_beat = env.log_rx_last[1][index];
+    if ((last_beat == env.log_rx_first[1][index]) != header_in_last) begin
+      env.error($sformatf("%s: frame of %0d beats does not put the header where intended", name,
+                          last_beat - env.log_rx_first[1][index] + 1), 1);
+    end
+    aw_cycle = first_at_or_after(env.log_hbm_aw[1], last_beat);
+    if (aw_cycle == 0) begin
+      env.error($sformatf("%s: write never reached HBM", name), 1);
+      return;
+    end
+    cycles = int'(aw_cycle - last_beat);
+    env.note($sformatf("%s: last RX beat at %0d, AWVALID at %0d", name, last_beat, aw_cycle));
+  endtask
+
+  // AR accepted to the first TX beat, RX read-header beat to ARVALID, and good FCS to AWVALID
+  // for a write whose header came in an earlier beat (224 bytes, three beats) and for one whose
+  // header is in the last beat (32 bytes, one beat); each case is the worst of four
+  task automatic test_latency();
+    int worst_early = 0;
+    int worst_last = 0;
+    int worst_ar_tx = 0;
+    int worst_rx_ar = 0;
+    bring_up(0, 1);
+    wait_cycles(SettleCycles);
+
+    for (int i = 0; i < 4; i++) begin
+      longint unsigned ar_cycle;
+      longint unsigned tx_cycle;
+      longint unsigned rx_cycle;
+      longint unsigned hbm_cycle;
+      int index;
+      int cycles;
+      issue(make_txn(0, KindRead, fab_addr(1, 'h400 + 'h40 * i), 1, 2, 6, 0, BurstIncr));
+      wait_idle();
+      ar_cycle = env.log_fab_ar[0][$];
+      tx_cycle = first_req_frame(0, ar_cycle, 0, index);
+      rx_cycle = first_req_frame(1, tx_cycle, 1, index);
+      hbm_cycle = first_at_or_after(env.log_hbm_ar[1], rx_cycle);
+      if (index < 0 || tx_cycle == 0 || hbm_cycle == 0) begin
+        env.error("latency: read frame not found", 1);
+      end else begin
+        env.note($sformatf("read: AR at %0d, first TX beat at %0d, RX header beat at %0d, ARVALID at %0d",
+                           ar_cycle, tx_cycle, rx_cycle, hbm_cycle));
+        if (int'(tx_cycle - ar_cycle) > worst_ar_tx) worst_ar_tx = int'(tx_cycle - ar_cycle);
+        if (int'(hbm_cycle - rx_cycle) > worst_rx_ar) worst_rx_ar = int'(hbm_cycle - rx_cycle);
+      end
+      wait_cycles(SettleCycles);
+
+      write_fcs_to_aw("early header", make_txn(0, KindWrite, fab_addr(1, 'h600 + 'h100 * i + 32), 1,
+                                               3, 7, 1, BurstIncr), 0, cycles);
+      if (cycles > worst_early) worst_early = cycles;
+      wait_cycles(SettleCycles);
+
+      write_fcs_to_aw("last header", make_txn(0, KindWrite, fab_addr(1, 'hA00 + 'h20 * i), 1, 4, 5,
+                                              0, BurstIncr), 1, cycles);
+      if (cycles > worst_last) worst_last = cycles;
+      wait_cycles(SettleCycles);
+    end
+
+    measure("ar_to_tx_cycles", 0, worst_ar_tx, ArToTxTarget);
+    measure("rx_hdr_to_hbm_ar_cycles", 0, worst_rx_ar, RxHeaderToArTarget);
+    measure("fcs_to_hbm_aw_early_header_cycles", 0, worst_early, FcsToAwTarget);
+    measure("fcs_to_hbm_aw_last_header_cycles", 0, worst_last, FcsToAwTarget);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Link counters
+  // -------------------------------------------------------------------------
+
+  function automatic string peer_counter_name(int index);
+    case (index)
+      0: return "rtx_expire";
+      1: return "nak_rx";
+      2: return "busy_rx";
+      3: return "replay";
+      4: return "nak_tx";
+      default: return "busy_tx";
+    endcase
+  endfunction
+
+  function automatic string node_counter_name(int index);
+    case (index)
+      0: return "disc_fcs";
+      1: return "disc_hdr_crc";
+      2: return "disc_elem_crc";
+      3: return "disc_trunc";
+      4: return "disc_seq_gap";
+      5: return "disc_dup";
+      6: return "disc_refused";
+      7: return "disc_session";
+      default: return "hbm_stray";
+    endcase
+  endfunction
+
+  task automatic clear_link_counters(int node);
+    apb_write(node, RegCntClear, 32'h1);
+  endtask
+
+  // one node's counters for one peer and its own discard counters, printed on one line; the
+  // per-peer counts are returned in register order, -1 where the register did not answer
+  task automatic read_link_counters(int node, int peer, string label, output int counts[6]);
+    logic [ApbDataW-1:0] data;
+    logic err;
+    string line = "";
+    apb_write(node, RegCntPeerSel, 32'(peer));
+    for (int k = 0; k < 15; k++) begin
+      string name = (k < 6) ? peer_counter_name(k) : node_counter_name(k - 6);
+      logic [ApbAddrW-1:0] addr = (k < 6) ? RegCntRtxExpire + ApbAddrW'(4 * k) :
+          RegCntDiscFcs + ApbAddrW'(4 * (k - 6));
+      apb_access(node, 1'b0, addr, '0, data, err);
+      if (err !== 1'b0) begin
+        env.error($sformatf("node%0d counter %s at %04h answered PSLVERR", node, name, addr));
+        line = {line, $sformatf(" %s=?", name)};
+        if (k < 6) counts[k] = -1;
+      end else begin
+        line = {line, $sformatf(" %s=%0d", name, data)};
+        if (k < 6) counts[k] = int'(data[15:0]);
+      end
+    end
+    $display("COUNTERS %s node%0d peer%0d%s", label, node, peer, line);
+  endtask
+
+  // -------------------------------------------------------------------------
   // Throughput
   // -------------------------------------------------------------------------
 
-  // wire-limited fabric rate of one kind and size: frames packed with as many elements of the
-  // larger direction as 46 slots hold, 75 bytes a cycle with 24 bytes of overhead per frame, and
-  // at most one request a cycle at the fabric
-  function automatic real line_rate(txn_kind_e kind, int bytes);
+  localparam real ThroughputFloor = 0.9;
+
+  // wire bytes of a full frame of one element size, shared among its elements
+  function automatic real frame_share(int element_slots);
+    int per_frame = (MaxFrameSlots - 1) / element_slots;
+    int stream = SlotBytes * (1 + per_frame * element_slots);
+    if (stream < MinFrameBytes) stream = MinFrameBytes;
+    return real'(stream + FrameOverheadBytes) / real'(per_frame);
+  endfunction
+
+  // bytes a cycle per node that the wire allows when two nodes send each other accesses of one
+  // kind and size: request and response frames share each direction
+  function automatic real wire_rate(txn_kind_e kind, int bytes);
     int touched = (bytes + SlotBytes - 1) / SlotBytes;
-    int slots = (kind == KindRead) ? 1 + touched : 2 + touched;
-    int per_frame = (MaxFrameSlots - 1) / slots;
-    real frame_bytes = real'(SlotBytes * (1 + per_frame * slots) + 24);
-    real rate = 75.0 * real'(per_frame * bytes) / frame_bytes;
-    if (rate > real'(bytes)) rate = real'(bytes);
-    return rate;
+    int request = (kind == KindRead) ? 1 : 2 + touched;
+    int response = (kind == KindRead) ? 1 + touched : 1;
+    return LinkBytesPerCycle * real'(bytes) / (frame_share(request) + frame_share(response));
   endfunction
 
-  // bytes a cycle between the completions of the 10th and 90th percentile requests
-  function automatic real steady_rate(tb_txn list[$], int bytes);
-    longint unsigned done[$];
-    int lo;
-    int hi;
-    foreach (list[i]) done.push_back(list[i].done_cycle);
-    done.sort();
-    lo = done.size() / 10;
-    hi = done.size() * 9 / 10;
-    if (hi <= lo || done[hi] == done[lo]) return 0.0;
-    return real'((hi - lo) * bytes) / real'(done[hi] - done[lo]);
+  // what the wire showed between two nodes in a window: frames one node sent by class, their mean
+  // stream bytes and replays, and the NAK and BUSY fields in the frames the peer sent back
+  function automatic string frame_mix(int node, int peer, longint unsigned from,
+                                      longint unsigned stop_at);
+    int count[3] = '{0, 0, 0};
+    longint unsigned bytes[3] = '{0, 0, 0};
+    int replays[2] = '{0, 0};
+    int next[2] = '{-1, -1};
+    int naks = 0;
+    int busys = 0;
+    for (int k = 0; k < env.wire_frames[node].size(); k++) begin
+      tb_wire_frame f = env.wire_frames[node][k];
+      int c = int'(f.fclass);
+      if (f.dst != peer || f.cycle < from || f.cycle >= stop_at || c > 2) continue;
+      count[c]++;
+      bytes[c] += longint'(f.bytes);
+      if (c == 2) continue;
+      if (next[c] >= 0 && serial_older(f.seq, next[c])) replays[c]++;
+      else next[c] = (f.seq + 1) & ((1 << TbSeqW) - 1);
+    end
+    for (int k = 0; k < env.wire_frames[peer].size(); k++) begin
+      tb_wire_frame f = env.wire_frames[peer][k];
+      if (f.dst != node || f.cycle < from || f.cycle >= stop_at) continue;
+      naks += int'(f.req_ack_kind == AckNak) + int'(f.rsp_ack_kind == AckNak);
+      busys += int'(f.req_ack_kind == AckBusy) + int'(f.rsp_ack_kind == AckBusy);
+    end
+    return $sformatf(
+        "req_frames=%0d mean_bytes=%0d replayed=%0d rsp_frames=%0d mean_bytes=%0d replayed=%0d ctrl_frames=%0d, peer frames with NAK=%0d BUSY=%0d",
+        count[0], count[0] ? bytes[0] / count[0] : 0, replays[0], count[1],
+        count[1] ? bytes[1] / count[1] : 0, replays[1], count[2], naks, busys);
   endfunction
 
-  // nodes 0 and 1 send each other reads, then writes, of 32, 64, 224 and 256 bytes, both ways at
-  // once, keeping 16 partitions at 4 reads or 4 writes each (64 open each way, within the
-  // target's 128 response units)
+  // nodes 0 and 1 send each other reads, then writes, of each size with every handshake ready.
+  // Sixteen partitions a node hold 16 reads or 8 writes each, which is every tag of the pool.
   task automatic test_throughput();
+    localparam int Parts = 16;
+    localparam int ReadsPerPart = 16;
+    localparam int WritesPerPart = 8;
     int sizes[4] = '{32, 64, 224, 256};
-    int count = 1200;
-    void'($value$plusargs("count=%d", count));
+    int warmup = 1500;
+    int window = 4000;
+    void'($value$plusargs("tput_warmup=%d", warmup));
+    void'($value$plusargs("tput_window=%d", window));
     sparse_strobes = 0;
-    for (int part = 0; part < 16; part++) begin
-      for (int node = 0; node < 2; node++) begin
-        env.part_rd_cap[node][part] = 4;
-        env.part_wr_cap[node][part] = 4;
+    for (int node = 0; node < 2; node++) begin
+      for (int part = 0; part < Parts; part++) begin
+        env.part_rd_cap[node][part] = ReadsPerPart;
+        env.part_wr_cap[node][part] = WritesPerPart;
       end
     end
+    bring_up(0, 1);
+
     for (int k = 0; k < 2; k++) begin
       txn_kind_e kind = k ? KindWrite : KindRead;
+      int cap = k ? WritesPerPart : ReadsPerPart;
       foreach (sizes[s]) begin
+        string name = $sformatf("%s_%0d", k ? "wr" : "rd", sizes[s]);
+        real expected = wire_rate(kind, sizes[s]);
+        tb_txn live[2][Parts][$];
         tb_txn sent[2][$];
-        tb_txn live[2][16][$];
-        int cap = 4;
-        int busy = env.count_busy_sent[0][1] + env.count_busy_sent[1][0];
-        int naks = env.count_nak_sent[0][1] + env.count_nak_sent[1][0];
-        int issued = 0;
-        longint unsigned start = env.cycle;
-        while (issued < 2 * count) begin
+        longint unsigned from;
+        longint unsigned stop_at;
+
+        for (int node = 0; node < 2; node++) begin
+          clear_link_counters(node);
+          env.wire_frames[node].delete();
+          env.wire_req[node].delete();
+        end
+        env.wire_log_on = 1;
+        from = env.cycle + longint'(warmup);
+        stop_at = from + longint'(window);
+
+        // every partition tops up to its cap each cycle
+        while (env.cycle < stop_at) begin
           for (int node = 0; node < 2; node++) begin
-            for (int part = 0; part < 16; part++) begin
-              if (sent[node].size() < count && count_live(live[node][part], !k) < cap) begin
+            for (int part = 0; part < Parts; part++) begin
+              if (count_live(live[node][part], !k) < cap) begin
                 tb_txn t = sized_txn(node, 1 - node, kind, sizes[s], part, part);
                 live[node][part].push_back(t);
                 sent[node].push_back(t);
                 issue(t);
-                issued++;
               end
             end
           end
           @(posedge clk);
         end
+        env.wire_log_on = 0;
         wait_idle();
+
         for (int node = 0; node < 2; node++) begin
-          $display("MEASURE throughput_%s_%0d_node%0d_bytes_per_cycle=%.1f line_rate=%.1f (%0d requests in %0d cycles)",
-                   k ? "wr" : "rd", sizes[s], node, steady_rate(sent[node], sizes[s]),
-                   line_rate(kind, sizes[s]), count, env.cycle - start);
+          longint unsigned moved = 0;
+          real rate;
+          int counts[6];
+          for (int i = 0; i < sent[node].size(); i++) begin
+            if (sent[node][i].done_cycle >= from && sent[node][i].done_cycle < stop_at) begin
+              moved += longint'(sizes[s]);
+            end
+          end
+          rate = real'(moved) / real'(window);
+          $display("MEASURE throughput_%s_node%0d_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f floor=%.2f",
+                   name, node, rate, expected, rate / expected, ThroughputFloor);
+          $display("FRAMES %s node%0d %s", name, node, frame_mix(node, 1 - node, from, stop_at));
+          read_link_counters(node, 1 - node, name, counts);
+          if (rate < ThroughputFloor * expected) begin
+            env.error($sformatf("%s node%0d moved %.2f bytes a cycle, below %.0f%% of %.2f", name,
+                                node, rate, 100.0 * ThroughputFloor, expected), 1);
+          end
+          if (counts[0] > 0) begin
+            env.error($sformatf("%s node%0d: %0d retransmit-timer expiries on a loss-free link", name,
+                                node, counts[0]), 1);
+          end
         end
-        $display("MEASURE throughput_%s_%0d_busy=%0d naks=%0d", k ? "wr" : "rd", sizes[s],
-                 env.count_busy_sent[0][1] + env.count_busy_sent[1][0] - busy,
-                 env.count_nak_sent[0][1] + env.count_nak_sent[1][0] - naks);
       end
     end
-    for (int part = 0; part < 16; part++) begin
-      for (int node = 0; node < 2; node++) begin
+    for (int node = 0; node < 2; node++) begin
+      for (int part = 0; part < Parts; part++) begin
         env.part_rd_cap[node][part] = -1;
         env.part_wr_cap[node][part] = -1;
       end
