@@ -208,8 +208,10 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - 1,000 random requests of every form among all nodes, 8 partitions, 5 IDs, on three seeds.
      - Everything above.
    * - latency
-     - Idle node pair, one read and then one write.
-     - Idle latency targets (below).
+     - Idle node pair, four rounds of a 64-byte read, a 224-byte write whose frame has three
+       beats (header in the first) and a 32-byte write whose frame is one beat (header in the
+       last).
+     - Idle latency targets (below), worst of the four rounds for each.
    * - link_drop, link_corrupt, link_truncate
      - 500 random reads and writes among all nodes with 3% of frames dropped, corrupted or
        truncated in the switch, both classes.
@@ -285,14 +287,22 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        Partition 11 of the same node, unshaped, sends 300 requests meanwhile.
      - Partition 11 is not held up (``MEASURE conforming_worst_latency_cycles``, at most 1,600).
    * - shaping
-     - Node 0 partitions 1 to 8 with buckets of 3.5, 4, 5.25, 6, 8, 10, 14 and 19 bytes a
-       cycle (69.75 in all) and a 4 KiB burst, each kept at 32 reads and 16 writes of random
-       form to nodes 1 and 2 (both tag pools between them), with every fabric handshake
-       ready. 10,000 cycles of warm-up, then a 40,000-cycle window.
+     - Node 0 partitions 1 to 8 with buckets of 3.75, 4.5, 5.25, 6, 8, 10.5, 15 and 22 bytes a
+       cycle (75 in all, the link rate) and a 4 KiB burst, each kept at 32 reads and 16 writes
+       of random form to nodes 1 and 2 (both tag pools between them), with every fabric
+       handshake ready. 10,000 cycles of warm-up, then a 40,000-cycle window.
      - Shaping accuracy and the burst bound (below). Each partition's mean wait from
        acceptance to the wire and from the wire to its response are printed too, to tell a
        partition held by its bucket from one held by its tags.
-   * - shaping_long
+   * - shaping_all
+     - All 64 partitions of node 0 at 0.78, 1.04, 1.30 and 1.56 bytes a cycle in turn (75 in
+       all), each kept at 4 reads and 2 writes to nodes 1 and 2.
+     - Accuracy and the burst bound with every bucket and DRR queue in use.
+   * - shaping_two_node
+     - Partitions 1 to 8 of node 0 send to node 1 and partitions 1 to 8 of node 1 send to
+       node 0, each node at half the rates of shaping (75 for both nodes together).
+     - Accuracy while each direction carries one node's requests and the other's responses.
+   * - shaping_long, shaping_all_long, shaping_two_node_long
      - The same with 20,000 cycles of warm-up and the full 200,000-cycle window
        (``dv/tests/long.list``, outside CI).
      - Shaping accuracy as the requirement states it.
@@ -302,12 +312,24 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        sends responses all the time. Partition 0 of node 0 has a 1 byte a cycle bucket and
        sends one 256-byte read (600 bytes of charge) every 1,000 cycles, 40 in all.
      - ``MEASURE loaded_conforming_worst_cycles``: AR handshake of each partition 0 read to
-       its element on node 0's wire, at most 1,600. Every partition sends.
+       its element on node 0's wire, at most 1,600. Every partition sends. Response frames must
+       take at least 45% of node 0's link while the probes run
+       (``loaded_node0_response_share``), or the load did not meet the target's condition.
    * - throughput
-     - Nodes 0 and 1 send each other 1,200 reads, then 1,200 writes, of 32, 64, 224 and 256
-       bytes, both ways at once, from 16 partitions held at 16 reads or 8 writes each, with
-       every fabric and HBM handshake ready.
-     - Bytes a cycle at each fabric port (below), no target.
+     - Nodes 0 and 1 send each other reads, then writes, of 32, 64, 224 and 256 bytes, both
+       ways at once, from 16 partitions held at 16 reads or 8 writes each (every tag of both
+       pools), with every fabric and HBM handshake ready and no loss in the switch. Each size
+       has 1,500 cycles of warm-up and a 4,000-cycle window.
+     - At least 90% of the rate the wire allows (below) at each node for every size, and no
+       retransmit-timer expiry. The link counters and the frames on the wire are printed for
+       each size.
+   * - rx_line_rate, rx_line_rate_256
+     - Nodes 1 and 2 read 32 (or 256) bytes from node 0 and node 0 reads as much from both, 16
+       partitions at 16 reads each on every node, every handshake ready, no loss in the switch,
+       6,000 cycles of load. Node 0's rx gets request and response frames from two sources
+       back to back.
+     - rx never drops a frame for its own space: no frame carries a NAK, no response frame is
+       replayed, no retransmit timer expires, and request frames are replayed only after BUSY.
    * - e2e_late_read
      - Node 0 has a 2,000-cycle deadline. One read is answered by node 1's HBM after 8,000
        cycles. While the late response comes back, and after it, node 0 sends 600 more
@@ -370,10 +392,12 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Frames starting within two cycles of each other at node 1 (counted), and no NAK or
        replay of a request frame from either source.
    * - ack_sent_cycle
-     - 30% of node 0's request frames to node 1 are delivered again 16 to 56 cycles later, while
-       both nodes send requests.
-     - Every copy is followed by a frame from node 1 to node 0 with an acknowledgement within
-       16 cycles of its last beat.
+     - Node 1 takes frames from nodes 0 and 2 and sends to both, and 10% of node 0's request
+       frames to node 1 are delivered again up to 56 cycles later. A second phase drops 1.5%
+       of all frames, so streams replay while acknowledgements fall due.
+     - Every frame taken, or received again, is answered in a frame to its source that starts
+       after its last beat and no later than the first frame the receiver starts more than
+       16 cycles after that beat. Gap frames are left out, since a gap is NAKed once only.
    * - seq_wrap_lost_ack
      - link_faults built with 3-bit sequence numbers (``+define+HSK_TB_SEQW=3``), half of all
        control frames and 1% of all frames dropped.
@@ -404,8 +428,12 @@ value above its target fails the test.
      - the receive beat carrying the read header at node 1
      - ARVALID at node 1's HBM port
      - 8
-   * - fcs_to_hbm_aw_cycles
-     - the last beat (good FCS) of the write's frame at node 1
+   * - fcs_to_hbm_aw_early_header_cycles
+     - the last beat (good FCS) of a frame whose write header came in an earlier beat
+     - AWVALID at node 1's HBM port
+     - 4
+   * - fcs_to_hbm_aw_last_header_cycles
+     - the last beat (good FCS) of a frame whose write header is in that beat
      - AWVALID at node 1's HBM port
      - 4
 
@@ -420,41 +448,24 @@ is sending, so an element leaves at most one frame time after its grant. The bur
 
 A partition's bytes moved are the sum of the charges of its elements, where a charge is 32
 bytes per wire slot of the request element and of its expected response element plus two
-allowances of 140 bytes. The accuracy check compares the bytes moved in the window with rate x
-window, and fails beyond 1%. The bound is checked on every interval between two elements of a
-partition, from the bucket commit on: the charge of the elements i to j must not exceed
-burst + rate x (t\ :sub:`j` - t\ :sub:`i` + 32). The tests print the worst excess (negative when
-the bound holds with room). The bucket starts full, so the first interval includes the burst.
+allowances of 140 bytes. The accuracy check takes the charges of the elements in the window after
+the first one, divides them by the cycles from the first element to the last, and fails beyond
+1% of the rate. Measuring between elements keeps the bucket level at either end of the window out
+of the figure, so the short window resolves the rate of the slowest partition to well under 1%.
+A partition whose elements span less than half the window is measured over the whole window.
+The bound is checked on every interval between two elements of a partition, from the bucket
+commit on: the charge of the elements i to j must not exceed burst + rate x (t\ :sub:`j` -
+t\ :sub:`i` + 32). The tests print the worst excess (negative when the bound holds with room).
+The bucket starts full, so the first interval includes the burst.
 
-The short shaping test in ``tests.list`` runs a 40,000-cycle window, in which 1% of the slowest
-partition's 140,000 bytes is still larger than two of its largest requests. ``shaping_long`` in
-``dv/tests/long.list`` runs the 200,000 cycles of the requirement and is left out of CI for its
-run time.
+The shaping tests in ``tests.list`` run a 40,000-cycle window. Their long versions in
+``dv/tests/long.list`` run the 200,000 cycles of the requirement and are left out of CI for
+their run time.
 
-Throughput is the data of the requests completed between the 10th and 90th percentile
-completion, per cycle, at each fabric port. With no target in the specification, the test prints
-the rate that the link allows beside each figure: frames packed with as many elements of the
-larger direction as 46 slots hold, 75 bytes a cycle with 24 bytes of FCS, preamble and gap per
-frame, and at most one request a cycle at the fabric.
-
-.. list-table:: Line-rate expectation, bytes a cycle at the fabric
-   :header-rows: 1
-
-   * - Size
-     - Reads (response slots, per frame)
-     - Writes (request slots, per frame)
-   * - 32
-     - 32.0 (2, 23; one read a cycle)
-     - 24.1 (3, 15)
-   * - 64
-     - 48.1 (3, 15)
-     - 36.1 (4, 11)
-   * - 224
-     - 62.9 (8, 5)
-     - 56.1 (9, 5)
-   * - 256
-     - 64.2 (9, 5)
-     - 57.5 (10, 4)
+Throughput is the data of the requests completed in the window, per cycle, at each fabric port.
+The test computes the rate that the wire allows from the frame format, as the Throughput section
+of the interface specification does, and fails below 90% of it. Retransmit-timer expiries are
+read from the link counters, which must stay at zero on a loss-free switch.
 
 Running
 -------

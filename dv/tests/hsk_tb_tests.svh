@@ -575,6 +575,7 @@
       "shaping": test_shaping();
       "loaded_latency": test_loaded_latency();
       "throughput": test_throughput();
+      "rx_line_rate": test_rx_line_rate();
       "e2e_late_read": test_e2e_late_read();
       "e2e_write_wlast": test_e2e_write_wlast();
       "peer_reset_old_responses": test_peer_reset_old_responses();

@@ -287,8 +287,10 @@
     return diff != 0 && diff < (1 << (TbSeqW - 1));
   endfunction
 
-  // sequenced frames a node started in a cycle range that go back in their stream
-  function automatic int count_replays(int node, longint unsigned from, longint unsigned to);
+  // sequenced frames of one class (-1: both) that a node started in a cycle range and that go
+  // back in their stream
+  function automatic int count_replays(int node, longint unsigned from, longint unsigned to,
+                                       int only_class = -1);
     int next[NumNodes][2];
     int replays = 0;
     for (int n = 0; n < NumNodes; n++) next[n] = '{-1, -1};
@@ -297,7 +299,7 @@
       int c = int'(f.fclass);
       if (c > 1) continue;
       if (next[f.dst][c] >= 0 && serial_older(f.seq, next[f.dst][c])) begin
-        if (f.cycle >= from && f.cycle < to) replays++;
+        if (f.cycle >= from && f.cycle < to && (only_class < 0 || only_class == c)) replays++;
       end else begin
         next[f.dst][c] = (f.seq + 1) & ((1 << TbSeqW) - 1);
       end

@@ -164,11 +164,13 @@
         last = e.cycle;
         in_window++;
       end
-      if (in_window < 2 || last == first) begin
+      if (in_window < 2) begin
         env.error($sformatf("shaping %s: %0d elements on the wire in the window", label, in_window), 1);
         continue;
       end
-      measured = between / real'(last - first);
+      // a partition that stalled for half the window or more is measured over all of it
+      measured = (last - first < longint'(window / 2)) ? moved / real'(window) :
+          between / real'(last - first);
       error_pct = 100.0 * (measured - flow.rate) / flow.rate;
       $display("MEASURE shaping_%s_rate_error_pct=%.3f target=%.0f (%.4f of %.4f bytes a cycle, %0d elements, %.0f bytes in the window)",
                label, error_pct, ShapeTolerancePct, measured, flow.rate, in_window, moved);
@@ -330,11 +332,11 @@
       if (f.cycle < probe_from || f.cycle >= probe_to || int'(f.fclass) > 2) continue;
       wire_time[int'(f.fclass)] += longint'(stream + FrameOverheadBytes);
     end
-    response_share = real'(wire_time[1]) / real'(wire_time[0] + wire_time[1] + wire_time[2] + 1);
+    response_share = real'(wire_time[1]) / (LinkBytesPerCycle * real'(probe_to - probe_from));
     $display("MEASURE loaded_node0_response_share=%.3f link_busy=%.3f", response_share,
              real'(wire_time[0] + wire_time[1] + wire_time[2]) / (LinkBytesPerCycle * real'(probe_to - probe_from)));
     if (response_share < 0.45) begin
-      env.error($sformatf("loaded latency: responses took %.0f%% of node 0's wire time, not half",
+      env.error($sformatf("loaded latency: responses took %.0f%% of node 0's link, not half",
                           100.0 * response_share), 1);
     end
     if (worst > LoadedLatencyTarget) begin
@@ -664,5 +666,89 @@
         env.part_rd_cap[node][part] = -1;
         env.part_wr_cap[node][part] = -1;
       end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Causes of lost rate
+  // -------------------------------------------------------------------------
+
+  // Nodes 1 and 2 send node 0 reads as fast as their fabric ports take them while node 0 reads
+  // from both, so node 0's rx gets request and response frames from two sources back to back:
+  // frames of many small elements with 32-byte reads, long response frames with 256-byte reads.
+  // rx must never drop a frame for its own space. On a loss-free switch that means no frame is
+  // NAKed, no response frame is replayed and no retransmit timer expires. Request frames may only
+  // be refused with BUSY.
+  task automatic test_rx_line_rate();
+    localparam int Parts = 16;
+    int cycles = 6000;
+    int bytes = 32;
+    tb_txn live[NumNodes][Parts][$];
+    longint unsigned from;
+    int naks = 0;
+    int busys = 0;
+    int replays[2] = '{0, 0};
+    int expiries = 0;
+    string first_nak = "";
+    void'($value$plusargs("load_cycles=%d", cycles));
+    void'($value$plusargs("load_bytes=%d", bytes));
+    sparse_strobes = 0;
+    bring_up(0, 1);
+    bring_up(0, 2);
+    for (int n = 0; n < NumNodes; n++) begin
+      clear_link_counters(n);
+      env.wire_frames[n].delete();
+      for (int part = 0; part < Parts; part++) env.part_rd_cap[n][part] = 16;
+    end
+    env.wire_log_on = 1;
+    from = env.cycle;
+    while (env.cycle < from + longint'(cycles)) begin
+      for (int n = 0; n < NumNodes; n++) begin
+        for (int part = 0; part < Parts; part++) begin
+          if (count_live(live[n][part], 1) < 16) begin
+            tb_txn t = sized_txn(n, (n == 0) ? 1 + part % 2 : 0, KindRead, bytes, part, part);
+            live[n][part].push_back(t);
+            issue(t);
+          end
+        end
+      end
+      @(posedge clk);
+    end
+    wait_idle();
+    env.wire_log_on = 0;
+
+    for (int n = 0; n < NumNodes; n++) begin
+      for (int k = 0; k < env.wire_frames[n].size(); k++) begin
+        tb_wire_frame f = env.wire_frames[n][k];
+        if (f.req_ack_kind == AckNak || f.rsp_ack_kind == AckNak) begin
+          if (naks == 0) begin
+            first_nak = $sformatf("node%0d to node%0d at %0d (req %s %0d, rsp %s %0d)", n, f.dst,
+                                  f.cycle, f.req_ack_kind.name(), f.req_ack_seq,
+                                  f.rsp_ack_kind.name(), f.rsp_ack_seq);
+          end
+          naks++;
+        end
+        busys += int'(f.req_ack_kind == AckBusy);
+      end
+      replays[0] += count_replays(n, from, env.cycle, 0);
+      replays[1] += count_replays(n, from, env.cycle, 1);
+    end
+    for (int n = 1; n < NumNodes; n++) begin
+      int counts[6];
+      read_link_counters(0, n, $sformatf("rx_line_rate_%0d", bytes), counts);
+      if (counts[0] > 0) expiries += counts[0];
+      read_link_counters(n, 0, $sformatf("rx_line_rate_%0d", bytes), counts);
+      if (counts[0] > 0) expiries += counts[0];
+    end
+    $display("MEASURE rx_line_rate_frames_with_nak=%0d response_replays=%0d request_replays=%0d busy=%0d rtx_expiries=%0d",
+             naks, replays[1], replays[0], busys, expiries);
+    if (naks != 0) env.error($sformatf("%0d frames carried a NAK on a loss-free switch, first %s", naks, first_nak), 1);
+    if (replays[1] != 0) env.error($sformatf("%0d response frames replayed on a loss-free switch", replays[1]), 1);
+    if (replays[0] != 0 && busys == 0) begin
+      env.error($sformatf("%0d request frames replayed with no BUSY on a loss-free switch", replays[0]), 1);
+    end
+    if (expiries != 0) env.error($sformatf("%0d retransmit-timer expiries on a loss-free switch", expiries), 1);
+    for (int n = 0; n < NumNodes; n++) begin
+      for (int part = 0; part < Parts; part++) env.part_rd_cap[n][part] = -1;
     end
   endtask
