@@ -461,10 +461,10 @@ Each direction then carries one node's request frames and the other node's respo
 We count a backlogged link, on which every frame holds as many elements of its class as its 46
 element slots take. An element never spans two frames and a frame never mixes classes. With two
 nodes every frame goes to the one peer, so acknowledgements ride in slot 0 and no control frame is
-needed. Each request then costs, in each direction, the wire bytes of a full request frame divided
-by the requests it holds, plus the same share of a full response frame. The link allows 75 bytes a
-cycle divided by that cost in requests a cycle, and the figure is that rate times the access size,
-counted at each node's fabric port.
+needed. Because both nodes send at the same rate, each direction carries, per access, a share of a
+full request frame (its wire bytes divided by the requests it holds) and a share of a full response
+frame. The rate in accesses a cycle is 75 bytes divided by that cost, and the figure is that rate
+times the access size, counted at each node's fabric port.
 
 For example, with 32-byte reads a request frame holds 46 read requests in 1,528 wire bytes (33.2
 bytes each) and a response frame holds 23 two-slot responses in 1,528 bytes (66.4 bytes each). A
