@@ -586,21 +586,41 @@ units were still being fixed. Tests not in the table below have not been run yet
        late write ended with SLVERR 2,060 cycles after its grant (2,068 after WLAST).
    * - shaping
      - fails
-     - Run with caps of 16 reads and 8 writes. Rate errors of +0.24, +0.02, -1.86, -4.45,
-       -19.8, -41.3, -56.6 and -65.0% for the rates 3.5 to 19 bytes a cycle: the eight
-       partitions together moved 43.4 of 69.75 bytes a cycle, and those above about 6 bytes a
-       cycle all moved about 6. The burst bound held for every partition (worst excess -108 to
-       -1,158 bytes).
+     - Every partition moved 0.80 to 1.12 bytes a cycle against rates of 3.75 to 22 (errors of
+       -77 to -95%). The burst bound held (worst excess -124 bytes).
+   * - shaping_all, shaping_two_node
+     - fail
+     - All 64 partitions moved 1.5 to 11% of their rates. With two nodes each partition moved
+       0.5 to 1.0 bytes a cycle against 1.9 to 11 (errors of -55 to -93%). The burst bound held
+       in both.
    * - throughput
-     - fails to reach line rate
-     - With 256 reads open each way, 32-byte reads ran at 0.4 and 64-byte reads at 2.0 bytes
-       a cycle. With 64 open each way, 32-byte reads ran at 0.7 and 1.0 bytes a cycle against
-       32, with 23 BUSY refusals.
+     - fails
+     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.26 and 0.27
+       against 24.1, 64-byte reads 1.6 and 2.7 against 36.1, 224-byte reads 4.7 and 3.6
+       against 55.9, 256-byte reads 3.5 and 6.3 against 57.8, 32-byte writes 3.5 and 3.3
+       against 18.0, 64-byte writes 2.1 and 7.3 against 28.9, 224-byte writes 42.3 and 42.2
+       against 50.5 (84%), 256-byte writes 45.1 and 45.0 against 52.3 (86%). For reads and
+       small writes most frames on the wire are go-back-N replays after frames that rx dropped
+       for its own space. Large writes run without replays, but a request frame holds only 1.4
+       to 1.6 writes. The link counters answered PSLVERR on this tree.
+   * - rx_line_rate, rx_line_rate_256
+     - fail
+     - 23 and 56 frames carried a NAK, and 1,250 and 2,517 response frames were replayed, on a
+       loss-free switch.
    * - loaded_latency
      - fails
-     - The 40 reads of the conforming partition reached the wire 1,097 cycles after their AR
-       on average and 2,314 at worst, against 1,600. Node 0 sent 1,341 request elements in
-       61,000 cycles, none replayed.
+     - The 40 reads of the conforming partition reached the wire 890 cycles after their AR on
+       average and 2,314 at worst, against 1,600. Response frames took 41% of node 0's link
+       and the link was 49% busy, so the load did not reach the target's condition either.
+   * - latency
+     - fails
+     - AR to the first TX beat 9 cycles and RX header beat to ARVALID 7. Good FCS to AWVALID
+       takes 6 cycles for a write whose header came in an earlier beat and 8 for one whose
+       header is in the last beat, against 4.
+   * - ack_sent_cycle
+     - fails
+     - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
+       first frame due to carry the acknowledgement, up to 32 cycles after their last beat.
    * - e2e_late_read
      - fails
      - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
@@ -621,10 +641,13 @@ Known issues found by these tests:
    every later write of their source.
 #. Reads of a request frame are not seen at HBM before the frame ends.
 #. Tag caps written through ``TAG_CAP_COMMIT`` do not stop a partition at its cap.
-#. Shaping misses its accuracy target: partitions with rates above about 6 bytes a cycle get
-   about 6, although the rates sum to less than the link.
-#. Small reads run far below line rate (under 1 byte a cycle for 32-byte reads).
+#. Shaping misses its accuracy target: shaped partitions get about 1 byte a cycle each, because
+   the link does not carry the load.
+#. rx drops frames for its own space on a loss-free link, without NAK for response frames, so
+   reads and small writes run at 1 to 25% of the rate the wire allows.
 #. Under load a conforming partition waits up to 2,314 cycles for the wire, against 1,600.
+#. An acknowledgement can miss the first frame that starts more than 16 cycles after the frame
+   it answers.
 #. A read that is being returned when its deadline passes can end with SLVERR beats after
    OKAY beats, and a read that HBM answers late makes other requests of its source time out.
 
