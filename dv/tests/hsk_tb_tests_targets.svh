@@ -325,7 +325,7 @@
              worst, LoadedLatencyTarget, index ? total / index : 0, index);
     $display("MEASURE loaded_node0_elements=%0d replayed_frames=%0d", env.wire_req[0].size(),
              env.count_replayed[0]);
-    // the condition of the target: responses take about half of node 0's wire time
+    // the condition of the target: responses take about half of node 0's link
     for (int k = 0; k < env.wire_frames[0].size(); k++) begin
       tb_wire_frame f = env.wire_frames[0][k];
       int stream = (f.bytes < MinFrameBytes) ? MinFrameBytes : f.bytes;
