@@ -208,8 +208,10 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - 1,000 random requests of every form among all nodes, 8 partitions, 5 IDs, on three seeds.
      - Everything above.
    * - latency
-     - Idle node pair, one read and then one write.
-     - Idle latency targets (below).
+     - Idle node pair, four rounds of a 64-byte read, a 224-byte write whose frame has three
+       beats (header in the first) and a 32-byte write whose frame is one beat (header in the
+       last).
+     - Idle latency targets (below), worst of the four rounds for each.
    * - link_drop, link_corrupt, link_truncate
      - 500 random reads and writes among all nodes with 3% of frames dropped, corrupted or
        truncated in the switch, both classes.
@@ -285,14 +287,22 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        Partition 11 of the same node, unshaped, sends 300 requests meanwhile.
      - Partition 11 is not held up (``MEASURE conforming_worst_latency_cycles``, at most 1,600).
    * - shaping
-     - Node 0 partitions 1 to 8 with buckets of 3.5, 4, 5.25, 6, 8, 10, 14 and 19 bytes a
-       cycle (69.75 in all) and a 4 KiB burst, each kept at 32 reads and 16 writes of random
-       form to nodes 1 and 2 (both tag pools between them), with every fabric handshake
-       ready. 10,000 cycles of warm-up, then a 40,000-cycle window.
+     - Node 0 partitions 1 to 8 with buckets of 3.75, 4.5, 5.25, 6, 8, 10.5, 15 and 22 bytes a
+       cycle (75 in all, the link rate) and a 4 KiB burst, each kept at 32 reads and 16 writes
+       of random form to nodes 1 and 2 (both tag pools between them), with every fabric
+       handshake ready. 10,000 cycles of warm-up, then a 40,000-cycle window.
      - Shaping accuracy and the burst bound (below). Each partition's mean wait from
        acceptance to the wire and from the wire to its response are printed too, to tell a
        partition held by its bucket from one held by its tags.
-   * - shaping_long
+   * - shaping_all
+     - All 64 partitions of node 0 at 0.78, 1.04, 1.30 and 1.56 bytes a cycle in turn (75 in
+       all), each kept at 4 reads and 2 writes to nodes 1 and 2.
+     - Accuracy and the burst bound with every bucket and DRR queue in use.
+   * - shaping_two_node
+     - Partitions 1 to 8 of node 0 send to node 1 and partitions 1 to 8 of node 1 send to
+       node 0, each node at half the rates of shaping (75 for both nodes together).
+     - Accuracy while each direction carries one node's requests and the other's responses.
+   * - shaping_long, shaping_all_long, shaping_two_node_long
      - The same with 20,000 cycles of warm-up and the full 200,000-cycle window
        (``dv/tests/long.list``, outside CI).
      - Shaping accuracy as the requirement states it.
@@ -302,12 +312,24 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        sends responses all the time. Partition 0 of node 0 has a 1 byte a cycle bucket and
        sends one 256-byte read (600 bytes of charge) every 1,000 cycles, 40 in all.
      - ``MEASURE loaded_conforming_worst_cycles``: AR handshake of each partition 0 read to
-       its element on node 0's wire, at most 1,600. Every partition sends.
+       its element on node 0's wire, at most 1,600. Every partition sends. Response frames must
+       take at least 45% of node 0's link while the probes run
+       (``loaded_node0_response_share``), or the load did not meet the target's condition.
    * - throughput
-     - Nodes 0 and 1 send each other 1,200 reads, then 1,200 writes, of 32, 64, 224 and 256
-       bytes, both ways at once, from 16 partitions held at 16 reads or 8 writes each, with
-       every fabric and HBM handshake ready.
-     - Bytes a cycle at each fabric port (below), no target.
+     - Nodes 0 and 1 send each other reads, then writes, of 32, 64, 224 and 256 bytes, both
+       ways at once, from 16 partitions held at 16 reads or 8 writes each (every tag of both
+       pools), with every fabric and HBM handshake ready and no loss in the switch. Each size
+       has 1,500 cycles of warm-up and a 4,000-cycle window.
+     - At least 90% of the rate the wire allows (below) at each node for every size, and no
+       retransmit-timer expiry. The link counters and the frames on the wire are printed for
+       each size.
+   * - rx_line_rate, rx_line_rate_256
+     - Nodes 1 and 2 read 32 (or 256) bytes from node 0 and node 0 reads as much from both, 16
+       partitions at 16 reads each on every node, every handshake ready, no loss in the switch,
+       6,000 cycles of load. Node 0's rx gets request and response frames from two sources
+       back to back.
+     - rx never drops a frame for its own space: no frame carries a NAK, no response frame is
+       replayed, no retransmit timer expires, and request frames are replayed only after BUSY.
    * - e2e_late_read
      - Node 0 has a 2,000-cycle deadline. One read is answered by node 1's HBM after 8,000
        cycles. While the late response comes back, and after it, node 0 sends 600 more
@@ -370,10 +392,12 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Frames starting within two cycles of each other at node 1 (counted), and no NAK or
        replay of a request frame from either source.
    * - ack_sent_cycle
-     - 30% of node 0's request frames to node 1 are delivered again 16 to 56 cycles later, while
-       both nodes send requests.
-     - Every copy is followed by a frame from node 1 to node 0 with an acknowledgement within
-       16 cycles of its last beat.
+     - Node 1 takes frames from nodes 0 and 2 and sends to both, and 10% of node 0's request
+       frames to node 1 are delivered again up to 56 cycles later. A second phase drops 1.5%
+       of all frames, so streams replay while acknowledgements fall due.
+     - Every frame taken, or received again, is answered in a frame to its source that starts
+       after its last beat and no later than the first frame the receiver starts more than
+       16 cycles after that beat. Gap frames are left out, since a gap is NAKed once only.
    * - seq_wrap_lost_ack
      - link_faults built with 3-bit sequence numbers (``+define+HSK_TB_SEQW=3``), half of all
        control frames and 1% of all frames dropped.
@@ -404,8 +428,12 @@ value above its target fails the test.
      - the receive beat carrying the read header at node 1
      - ARVALID at node 1's HBM port
      - 8
-   * - fcs_to_hbm_aw_cycles
-     - the last beat (good FCS) of the write's frame at node 1
+   * - fcs_to_hbm_aw_early_header_cycles
+     - the last beat (good FCS) of a frame whose write header came in an earlier beat
+     - AWVALID at node 1's HBM port
+     - 4
+   * - fcs_to_hbm_aw_last_header_cycles
+     - the last beat (good FCS) of a frame whose write header is in that beat
      - AWVALID at node 1's HBM port
      - 4
 
@@ -420,41 +448,24 @@ is sending, so an element leaves at most one frame time after its grant. The bur
 
 A partition's bytes moved are the sum of the charges of its elements, where a charge is 32
 bytes per wire slot of the request element and of its expected response element plus two
-allowances of 140 bytes. The accuracy check compares the bytes moved in the window with rate x
-window, and fails beyond 1%. The bound is checked on every interval between two elements of a
-partition, from the bucket commit on: the charge of the elements i to j must not exceed
-burst + rate x (t\ :sub:`j` - t\ :sub:`i` + 32). The tests print the worst excess (negative when
-the bound holds with room). The bucket starts full, so the first interval includes the burst.
+allowances of 140 bytes. The accuracy check takes the charges of the elements in the window after
+the first one, divides them by the cycles from the first element to the last, and fails beyond
+1% of the rate. Measuring between elements keeps the bucket level at either end of the window out
+of the figure, so the short window resolves the rate of the slowest partition to well under 1%.
+A partition whose elements span less than half the window is measured over the whole window.
+The bound is checked on every interval between two elements of a partition, from the bucket
+commit on: the charge of the elements i to j must not exceed burst + rate x (t\ :sub:`j` -
+t\ :sub:`i` + 32). The tests print the worst excess (negative when the bound holds with room).
+The bucket starts full, so the first interval includes the burst.
 
-The short shaping test in ``tests.list`` runs a 40,000-cycle window, in which 1% of the slowest
-partition's 140,000 bytes is still larger than two of its largest requests. ``shaping_long`` in
-``dv/tests/long.list`` runs the 200,000 cycles of the requirement and is left out of CI for its
-run time.
+The shaping tests in ``tests.list`` run a 40,000-cycle window. Their long versions in
+``dv/tests/long.list`` run the 200,000 cycles of the requirement and are left out of CI for
+their run time.
 
-Throughput is the data of the requests completed between the 10th and 90th percentile
-completion, per cycle, at each fabric port. With no target in the specification, the test prints
-the rate that the link allows beside each figure: frames packed with as many elements of the
-larger direction as 46 slots hold, 75 bytes a cycle with 24 bytes of FCS, preamble and gap per
-frame, and at most one request a cycle at the fabric.
-
-.. list-table:: Line-rate expectation, bytes a cycle at the fabric
-   :header-rows: 1
-
-   * - Size
-     - Reads (response slots, per frame)
-     - Writes (request slots, per frame)
-   * - 32
-     - 32.0 (2, 23; one read a cycle)
-     - 24.1 (3, 15)
-   * - 64
-     - 48.1 (3, 15)
-     - 36.1 (4, 11)
-   * - 224
-     - 62.9 (8, 5)
-     - 56.1 (9, 5)
-   * - 256
-     - 64.2 (9, 5)
-     - 57.5 (10, 4)
+Throughput is the data of the requests completed in the window, per cycle, at each fabric port.
+The test computes the rate that the wire allows from the frame format, as the Throughput section
+of the interface specification does, and fails below 90% of it. Retransmit-timer expiries are
+read from the link counters, which must stay at zero on a loss-free switch.
 
 Running
 -------
@@ -575,21 +586,41 @@ units were still being fixed. Tests not in the table below have not been run yet
        late write ended with SLVERR 2,060 cycles after its grant (2,068 after WLAST).
    * - shaping
      - fails
-     - Run with caps of 16 reads and 8 writes. Rate errors of +0.24, +0.02, -1.86, -4.45,
-       -19.8, -41.3, -56.6 and -65.0% for the rates 3.5 to 19 bytes a cycle: the eight
-       partitions together moved 43.4 of 69.75 bytes a cycle, and those above about 6 bytes a
-       cycle all moved about 6. The burst bound held for every partition (worst excess -108 to
-       -1,158 bytes).
+     - Every partition moved 0.80 to 1.12 bytes a cycle against rates of 3.75 to 22 (errors of
+       -77 to -95%). The burst bound held (worst excess -124 bytes).
+   * - shaping_all, shaping_two_node
+     - fail
+     - All 64 partitions moved 1.5 to 11% of their rates. With two nodes each partition moved
+       0.5 to 1.0 bytes a cycle against 1.9 to 11 (errors of -55 to -93%). The burst bound held
+       in both.
    * - throughput
-     - fails to reach line rate
-     - With 256 reads open each way, 32-byte reads ran at 0.4 and 64-byte reads at 2.0 bytes
-       a cycle. With 64 open each way, 32-byte reads ran at 0.7 and 1.0 bytes a cycle against
-       32, with 23 BUSY refusals.
+     - fails
+     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.26 and 0.27
+       against 24.1, 64-byte reads 1.6 and 2.7 against 36.1, 224-byte reads 4.7 and 3.6
+       against 55.9, 256-byte reads 3.5 and 6.3 against 57.8, 32-byte writes 3.5 and 3.3
+       against 18.0, 64-byte writes 2.1 and 7.3 against 28.9, 224-byte writes 42.3 and 42.2
+       against 50.5 (84%), 256-byte writes 45.1 and 45.0 against 52.3 (86%). For reads and
+       small writes most frames on the wire are go-back-N replays after frames that rx dropped
+       for its own space. Large writes run without replays, but a request frame holds only 1.4
+       to 1.6 writes. The link counters answered PSLVERR on this tree.
+   * - rx_line_rate, rx_line_rate_256
+     - fail
+     - 23 and 56 frames carried a NAK, and 1,250 and 2,517 response frames were replayed, on a
+       loss-free switch.
    * - loaded_latency
      - fails
-     - The 40 reads of the conforming partition reached the wire 1,097 cycles after their AR
-       on average and 2,314 at worst, against 1,600. Node 0 sent 1,341 request elements in
-       61,000 cycles, none replayed.
+     - The 40 reads of the conforming partition reached the wire 890 cycles after their AR on
+       average and 2,314 at worst, against 1,600. Response frames took 41% of node 0's link
+       and the link was 49% busy, so the load did not reach the target's condition either.
+   * - latency
+     - fails
+     - AR to the first TX beat 9 cycles and RX header beat to ARVALID 7. Good FCS to AWVALID
+       takes 6 cycles for a write whose header came in an earlier beat and 8 for one whose
+       header is in the last beat, against 4.
+   * - ack_sent_cycle
+     - fails
+     - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
+       first frame due to carry the acknowledgement, up to 32 cycles after their last beat.
    * - e2e_late_read
      - fails
      - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
@@ -610,10 +641,13 @@ Known issues found by these tests:
    every later write of their source.
 #. Reads of a request frame are not seen at HBM before the frame ends.
 #. Tag caps written through ``TAG_CAP_COMMIT`` do not stop a partition at its cap.
-#. Shaping misses its accuracy target: partitions with rates above about 6 bytes a cycle get
-   about 6, although the rates sum to less than the link.
-#. Small reads run far below line rate (under 1 byte a cycle for 32-byte reads).
+#. Shaping misses its accuracy target: shaped partitions get about 1 byte a cycle each, because
+   the link does not carry the load.
+#. rx drops frames for its own space on a loss-free link, without NAK for response frames, so
+   reads and small writes run at 1 to 25% of the rate the wire allows.
 #. Under load a conforming partition waits up to 2,314 cycles for the wire, against 1,600.
+#. An acknowledgement can miss the first frame that starts more than 16 cycles after the frame
+   it answers.
 #. A read that is being returned when its deadline passes can end with SLVERR beats after
    OKAY beats, and a read that HBM answers late makes other requests of its source time out.
 
