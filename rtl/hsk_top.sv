@@ -56,7 +56,6 @@ module hsk_top
   // link counter events and the restart command
   tx_count_t tx_count;
   rx_count_t rx_count;
-  tgt_count_t tgt_count;
   // verilator lint_off UNUSEDSIGNAL
   // tx has no restart command input yet
   peer_event_t peer_restart;
@@ -162,11 +161,10 @@ module hsk_top
   logic fend_valid;
   tgt_fend_t fend;
   tgt_rsv_t rsv;
-  peer_event_t tgt_abandon;
-  // verilator lint_off UNUSEDSIGNAL
-  // claim for rx, counter events for the CSR
-  tgt_claim_t tgt_claim;
   tgt_count_t tgt_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // claim for rx
+  tgt_claim_t tgt_claim;
   // verilator lint_on UNUSEDSIGNAL
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
@@ -183,12 +181,10 @@ module hsk_top
   // marks a peer down in the cycle of a session restart from rx.
   assign link_restart_valid = sess_restart_valid || peer_down_valid;
   assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;
-  assign tgt_abandon = '{valid: link_restart_valid, peer: link_restart_peer};
 
-  // tx, rx and the target report no counter events yet, so every counter reads zero.
+  // tx and rx report no counter events yet, so their counters read zero.
   assign tx_count = '0;
   assign rx_count = '0;
-  assign tgt_count = '0;
 
   // tx does not publish its stream generations yet. With every generation at zero no request is
   // taken for an old stream, and the abandonment sweep in complete ends nothing.
@@ -440,7 +436,7 @@ module hsk_top
       .rsb_rd_data_o(rsb_rd_data),
       .rsp_release_valid_i(rsp_release_valid),
       .rsp_release_unit_i(rsp_release_unit),
-      .abandon_i(tgt_abandon),
+      .abandon_i(abandon),
       .cfg_i(cfg),
       .epoch_busy_o(epoch_busy),
       .guard_fault_valid_o(guard_fault_valid),
