@@ -504,10 +504,11 @@ Restart command
 ~~~~~~~~~~~~~~~
 
 A write of peer number p to ``PEER_RESTART`` abandons both streams with peer p, as a peer-down
-does: every request to p that was accepted at the fabric before the write and has not completed
-ends with SLVERR, and requests accepted later are sent in a new session. The command is passed on
-in the cycle after the access. A node advances its restart count for one peer at most once per
-``RTX_TIMEOUT`` interval, so a command that comes sooner takes effect when that interval has passed.
+does. Every request to p that was accepted at the fabric before the abandonment and has not
+completed ends with SLVERR, and requests accepted after it are sent in a new session. The command
+reaches tx in the cycle after the access. A node advances its restart count for one peer at most
+once per ``RTX_TIMEOUT`` interval, so the abandonment for a command that comes sooner waits until
+that interval has passed.
 
 Fault log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
