@@ -175,7 +175,9 @@ module hsk_target_rd
       head_i.elem.first_byte[ByteIdxW-1-:2], head_i.elem.last_byte[ByteIdxW-1-:2]
   );
   assign query_mark_o = head_i.mark;
-  assign blocked = !from_park && ((query_match_i & ~hazard_free_i) != '0);
+  // A write answered in this cycle still blocks, and the read parks for one cycle. Masking it here
+  // would put the write side's B and atomic completion picks in front of every read issue.
+  assign blocked = !from_park && (query_match_i != '0);
 
   assign ar_free = !ar_valid_q || ar_ready_i;
 

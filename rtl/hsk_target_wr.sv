@@ -110,6 +110,8 @@ module hsk_target_wr
   // pick among the queue and the push
   logic [Depth-1:0] q_decided;
   logic [Depth-1:0] q_source_free;
+  logic [Depth-1:0] q_source_ok;
+  logic push_source_ok;
   logic push_older_queued;
   logic push_decided;
   logic push_eligible;
@@ -232,10 +234,17 @@ module hsk_target_wr
   // Source state per candidate
   // Whether a source may release a write or an atomic comes from flops, corrected for a release
   // of the same source in the last cycle.
-  function automatic logic source_free(input logic [PeerW-1:0] src, input logic atomic);
-    return (atomic ? atomic_ok_q[src] : write_ok_q[src]) &&
-        !(released_q && (released_src_q == src) && (released_atomic_q || atomic));
-  endfunction
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      q_source_ok[k] = (q_elem_q[k].is_atomic ? atomic_ok_q[q_elem_q[k].src] :
+          write_ok_q[q_elem_q[k].src]) && !(released_q && (released_src_q == q_elem_q[k].src) &&
+          (released_atomic_q || q_elem_q[k].is_atomic));
+    end
+  end
+
+  assign push_source_ok = (push_elem_i.is_atomic ? atomic_ok_q[push_elem_i.src] :
+      write_ok_q[push_elem_i.src]) && !(released_q && (released_src_q == push_elem_i.src) &&
+      (released_atomic_q || push_elem_i.is_atomic));
 
   // Eligibility
   // Elements from one source leave in order, and those of other sources pass a blocked one. The
@@ -249,7 +258,7 @@ module hsk_target_wr
       end
       q_decided[k] = fnum_discard_i[q_elem_q[k].fnum] || fnum_accept_i[q_elem_q[k].fnum];
       q_source_free[k] = fnum_discard_i[q_elem_q[k].fnum] || !q_elem_q[k].guard_ok ||
-          source_free(q_elem_q[k].src, q_elem_q[k].is_atomic);
+          q_source_ok[k];
       eligible[k] = q_valid[k] && !older_same_src[k] && q_decided[k] && q_source_free[k];
     end
   end
@@ -264,9 +273,7 @@ module hsk_target_wr
   assign push_decided = fnum_discard_i[push_elem_i.fnum] || fnum_accept_i[push_elem_i.fnum];
   assign push_eligible = push_i && !push_older_queued && push_decided &&
       (fnum_discard_i[push_elem_i.fnum] || !push_elem_i.guard_ok ||
-       source_free(
-      push_elem_i.src, push_elem_i.is_atomic
-  ));
+       push_source_ok);
 
   assign aw_free = !aw_valid_q || aw_ready_i;
   assign job_room = (job_count < ($clog2(JobDepth + 1))'(JobDepth));
