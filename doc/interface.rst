@@ -153,33 +153,30 @@ from bit 0 of byte 14 (slot bit 112).
    * - 17:12
      - dst_peer
      - receiver's peer number
-   * - 37:18
+   * - 45:18
      - src_sess
-     - sender's session for this receiver: {incarnation[15:0], restart count[3:0]}
-   * - 57:38
+     - sender's session for this receiver: {incarnation[15:0], restart count[11:0]}
+   * - 73:46
      - echo_sess
      - the session the sender holds for the receiver
-   * - 58
+   * - 74
      - echo_valid
      - the sender holds a session for the receiver
-   * - 74:59
+   * - 90:75
      - seq
      - sequence number of this frame in its class's stream (0 in control frames)
-   * - 76:75
+   * - 92:91
      - req_ack_kind
      - acknowledgement of the receiver's request stream: 0 none, 1 ACK, 2 NAK, 3 BUSY
-   * - 92:77
+   * - 108:93
      - req_ack_seq
      - sequence number that the acknowledgement names
-   * - 94:93
+   * - 110:109
      - rsp_ack_kind
      - acknowledgement of the receiver's response stream
-   * - 110:95
+   * - 126:111
      - rsp_ack_seq
      - sequence number that the acknowledgement names
-   * - 126:111
-     - reserved
-     - 0
    * - 127
      - ask
      - the sender's session with the receiver is not up: answer with a frame
@@ -310,6 +307,25 @@ again. Acknowledgements reach the wire within 16 cycles of the end of the frame 
 piggybacked on a frame to that peer or in a control frame. Acknowledgement fields are used only from
 frames with a good link-header CRC, current sessions and good FCS.
 
+A request frame is refused BUSY only when the target cannot reserve what its elements need:
+response entries and units, element-queue space, hazard entries, and one of 16 frame slots, which
+are freed as HBM answers. So that a source with large frames is not refused forever while smaller
+frames from other sources take every freed resource, the target keeps the sources it has refused in
+the order of their first refusal, and the oldest one holds a claim. While it does, frames from other
+sources may use only the resources beyond what its refused frame needs, so that what is freed
+collects for it. The claim passes to the next waiting source when a frame from the claimant is
+accepted, when this node abandons its streams with the claimant, or when no frame from it has been
+refused for ``BUSY_BACKOFF`` + ``RTX_TIMEOUT`` cycles since it took the claim or was last refused.
+A waiting source also leaves the order when one of its frames is accepted or its streams are
+abandoned. The claimant's frame is accepted at its first arrival that begins after everything it
+needs and a frame slot are free. The sender replays between 1 and 5/4 ``BUSY_BACKOFF`` intervals
+after the BUSY, so this comes at most 5/4 x ``BUSY_BACKOFF`` + 2D + 128 cycles after that point,
+where D is the one-way network delay between the two nodes. A BUSY counts as progress against
+``RETRY_LIMIT``, and a source that keeps being refused is never marked down. For example, when node
+0 sends frames of 32 reads to node 2 while other peers keep node 2's response units nearly full,
+node 0 takes the claim at its first refusal if no other source waits, and its frame is accepted
+within that bound once node 2 has freed 32 units by sending answers to other peers.
+
 Sequence numbers are compared as serial numbers. A receiver takes a frame equal to its expected
 value, treats one 1 to 2\ :sup:`15`-1 ahead as a gap and anything else as a duplicate. A gap is NAKed
 once (again only after the expected value has advanced). A sender keeps at most 2\ :sup:`15` frames
@@ -326,12 +342,17 @@ Sessions
 
 A node's session with peer p is {incarnation, restart count}. Software writes a new incarnation,
 newer as a 16-bit serial number than the one of the previous boot (incrementing it is enough), before
-it sets ``CTRL.LINK_EN``. The restart count (per peer, 4 bits) advances whenever this node abandons
+it sets ``CTRL.LINK_EN``. The restart count (per peer, 12 bits) advances whenever this node abandons
 its streams with p. Sessions are compared by incarnation as 16-bit serial numbers and, where the
-incarnations are equal, by restart count as 4-bit serial numbers. A source session that differs from
-the recorded one and is not older counts as newer. A node's restart count for one peer must not
-advance by more than 7 before that peer has seen a frame of the newer session, so software issues no
-more than 7 restart commands for one peer without the session coming up in between.
+incarnations are equal, by restart count as 12-bit serial numbers. A source session that differs
+from the recorded one and is not older counts as newer.
+
+The restart count for one peer advances at most once per ``RTX_TIMEOUT`` interval. A restart that
+comes sooner (a peer down or a restart command) takes effect when that interval has passed since the
+previous advance. The network must deliver or drop every frame within 2\ :sup:`20` cycles (3.1 ms at
+333 MHz), and ``RTX_TIMEOUT`` must be at least 1,024 cycles. Within a frame's lifetime the count
+therefore advances at most 1,024 times, less than half of its serial space, so a frame of an
+abandoned session always compares older and is dropped, however many restarts it was held across.
 
 A frame whose source session is older than the one recorded for its sender is stale and dropped. A
 newer one means that the peer has abandoned its streams: the receiver records it, restarts its
@@ -346,6 +367,26 @@ per retransmit interval per peer; without the ask bit a restarted node whose pee
 would never see its session echoed. Recording a newer source session resets the receive streams from
 that peer and restarts the send streams to it at sequence 0 in one step. The first frame from a peer
 that this node holds no session for is taken as a newer session.
+
+A node abandons its streams with peer p when it marks p down, when software writes p into
+``PEER_RESTART``, and when it records a newer session from p. Every request to p that was accepted at
+the fabric port before the abandonment and has not completed then ends with SLVERR, and none of them
+is sent after it:
+
+- a request that has already been sent ends with SLVERR within 1,024 cycles of the abandonment;
+- a request still waiting in its partition's queue ends with SLVERR when its turn comes, without
+  being sent.
+
+Requests accepted after the abandonment are sent in the new session. A request sent in the abandoned
+session can execute at p only before p has recorded the new session, so it never executes after a
+request of the new session. For one source and one peer, the writes and atomics that execute are
+therefore some first part, in send order, of those accepted before the abandonment, followed by those
+accepted after it. The target side drops every response it still holds for p.
+
+When a node resets, its peers see a newer incarnation. With no frame lost, once the reset node has
+written its new incarnation and set ``CTRL.LINK_EN``, its sessions with every live peer that has a
+request waiting for it, or for which it has a request waiting, are up within 4 x ``RTX_TIMEOUT``
+cycles, with no software action at the peers.
 
 HBM port
 --------
@@ -369,7 +410,7 @@ effect in send order.
 
 The HBM network is not reset with the block, so after a reset it may still return R beats and B
 responses to requests issued before it. The block takes every R beat and B whose ID has nothing
-outstanding and drops it, with no other effect. That covers a read ID whose unit has no read in
+outstanding and drops it. Its only effect is a count in ``HBM_STRAY``. That covers a read ID whose unit has no read in
 flight, a write ID whose source has no write awaiting its B, an atomic ID whose source has no atomic
 awaiting that response, an R beat with a write ID and a B with a read ID. The block cannot tell such
 an answer from the answer to a new request that reuses its ID. Software must therefore not set
@@ -407,6 +448,101 @@ The shaping target holds for backlogged partitions whose rates sum to at most th
 mixed reads and writes. A write-only load is bounded by the 128 write tags at the round trip: at the
 pod's 2.5 µs round trip it carries about 54 charged bytes per cycle, so it cannot reach the line
 rate, and the accuracy target does not apply above that.
+
+Throughput
+----------
+
+The link carries 200 Gb/s, which is 75 bytes a cycle at 333 MHz. On top of its stream bytes every
+frame takes 24 bytes of wire time (8 of preamble, 4 of FCS and 12 of inter-frame gap), and a frame
+shorter than 60 stream bytes is padded to 60. The table gives the rate that the wire allows when two
+nodes read from each other, or write to each other, at the same rate with every access of one size.
+Each direction then carries one node's request frames and the other node's response frames.
+
+We count a backlogged link, on which every frame holds as many elements of its class as its 46
+element slots take. An element never spans two frames and a frame never mixes classes. With two
+nodes every frame goes to the one peer, so acknowledgements ride in slot 0 and no control frame is
+needed. Because both nodes send at the same rate, each direction carries, per access, a share of a
+full request frame (its wire bytes divided by the requests it holds) and a share of a full response
+frame. The rate in accesses a cycle is 75 bytes divided by that cost, and the figure is that rate
+times the access size, counted at each node's fabric port.
+
+For example, with 32-byte reads a request frame holds 46 read requests in 1,528 wire bytes (33.2
+bytes each) and a response frame holds 23 two-slot responses in 1,528 bytes (66.4 bytes each). A
+read costs 99.7 wire bytes per direction, so the link carries 75 / 99.7 = 0.753 reads a cycle, which
+is 24.1 bytes a cycle per node.
+
+.. list-table:: Rate allowed by the wire, both directions loaded
+   :header-rows: 1
+
+   * - Access
+     - Request slots, per frame
+     - Response slots, per frame
+     - Wire bytes per access
+     - Accesses a cycle
+     - Bytes a cycle per node
+     - Gb/s per node
+   * - 32-byte read
+     - 1, 46
+     - 2, 23
+     - 99.7
+     - 0.753
+     - 24.1
+     - 64.2
+   * - 64-byte read
+     - 1, 46
+     - 3, 15
+     - 133.0
+     - 0.564
+     - 36.1
+     - 96.3
+   * - 224-byte read
+     - 1, 46
+     - 8, 5
+     - 300.4
+     - 0.250
+     - 55.9
+     - 149.1
+   * - 256-byte read
+     - 1, 46
+     - 9, 5
+     - 332.4
+     - 0.226
+     - 57.8
+     - 154.0
+   * - 32-byte write
+     - 3, 15
+     - 1, 46
+     - 133.0
+     - 0.564
+     - 18.0
+     - 48.1
+   * - 64-byte write
+     - 4, 11
+     - 1, 46
+     - 166.3
+     - 0.451
+     - 28.9
+     - 77.0
+   * - 224-byte write
+     - 9, 5
+     - 1, 46
+     - 332.4
+     - 0.226
+     - 50.5
+     - 134.8
+   * - 256-byte write
+     - 10, 4
+     - 1, 46
+     - 367.2
+     - 0.204
+     - 52.3
+     - 139.4
+
+Accesses are aligned to their size, and a 224-byte access covers block bytes 32 to 255 (seven
+slots). Partial beats do not lower these rates. A frame of n stream bytes takes n / 128 beats,
+rounded up, on the 1024-bit stream but (n + 24) / 75 cycles on the wire, and the wire time is always
+the longer (12 beats against 20.4 cycles for a full frame, one beat against 1.12 cycles for a
+control frame). The fabric takes one request a cycle, which is more than any row needs.
 
 Where requests meet
 -------------------
@@ -457,11 +593,11 @@ Errors
    * - Lost frame or acknowledgement
      - NAK on the next gap, or retransmit timer
    * - Peer down
-     - session restarted, outstanding requests to it end with SLVERR by their deadline, new requests
-       to it complete with SLVERR while it stays down, responses to it dropped
-   * - Peer reset or peer restart
-     - streams with that peer restart at zero, requests lost with the old streams end with SLVERR by
-       their deadline
+     - streams abandoned (see Sessions), requests to it accepted before end with SLVERR, new
+       requests to it complete with SLVERR while it stays down, responses to it dropped
+   * - Peer reset, peer restart or ``PEER_RESTART`` write
+     - streams abandoned and restarted at zero (see Sessions), requests to that peer accepted before
+       end with SLVERR
    * - Stale session or stale echo
      - frame dropped
    * - End-to-end deadline passes

@@ -411,6 +411,37 @@ package hsk_pkg;
     return crc;
   endfunction
 
+  // CRC-16 as one XOR tree per bit. The CRC is linear, so each bit is the XOR of a fixed set of
+  // message bits and one bit of the initial value's term. The sets come from the serial form at
+  // elaboration, which gives balanced trees instead of a 240-step chain.
+  typedef logic [15:0][CrcBytes*8-1:0] crc16_rows_t;
+
+  function automatic crc16_rows_t crc16_rows();
+    crc16_rows_t rows;
+    logic [SlotW-1:0] one_hot;
+    logic [15:0] column;
+    rows = '0;
+    for (int unsigned k = 0; k < CrcBytes * 8; k++) begin
+      one_hot = '0;
+      one_hot[k] = 1'b1;
+      column = crc16_slot(one_hot) ^ crc16_slot('0);
+      for (int unsigned i = 0; i < 16; i++) rows[i][k] = column[i];
+    end
+    return rows;
+  endfunction
+
+  localparam crc16_rows_t Crc16Rows = crc16_rows();
+  localparam logic [15:0] Crc16InitTerm = crc16_slot('0);
+
+  // bytes 30 and 31 of the slot hold the CRC itself and are ignored
+  function automatic logic [15:0] crc16_tree(input logic [SlotW-1:0] slot);
+    logic [15:0] crc;
+    for (int unsigned i = 0; i < 16; i++) begin
+      crc[i] = Crc16InitTerm[i] ^ (^(slot[CrcBytes*8-1:0] & Crc16Rows[i]));
+    end
+    return crc;
+  endfunction
+
   // slot 0 assembly
   function automatic logic [SlotW-1:0] pack_slot0(input eth_hdr_t eth, input link_hdr_t link);
     logic [SlotW-1:0] slot;
@@ -563,6 +594,8 @@ package hsk_pkg;
     logic [GenW-1:0] wgen;
     logic [RdTagW-1:0] rtag;
     logic [GenW-1:0] rgen;
+    // send-stream generation of the peer at acceptance
+    logic [StreamGenW-1:0] stream_gen;
   } req_desc_t;
 
   // ingress -> complete: per accepted request, in acceptance order per channel
@@ -579,6 +612,7 @@ package hsk_pkg;
     logic [1:0] burst;
     logic [ByteIdxW-1:0] addr_lo;
     logic [1:0] status;
+    logic [StreamGenW-1:0] stream_gen;
   } cpl_alloc_t;
 
   // local completion with an error status (shaper ACL, tx peer down)
@@ -677,6 +711,43 @@ package hsk_pkg;
     logic [7:0] wr_queue;
     logic [NumFnums-1:0] fnum_busy;
   } tgt_rsv_t;
+
+  // target -> rx: the refused source that holds the claim, and the counts left to all others
+  typedef struct packed {
+    logic valid;
+    logic [PeerW-1:0] src;
+    logic [RspEntryW:0] rsp_entries;
+    logic [RspUnitW:0] rsp_units;
+    logic [$clog2(HazardEntries):0] hazards;
+    logic [7:0] rd_queue;
+    logic [7:0] wr_queue;
+  } tgt_claim_t;
+
+  // counts that a request frame from src may reserve
+  function automatic tgt_rsv_t rsv_for_src(input tgt_rsv_t rsv, input tgt_claim_t claim,
+                                           input logic [PeerW-1:0] src);
+    tgt_rsv_t view;
+    view = rsv;
+    if (claim.valid && (claim.src != src)) begin
+      view.rsp_entries = claim.rsp_entries;
+      view.rsp_units = claim.rsp_units;
+      view.hazards = claim.hazards;
+      view.rd_queue = claim.rd_queue;
+      view.wr_queue = claim.wr_queue;
+    end
+    return view;
+  endfunction
+
+  // rx -> target: a request frame refused BUSY, with its elements by kind
+  localparam int unsigned FrameElemW = $clog2(MaxFrameSlots);
+
+  typedef struct packed {
+    logic valid;
+    logic [PeerW-1:0] src;
+    logic [FrameElemW-1:0] reads;
+    logic [FrameElemW-1:0] writes;
+    logic [FrameElemW-1:0] atomics;
+  } tgt_refusal_t;
 
   // landing buffer line: one HBM W beat
   typedef struct packed {
