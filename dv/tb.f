@@ -8,3 +8,4 @@ dv/tb/hsk_tb_mac_tx.sv
 dv/tb/hsk_tb_mac_rx.sv
 dv/tb/hsk_tb_switch.sv
 dv/tb/hsk_tb.sv
+-f dv/tb/checks.f

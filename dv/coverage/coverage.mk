@@ -1,7 +1,7 @@
-# Line and branch coverage of rtl/, measured in Verilator over the top-level and unit test lists
+# Line and branch coverage of rtl/ and the test plan's cover points, in Verilator over the test lists
 
 COVERAGE_BUILD  ?= build/coverage
-COVERAGE_JOBS   ?= 4
+COVERAGE_JOBS   ?= $(or $(JOBS),4)
 COVERAGE_TARGET ?= 90
 COVERAGE_TIMEOUT ?= 1800
 

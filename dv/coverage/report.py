@@ -39,6 +39,33 @@ def read_points(path):
     return points
 
 
+def read_cover_points(path):
+    """Hits of each covergroup bin, as group.point.bin, summed over instances."""
+    hits = defaultdict(int)
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for line in Path(path).read_text(errors="replace").splitlines():
+        match = pattern.match(line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        if fields.get("t") == "covergroup":
+            hits[fields.get("h", "")] += int(match.group(2))
+    return hits
+
+
+def read_plan(path):
+    """The test plan's cover points: name | what it shows."""
+    plan = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split(" | ")]
+        if len(fields) != 2 or not all(fields):
+            sys.exit(f"{path}:{number}: expected 'name | description'")
+        plan.append(fields)
+    return plan
+
+
 def span_lines(span, anchor):
     lines = set()
     for part in span.split(","):
@@ -177,6 +204,8 @@ def main():
     parser.add_argument("-x", "--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("-o", "--out", default="build/coverage/report.txt")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("-p", "--plan", default="dv/coverage/cover_points.txt")
+    parser.add_argument("--group", default="cg_plan")
     args = parser.parse_args()
 
     root = Path(__file__).resolve().parents[2]
@@ -265,10 +294,37 @@ def main():
         arms = ", ".join(f"{anchor} {label}" for anchor, label in sorted(missed_branches[name]))
         out.append(f"  {' ' * len(name)}  arms {arms or '-'}")
 
+    # cover points of the test plan, each in the data and hit at least once
+    plan = read_plan(root / args.plan)
+    cover_hits = read_cover_points(args.data)
+    planned = {f"{args.group}.{name}.hit" for name, _ in plan}
+    cover_lines = []
+    cover_failed = 0
+    for name, what in plan:
+        key = f"{args.group}.{name}.hit"
+        if key not in cover_hits:
+            verdict = "NOT BUILT"
+        elif cover_hits[key] == 0:
+            verdict = "MISSED"
+        else:
+            verdict = "hit"
+        cover_failed += verdict != "hit"
+        count = cover_hits.get(key, 0)
+        cover_lines.append(f"  {verdict:9} {count:>9}  {name:28} {what}")
+    for key in sorted(set(cover_hits) - planned):
+        if key.startswith(args.group + "."):
+            cover_lines.append(f"  {'UNPLANNED':9} {cover_hits[key]:>9}  {key}")
+            cover_failed += 1
+    out.append("")
+    hit_count = sum(line.lstrip().startswith("hit") for line in cover_lines)
+    out.append(f"cover points ({hit_count} of {len(plan)} hit)")
+    out.extend(cover_lines)
+
     report = "\n".join(out) + "\n"
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text(report)
     print("\n".join(out[: len(by_unit) + 2]))
+    print("\n".join(line for line in cover_lines if not line.lstrip().startswith("hit")))
     print(f"full report in {args.out}")
 
     status = 0
@@ -278,6 +334,10 @@ def main():
     lh, lt, bh, bt = total
     if percent(lh, lt) < args.target or percent(bh, bt) < args.target:
         print(f"coverage below {args.target:.0f}%")
+        status = 1
+    print(f"cover points: {hit_count} of {len(plan)} hit")
+    if cover_failed:
+        print(f"cover points: {cover_failed} missed, not built or not in the plan")
         status = 1
     return status
 

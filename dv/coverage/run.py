@@ -11,10 +11,13 @@ import time
 from pathlib import Path
 
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--timing",
     "--assert",
     "--coverage-line",
+    "--coverage-user",
     "--timescale",
     "1ns/1ps",
     "--x-initial",
@@ -25,13 +28,17 @@ VERILATOR_FLAGS = [
     # The bus models and the HBM model drive their outputs from more than one process, which
     # Verilator reports but simulates as written.
     "-Wno-MULTIDRIVEN",
-    # Verilator inlines every testbench task at each call, which leaves coroutines of over 10 MB of
-    # C++. The C++ compiler needs minutes for each of them even unoptimized, and far longer at the
-    # default -Os, so we build unoptimized and inline less.
     "-fno-inline-funcs-eager",
-    "-MAKEFLAGS",
-    "OPT_FAST=-O0",
 ]
+
+# Verilator inlines every testbench task at each call, which leaves coroutines of several MB of
+# C++ that the compiler needs minutes for at any optimization. We compile the files that hold
+# coroutines unoptimized and without the precompiled header (built at another level), and the
+# design at -O1, where it runs several times faster than unoptimized.
+OPT_RULES = """OPT_FAST := -O1
+OPT_SLOW := -O0
+OPT_GLOBAL := -O1
+"""
 
 PASS_WORD = re.compile(r"\bPASS(ED)?\b")
 FAIL_WORD = re.compile(r"\bFAIL(ED)?\b")
@@ -94,30 +101,35 @@ def find_benches(root):
 
 def build(root, out, bench, defines, variant, build_jobs):
     obj = out / "obj" / variant
+    shutil.rmtree(obj, ignore_errors=True)
     obj.mkdir(parents=True, exist_ok=True)
     log = out / "logs" / f"build_{variant}.log"
     cmd = (
         ["verilator"]
         + VERILATOR_FLAGS
         + defines
-        + [
-            "--top-module",
-            bench.top,
-            "-f",
-            bench.files,
-            "--Mdir",
-            str(obj),
-            "-o",
-            "Vtb",
-            "--build-jobs",
-            str(build_jobs),
-        ]
+        + ["--top-module", bench.top, "-f", bench.files, "--Mdir", str(obj), "-o", "Vtb"]
     )
     start = time.time()
     with open(log, "w") as stream:
         stream.write(" ".join(cmd) + "\n")
         stream.flush()
         rc = subprocess.call(cmd, cwd=root, stdout=stream, stderr=subprocess.STDOUT)
+        if rc == 0:
+            rules = [OPT_RULES]
+            for source in sorted(obj.glob("*.cpp")):
+                if re.search(r"^VlCoroutine", source.read_text(errors="replace"), re.M):
+                    rules.append(f"{source.stem}.o: OPT_FAST := -O0\n")
+                    rules.append(f"{source.stem}.o: VK_PCH_I_FAST :=\n")
+            (obj / "opt.mk").write_text("".join(rules))
+            makefiles = sorted(p.name for p in obj.glob("V*.mk") if not p.name.endswith("_classes.mk"))
+            cmd = ["make", "-j", str(build_jobs), "-C", str(obj)]
+            for name in makefiles:
+                cmd += ["-f", name]
+            cmd += ["-f", "opt.mk"]
+            stream.write(" ".join(cmd) + "\n")
+            stream.flush()
+            rc = subprocess.call(cmd, cwd=root, stdout=stream, stderr=subprocess.STDOUT)
     ok = rc == 0 and (obj / "Vtb").is_file()
     print(f"{'BUILT' if ok else 'BUILD FAILED'} {variant} {time.time() - start:.0f}s", flush=True)
     return variant, ok
@@ -195,20 +207,14 @@ def main():
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
 
-    # builds: one per bench and set of defines, two at a time to stay within the job budget
+    # builds: one per bench and set of defines, the largest first. A bench's tests start as
+    # soon as its build is done, so the unit tests run while the top level still compiles.
     variants = {}
     for test in tests:
         variants.setdefault(test.variant, (test.bench, test.defines))
+    order = sorted(variants, key=lambda v: (variants[v][0].name != "top", v))
     build_jobs = max(1, args.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=min(2, args.jobs)) as pool:
-        built = dict(
-            pool.map(
-                lambda item: build(root, out, item[1][0], item[1][1], item[0], build_jobs),
-                variants.items(),
-            )
-        )
 
-    # longest first, by the times of the last run, so the slow tests do not trail at the end
     last_times = {}
     table = out / "tests.txt"
     if table.is_file():
@@ -216,13 +222,30 @@ def main():
             fields = line.split("\t")
             if len(fields) == 4:
                 last_times[(fields[1], fields[2])] = float(fields[3])
-    runnable = [t for t in tests if built[t.variant]]
-    runnable.sort(key=lambda t: -last_times.get((t.bench.name, t.name), 1e9))
-    for test in tests:
-        if not built[test.variant]:
-            test.verdict = "NO BUILD"
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda t: run_test(root, out, t, args.timeout), runnable))
+    durations = root / "dv/tests/durations.txt"
+    if not last_times and durations.is_file():
+        for line in durations.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 2 and not line.startswith("#"):
+                last_times[("top", fields[0])] = float(fields[1])
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runs:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=min(2, args.jobs)) as builds:
+            pending = {
+                builds.submit(build, root, out, variants[v][0], variants[v][1], v, build_jobs): v
+                for v in order
+            }
+            for done in concurrent.futures.as_completed(pending):
+                variant, ok = done.result()
+                mine = [t for t in tests if t.variant == variant]
+                if not ok:
+                    for test in mine:
+                        test.verdict = "NO BUILD"
+                    continue
+                # longest first, by the times of the last run
+                mine.sort(key=lambda t: -last_times.get((t.bench.name, t.name), 1e9))
+                for test in mine:
+                    runs.submit(run_test, root, out, test, args.timeout)
 
     # merge every data file, including those of failed tests
     data_files = sorted(str(p) for p in (out / "data").glob("*.dat"))

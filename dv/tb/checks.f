@@ -1,0 +1,2 @@
+-f formal/sim.f
+dv/tb/hsk_tb_cover.sv
