@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -18,6 +19,10 @@ SUITES = [
      "hsk_complete"),
 ]
 
+WATCHDOG = "dv/mutants/hsk_mutant_watchdog.sv"
+CYCLES = "dv/mutants/cycles.tsv"
+MAX_WAIVED = 2
+
 
 def read_table(path):
     rows = []
@@ -31,28 +36,45 @@ def read_table(path):
     return rows
 
 
+def read_pairs(path):
+    pairs = {}
+    if os.path.exists(path):
+        with open(path) as listing:
+            for line in listing:
+                if line.strip() and not line.startswith("#"):
+                    key, _, value = line.rstrip("\n").partition("\t")
+                    pairs[key] = value
+    return pairs
+
+
 def suite_of(root, test):
+    """The suite that lists the test, and the test's own line of that list."""
     for listing, files, top, dut in SUITES:
         path = os.path.join(root, listing)
-        if os.path.exists(path):
-            with open(path) as tests:
-                if any(line.split()[:1] == [test] for line in tests):
-                    return listing, files, top, dut
-    return None
+        if not os.path.exists(path):
+            continue
+        with open(path) as tests:
+            for line in tests:
+                if line.split()[:1] == [test]:
+                    return (listing, files, top, dut), line.strip()
+    return None, None
 
 
 def prepare(root, work, row):
-    """Copy the RTL and apply one row. Returns None or the reason it could not be applied."""
+    """Copy the RTL and apply one row (none for a clean copy). Returns None or why it failed."""
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, "rtl"))
-    os.symlink(os.path.abspath(os.path.join(root, "dv")), os.path.join(work, "dv"))
+    for shared in ("dv", "formal"):
+        os.symlink(os.path.abspath(os.path.join(root, shared)), os.path.join(work, shared))
+    if row is None:
+        return None
     target = os.path.join(work, row["file"])
     with open(target) as source:
         lines = source.readlines()
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if index >= len(lines) or " ".join(lines[index].split()) != " ".join(row["old"].split()):
         return "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -61,36 +83,87 @@ def prepare(root, work, row):
     return None
 
 
-def run_row(root, build, timeout, row):
-    work = os.path.join(build, "m%02d" % int(row["id"]))
-    reason = prepare(root, work, row)
-    if reason:
-        return row, reason
-    suite = suite_of(root, row["test"])
-    if suite is None:
-        return row, "no such test"
-    listing, files, top, dut = suite
+def run_test(root, work, test, limit, timeout):
+    """Runs one test in the work copy with the cycle watchdog bound into its testbench top.
 
-    # a mutant that does not compile is no kill
+    Returns the runner's verdict (PASS, FAIL, TIMEOUT or ERROR), the cycles the test ran and
+    its log.
+    """
+    suite, line = suite_of(root, test)
+    if suite is None:
+        return "NO TEST", 0, ""
+    listing, files, top, dut = suite
+    with open(os.path.join(work, "watchdog_bind.sv"), "w") as bind:
+        bind.write("bind %s hsk_mutant_watchdog u_mutant_watchdog (.clk_i(clk));\n" % top)
+    with open(os.path.join(work, "run.f"), "w") as run_files:
+        run_files.write("-f %s\n%s\nwatchdog_bind.sv\n" % (files, WATCHDOG))
+    with open(os.path.join(work, "run.list"), "w") as run_list:
+        run_list.write("%s +mutant_cycles=%d\n" % (line, limit))
+
+    out = os.path.join(work, "test")
+    result = subprocess.run([os.path.join(root, "tools", "run_tests.sh"), "-j", "1",
+                             "-C", work, "-o", out, "-s", str(timeout), "-f", "run.f",
+                             "-t", top, "-m", dut, os.path.join(work, "run.list"), test],
+                            capture_output=True, text=True)
+    verdict = result.stdout.split()[0] if result.stdout.strip() else "ERROR"
+    log = os.path.join(out, test + ".log")
+    text = open(log, errors="replace").read() if os.path.exists(log) else ""
+    match = re.search(r"MUTANT_CYCLES (\d+)", text)
+    return verdict, int(match.group(1)) if match else 0, text
+
+
+def builds(work):
+    """A mutant that does not build is no kill."""
     check = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                             "--top-module", "hsk_top", "-f", "rtl/hsk.f"],
                            cwd=work, capture_output=True, text=True)
-    if check.returncode != 0:
-        return row, "build error"
+    return check.returncode == 0
 
-    result = subprocess.run([os.path.join(root, "tools", "run_tests.sh"), "-j", "1",
-                             "-C", work, "-o", os.path.join(work, "test"),
-                             "-s", str(timeout), "-f", files, "-t", top, "-m", dut,
-                             os.path.join(root, listing), row["test"]],
-                            capture_output=True, text=True)
-    verdict = result.stdout.split()[0] if result.stdout else "ERROR"
-    if result.returncode == 0:
-        return row, "survived"
-    if verdict == "TIMEOUT":
-        return row, "timeout"
+
+def run_row(root, build, limits, timeout, row):
+    work = os.path.join(build, "m%02d" % int(row["id"]))
+    reason = prepare(root, work, row)
+    if reason:
+        return row, reason, 0
+    if row["test"] not in limits:
+        return row, "no cycle limit", 0
+    if not builds(work):
+        return row, "build error", 0
+    verdict, cycles, text = run_test(root, work, row["test"], limits[row["test"]], timeout)
+    if verdict == "PASS":
+        return row, "survived", cycles
     if verdict == "FAIL":
-        return row, "killed"
-    return row, "error"
+        return row, "killed (watchdog)" if "mutant watchdog" in text else "killed", cycles
+    if verdict == "TIMEOUT":
+        return row, "wall-clock timeout", cycles
+    return row, "error", cycles
+
+
+def calibrate(root, build, tests, timeout, jobs):
+    """Clean runs of each test, to set its cycle limit. Every clean run must pass."""
+
+    def one(test):
+        work = os.path.join(build, "clean_" + test)
+        prepare(root, work, None)
+        verdict, cycles, _ = run_test(root, work, test, 0, timeout)
+        return test, verdict, cycles
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        runs = list(pool.map(one, sorted(tests)))
+    bad = [(test, verdict) for test, verdict, cycles in runs if verdict != "PASS" or cycles == 0]
+    for test, verdict in bad:
+        print("clean run of %s: %s" % (test, verdict))
+    if bad:
+        sys.exit(1)
+    limits = read_pairs(os.path.join(root, CYCLES))
+    for test, _, cycles in runs:
+        limits[test] = str(2 * cycles + 20000)
+        print("%s\t%d cycles clean" % (test, cycles))
+    with open(os.path.join(root, CYCLES), "w") as table:
+        table.write("# Generated by dv/mutants/run.py --calibrate from clean runs: test, tab, the\n")
+        table.write("# cycle limit of its mutant runs (twice the clean run plus 20,000 cycles).\n")
+        for test in sorted(limits):
+            table.write("%s\t%s\n" % (test, limits[test]))
 
 
 def main():
@@ -99,8 +172,10 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a run")
     parser.add_argument("--known", default="dv/mutants/known.tsv")
+    parser.add_argument("--calibrate", action="store_true",
+                        help="set the cycle limits from clean runs of the table's tests")
     parser.add_argument("ids", nargs="*", help="mutant ids, all when none")
     args = parser.parse_args()
 
@@ -112,36 +187,47 @@ def main():
 
     root = os.path.abspath(args.root)
     build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
+    if args.calibrate:
+        calibrate(root, build, {row["test"] for row in rows}, args.timeout, args.jobs)
+        return
+    limits = {test: int(value) for test, value in read_pairs(os.path.join(root, CYCLES)).items()}
+
+    # the slowest tests first, so that they do not trail at the end
+    rows.sort(key=lambda row: -limits.get(row["test"], 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(root, build, args.timeout, row), rows))
+        outcomes = list(pool.map(lambda row: run_row(root, build, limits, args.timeout, row),
+                                 rows))
+    outcomes.sort(key=lambda outcome: int(outcome[0]["id"]))
 
-    # survivors already known: id, a tab, the reason (a waiver or the test still to be written)
-    known = {}
-    if os.path.exists(args.known):
-        with open(args.known) as listing:
-            for line in listing:
-                if line[:1].isdigit():
-                    key, _, reason = line.rstrip("\n").partition("\t")
-                    known[key] = reason
-
+    # survivors already known: id, a tab, "waived: reason" or "open: what the test must check"
+    known = read_pairs(args.known)
     killed = 0
-    open_rows = 0
+    unknown = 0
+    broken = 0
+    waived = sum(reason.startswith("waived") for reason in known.values())
     with open(os.path.join(build, "results.tsv"), "w") as results:
-        for row, outcome in outcomes:
-            killed += outcome == "killed"
+        for row, outcome, cycles in outcomes:
+            is_kill = outcome.startswith("killed")
+            killed += is_kill
             note = ""
-            if outcome != "killed":
+            # A row that could not run fails, known or not: it leaves the table or gets fixed.
+            if not is_kill and outcome not in ("survived", "wall-clock timeout"):
+                broken += 1
+            elif not is_kill:
                 if row["id"] in known:
                     note = "\t(known: %s)" % known[row["id"]]
                 else:
-                    open_rows += 1
-            line = "%s\t%s\t%s:%s\t%s\t%s%s" % (row["id"], row["unit"], row["file"],
-                                               row["line"], row["test"], outcome, note)
+                    unknown += 1
+            line = "%s\t%s\t%s:%s\t%s\t%s\t%d cycles%s" % (row["id"], row["unit"], row["file"],
+                                                        row["line"], row["test"], outcome,
+                                                        cycles, note)
             results.write(line + "\n")
             print(line)
-    print("%d killed, %d not killed, %d of them not yet known" %
-          (killed, len(outcomes) - killed, open_rows))
-    sys.exit(0 if open_rows == 0 else 1)
+    print("%d killed, %d not killed, %d of them not in %s, %d could not run, %d waived "
+          "(at most %d)" % (killed, len(outcomes) - killed, unknown, args.known, broken, waived,
+                            MAX_WAIVED))
+    sys.exit(0 if unknown == 0 and broken == 0 and waived <= MAX_WAIVED else 1)
 
 
 if __name__ == "__main__":
