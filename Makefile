@@ -19,9 +19,9 @@ include tools/tools.mk
 -include dv/coverage/coverage.mk
 
 .DEFAULT_GOAL := ci
-.PHONY: ci tools-check lint lint-verilator lint-slang test elab model mutants clean
+.PHONY: ci tools-check lint lint-verilator lint-slang test long elab model mutants clean
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 tools-check:
 	@for tool in $(TEAM_TOOLS) verilator slang; do \
@@ -43,7 +43,7 @@ lint-slang:
 test:
 	@test -f $(TB_LIST) || { echo "no test list $(TB_LIST)"; exit 1; }
 	@rm -rf $(BUILD)/test/*/summary; status=0; \
-	$(RUN_TESTS) -j $(JOBS) -s $(TEST_TIMEOUT) -k $(KNOWN) -o $(BUILD)/test/top \
+	$(RUN_TESTS) -j $(JOBS) -s $(TEST_TIMEOUT) -k $(KNOWN) -T dv/tests/durations.txt -o $(BUILD)/test/top \
 	  -f $(TB_FILES) -t $(TB_TOP) -m $(TOP) $(TB_LIST) || status=1; \
 	for unit in $(UNITS); do \
 	  $(RUN_TESTS) -j $(JOBS) -s $(TEST_TIMEOUT) -k $(KNOWN) -o $(BUILD)/test/$$unit \
@@ -52,6 +52,14 @@ test:
 	done; \
 	cat $(BUILD)/test/*/summary | awk '{ p += $$1; f += $$3 } END { print p " passed, " f " failed" }'; \
 	exit $$status
+
+# long measurements, outside CI
+
+LONG_LIST := dv/tests/long.list
+
+long:
+	$(RUN_TESTS) -j $(JOBS) -s 7200 -k $(KNOWN) -o $(BUILD)/test/long \
+	  -f $(TB_FILES) -t $(TB_TOP) -m $(TOP) $(LONG_LIST)
 
 # elaboration: no latch, combinational loop, undriven or multiply driven net
 
@@ -74,8 +82,10 @@ model:
 
 # one-line RTL faults against the tests that should catch them
 
+MUTANT_TIMEOUT ?= 900
+
 mutants:
-	python3 dv/mutants/run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	python3 dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)

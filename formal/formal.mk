@@ -1,4 +1,4 @@
-# Formal proofs, run from the repository root with `make formal` (add -j to run tasks in parallel)
+# Formal proofs, run from the repository root with `make formal`, JOBS tasks at a time
 
 FORMAL_DIR     := formal
 FORMAL_BUILD   ?= build/formal
@@ -6,6 +6,8 @@ FORMAL_BUILD   ?= build/formal
 FORMAL_TIMEOUT ?= 900
 
 FORMAL_TASKS := \
+	hsk_complete_order.prove \
+	hsk_target_hazard.wide \
 	hsk_token_bucket.full \
 	hsk_token_bucket.small \
 	hsk_token_bucket.window \
@@ -20,17 +22,22 @@ FORMAL_TASKS := \
 	hsk_tx_replay_buf.lines4 \
 	hsk_tx_replay_buf.lines8 \
 	hsk_tx_replay_buf.cover \
-	hsk_complete_order.prove \
+	hsk_complete_order.bounded \
 	hsk_complete_order.cover \
 	hsk_target_hazard.prove \
-	hsk_target_hazard.wide \
 	hsk_target_hazard.cover
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_TASKS)))
 
-.PHONY: formal formal-force
+FORMAL_JOBS ?= $(or $(JOBS),1)
 
-formal: $(FORMAL_RESULTS)
+.PHONY: formal formal-tasks formal-force
+
+# the tasks run in parallel, the slowest first
+formal:
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) formal-tasks
+
+formal-tasks: $(FORMAL_RESULTS)
 	@pass=$$(cat $^ | grep -c '^PASS'); fail=$$(cat $^ | grep -c -v '^PASS'); \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 

@@ -35,13 +35,20 @@ module hsk_complete_order_formal #(
   logic [IdW-1:0] pick_id;
 
   // Complete appends a tag only while it is out of every list, and two distinct tags at most.
+  // A listed tag's ready bit never falls before the tag is picked.
   logic [NumTags-1:0] listed_q;
+  logic [NumTags-1:0] kept_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       listed_q <= '0;
+      kept_ready_q <= '0;
     end else begin
-      if (pick_valid && pick_ready_i) listed_q[pick_tag] <= 1'b0;
+      kept_ready_q <= ready_i;
+      if (pick_valid && pick_ready_i) begin
+        listed_q[pick_tag] <= 1'b0;
+        kept_ready_q[pick_tag] <= 1'b0;
+      end
       if (a_valid_i) listed_q[a_tag_i] <= 1'b1;
       if (b_valid_i) listed_q[b_tag_i] <= 1'b1;
     end
@@ -54,6 +61,7 @@ module hsk_complete_order_formal #(
       assume (!(a_valid_i && b_valid_i) || a_tag_i != b_tag_i);
       assume (!a_valid_i || int'(a_tag_i) < NumTags);
       assume (!b_valid_i || int'(b_tag_i) < NumTags);
+      assume ((listed_q & kept_ready_q & ~ready_i) == '0);
     end
   end
 

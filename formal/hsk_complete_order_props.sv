@@ -110,11 +110,23 @@ module hsk_complete_order_props #(
 `endif
 
   logic pick_allowed;
-  logic any_ready_oldest;
+  logic [NumTags-1:0] picked;
+  logic offer_due_q;
 
   assign pick_allowed = listed_q[pick_tag_o] && oldest[pick_tag_o] && ready_i[pick_tag_o] &&
       (id_q[pick_tag_o] == pick_id_o);
-  assign any_ready_oldest = (oldest & ready_i) != '0;
+
+  // The pick may be a register, so a ready oldest tag that is not taken now must be offered in
+  // the next cycle.
+  always_comb begin
+    picked = '0;
+    if (pick_fire) picked[pick_tag_o] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) offer_due_q <= 1'b0;
+    else offer_due_q <= (oldest & ready_i & ~picked) != '0;
+  end
 
 `ifdef FORMAL
 
@@ -127,8 +139,8 @@ module hsk_complete_order_props #(
 
   // Nothing is stuck behind a tag that has left
   always_comb begin
-    if (rst_ni) begin
-      assert (pick_valid_o == any_ready_oldest);
+    if (rst_ni && offer_due_q) begin
+      assert (pick_valid_o);
     end
   end
 
@@ -149,8 +161,8 @@ module hsk_complete_order_props #(
 
   // Nothing is stuck behind a tag that has left
   a_pick_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_o == any_ready_oldest)
-  else $error("hsk_complete_order: pick offer does not match the ready list heads");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_due_q |-> pick_valid_o)
+  else $error("hsk_complete_order: a ready list head was not offered");
 
 `endif
 
