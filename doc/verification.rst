@@ -397,7 +397,8 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        of all frames, so streams replay while acknowledgements fall due.
      - Every frame taken, or received again, is answered in a frame to its source that starts
        after its last beat and no later than the first frame the receiver starts more than
-       16 cycles after that beat. Gap frames are left out, since a gap is NAKed once only.
+       16 cycles after that beat. Gap frames are left out, since a gap is NAKed once only. The
+       acknowledgement a node sends one peer never goes back, replayed frames included.
    * - seq_wrap_lost_ack
      - link_faults built with 3-bit sequence numbers (``+define+HSK_TB_SEQW=3``), half of all
        control frames and 1% of all frames dropped.

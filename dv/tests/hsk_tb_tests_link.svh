@@ -228,6 +228,13 @@
     incarnation[node] += 16'd1;
     configure_node(node);
     node_paused[node] = 0;
+
+    // Recovery is promised only for a pair with a request waiting, so each pair gets a read each way.
+    for (int n = 0; n < NumNodes; n++) begin
+      if (n == node) continue;
+      issue(make_txn(node, KindRead, fab_addr(n, 'h40), 1, 9, 6, 0, BurstIncr));
+      issue(make_txn(n, KindRead, fab_addr(node, 'h40), 1, 9, 6, 0, BurstIncr));
+    end
     poll_sessions(node, SessionWaitCycles);
   endtask
 
@@ -305,6 +312,19 @@
       end
     end
     return replays;
+  endfunction
+
+  // flags the response frames of a node that go back in their stream as replays too (the wire
+  // monitor flags request frames only)
+  function automatic void mark_replays(int node);
+    int next[NumNodes];
+    for (int n = 0; n < NumNodes; n++) next[n] = -1;
+    for (int k = 0; k < env.wire_frames[node].size(); k++) begin
+      tb_wire_frame f = env.wire_frames[node][k];
+      if (f.fclass != ClassRsp) continue;
+      if (next[f.dst] >= 0 && serial_older(f.seq, next[f.dst])) f.replay = 1;
+      else next[f.dst] = (f.seq + 1) & ((1 << TbSeqW) - 1);
+    end
   endfunction
 
   // requests from one node to one peer of random form, as fast as the fabric takes them
@@ -390,6 +410,31 @@
     end
   endfunction
 
+  // The acknowledgement that node b sends node a for one class never goes back, in new frames or
+  // in replays, which regenerate slot 0. Returns the number of frames that went back.
+  function automatic int check_ack_order(int a, int b);
+    int last[2] = '{-1, -1};
+    int back = 0;
+    for (int m = 0; m < env.wire_frames[b].size(); m++) begin
+      tb_wire_frame g = env.wire_frames[b][m];
+      if (g.dst != a) continue;
+      for (int c = 0; c < 2; c++) begin
+        ack_kind_e kind = c ? g.rsp_ack_kind : g.req_ack_kind;
+        int number = c ? g.rsp_ack_seq : g.req_ack_seq;
+        if (kind == AckNone) continue;
+        if (last[c] >= 0 && serial_older(number, last[c])) begin
+          back++;
+          env.error($sformatf("node%0d %s acknowledgement to node%0d went back from %0d to %0d in a %s%s frame at %0d",
+                              b, c ? "response" : "request", a, last[c], number, g.fclass.name(),
+                              g.replay ? " replayed" : "", g.cycle));
+        end else begin
+          last[c] = number;
+        end
+      end
+    end
+    return back;
+  endfunction
+
   // Node 1 takes frames from nodes 0 and 2 and sends frames to both, so the next frame to start
   // often goes to the other peer. The switch delivers some of node 0's request frames twice. In
   // the second phase it also drops frames, so streams replay while acknowledgements fall due.
@@ -401,6 +446,7 @@
     int missed[2] = '{0, 0};
     int worst[2] = '{0, 0};
     int replays = 0;
+    int back = 0;
     void'($value$plusargs("count=%d", count));
     void'($value$plusargs("ack_drop=%d", drop));
     bring_up(0, 1);
@@ -432,15 +478,20 @@
     env.wire_log_on = 0;
 
     for (int b = 0; b < NumNodes; b++) begin
-      for (int a = 0; a < NumNodes; a++) if (a != b) check_acks(a, b, split, checked, missed, worst);
+      mark_replays(b);
+      for (int a = 0; a < NumNodes; a++) begin
+        if (a == b) continue;
+        check_acks(a, b, split, checked, missed, worst);
+        back += check_ack_order(a, b);
+      end
       replays += count_replays(b, split, env.cycle);
     end
     for (int phase = 0; phase < 2; phase++) begin
       $display("MEASURE ack_%s_worst_cycles=%0d frames=%0d late=%0d", phase ? "replay" : "load",
                worst[phase], checked[phase], missed[phase]);
     end
-    $display("MEASURE ack_replayed_frames=%0d duplicates_delivered=%0d dropped=%0d", replays,
-             env.copy_end[1].size(), env.count_frames_dropped);
+    $display("MEASURE ack_replayed_frames=%0d duplicates_delivered=%0d dropped=%0d went_back=%0d",
+             replays, env.copy_end[1].size(), env.count_frames_dropped, back);
     if (checked[0] == 0 || checked[1] == 0) env.error("no frame was checked in one of the phases", 1);
     if (env.copy_end[1].size() == 0) env.error("no request frame was delivered twice", 1);
     if (replays == 0) env.error("no frame was replayed while acknowledgements were checked", 1);
