@@ -237,7 +237,9 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Node 2 is reset for 40 cycles under random traffic among all nodes, then configured with
        a new incarnation while the others carry on. 200 more requests follow.
      - Requests caught by the reset end with OKAY or SLVERR, exactly once. Sessions come up
-       again with no software at the peers, and requests after that succeed.
+       again with no software at the peers, and requests after that succeed. Recovery is
+       promised only for a pair with a request waiting, so the reset node and each peer send
+       each other a read before the sessions are polled.
    * - reset_mid_rw, guard_revoke_rw
      - reset_mid and guard_revoke with reads and writes only (``+atomic_pct=0``).
      - The same checks, kept apart from the atomic path.
@@ -621,7 +623,12 @@ units were still being fixed. Tests not in the table below have not been run yet
    * - ack_sent_cycle
      - fails
      - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
-       first frame due to carry the acknowledgement, up to 32 cycles after their last beat.
+       first frame due to carry the acknowledgement, the latest 43 and 54 cycles after their last
+       beat. No acknowledgement went back.
+   * - reset_edges
+     - passes
+     - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
+       and 2,028 cycles after each node's reset.
    * - e2e_late_read
      - fails
      - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
