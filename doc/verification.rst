@@ -625,10 +625,10 @@ units were still being fixed. Tests not in the table below have not been run yet
      - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
        first frame due to carry the acknowledgement, the latest 43 and 54 cycles after their last
        beat. No acknowledgement went back.
-   * - reset_edges
-     - passes
+   * - reset_edges, reset_hbm_stray
+     - pass
      - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
-       and 2,028 cycles after each node's reset.
+       and 2,028 cycles after each node's reset in reset_edges.
    * - e2e_late_read
      - fails
      - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
