@@ -618,8 +618,9 @@ units were still being fixed. Tests not in the table below have not been run yet
    * - latency
      - fails
      - AR to the first TX beat 9 cycles and RX header beat to ARVALID 7. Good FCS to AWVALID
-       takes 6 cycles for a write whose header came in an earlier beat and 8 for one whose
-       header is in the last beat, against 4.
+       takes 5 cycles for a write whose header came in an earlier beat and 6 for one whose
+       header is in the last beat, against 4 (6 and 8 before the target's early write decision
+       was merged).
    * - ack_sent_cycle
      - fails
      - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
