@@ -538,6 +538,10 @@ is 24.1 bytes a cycle per node.
      - 52.3
      - 139.4
 
+These rates need full frames. A frame keeps taking requests (or responses) for its peer while one
+is ready and fits in its 46 element slots, and it never waits for one that is not ready yet. For
+example, with 256-byte writes waiting for one peer, every request frame to it carries four writes.
+
 Accesses are aligned to their size, and a 224-byte access covers block bytes 32 to 255 (seven
 slots). Partial beats do not lower these rates. A frame of n stream bytes takes n / 128 beats,
 rounded up, on the 1024-bit stream but (n + 24) / 75 cycles on the wire, and the wire time is always

@@ -325,6 +325,12 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - At least 90% of the rate the wire allows (below) at each node for every size, and no
        retransmit-timer expiry. The link counters and the frames on the wire are printed for
        each size.
+   * - write_packing
+     - Node 0 writes 256 bytes to node 1 from 16 partitions at 8 writes each, and node 1 sends
+       only write responses, with every handshake ready. 1,500 cycles of warm-up and a
+       4,000-cycle window.
+     - At least 90% of 57.5 bytes a cycle (four writes in every request frame) and at least 3.6
+       writes in a request frame on average.
    * - rx_line_rate, rx_line_rate_256
      - Nodes 1 and 2 read 32 (or 256) bytes from node 0 and node 0 reads as much from both, 16
        partitions at 16 reads each on every node, every handshake ready, no loss in the switch,
@@ -606,6 +612,17 @@ units were still being fixed. Tests not in the table below have not been run yet
        small writes most frames on the wire are go-back-N replays after frames that rx dropped
        for its own space. Large writes run without replays, but a request frame holds only 1.4
        to 1.6 writes. The link counters answered PSLVERR on this tree.
+   * - shaping_long, shaping_all_long, shaping_two_node_long
+     - fail
+     - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
+       bytes a cycle against 3.75 to 22, the 64 partitions of shaping_all_long 6 to 17% of their
+       rates and those of shaping_two_node_long 4 to 31%. The burst bound held in all three.
+       In shaping_all_long four requests from node 0 to node 2 ended with SLVERR at the
+       65,536-cycle deadline on a loss-free switch.
+   * - write_packing
+     - fails
+     - 54.5 bytes a cycle against 57.5 (95%), but request frames carried 2.58 writes on average
+       against 4.
    * - rx_line_rate, rx_line_rate_256
      - fail
      - 23 and 56 frames carried a NAK, and 1,250 and 2,517 response frames were replayed, on a

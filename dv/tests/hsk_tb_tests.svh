@@ -576,6 +576,7 @@
       "loaded_latency": test_loaded_latency();
       "throughput": test_throughput();
       "rx_line_rate": test_rx_line_rate();
+      "write_packing": test_write_packing();
       "e2e_late_read": test_e2e_late_read();
       "e2e_write_wlast": test_e2e_write_wlast();
       "peer_reset_old_responses": test_peer_reset_old_responses();

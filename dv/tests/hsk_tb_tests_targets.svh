@@ -752,3 +752,70 @@
       for (int part = 0; part < Parts; part++) env.part_rd_cap[n][part] = -1;
     end
   endtask
+
+  // Node 0 writes 256 bytes to node 1 from 16 partitions at 8 writes each (every write tag) and
+  // node 1 sends nothing but write responses, so node 0's link carries only request frames. While
+  // writes wait, each frame must be filled to four writes (40 of its 46 element slots), which
+  // gives 57.5 bytes a cycle. Fails below 90% of that rate or of four writes a frame.
+  task automatic test_write_packing();
+    localparam int Parts = 16;
+    localparam int WritesPerPart = 8;
+    localparam int WritesPerFrame = (MaxFrameSlots - 1) / 10;
+    int warmup = 1500;
+    int window = 4000;
+    tb_txn live[Parts][$];
+    tb_txn sent[$];
+    longint unsigned from;
+    longint unsigned stop_at;
+    longint unsigned moved = 0;
+    int frames = 0;
+    int writes = 0;
+    int last_seq = -1;
+    real expected = LinkBytesPerCycle * 256.0 / frame_share(10);
+    real rate;
+    real fill;
+    void'($value$plusargs("tput_warmup=%d", warmup));
+    void'($value$plusargs("tput_window=%d", window));
+    sparse_strobes = 0;
+    bring_up(0, 1);
+    for (int part = 0; part < Parts; part++) env.part_wr_cap[0][part] = WritesPerPart;
+    env.wire_req[0].delete();
+    env.wire_log_on = 1;
+    from = env.cycle + longint'(warmup);
+    stop_at = from + longint'(window);
+    while (env.cycle < stop_at) begin
+      for (int part = 0; part < Parts; part++) begin
+        if (count_live(live[part], 0) < WritesPerPart) begin
+          tb_txn t = sized_txn(0, 1, KindWrite, 256, part, part);
+          live[part].push_back(t);
+          sent.push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    env.wire_log_on = 0;
+    wait_idle();
+
+    foreach (sent[i]) if (sent[i].done_cycle >= from && sent[i].done_cycle < stop_at) moved += 256;
+    for (int k = 0; k < env.wire_req[0].size(); k++) begin
+      tb_wire_elem e = env.wire_req[0][k];
+      if (e.dst != 1 || e.cycle < from || e.cycle >= stop_at) continue;
+      if (e.seq != last_seq) frames++;
+      last_seq = e.seq;
+      writes++;
+    end
+    rate = real'(moved) / real'(window);
+    fill = frames ? real'(writes) / real'(frames) : 0.0;
+    $display("MEASURE write_packing_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f writes_per_frame=%.2f of %0d (%0d frames)",
+             rate, expected, rate / expected, fill, WritesPerFrame, frames);
+    if (rate < ThroughputFloor * expected) begin
+      env.error($sformatf("node0 wrote %.2f bytes a cycle, below %.0f%% of %.2f", rate,
+                          100.0 * ThroughputFloor, expected), 1);
+    end
+    if (fill < ThroughputFloor * real'(WritesPerFrame)) begin
+      env.error($sformatf("request frames held %.2f writes on average while writes waited, against %0d",
+                          fill, WritesPerFrame), 1);
+    end
+    for (int part = 0; part < Parts; part++) env.part_wr_cap[0][part] = -1;
+  endtask
