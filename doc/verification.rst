@@ -324,7 +324,8 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        has 1,500 cycles of warm-up and a 4,000-cycle window.
      - At least 90% of the rate the wire allows (below) at each node for every size, and no
        retransmit-timer expiry. The link counters and the frames on the wire are printed for
-       each size.
+       each size, and a replay or NAK counter that reads zero after the wire showed one fails
+       the test.
    * - write_packing
      - Node 0 writes 256 bytes to node 1 from 16 partitions at 8 writes each, and node 1 sends
        only write responses, with every handshake ready. 1,500 cycles of warm-up and a

@@ -550,7 +550,8 @@
   // what the wire showed between two nodes in a window: frames one node sent by class, their mean
   // stream bytes and replays, and the NAK and BUSY fields in the frames the peer sent back
   function automatic string frame_mix(int node, int peer, longint unsigned from,
-                                      longint unsigned stop_at);
+                                      longint unsigned stop_at, output int replayed,
+                                      output int naks_back);
     int count[3] = '{0, 0, 0};
     longint unsigned bytes[3] = '{0, 0, 0};
     int replays[2] = '{0, 0};
@@ -573,6 +574,8 @@
       naks += int'(f.req_ack_kind == AckNak) + int'(f.rsp_ack_kind == AckNak);
       busys += int'(f.req_ack_kind == AckBusy) + int'(f.rsp_ack_kind == AckBusy);
     end
+    replayed = replays[0] + replays[1];
+    naks_back = naks;
     return $sformatf(
         "req_frames=%0d mean_bytes=%0d replayed=%0d rsp_frames=%0d mean_bytes=%0d replayed=%0d ctrl_frames=%0d, peer frames with NAK=%0d BUSY=%0d",
         count[0], count[0] ? bytes[0] / count[0] : 0, replays[0], count[1],
@@ -640,6 +643,8 @@
           longint unsigned moved = 0;
           real rate;
           int counts[6];
+          int replayed;
+          int naks_back;
           for (int i = 0; i < sent[node].size(); i++) begin
             if (sent[node][i].done_cycle >= from && sent[node][i].done_cycle < stop_at) begin
               moved += longint'(sizes[s]);
@@ -648,8 +653,19 @@
           rate = real'(moved) / real'(window);
           $display("MEASURE throughput_%s_node%0d_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f floor=%.2f",
                    name, node, rate, expected, rate / expected, ThroughputFloor);
-          $display("FRAMES %s node%0d %s", name, node, frame_mix(node, 1 - node, from, stop_at));
+          $display("FRAMES %s node%0d %s", name, node,
+                   frame_mix(node, 1 - node, from, stop_at, replayed, naks_back));
           read_link_counters(node, 1 - node, name, counts);
+
+          // the counters cover the whole phase, the wire figures only the window
+          if (replayed > 0 && counts[3] == 0) begin
+            env.error($sformatf("%s node%0d: CNT_REPLAY reads 0 after %0d frames were replayed on the wire",
+                                name, node, replayed), 1);
+          end
+          if (naks_back > 0 && counts[1] == 0) begin
+            env.error($sformatf("%s node%0d: CNT_NAK_RX reads 0 after %0d frames with a NAK came back",
+                                name, node, naks_back), 1);
+          end
           if (rate < ThroughputFloor * expected) begin
             env.error($sformatf("%s node%0d moved %.2f bytes a cycle, below %.0f%% of %.2f", name,
                                 node, rate, 100.0 * ThroughputFloor, expected), 1);
