@@ -1,4 +1,4 @@
-// Test programs for link faults and resets
+// Test programs for link faults, resets and acknowledgement timing
 
   localparam logic [ApbAddrW-1:0] RegGuardCommitRd = 16'h180;
   localparam int ResetCycles = 40;

@@ -1,4 +1,4 @@
-// Test programs for the shaping, loaded latency and throughput targets
+// Test programs for the latency, shaping and throughput targets and the causes of lost rate
 
   localparam int GrantToWireSlack = 32;
   localparam int LoadedLatencyTarget = 1600;
