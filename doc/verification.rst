@@ -605,14 +605,15 @@ units were still being fixed. Tests not in the table below have not been run yet
        in both.
    * - throughput
      - fails
-     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.26 and 0.27
-       against 24.1, 64-byte reads 1.6 and 2.7 against 36.1, 224-byte reads 4.7 and 3.6
-       against 55.9, 256-byte reads 3.5 and 6.3 against 57.8, 32-byte writes 3.5 and 3.3
-       against 18.0, 64-byte writes 2.1 and 7.3 against 28.9, 224-byte writes 42.3 and 42.2
-       against 50.5 (84%), 256-byte writes 45.1 and 45.0 against 52.3 (86%). For reads and
-       small writes most frames on the wire are go-back-N replays after frames that rx dropped
-       for its own space. Large writes run without replays, but a request frame holds only 1.4
-       to 1.6 writes. The link counters answered PSLVERR on this tree.
+     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.30 and 0.30
+       against 24.1, 64-byte reads 7.8 and 3.9 against 36.1, 224-byte reads 3.0 and 3.4
+       against 55.9, 256-byte reads 2.2 and 9.6 against 57.8, 32-byte writes 2.8 and 1.7
+       against 18.0, 64-byte writes 3.3 and 7.4 against 28.9, 224-byte writes 42.3 and 42.2
+       against 50.5 (84%), 256-byte writes 45.1 and 45.4 against 52.3 (86 and 87%). For reads
+       and small writes most frames on the wire are go-back-N replays after frames that rx
+       dropped for its own space. Large writes run without replays, but a request frame holds
+       only 1.4 to 1.6 writes. Every link counter read zero although the wire showed NAKs,
+       BUSYs and replays, because tx and rx do not feed the counters yet.
    * - shaping_long, shaping_all_long, shaping_two_node_long
      - fail
      - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
