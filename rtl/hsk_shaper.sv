@@ -147,6 +147,31 @@ module hsk_shaper
   logic [BurstW-1:0] burst_q[NumParts];
   logic [QuantumW-1:0] quantum_q[NumParts];
   logic [BurstW-1:0] burst_next[NumParts];
+  logic commit_enable_q;
+  logic [RateW-1:0] commit_rate_q;
+  logic [BurstW-1:0] commit_burst_q;
+  logic [QuantumW-1:0] commit_quantum_q;
+  logic [NumParts-1:0] commit_hit_q;
+
+  // A commit is registered with its partition decoded before it is applied, because the decode sat
+  // at the head of the grant pick's path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_enable_q <= 1'b0;
+      commit_rate_q <= '0;
+      commit_burst_q <= '0;
+      commit_quantum_q <= '0;
+      commit_hit_q <= '0;
+    end else begin
+      commit_enable_q <= bucket_commit_i.enable;
+      commit_rate_q <= bucket_commit_i.rate;
+      commit_burst_q <= bucket_commit_i.burst;
+      commit_quantum_q <= bucket_commit_i.quantum;
+      for (int p = 0; p < NumParts; p++) begin
+        commit_hit_q[p] <= bucket_commit_i.valid && (bucket_commit_i.part == PartW'(p));
+      end
+    end
+  end
 
   // A bucket limits nothing until its partition's first commit with the enable set.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,20 +182,23 @@ module hsk_shaper
         burst_q[p] <= ResetBurst;
         quantum_q[p] <= ResetQuantum;
       end
-    end else if (bucket_commit_i.valid && (int'(bucket_commit_i.part) < NumParts)) begin
-      bucket_enable_q[bucket_commit_i.part] <= bucket_commit_i.enable;
-      rate_q[bucket_commit_i.part] <= bucket_commit_i.rate;
-      burst_q[bucket_commit_i.part] <= bucket_commit_i.burst;
-      quantum_q[bucket_commit_i.part] <= bucket_commit_i.quantum;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        if (commit_hit_q[p]) begin
+          bucket_enable_q[p] <= commit_enable_q;
+          rate_q[p] <= commit_rate_q;
+          burst_q[p] <= commit_burst_q;
+          quantum_q[p] <= commit_quantum_q;
+        end
+      end
     end
   end
 
-  // A bucket clamps to a new burst at the commit edge, so its level never exceeds the burst in
-  // force when it is compared with a charge.
+  // A bucket clamps to a new burst at the edge that applies the commit, so its level never exceeds
+  // the burst in force when it is compared with a charge.
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      burst_next[p] = (bucket_commit_i.valid && (bucket_commit_i.part == PartW'(p))) ?
-          bucket_commit_i.burst : burst_q[p];
+      burst_next[p] = commit_hit_q[p] ? commit_burst_q : burst_q[p];
     end
   end
 
@@ -198,7 +226,7 @@ module hsk_shaper
   for (genvar p = 0; p < NumParts; p++) begin : gen_part
     // A partition whose settings change this cycle sits out one pick, because its bucket may be
     // clamped or enabled at the edge that presents the grant.
-    assign committing[p] = bucket_commit_i.valid && (bucket_commit_i.part == PartW'(p));
+    assign committing[p] = commit_hit_q[p];
 
     assign head_valid[p] = count_q[p] != '0;
     assign head_ready[p] = head_valid[p] && head_done_q[p];
@@ -261,14 +289,15 @@ module hsk_shaper
     return index;
   endfunction
 
+  // The select is written as a balanced OR tree. Written as a running OR it was built as a chain
+  // of about a dozen AND-OR cells at the end of the pick.
   function automatic entry_t select_head(input logic [NumParts-1:0] onehot,
                                          input entry_t heads[NumParts]);
-    entry_t entry;
-    entry = '0;
-    for (int i = 0; i < NumParts; i++) begin
-      if (onehot[i]) entry |= heads[i];
-    end
-    return entry;
+    entry_t tree[2*NumParts];
+    tree[0] = '0;
+    for (int i = 0; i < NumParts; i++) tree[NumParts+i] = onehot[i] ? heads[i] : '0;
+    for (int i = NumParts - 1; i >= 1; i--) tree[i] = tree[2*i] | tree[2*i+1];
+    return tree[1];
   endfunction
 
   logic [NumParts-1:0] after_turn;

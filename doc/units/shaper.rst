@@ -138,8 +138,9 @@ Making the pick a cycle early has a few effects, all on the safe side:
 * The pick sees ``peer_blocked_i`` a cycle before the grant is offered. tx checks the peer again
   and refuses a grant that has become blocked, and the pick then changes.
 * Buckets are compared before the refill of the cycle in which the pick is made, so a bucket can
-  only hold more than the pick assumed. A partition whose settings are committed in a cycle takes
-  no part in that cycle's picks, because the commit may lower its burst or switch its bucket on.
+  only hold more than the pick assumed. A partition whose settings are being applied in a cycle
+  takes no part in that cycle's picks, because the commit may lower its burst or switch its bucket
+  on.
 * The search after a handshake leaves the granted partition out, because its next state is not
   known in time. A lone backlogged partition that runs out of deficit is therefore offered again
   one cycle later, with its next quantum.
@@ -170,11 +171,12 @@ fraction. The level is also an output, for the shaper's check of two charges aft
 Rate, burst, quantum and an enable bit per partition sit in flops here and are written by
 ``bucket_commit_i``, all four at once. A disabled bucket still counts but always reports that it
 holds the charge, and every bucket is disabled after reset, so an unprogrammed shaper schedules by
-deficit round-robin alone. A commit takes effect at its clock edge. The bucket is fed the new
-burst in the commit cycle, so a level above a smaller burst is cut at that same edge and a grant
-never draws on more than the burst in force. For example, a partition whose bucket holds 10,000
-bytes when software commits a 2,048-byte burst can be granted at most 2,048 bytes plus its refill
-from the next cycle on.
+deficit round-robin alone. The commit pulse is registered first, with its partition decoded into
+one bit per partition, and is applied at the next edge. That keeps the decode off the grant pick.
+In the cycle in between, the bucket is fed the new burst, so a level above a smaller burst is cut
+at the same edge that applies the settings, and a grant never draws on more than the burst in
+force. For example, a partition whose bucket holds 10,000 bytes when software commits a 2,048-byte
+burst in cycle t can be granted at most 2,048 bytes plus its refill from cycle t + 2 on.
 
 A partition whose burst is below its head's charge (at most 632 bytes) never becomes eligible, and
 neither does a partition with a zero rate once its bucket is empty. Its requests then wait, holding
