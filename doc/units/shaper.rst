@@ -146,8 +146,53 @@ Making the pick a cycle early has a few effects, all on the safe side:
   one cycle later, with its next quantum.
 
 Within one round every backlogged partition sends at most one quantum plus one request, which is
-what the loaded latency budget relies on. Over any interval in which two partitions stay backlogged
-their charged bytes differ by at most one quantum plus two maximum costs (1,904 bytes).
+what the loaded latency budget below relies on. Over any interval in which two partitions stay
+backlogged their charged bytes differ by at most one quantum plus two maximum costs (1,904 bytes).
+
+Loaded latency budget
+^^^^^^^^^^^^^^^^^^^^^
+
+The specification bounds the wait of a conforming partition's request at 1,600 cycles from
+acceptance to the wire, with all 64 partitions backlogged and responses taking half the link. We
+work it out for the worst case, in which the request arrives just after the turn has passed its
+partition, so every one of the other 63 partitions gets a visit first.
+
+A visit starts with a deficit below one maximum cost (631 bytes at most, or the partition would
+have gone on) plus one quantum. With the reset quantum of 640 that is at most 1,271 bytes, which
+pays for two requests at the most (two 256-byte writes are 1,264 bytes). The largest request on
+the wire is a 256-byte write in a frame of its own: slot 0, ten element slots and 24 bytes of FCS,
+preamble and gap, 376 bytes in all. Partitions of one node often alternate between peers, so we do
+not count on sharing a frame.
+
+.. list-table:: Worst-case wait of a conforming request
+   :header-rows: 1
+
+   * - Part
+     - Bytes
+     - Cycles
+   * - 63 visits of two 256-byte writes each, on half the link (37.5 bytes a cycle)
+     - 47,376
+     - 1,263
+   * - Class split lag in tx (its deficit is clamped at 64 slots)
+     - 2,048
+     - 55
+   * - Acceptance to first pick, grant to first beat on the wire
+     -
+     - 16
+   * - Total
+     -
+     - 1,334
+
+That leaves 266 cycles against the target. The budget needs quanta of at most 640 bytes. A larger
+quantum lets a visit carry more requests and lengthens the round in proportion. A smaller one saves
+nothing in the worst case for 256-byte requests, because a visit that cannot pay for its head
+passes the turn with two empty cycles, and that costs grant rate when requests are small.
+
+The budget also needs the link to run at its rate. It counts wire time only, so a stall that holds
+the request stream (a replay, a BUSY backoff or a retransmit timeout) adds its full length. A
+conforming partition must also stay conforming at the bucket: if acceptance is held up at the
+fabric (for example because the tags of slow reads are not back yet) and its requests then arrive
+together, the later ones wait for tokens, and that wait counts too.
 
 Each partition's two deficit compares (deficit against cost, deficit plus quantum against cost)
 are made in parallel ahead of the pick, so a pick is the eligibility vector, the round-robin
