@@ -321,7 +321,8 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Nodes 0 and 1 send each other reads, then writes, of 32, 64, 224 and 256 bytes, both
        ways at once, from 16 partitions held at 16 reads or 8 writes each (every tag of both
        pools), with every fabric and HBM handshake ready and no loss in the switch. Each size
-       has 1,500 cycles of warm-up and a 4,000-cycle window.
+       has 1,000 cycles of warm-up and a 2,500-cycle window (``throughput_long`` in
+       ``dv/tests/long.list``: 1,500 and 10,000).
      - At least 90% of the rate the wire allows (below) at each node for every size, and no
        retransmit-timer expiry. The link counters and the frames on the wire are printed for
        each size, and a replay or NAK counter that reads zero after the wire showed one fails

@@ -589,8 +589,8 @@
     localparam int ReadsPerPart = 16;
     localparam int WritesPerPart = 8;
     int sizes[4] = '{32, 64, 224, 256};
-    int warmup = 1500;
-    int window = 4000;
+    int warmup = 1000;
+    int window = 2500;
     void'($value$plusargs("tput_warmup=%d", warmup));
     void'($value$plusargs("tput_window=%d", window));
     sparse_strobes = 0;
