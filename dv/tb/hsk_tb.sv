@@ -34,7 +34,10 @@ module hsk_tb;
   always #1.5 clk = ~clk;
 
   // cycle count advances between sampling edges, so every model reads the same value
-  always @(negedge clk) env.cycle++;
+  always @(negedge clk) begin
+    env.cycle++;
+    env.tick();
+  end
 
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
     initial poke[n] = 1'b0;

@@ -142,6 +142,38 @@ class tb_env;
   int count_ctrl_sent[NumNodes][NumNodes];
   tb_wire_frame wire_frames[NumNodes][$];
 
+  // Abandonment model. Requests from node a to node b belong to numbered sessions of the pair
+  // (pair_epoch[a][b]). While an abandonment is under way (pair_open), a request accepted may
+  // fall on either side of it; the pair settles once the wire shows both nodes echoing each
+  // other's current session, and every older request must then end within AbandonEndCycles.
+  int pair_epoch[NumNodes][NumNodes];
+  bit pair_open[NumNodes][NumNodes];
+  int pair_settled[NumNodes][NumNodes];
+  longint unsigned pair_settle_cycle[NumNodes][NumNodes];
+  longint unsigned restart_asked[NumNodes][NumNodes];
+  logic [SessW-1:0] trig_src[NumNodes][NumNodes];
+  int count_settled[NumNodes][NumNodes];
+  int abandon_slack;
+  longint signed abandon_worst;
+  int due_from[$];
+  int due_to[$];
+  int due_epoch[$];
+  longint unsigned due_cycle[$];
+
+  // sessions on the wire, per sender and destination, and the restart count advances seen
+  bit sess_seen[NumNodes][NumNodes];
+  logic [SessW-1:0] sess_src[NumNodes][NumNodes];
+  logic [SessW-1:0] sess_echo[NumNodes][NumNodes];
+  bit sess_echo_valid[NumNodes][NumNodes];
+  longint unsigned sess_change_cycle[NumNodes][NumNodes];
+  int count_advances[NumNodes][NumNodes];
+  longint signed advance_min_gap[NumNodes][NumNodes];
+  // a restart count may advance at most once per this many cycles (0: not checked)
+  int advance_spacing[NumNodes];
+
+  // every write and atomic predicted OKAY, per target and initiator, for the final replay
+  tb_txn wr_log[NumNodes][int][$];
+
   // request frames that the switch delivers a second time, per mille, after up to sw_dup_delay
   // cycles, and the cycle each copy's last beat reached its node
   int sw_dup_req[NumNodes][NumNodes];
@@ -152,6 +184,11 @@ class tb_env;
     errors = 0;
     serial = 0;
     sw_latency = 16;
+    abandon_slack = 256;
+    abandon_worst = -1;
+    for (int a = 0; a < NumNodes; a++) begin
+      for (int b = 0; b < NumNodes; b++) advance_min_gap[a][b] = -1;
+    end
     for (int n = 0; n < NumNodes; n++) begin
       for (int w = 0; w < FabWindows; w++) fab_win[n][w] = '0;
       for (int p = 0; p < MaxParts; p++) begin
@@ -274,6 +311,7 @@ class tb_env;
     end
     t.target = peer;
     if (loss_ok[peer] || loss_ok[t.node]) t.may_fail = 1;
+    stamp_epoch(t);
     // while a row is being staged and committed, a request may meet either row
     if (guard_moving[peer][t.part]) begin
       if (!guard_check_old(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
@@ -325,6 +363,9 @@ class tb_env;
     if (t.exp_resp == RespOkay && t.race) begin
       foreach (t.exec_bytes[addr]) loose[t.target][addr] = 1;
     end else if (t.exp_resp == RespOkay) begin
+      // A write that must execute settles its bytes: an older write of the same initiator
+      // that may have failed either ran before it or never runs.
+      if (!t.may_fail && t.kind == KindWrite) foreach (t.exec_bytes[addr]) loose[t.target].delete(addr);
       if (t.kind == KindWrite) begin
         for (int b = 0; b < t.beats(); b++) begin
           longint unsigned first;
@@ -424,6 +465,7 @@ class tb_env;
     end
     t.exec_addr = hbm_of(t, t.addr);
     exec_q[t.target][key].push_back(t);
+    wr_log[t.target][key].push_back(t);
   endfunction
 
   function bit exec_optional(tb_txn t);
@@ -474,6 +516,10 @@ class tb_env;
       if (!exec_optional(skipped)) begin
         error($sformatf("node%0d HBM executed a write of peer %0d partition %0d ahead of %s",
                         node, user[HbmUserW-1:PartW], user[PartW-1:0], skipped.describe()));
+      end else if (skipped.at_risk && exec_q[node][key][found].epoch_max <= skipped.epoch_min) begin
+        // the writes of one session that execute must be a first part of them
+        error($sformatf("node%0d HBM executed %s of the session of %s, which never executed",
+                        node, exec_q[node][key][found].describe(), skipped.describe()));
       end
     end
     if (exec_q[node][key][found].no_exec_after != 0
@@ -514,6 +560,9 @@ class tb_env;
     end
     if (exp_b[node].first(id)) begin
       do for (int i = 0; i < exp_b[node][id].size(); i++) gone.push_back(exp_b[node][id][i]); while (exp_b[node].next(id));
+    end
+    for (int peer = 0; peer < NumNodes; peer++) begin
+      if (peer != node) pair_trigger(node, peer, 1);
     end
     foreach (gone[i]) begin
       tb_txn t = gone[i];
@@ -577,6 +626,156 @@ class tb_env;
   endfunction
 
   // -----------------------------------------------------------------------
+  // Abandonment
+  // -----------------------------------------------------------------------
+
+  function void stamp_epoch(tb_txn t);
+    int a = t.node;
+    int b = t.target;
+    if (pair_open[a][b]) begin
+      t.epoch_min = pair_epoch[a][b] - 1;
+      t.epoch_max = pair_epoch[a][b] + 1;
+      t.may_fail = 1;
+      t.at_risk = 1;
+    end else begin
+      t.epoch_min = pair_epoch[a][b];
+      t.epoch_max = pair_epoch[a][b];
+    end
+  endfunction
+
+  // requests of node a to node b still open, both channels
+  function void open_requests(int a, int b, ref tb_txn list[$]);
+    int id;
+    if (exp_r[a].first(id)) begin
+      do begin
+        for (int i = 0; i < exp_r[a][id].size(); i++) begin
+          if (exp_r[a][id][i].target == b) list.push_back(exp_r[a][id][i]);
+        end
+      end while (exp_r[a].next(id));
+    end
+    if (exp_b[a].first(id)) begin
+      do begin
+        for (int i = 0; i < exp_b[a][id].size(); i++) begin
+          if (exp_b[a][id][i].target == b) list.push_back(exp_b[a][id][i]);
+        end
+      end while (exp_b[a].next(id));
+    end
+  endfunction
+
+  function void open_pair(int a, int b);
+    tb_txn list[$];
+    if (pair_open[a][b]) return;
+    pair_open[a][b] = 1;
+    pair_epoch[a][b]++;
+    open_requests(a, b, list);
+    foreach (list[i]) begin
+      list[i].may_fail = 1;
+      list[i].at_risk = 1;
+      mark_loose(list[i]);
+    end
+  endfunction
+
+  // Node a starts a new session with b: a reset of a (fresh, its older requests are gone), a
+  // restart command at a for b, or a cut path that will make a mark b down. Both directions
+  // of the pair are affected, because b abandons its streams when it records a's new session.
+  function void pair_trigger(int a, int b, bit fresh);
+    restart_asked[a][b] = cycle;
+    if (!pair_open[a][b] && !pair_open[b][a]) begin
+      trig_src[a][b] = sess_src[a][b];
+      trig_src[b][a] = sess_src[b][a];
+    end
+    open_pair(b, a);
+    if (fresh) begin
+      pair_open[a][b] = 0;
+      pair_epoch[a][b] += 2;
+      pair_settled[a][b] = pair_epoch[a][b];
+      pair_settle_cycle[a][b] = cycle;
+    end else begin
+      open_pair(a, b);
+    end
+  endfunction
+
+  function void settle(int a, int b);
+    if (!pair_open[a][b]) return;
+    pair_open[a][b] = 0;
+    pair_epoch[a][b]++;
+    pair_settled[a][b] = pair_epoch[a][b];
+    pair_settle_cycle[a][b] = cycle;
+    count_settled[a][b]++;
+    due_from.push_back(a);
+    due_to.push_back(b);
+    due_epoch.push_back(pair_settled[a][b]);
+    due_cycle.push_back(cycle + AbandonEndCycles + abandon_slack);
+  endfunction
+
+  // both nodes echo each other's current session, which differs from the one before the
+  // trigger, and no restart asked for is still to come
+  function void try_settle(int a, int b);
+    if (!pair_open[a][b] && !pair_open[b][a]) return;
+    if (!sess_seen[a][b] || !sess_seen[b][a]) return;
+    if (!sess_echo_valid[a][b] || !sess_echo_valid[b][a]) return;
+    if (sess_echo[a][b] != sess_src[b][a] || sess_echo[b][a] != sess_src[a][b]) return;
+    if (sess_src[a][b] == trig_src[a][b] && sess_src[b][a] == trig_src[b][a]) return;
+    if (restart_asked[a][b] >= sess_change_cycle[a][b]) return;
+    if (restart_asked[b][a] >= sess_change_cycle[b][a]) return;
+    note($sformatf("node%0d and node%0d echo each other's new sessions", a, b));
+    settle(a, b);
+    settle(b, a);
+  endfunction
+
+  function void track_session(int node, int dst, link_hdr_t link);
+    if (sess_seen[node][dst] && link.src_sess != sess_src[node][dst]) begin
+      // the restart count of one incarnation advances at most once per spacing interval
+      if (link.src_sess[SessW-1-:IncW] == sess_src[node][dst][SessW-1-:IncW]) begin
+        int steps = int'(RestartW'(link.src_sess[RestartW-1:0] - sess_src[node][dst][RestartW-1:0]));
+        longint signed gap = longint'(cycle - sess_change_cycle[node][dst]);
+        count_advances[node][dst] += steps;
+        if (advance_min_gap[node][dst] < 0 || gap < advance_min_gap[node][dst]) begin
+          advance_min_gap[node][dst] = gap;
+        end
+        if (advance_spacing[node] != 0 && longint'(steps - 1) * advance_spacing[node] > gap) begin
+          error($sformatf("node%0d restart count for node%0d advanced %0d times in %0d cycles",
+                          node, dst, steps, gap));
+        end
+      end
+      sess_change_cycle[node][dst] = cycle;
+    end else if (!sess_seen[node][dst]) begin
+      sess_change_cycle[node][dst] = cycle;
+    end
+    sess_seen[node][dst] = 1;
+    sess_src[node][dst] = link.src_sess;
+    sess_echo[node][dst] = link.echo_sess;
+    sess_echo_valid[node][dst] = link.echo_valid;
+    try_settle(node, dst);
+  endfunction
+
+  // cycles from the settling of its pair to the end of a request of an abandoned session
+  function void note_old_end(tb_txn t);
+    if (t.target < 0 || t.epoch_max >= pair_settled[t.node][t.target]) return;
+    if (longint'(cycle - pair_settle_cycle[t.node][t.target]) > abandon_worst) begin
+      abandon_worst = longint'(cycle - pair_settle_cycle[t.node][t.target]);
+    end
+  endfunction
+
+  // every cycle: requests of an abandoned session still open too long after their pair settled
+  function void tick();
+    while (due_cycle.size() != 0 && due_cycle[0] <= cycle) begin
+      int a = due_from.pop_front();
+      int b = due_to.pop_front();
+      int epoch = due_epoch.pop_front();
+      tb_txn list[$];
+      void'(due_cycle.pop_front());
+      open_requests(a, b, list);
+      foreach (list[i]) begin
+        if (list[i].epoch_max < epoch && list[i].exp_resp == RespOkay) begin
+          error($sformatf("%s of an abandoned session still open %0d cycles after node%0d and node%0d settled",
+                          list[i].describe(), AbandonEndCycles + abandon_slack, a, b));
+        end
+      end
+    end
+  endfunction
+
+  // -----------------------------------------------------------------------
   // Fabric response checks
   // -----------------------------------------------------------------------
 
@@ -598,7 +797,10 @@ class tb_env;
     beat = t.r_beats;
     last_beat = (t.kind == KindRead) ? t.len : 0;
     if (beat == 0 && t.race) t.r_data = r.data;
-    if (beat == 0) t.seen_resp = r.resp;
+    if (beat == 0) begin
+      t.seen_resp = r.resp;
+      note_old_end(t);
+    end
     if (r.resp != t.exp_resp && !(beat != 0 && t.may_fail && r.resp == RespSlvErr)
         && !(beat == 0 && allowed_fail(t, r.resp))) begin
       error($sformatf(
@@ -678,6 +880,7 @@ class tb_env;
     end
     t.b_seen = 1;
     t.seen_resp = b.resp;
+    note_old_end(t);
     t.outstanding_wr = 0;
     retire(t);
   endfunction
@@ -794,6 +997,7 @@ class tb_env;
     link = unpack_link(frame_slot(frame, 0));
     dst  = int'(link.dst_peer);
     if (dst >= NumNodes) return;
+    track_session(node, dst, link);
     if (link.req_ack_kind == AckBusy) count_busy_sent[node][dst]++;
     if (link.req_ack_kind == AckNak) count_nak_sent[node][dst]++;
     if (link.fclass == ClassCtrl) count_ctrl_sent[node][dst]++;
@@ -847,7 +1051,54 @@ class tb_env;
   // End of test
   // -----------------------------------------------------------------------
 
+  // Bytes left open by writes that may have failed: replay each initiator's writes in
+  // acceptance order, only those that executed, and compare. Bytes that an atomic or a racing
+  // request touched are left out.
+  function void replay_check();
+    for (int n = 0; n < NumNodes; n++) begin
+      byte unsigned image[longint unsigned];
+      bit skip[longint unsigned];
+      int wrong = 0;
+      int checked = 0;
+      int key;
+      longint unsigned addr;
+      if (wr_log[n].first(key)) begin
+        do begin
+          for (int i = 0; i < wr_log[n][key].size(); i++) begin
+            tb_txn t = wr_log[n][key][i];
+            if (t.kind != KindWrite || t.race) begin
+              foreach (t.exec_bytes[a]) skip[a] = 1;
+              continue;
+            end
+            foreach (t.exec_bytes[a]) begin
+              if (t.exec_count != 0) image[a] = t.exec_bytes[a];
+              else if (!image.exists(a)) image[a] = hbm_init_byte(n, a);
+            end
+          end
+        end while (wr_log[n].next(key));
+      end
+      if (image.first(addr)) begin
+        do begin
+          if (loose[n].exists(addr) && !skip.exists(addr)) begin
+            checked++;
+            if (hbm_read(n, addr) != image[addr]) begin
+              if (wrong < 4) begin
+                error($sformatf("node%0d HBM byte %010h is %02h, its executed writes leave %02h", n,
+                                addr, hbm_read(n, addr), image[addr]));
+              end
+              wrong++;
+            end
+          end
+        end while (image.next(addr));
+      end
+      if (checked != 0) begin
+        $display("STATS node%0d replayed %0d open bytes, %0d wrong", n, checked, wrong);
+      end
+    end
+  endfunction
+
   function void final_check();
+    replay_check();
     for (int n = 0; n < NumNodes; n++) begin
       int wrong = 0;
       int extra = 0;

@@ -28,6 +28,7 @@ module hsk_tb_hbm
   int valid_pct = 80;
   int lat_min = 8;
   int lat_max = 40;
+  int stray_rate = 0;
   bit trace = 0;
 
   hbm_aw_t aw_q[$];
@@ -49,6 +50,7 @@ module hsk_tb_hbm
     void'($value$plusargs("hbm_valid_pct=%d", valid_pct));
     void'($value$plusargs("hbm_lat_min=%d", lat_min));
     void'($value$plusargs("hbm_lat_max=%d", lat_max));
+    void'($value$plusargs("hbm_stray_rate=%d", stray_rate));
     trace = $test$plusargs("trace");
     hbm_rsp_o = '0;
   end
@@ -293,6 +295,29 @@ module hsk_tb_hbm
           hbm_rsp_o.b_valid <= 1'b0;
           stray_b = 0;
         end
+      end
+
+      // Stray answers under traffic, per mille of idle cycles: an R beat with a write ID or a B
+      // with a read ID. Neither can match anything outstanding, whatever the block has issued.
+      if (stray_rate != 0 && !stray_r_busy && r_cur == null && !hbm_rsp_o.r_valid
+          && $urandom_range(999, 0) < stray_rate) begin
+        hbm_r_t r;
+        r = '0;
+        r.id = {2'b00, 6'($urandom_range(63, 0))};
+        r.last = 1'b1;
+        r.data = {DataW / 32{32'hBAD0_57A1}};
+        hbm_rsp_o.r <= r;
+        hbm_rsp_o.r_valid <= 1'b1;
+        stray_r = 64;
+        stray_r_busy = 1;
+      end
+      if (stray_rate != 0 && !stray_b_busy && b_cur == null && !hbm_rsp_o.b_valid
+          && $urandom_range(999, 0) < stray_rate) begin
+        hbm_rsp_o.b.id <= {1'b1, 7'($urandom_range(127, 0))};
+        hbm_rsp_o.b.resp <= RespOkay;
+        hbm_rsp_o.b_valid <= 1'b1;
+        stray_b = 64;
+        stray_b_busy = 1;
       end
 
       // response channels

@@ -8,6 +8,8 @@ package hsk_tb_pkg;
   localparam int LineBytes = 128;
   localparam int MinFrameBytes = 60;
   localparam int MaxErrorLines = 40;
+  // a request of an abandoned session ends this soon after the abandonment (specification)
+  localparam int AbandonEndCycles = 1024;
 
   // the sequence width can be cut down to make streams wrap within a short test
 `ifndef HSK_TB_SEQW
@@ -121,6 +123,12 @@ package hsk_tb_pkg;
     bit may_fail;
     bit race;
     bit abandoned;
+
+    // sessions of its node pair it may belong to (see the abandonment model in tb_env), and
+    // whether an abandonment met it while it was open
+    int epoch_min;
+    int epoch_max;
+    bit at_risk;
 
     // W beats held back until this many cycles after the AW handshake
     int w_hold;

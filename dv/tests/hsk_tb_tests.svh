@@ -568,6 +568,7 @@
   `include "hsk_tb_tests_access.svh"
   `include "hsk_tb_tests_targets.svh"
   `include "hsk_tb_tests_review.svh"
+  `include "hsk_tb_tests_sessions.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -656,6 +657,13 @@
       "busy_behind_gap": test_busy_behind_gap();
       "back_to_back": test_back_to_back();
       "ack_sent_cycle": test_ack_sent_cycle();
+      "node_reset_alone": test_node_reset("alone");
+      "node_reset_traffic": test_node_reset("traffic");
+      "node_reset_first": test_node_reset("first");
+      "hbm_stray": test_hbm_stray();
+      "peer_restart": test_peer_restart();
+      "restart_alias_a": test_restart_alias(0);
+      "restart_alias_b": test_restart_alias(1);
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
