@@ -67,9 +67,14 @@ elab:
 
 # protocol models, outside CI
 
+MODEL_TIMED := TIMED=true CHAN=2 RESETS=0 DOWNS=0 LOSSES=0 DUPS=0 BUSYS=0 RST_N=8
+
 model:
 	model/run.sh gbn_busy gbn_link RESETS=0 DOWNS=0 LOSSES=1
 	model/run.sh gbn_busy gbn_sessions CHAN=1 MSGS_A=2 LOSSES=1 DUPS=0 BUSYS=0
+	model/run.sh gbn_busy alias_a $(MODEL_TIMED) MSGS_A=1 DOWNS=4 DOWNS_AT=0 HOLDS=1
+	model/run.sh gbn_busy alias_b $(MODEL_TIMED) MSGS_A=1 DOWNS=8 DOWNS_AT=1 HOLDS=1 EPOCHS=10
+	model/run.sh gbn_busy recover $(MODEL_TIMED) MSGS_A=2 MSGS_B=1 RESETS=1
 	model/run.sh rx_pipeline rx_pipeline
 
 # one-line RTL faults against the tests that should catch them

@@ -24,9 +24,28 @@ BUSY backoff, a peer-down (or CSR restart command) and a node reset with a new
 incarnation are events that can fire at any time. The receiver can refuse the expected
 frame with BUSY.
 
-A frame carries two ghost fields that the hardware does not have: the stream epoch of the
-sender (it advances every time the sender restarts its send stream) and the message
-index within that epoch. They let the model check delivery directly.
+A frame carries ghost fields that the hardware does not have: the stream epoch of the
+sender (it advances every time the sender restarts its send stream), the message index
+within that epoch, and how often the receiver had restarted when the frame was sent. They
+let the model check delivery directly.
+
+Timed runs
+~~~~~~~~~~
+
+With ``TIMED`` set, a tick stands for one ``RTX_TIMEOUT`` interval. Every frame in flight
+reaches its receiver before the next tick, except a frame that the switch holds back
+(``HOLDS``), which later frames may overtake and which is dropped once it has lived
+``LIFE_T`` ticks. That is the frame lifetime of the specification, scaled to intervals.
+Within each tick a node sends what it owes: its acknowledgements, the replay that a timer
+expiry asks for, the frames its window allows, one session request while its session is
+down, and one answer to a wrong echo. Timers expire only at ticks. A restart (peer down or
+restart command) advances the restart count at once if it has not advanced in this tick,
+and otherwise at the next tick (``SPACING``). ``DOWNS_AT`` picks the node that restarts.
+
+The timed runs add two checks. A frame sent before its receiver restarted is never
+delivered, and a node that records a newer session of its peer never delivers an older
+stream of that peer again (``FLOOR_NEWER``). After a node reset, both nodes must echo each
+other's current sessions within ``RECOVER_T`` ticks while either has a message waiting.
 
 The model checks these properties:
 
@@ -70,11 +89,49 @@ so an idle machine is several times faster.
 
 With two losses the link run grows to 3,953,786 states (315 s) and finds nothing more.
 
+The timed runs use a 3-bit restart count, so that half its space is four advances, and a
+frame lifetime of two ticks, in which the count can advance three times. ``alias_a`` holds a
+frame of node 0 while node 0 restarts up to four times, so the frame's own session grows
+old. ``alias_b`` holds a frame of node 0 while node 1 restarts up to eight times, a full wrap
+of the count, so the session that the frame echoes grows old. ``recover`` resets node 1 while
+both nodes have messages to send, with no frame lost. These were measured on the same
+shared machine with two verifier threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Sizes
+     - States
+     - Time
+   * - ``alias_a``
+     - one message, two frames in flight each way, one held frame, four restarts of node 0
+     - 8,154
+     - under 1 s
+   * - ``alias_b``
+     - as above with eight restarts of node 1
+     - 13,705
+     - 1 s
+   * - ``recover``
+     - two messages from node 0 and one from node 1, one reset of node 1
+     - 37,968
+     - 9 s
+
 What the model leaves out: more than one stream per node pair (the two classes are
 independent streams with the same rules), the retry limit as a count (a peer-down can
-happen at any time instead), timer values, and any message from the response class
-waiting on a request. Node 1 sends no data in these runs, so that the case of a peer with
-nothing to send is always present.
+happen at any time instead), timer values other than the tick, and any message from the
+response class waiting on a request. Node 1 sends no data in the untimed runs, so that the
+case of a peer with nothing to send is always present. The timed runs also leave out
+losses, duplicates and BUSY, and they bound the network delay by one interval; the
+requests behind the messages, and so the abandonment rule's SLVERR and its 1,024-cycle
+bound, are not modelled at all.
+
+The model does not find the fault in which a peer's session stays down for tens of
+thousands of cycles after a node reset. ``recover`` passes even with ``RECOVER_T`` = 1: with
+nothing lost, the protocol as specified is back in session within two intervals in every
+case it explores. The fault therefore lies in how the RTL paces its requests, answers or
+timers, which the model abstracts into ticks, and it is left to the node reset tests of the
+top-level testbench.
 
 Receive pipeline
 ----------------
@@ -148,6 +205,16 @@ counterexample. The switches are constants at the top of each model.
    * - Set wins over clear (``SET_WINS``)
      - tx samples the acknowledgement state in the cycle a duplicate is decided, and the
        news is lost, so the duplicate is never re-acknowledged.
+   * - Restart spacing, own session (``SPACING`` in ``alias_a``)
+     - Node 0 sends frame 0, which the switch holds, and restarts four times within one
+       tick. Node 1 records the newest session from node 0's control frame. Frame 0 then
+       arrives with a session four advances older, half the serial space, so it does not
+       compare older. Node 1 takes it as a newer session and delivers a frame of a stream
+       it had abandoned.
+   * - Restart spacing, echoed session (``SPACING`` in ``alias_b``)
+     - Node 0 sends frame 0 while node 1 restarts eight times with nothing to send. The
+       count wraps to the value that frame 0 echoes, so node 1 takes a frame sent before
+       its last restart.
 
 Rules for the RTL
 -----------------
@@ -162,11 +229,15 @@ Sessions
    a frame, or that drops it for a wrong echo, answers with a control frame (at most one
    per retransmit interval and peer).
 2. Incarnations are compared as 16-bit serial numbers, and restart counts, when the
-   incarnations are equal, as 4-bit serial numbers. A source session that differs from
+   incarnations are equal, as 12-bit serial numbers. A source session that differs from
    the recorded one and is not older counts as newer.
-3. A node's restart count for one peer advances by at most 7 before the peer has seen a
-   frame of the newer session. Software therefore issues no more than 7 restart commands
-   for one peer without the session coming up in between.
+3. A node's restart count for one peer advances at most once per ``RTX_TIMEOUT`` interval,
+   and a restart that comes sooner waits for the interval to pass. With a frame lifetime
+   of 2\ :sup:`20` cycles and ``RTX_TIMEOUT`` of at least 1,024 cycles, the count advances
+   at most 1,024 times while a frame lives, so an abandoned session always compares older.
+   A sender with frames outstanding replays them every interval, and the answer to their
+   wrong echo tells it of the receiver's restart within two intervals, long before the
+   count could wrap.
 4. Recording a newer source session resets the receive stream from that peer and restarts
    the send stream to it at sequence 0, in that order and in one step. Recording the
    first session from a peer does the same (both streams are empty then).
@@ -225,6 +296,16 @@ Each counterexample becomes a directed test in the top-level testbench.
    * - Restart burst
      - Issue 7 restart commands from A to B back to back with a frame held in the
        switch, then release it. The frame must be dropped.
+   * - Restart aliasing, both sides
+     - Hold a request frame from node 0 to node 1 in the switch while restart commands
+       arrive faster than one per interval, at node 0 (``restart_alias_a``) or at node 1
+       (``restart_alias_b``), then release it once the session is up. It must be dropped,
+       and the restart count must advance at most once per ``RTX_TIMEOUT``. The long runs
+       hold the frame for nearly 2\ :sup:`20` cycles.
+   * - Recovery after a reset
+     - Reset each node alone, under traffic and with a transfer on every port in its first
+       cycle (``node_reset_alone``, ``node_reset_traffic``, ``node_reset_first``). Both
+       sides must be in session within 4 x ``RTX_TIMEOUT`` of ``LINK_EN``.
    * - Stale acknowledgement
      - Duplicate and delay a control frame from B while A has frames outstanding past
        it. No request may complete before it executes.

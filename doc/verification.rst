@@ -34,7 +34,9 @@ Testbench
        lanes, and that an atomic carries its operand's AWSIZE and address, as AXI5 requires.
        Unwritten bytes read as a fixed function of node and address. Every write and atomic it
        executes is reported to the reference model, which counts executions (see below). A test
-       can make the next reads or writes it accepts answer after a set number of cycles.
+       can make the next reads or writes it accepts answer after a set number of cycles. With
+       ``+hbm_stray_rate`` it puts stray answers on idle response channels: R beats with a write
+       ID and Bs with a read ID, which can match nothing the block has issued.
    * - MAC transmit
      - Paces TREADY at 200 Gb/s (75 bytes a cycle) and charges 24 bytes of FCS, preamble and gap
        per frame. It pads short frames to 60 bytes with zeros and hands whole frames to the
@@ -135,14 +137,43 @@ queue means that a write was skipped or reordered, and no match means that it ex
 never sent. A B of OKAY for a write that has not executed exactly once is an error, so every write
 and atomic executes exactly once whatever the link did to its frames.
 
-Some requests may legally end with SLVERR where the model predicts OKAY: requests to or from a
-node in reset, until its sessions are up again, and requests that meet a guard commit before
+Some requests may legally end with SLVERR where the model predicts OKAY: requests caught by the
+abandonment of a session (below), and requests that meet a guard commit before
 ``GUARD_COMMIT.BUSY`` clears. For these the model accepts OKAY or SLVERR, does not require them to
-execute, and leaves the bytes they would write unchecked from then on. Tests that set a short
+execute, and leaves the bytes they would write out of the running comparison. A later write of the
+same initiator that must succeed settles those bytes again, because the earlier one either ran
+before it or never runs. Tests that set a short
 end-to-end deadline tell the model, which then also accepts SLVERR for a request whose first
 response beat comes a deadline or more after its acceptance, because it may have waited behind a
 slow one. A read burst that begins OKAY must stay OKAY. Atomics that two initiators
 race on shared words are also left out of the byte comparison and checked by the test instead.
+
+Abandoned sessions
+~~~~~~~~~~~~~~~~~~
+
+A reset of a node, a restart command, or a path cut that will make a node mark its peer down
+starts an abandonment of the pair's sessions. The test tells the model, which numbers the sessions
+of each direction of a pair. Requests open at that moment belong to the old session. Requests
+accepted while the abandonment is under way may fall on either side of it, because the model
+cannot see the instant at which each node abandons its streams. A reset node is the exception,
+since its own older requests are gone and all its new ones belong to the new session. The pair
+settles when the wire shows both nodes echoing each other's current session, that session differs
+from the one before, and every restart that the test asked for has shown up as a new restart count
+on the wire. Requests accepted after that must succeed. The checks are:
+
+- For one initiator and target, the writes and atomics that execute are a first part of those of
+  the old session followed by those of the new one. A write that executes after an older write of
+  its own session was dropped is an error.
+- A request of the old session still open 1,024 cycles (the specification's bound) plus 256 cycles
+  of response ordering after the pair settled is an error, and so is a request caught by the
+  abandonment that ends with SLVERR after that time. The worst time from settling to the end of an
+  old request is printed as ``MEASURE ..._abandoned_end_worst_cycles``.
+- At the end, for every byte left out of the running comparison, the model replays the initiator's
+  writes in acceptance order, applying only those that executed, and compares HBM with the result.
+  Bytes that an atomic or a racing request touched are left out.
+
+The wire monitor also counts every advance of each node's restart count per peer. A test can set
+the minimum spacing of advances, and two advances seen closer than that are an error.
 
 Every HBM access is checked as it is accepted. Its AxUSER names the source peer and partition, and
 the whole access must lie inside a relocated guard window of that partition that permits its kind.
@@ -379,6 +410,57 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        control frames and 1% of all frames dropped.
      - Sequence wrap with lost acknowledgements: every request answered once, every write
        executed once.
+   * - node_reset_alone, node_reset_traffic, node_reset_first
+     - Each node in turn is reset and rejoins with a new incarnation: with no other traffic,
+       under traffic among all nodes (60% writes, 5% atomics), or under traffic with every input
+       forced during reset and a transfer on every port in the first cycle after it (with stray
+       HBM answers). Right after ``LINK_EN`` one read waits each way between the reset node and
+       each peer.
+     - Abandonment checks (above). Both sides of every pair with the reset node in session within
+       4 x ``RTX_TIMEOUT`` of ``LINK_EN`` (``MEASURE <mode>_node<n>_peer<p>_session_cycles``).
+       In node_reset_first: DECERR for the first-cycle requests, two fault-log entries, ``ID``
+       read with no wait state, and ``HBM_STRAY`` equal to the stray answers taken.
+   * - hbm_stray
+     - 20,000 cycles of traffic among all nodes while every HBM model puts stray answers on idle
+       response channels (2% of idle cycles).
+     - Every request answered as predicted, no assertion, and ``HBM_STRAY`` at each node equal to
+       the stray R beats and Bs it took.
+   * - peer_restart
+     - Traffic among all nodes with ``RTX_TIMEOUT`` at 1,024. Node 0 writes ``PEER_RESTART`` for
+       node 1, later node 1 for node 0, then four restart commands 150 cycles apart from both
+       sides. Then 90 requests between nodes 0 and 1.
+     - Abandonment checks. Node 2's traffic is undisturbed (it must succeed). The pair settles
+       within 4 x ``RTX_TIMEOUT`` of each command, the restart count advances at most once per
+       interval and at least three times each way, and traffic between nodes 0 and 1 resumes.
+   * - restart_alias_a, restart_alias_b
+     - A request frame with a write from node 0 to node 1 is held in the switch. Restart commands
+       come every 341 cycles, with ``RTX_TIMEOUT`` at its smallest allowed value of 1,024, at node
+       0 for node 1 (``_a``: the frame's own session grows old) or at node 1 for node 0 (``_b``: the
+       session it echoes grows old), until shortly before the hold time (``+hold``, 60,000
+       cycles here). Once the pair has settled the frame is released.
+     - The held write never executes, the restart count advances at most once per interval, and
+       traffic resumes.
+   * - restart_alias_a_long, restart_alias_b_long
+     - The same with a hold of 1,040,000 cycles, close to the frame lifetime of 2\ :sup:`20`
+       cycles, so that the restart count advances about 1,000 times (``dv/tests/long.list``).
+     - As above, at the bound the specification states.
+   * - refused_source
+     - Node 1 keeps 256 reads of 32 bytes open at node 2 from 32 partitions, and node 2's HBM
+       answers reads after 1,500 cycles. Node 0 (``RTX_TIMEOUT`` 600, ``RETRY_LIMIT`` 2) sends
+       ten rounds of 32 reads of 32 bytes to node 2, a frame each.
+     - Every frame of node 0 that node 2 refuses is acknowledged as taken within 5/4 x
+       ``BUSY_BACKOFF`` + 2D + 128 cycles (plus 40 cycles for the acknowledgement) of the point
+       where node 2 has sent 32 answers since node 0's claim began and their acknowledgements can
+       have returned. D is the switch latency plus 48 cycles. Node 0 never marks node 2 down, and
+       every read ends OKAY.
+   * - tag_cap_flood
+     - Node 0 caps partition 20 at 64 read and 16 write tags and partition 21 at 16 and 8.
+       Partition 20 keeps 64 reads open at node 1, whose HBM answers them after 4,000 cycles,
+       while partition 21 sends 200 reads to node 2. Then partition 20 is offered one read and
+       one write over its caps while it holds all its tags.
+     - Partition 21's reads are accepted within 200 cycles of being offered and answered within
+       1,600. The reads and writes over the cap are accepted only after a tag of their own pool
+       has come back.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -506,6 +588,12 @@ described in ``tools/``.
    * - ``+hbm_stray``
      - off
      - stray HBM responses in the first cycle after reset
+   * - ``+hbm_stray_rate``
+     - 0
+     - stray HBM answers on idle response channels, per mille of cycles
+   * - ``+hold``
+     - 60000
+     - cycles a restart aliasing test holds its frame in the switch
 
 Results
 -------

@@ -10,11 +10,21 @@ const
   RST_N: 4;          -- restart count values
   RESETS: 1;         -- node resets in all
   DOWNS: 1;          -- peer-down or restart commands in all
+  DOWNS_AT: 2;       -- node that restarts (2: either)
   LOSSES: 2;         -- frames lost, corrupted or truncated in all
   DUPS: 1;           -- frames duplicated in all
   BUSYS: 1;          -- BUSY refusals in all
   EPOCHS: 8;         -- ghost stream epochs, enough for the events above
   LIFE: 1;           -- acks a frame may fall behind before the switch must have dropped it
+  HOLDS: 0;          -- data frames the switch may hold back while later frames pass
+
+  -- Timed runs: a tick is one RTX_TIMEOUT interval. Frames in flight reach their receiver
+  -- before the next tick unless the switch holds them, and a held frame is dropped after
+  -- LIFE_T ticks. Timers expire at ticks, a node asks for its session and answers a wrong
+  -- echo at most once per tick, and its restart count advances at most once per tick.
+  TIMED: false;
+  LIFE_T: 2;         -- ticks a held frame may live
+  RECOVER_T: 4;      -- ticks within which a reset node is back in session
 
   -- Behaviour switches; each one off gives a counterexample.
   ANSWER_NEWER: false; -- a newly recorded peer session is answered with a control frame
@@ -23,6 +33,8 @@ const
   SPLIT_CMP: true;     -- incarnation and restart count are compared as serials of their own
   BUSY_HOLD: true;     -- after BUSY(k) no gap NAK until frame k arrives again
   ACK_WINDOW: true;    -- acks outside the sender's outstanding window are ignored
+  SPACING: true;       -- a restart within the tick of the last advance waits for the next tick
+  FLOOR_NEWER: true;   -- ghost: recording a newer session abandons the old receive stream
 
 type
   node_t: 0..1;
@@ -49,6 +61,9 @@ type
     g_idx: idx_t;         -- ghost: message index within the epoch
     g_ack_stamp: idx_t;   -- ghost: deliveries at the sender when stamped
     g_busies: 0..BUSYS;   -- ghost: BUSY answers of the sender when stamped
+    g_rcv_restarts: 0..DOWNS+RESETS;  -- ghost: restarts of the receiver when sent
+    held: boolean;        -- the switch holds it back
+    age: 0..LIFE_T;       -- ticks in flight
   end;
 
   chan_t: record
@@ -84,6 +99,14 @@ type
     g_rx_count: idx_t;    -- ghost: deliveries in all
     g_busies: 0..BUSYS;   -- ghost: BUSY answers in all
     g_wait_busies: 0..BUSYS;  -- ghost: BUSY answers known when the backoff started
+    -- pacing within a tick
+    spaced: boolean;      -- the restart count advanced in this tick
+    pending: boolean;     -- a restart waits for the next tick
+    asked: boolean;       -- a session request went out in this tick
+    answered: boolean;    -- a wrong echo was answered in this tick
+    g_recover: 0..RECOVER_T+1;  -- ghost: ticks since this node's reset without the session up
+    g_recovering: boolean;
+    g_restarts: 0..DOWNS+RESETS;  -- ghost: restarts and resets of this node
   end;
 
 var
@@ -94,6 +117,7 @@ var
   losses_left: 0..LOSSES;
   dups_left: 0..DUPS;
   busys_left: 0..BUSYS;
+  holds_left: 0..HOLDS;
 
 -- serial arithmetic
 function seq_off(a: seq_t; b: seq_t): seq_t;
@@ -182,11 +206,12 @@ end;
 function deliverable(n: node_t; i: fill_t): boolean;
 begin
   if i >= chan[n].fill then return false; end;
-  if node[n].g_rx_count > chan[n].slot[i].g_ack_stamp + LIFE then
+  if node[n].g_rx_count > chan[n].slot[i].g_ack_stamp + LIFE & !TIMED then
     return false;
   end;
+  if chan[n].slot[i].held then return true; end;
   for j: 0..CHAN-1 do
-    if j < i & !chan[n].slot[j].ctrl then return false; end;
+    if j < i & !chan[n].slot[j].ctrl & !chan[n].slot[j].held then return false; end;
   end;
   return true;
 end;
@@ -206,6 +231,10 @@ begin
   f.ack_seq := node[n].expect;
   f.g_ack_stamp := node[n].g_rx_count;
   f.g_busies := node[n].g_busies;
+  f.held := false;
+  f.age := 0;
+  f.g_epoch := node[n].g_epoch;
+  f.g_rcv_restarts := node[1 - n].g_restarts;
   -- NAK and BUSY are sent once, then the stream reports ACK with the same number
   node[n].ack_kind := AckAck;
   node[n].ack_pending := false;
@@ -231,6 +260,10 @@ begin
   f.ctrl := true;
   stamp(n, f);
   push(n, f);
+  if TIMED then
+    if node[n].answer then node[n].answered := true; end;
+    if !node[n].up then node[n].asked := true; end;
+  end;
   node[n].answer := false;
 end;
 
@@ -279,6 +312,7 @@ begin
       node[n].g_busies := node[n].g_busies + 1;
     else
       assert f.g_epoch >= node[n].g_rx_floor "delivered from an abandoned session";
+      assert f.g_rcv_restarts = node[n].g_restarts "delivered a frame sent before the receiver restarted";
       assert f.g_epoch >= node[n].g_rx_epoch "delivered from an older stream";
       if f.g_epoch = node[n].g_rx_epoch then
         assert f.g_idx = node[n].g_rx_next "lost, duplicated or reordered delivery";
@@ -324,6 +358,9 @@ begin
     -- The send stream is empty at a first session; the reset only moves the ghost epoch.
     reset_tx(n);
     reset_rx(n);
+    if FLOOR_NEWER & node[n].peer_valid & f.g_epoch > node[n].g_rx_floor then
+      node[n].g_rx_floor := f.g_epoch;
+    end;
     node[n].peer_valid := true;
     node[n].peer_sess := f.src_sess;
     if ANSWER_NEWER then
@@ -347,7 +384,87 @@ begin
   end;
 end;
 
+procedure restart(n: node_t);
+begin
+  node[n].rst := (node[n].rst + 1) % RST_N;
+  node[n].up := false;
+  node[n].spaced := true;
+  node[n].pending := false;
+  node[n].g_restarts := node[n].g_restarts + 1;
+  reset_rx(n);
+  reset_tx(n);
+  -- In timed runs the peer may keep sending in its stream long after this restart without
+  -- learning of it; the restart check above covers what this node abandoned.
+  if !TIMED then
+    node[n].g_rx_floor := node[1 - n].g_epoch + 1;
+  end;
+end;
+
+-- A node sends what it owes within the tick: answers, asks, acknowledgements, replays and
+-- frames its window allows, as tx does when nothing else holds it up.
+function owes(n: node_t): boolean;
+begin
+  return (node[n].answer & !node[n].answered) | node[n].ack_pending
+       | (!node[n].up & node[n].queued > 0 & !node[n].asked)
+       | (node[n].up & !node[n].busy_wait
+          & (node[n].snd != node[n].nxt | (node[n].queued > 0 & outstanding(n) < WIN)));
+end;
+
+function both_up(r: node_t): boolean;
+begin
+  return node[r].up & node[r].peer_valid & node[r].peer_sess = own_sess(1 - r)
+       & node[1 - r].up & node[1 - r].peer_valid & node[1 - r].peer_sess = own_sess(r);
+end;
+
+function in_flight(n: node_t): boolean;
+begin
+  for i: 0..CHAN-1 do
+    if i < chan[n].fill & !chan[n].slot[i].held then return true; end;
+  end;
+  return false;
+end;
+
+-- one RTX_TIMEOUT interval passes
+procedure tick();
+begin
+  for n: node_t do
+    -- held frames age and die at the end of their lifetime
+    for k: 0..CHAN-1 do
+      if CHAN-1-k < chan[n].fill then
+        if chan[n].slot[CHAN-1-k].age = LIFE_T then
+          remove(n, CHAN-1-k);
+        else
+          chan[n].slot[CHAN-1-k].age := chan[n].slot[CHAN-1-k].age + 1;
+        end;
+      end;
+    end;
+    node[n].spaced := false;
+    node[n].asked := false;
+    node[n].answered := false;
+    if node[n].base != node[n].nxt then
+      node[n].snd := node[n].base;
+      node[n].busy_wait := false;
+    end;
+    if node[n].pending then
+      restart(n);
+    end;
+    if node[n].g_recovering then
+      if both_up(n) | (node[0].queued = 0 & node[1].queued = 0) then
+        node[n].g_recovering := false;
+      else
+        node[n].g_recover := node[n].g_recover + 1;
+      end;
+    end;
+  end;
+end;
+
 -- rules
+
+rule "tick"
+  TIMED & !in_flight(0) & !in_flight(1) & !owes(0) & !owes(1)
+==>
+  tick();
+end;
 
 ruleset n: node_t do
 
@@ -367,7 +484,7 @@ ruleset n: node_t do
   end;
 
   rule "retransmit timer"
-    node[n].base != node[n].nxt
+    !TIMED & node[n].base != node[n].nxt
   ==>
     node[n].snd := node[n].base;
     node[n].busy_wait := false;
@@ -381,20 +498,21 @@ ruleset n: node_t do
 
   rule "send control frame"
     chan[n].fill < CHAN
-    & (node[n].answer | node[n].ack_pending | (!node[n].up & node[n].queued > 0))
+    & ((node[n].answer & !node[n].answered) | node[n].ack_pending
+       | (!node[n].up & node[n].queued > 0 & !node[n].asked))
   ==>
     send_ctrl(n);
   end;
 
   rule "peer down or restart command"
-    downs_left > 0
+    downs_left > 0 & (DOWNS_AT = 2 | DOWNS_AT = n)
   ==>
     downs_left := downs_left - 1;
-    node[n].rst := (node[n].rst + 1) % RST_N;
-    node[n].up := false;
-    reset_rx(n);
-    reset_tx(n);
-    node[n].g_rx_floor := node[1 - n].g_epoch + 1;
+    if TIMED & SPACING & node[n].spaced then
+      node[n].pending := true;
+    else
+      restart(n);
+    end;
   end;
 
   rule "node reset"
@@ -407,6 +525,13 @@ ruleset n: node_t do
     undefine node[n].peer_sess;
     node[n].up := false;
     node[n].answer := false;
+    node[n].spaced := false;
+    node[n].pending := false;
+    node[n].asked := false;
+    node[n].answered := false;
+    node[n].g_restarts := node[n].g_restarts + 1;
+    node[n].g_recover := 0;
+    node[n].g_recovering := TIMED;
     reset_rx(n);
     reset_tx(n);
     node[n].g_rx_floor := node[1 - n].g_epoch + 1;
@@ -445,6 +570,14 @@ ruleset n: node_t do
     ==>
       dups_left := dups_left - 1;
       push(n, chan[n].slot[i]);
+      chan[n].slot[chan[n].fill - 1].held := false;
+    end;
+
+    rule "switch holds frame"
+      holds_left > 0 & i < chan[n].fill & !chan[n].slot[i].ctrl & !chan[n].slot[i].held
+    ==>
+      holds_left := holds_left - 1;
+      chan[n].slot[i].held := true;
     end;
   end;
 
@@ -469,6 +602,13 @@ begin
     node[n].g_rx_count := 0;
     node[n].g_busies := 0;
     node[n].g_wait_busies := 0;
+    node[n].spaced := false;
+    node[n].pending := false;
+    node[n].asked := false;
+    node[n].answered := false;
+    node[n].g_recover := 0;
+    node[n].g_recovering := false;
+    node[n].g_restarts := 0;
     chan[n].fill := 0;
     undefine chan[n].slot;
   end;
@@ -477,6 +617,7 @@ begin
   losses_left := LOSSES;
   dups_left := DUPS;
   busys_left := BUSYS;
+  holds_left := HOLDS;
 end;
 
 -- properties
@@ -485,6 +626,11 @@ invariant "stream state in range"
   forall n: node_t do
     outstanding(n) <= WIN
     & seq_off(node[n].snd, node[n].base) <= outstanding(n)
+  end;
+
+invariant "back in session within RECOVER_T ticks of a reset"
+  forall n: node_t do
+    node[n].g_recover <= RECOVER_T
   end;
 
 invariant "no sequenced frame before the session is up"

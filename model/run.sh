@@ -15,7 +15,7 @@ for setting in "$@"; do
   sed -i "s/^\(  $name:\) [^;]*;/\1 ${setting#*=};/" "$src"
 done
 
-rumur --quiet --deadlock-detection off --output "$dir/$run.c" "$src"
+rumur --quiet --threads "${MODEL_THREADS:-2}" --deadlock-detection off --output "$dir/$run.c" "$src"
 cc -O2 -mcx16 -o "$dir/$run" "$dir/$run.c" -lpthread
 start=$SECONDS
 "$dir/$run" > "$dir/$run.log" 2>&1 || true

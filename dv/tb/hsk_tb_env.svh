@@ -134,6 +134,12 @@ class tb_env;
   bit wire_log_on;
   tb_wire_elem wire_req[NumNodes][$];
   int wire_next_seq[NumNodes][NumNodes];
+  // response elements on the wire, first transmissions only, while logging is on
+  int wire_next_rsp_seq[NumNodes][NumNodes];
+  logic [2*SessW-1:0] wire_rsp_sess[NumNodes][NumNodes];
+  bit wire_rsp_seen[NumNodes][NumNodes];
+  longint unsigned wire_rsp_cycle[NumNodes][$];
+  int wire_rsp_dst[NumNodes][$];
   logic [2*SessW-1:0] wire_sess[NumNodes][NumNodes];
   bit wire_sess_seen[NumNodes][NumNodes];
   int count_replayed[NumNodes];
@@ -656,6 +662,8 @@ class tb_env;
     if (exp_b[a].first(id)) begin
       do begin
         for (int i = 0; i < exp_b[a][id].size(); i++) begin
+          // a data-returning atomic with its R still due is on the list already
+          if (exp_b[a][id][i].exp_rdata && exp_b[a][id][i].outstanding_rd) continue;
           if (exp_b[a][id][i].target == b) list.push_back(exp_b[a][id][i]);
         end
       end while (exp_b[a].next(id));
@@ -749,9 +757,19 @@ class tb_env;
     try_settle(node, dst);
   endfunction
 
-  // cycles from the settling of its pair to the end of a request of an abandoned session
+  // Cycles from the settling of its pair to the end of a request of an abandoned session. A
+  // request caught by an abandonment either belongs to the old session and ends by the bound,
+  // or to the new one and must not fail at all, so an SLVERR after the bound is wrong either way.
   function void note_old_end(tb_txn t);
-    if (t.target < 0 || t.epoch_max >= pair_settled[t.node][t.target]) return;
+    longint signed late;
+    if (t.target < 0 || t.exp_resp != RespOkay || !t.at_risk) return;
+    if (pair_open[t.node][t.target] || t.epoch_max > pair_settled[t.node][t.target]) return;
+    late = longint'(cycle - pair_settle_cycle[t.node][t.target]);
+    if (t.seen_resp == RespSlvErr && late > AbandonEndCycles + abandon_slack) begin
+      error($sformatf("%s caught by an abandonment ended with SLVERR %0d cycles after node%0d and node%0d settled",
+                      t.describe(), late, t.node, t.target));
+    end
+    if (t.epoch_max >= pair_settled[t.node][t.target]) return;
     if (longint'(cycle - pair_settle_cycle[t.node][t.target]) > abandon_worst) begin
       abandon_worst = longint'(cycle - pair_settle_cycle[t.node][t.target]);
     end
@@ -986,6 +1004,27 @@ class tb_env;
     endcase
   endfunction
 
+  function void log_responses(int node, int dst, link_hdr_t link, tb_frame frame);
+    int mask = (1 << TbSeqW) - 1;
+    int seq = int'(link.seq) & mask;
+    int index = 1;
+    if (!wire_rsp_seen[node][dst] || wire_rsp_sess[node][dst] != {link.src_sess, link.echo_sess}) begin
+      wire_rsp_seen[node][dst] = 1;
+      wire_rsp_sess[node][dst] = {link.src_sess, link.echo_sess};
+      wire_next_rsp_seq[node][dst] = 0;
+    end
+    if (((seq - wire_next_rsp_seq[node][dst]) & mask) >= (1 << (TbSeqW - 1))) return;
+    wire_next_rsp_seq[node][dst] = (seq + 1) & mask;
+    if (!wire_log_on) return;
+    while (index * SlotBytes < frame.data.size()) begin
+      elem_hdr_t hdr = elem_hdr_t'(frame_slot(frame, index));
+      if (hdr.kind == ElemEnd) break;
+      wire_rsp_cycle[node].push_back(frame.beat_cycle[index/SlotsPerBeat]);
+      wire_rsp_dst[node].push_back(dst);
+      index += elem_slots(hdr);
+    end
+  endfunction
+
   // every frame a node sends: acknowledgement counts, and the request elements of each new
   // request frame with the cycle their header slot left the block
   function void on_wire_tx(int node, tb_frame frame);
@@ -1012,6 +1051,7 @@ class tb_env;
       seen.replay = 0;
       wire_frames[node].push_back(seen);
     end
+    if (link.fclass == ClassRsp) log_responses(node, dst, link, frame);
     if (link.fclass != ClassReq) return;
 
     // a restarted stream begins again at zero

@@ -640,6 +640,7 @@
       "atomic_race": test_atomic_race();
       "acl_deny": test_acl_deny();
       "tag_cap": test_tag_cap();
+      "tag_cap_flood": test_tag_cap_flood();
       "slow_partition": test_slow_partition();
       "shaping": test_shaping();
       "loaded_latency": test_loaded_latency();
@@ -664,6 +665,7 @@
       "peer_restart": test_peer_restart();
       "restart_alias_a": test_restart_alias(0);
       "restart_alias_b": test_restart_alias(1);
+      "refused_source": test_refused_source();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 

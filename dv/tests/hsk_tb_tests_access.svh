@@ -512,3 +512,108 @@
     env.part_rd_cap[0][11] = -1;
     env.part_wr_cap[0][11] = -1;
   endtask
+
+  // Partition 20 of node 0 keeps its 64 read tags busy at node 1, whose HBM answers reads after
+  // 4,000 cycles, while partition 21 reads from node 2; partition 21 must still be accepted and
+  // answered at once. Then partition 20 offers one read and one write over its caps, which must
+  // wait until one of its own tags comes back.
+  task automatic test_tag_cap_flood();
+    localparam int FloodRd = 64;
+    localparam int FloodWr = 16;
+    localparam int OtherDoneLimit = 1600;
+    tb_txn flood[$];
+    tb_txn over_rd;
+    tb_txn over_wr;
+    longint unsigned worst_wait = 0;
+    longint unsigned worst_done = 0;
+    longint unsigned over_back[2];
+    bit flooding = 1;
+    commit_caps(0, 20, FloodRd, FloodWr);
+    commit_caps(0, 21, 16, 8);
+    env.part_rd_cap[0][20] = FloodRd;
+    env.part_wr_cap[0][20] = FloodWr;
+    env.part_rd_cap[0][21] = 16;
+    env.part_wr_cap[0][21] = 8;
+    env.hbm_slow_cycles[1] = 4000;
+    env.hbm_slow_rd[1] = 1000000;
+    fork
+      while (flooding) begin
+        if (count_live(flood, 1) < FloodRd && env.ar_q[0].size() < 4) begin
+          tb_txn t = make_txn(0, KindRead, fab_addr(1, 'h1000 + 64 * $urandom_range(63, 0)), 20,
+                              $urandom_range(3, 0), 6, 0, BurstIncr);
+          flood.push_back(t);
+          issue(t);
+        end
+        @(posedge clk);
+      end
+      begin
+        wait_cycles(3000);
+        for (int i = 0; i < 200; i++) begin
+          tb_txn t = make_txn(0, KindRead, fab_addr(2, 'h2000 + 64 * $urandom_range(63, 0)), 21,
+                              8 + i % 4, 6, 0, BurstIncr);
+          longint unsigned issued = env.cycle;
+          issue(t);
+          while (t.accept_cycle == 0) @(posedge clk);
+          if (t.accept_cycle - issued > worst_wait) worst_wait = t.accept_cycle - issued;
+          fork
+            begin
+              while (t.done_cycle == 0) @(posedge clk);
+              if (t.done_cycle - t.accept_cycle > worst_done) worst_done = t.done_cycle - t.accept_cycle;
+            end
+          join_none
+          wait_cycles($urandom_range(20, 1));
+        end
+        flooding = 0;
+      end
+    join
+    wait_idle();
+    env.hbm_slow_rd[1] = 0;
+    $display("MEASURE tag_cap_flood_other_accept_wait_worst=%0d done_worst=%0d", worst_wait,
+             worst_done);
+    if (worst_wait > 200 || worst_done > OtherDoneLimit) begin
+      env.error($sformatf("partition 21 waited %0d cycles for acceptance and %0d for its answer beside a flooding partition",
+                          worst_wait, worst_done), 1);
+    end
+
+    // one read and one write over the caps, offered while the partition holds all its tags
+    env.hbm_slow_rd[1] = FloodRd + 1;
+    env.hbm_slow_wr[1] = FloodWr + 1;
+    env.part_rd_cap[0][20] = FloodRd + 1;
+    env.part_wr_cap[0][20] = FloodWr + 1;
+    flood.delete();
+    for (int i = 0; i < FloodRd; i++) begin
+      tb_txn t = make_txn(0, KindRead, fab_addr(1, 'h1000 + 64 * (i % 64)), 20, i % 4, 6, 0,
+                          BurstIncr);
+      flood.push_back(t);
+      issue(t);
+    end
+    for (int i = 0; i < FloodWr; i++) begin
+      tb_txn t = make_txn(0, KindWrite, fab_addr(1, 'h3000 + 64 * i), 20, 4 + i % 4, 6, 0,
+                          BurstIncr);
+      flood.push_back(t);
+      issue(t);
+    end
+    over_rd = make_txn(0, KindRead, fab_addr(1, 'h1040), 20, 0, 6, 0, BurstIncr);
+    over_wr = make_txn(0, KindWrite, fab_addr(1, 'h3400), 20, 4, 6, 0, BurstIncr);
+    issue(over_wr);
+    issue(over_rd);
+    wait_idle();
+    foreach (over_back[k]) over_back[k] = 0;
+    foreach (flood[i]) begin
+      int k = flood[i].kind == KindRead ? 0 : 1;
+      if (over_back[k] == 0 || flood[i].done_cycle < over_back[k]) over_back[k] = flood[i].done_cycle;
+    end
+    $display("MEASURE tag_cap_over_read_accept=%0d first_read_back=%0d over_write_accept=%0d first_write_back=%0d",
+             over_rd.accept_cycle, over_back[0], over_wr.accept_cycle, over_back[1]);
+    if (over_rd.accept_cycle < over_back[0] || over_wr.accept_cycle < over_back[1]) begin
+      env.error($sformatf("a request over its partition's cap was accepted before a tag of its pool came back (read %0d < %0d or write %0d < %0d)",
+                          over_rd.accept_cycle, over_back[0], over_wr.accept_cycle, over_back[1]),
+                1);
+    end
+    env.hbm_slow_rd[1] = 0;
+    env.hbm_slow_wr[1] = 0;
+    for (int p = 20; p <= 21; p++) begin
+      env.part_rd_cap[0][p] = -1;
+      env.part_wr_cap[0][p] = -1;
+    end
+  endtask

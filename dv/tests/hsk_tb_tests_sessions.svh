@@ -376,3 +376,138 @@
     wait_idle();
     if (held.exec_count != 0) env.error("the held write executed", 1);
   endtask
+
+  // -------------------------------------------------------------------------
+  // Refused source
+  // -------------------------------------------------------------------------
+
+  // src keeps 256 reads of 32 bytes open at dst, from 32 partitions
+  task automatic flood_reads(int src, int dst, int cycles);
+    tb_txn live[32][$];
+    longint unsigned stop_at = env.cycle + longint'(cycles);
+    for (int p = 0; p < 32; p++) env.part_rd_cap[src][p] = 8;
+    while (env.cycle < stop_at) begin
+      for (int p = 0; p < 32; p++) begin
+        if (count_live(live[p], 1) < 8) begin
+          tb_txn t = sized_txn(src, dst, KindRead, 32, p, p);
+          live[p].push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    for (int p = 0; p < 32; p++) env.part_rd_cap[src][p] = -1;
+  endtask
+
+  // the first frame from a to b at or after a cycle whose request acknowledgement shows frame
+  // seq accepted
+  function automatic longint unsigned accepted_at(int a, int b, int seq, longint unsigned after);
+    int mask = (1 << TbSeqW) - 1;
+    for (int i = 0; i < env.wire_frames[a].size(); i++) begin
+      tb_wire_frame f = env.wire_frames[a][i];
+      int ahead = (f.req_ack_seq - seq) & mask;
+      if (f.dst != b || f.cycle < after || f.req_ack_kind == AckNone) continue;
+      if (ahead >= 1 && ahead < (1 << (TbSeqW - 1))) return f.cycle;
+    end
+    return 0;
+  endfunction
+
+  // Node 1 keeps node 2's response resources nearly full with 32-byte reads that node 2's HBM
+  // answers after 1,500 cycles, while node 0 sends rounds of 32 reads of 32 bytes to node 2, a
+  // frame each. A refused frame of node 0 must be accepted within 5/4 x BUSY_BACKOFF + 2D + 128
+  // cycles of node 2 holding what it needs, which we take as node 2 having sent 32 answers
+  // after node 0's claim began (and their acknowledgements having come back). Node 0 must never
+  // mark node 2 down.
+  task automatic test_refused_source();
+    localparam int Backoff = 256;
+    localparam int HbmSlow = 1500;
+    localparam int AckSlack = 40;
+    int delay = env.sw_latency + 48;
+    int bound = Backoff * 5 / 4 + 2 * delay + 128;
+    int mask = (1 << TbSeqW) - 1;
+    bit seen[int];
+    int refused = 0;
+    int late = 0;
+    longint signed worst = -1;
+    longint unsigned wait_worst = 0;
+    int downs;
+    int overflow;
+    tb_txn sent[$];
+    apb_write(0, RegRtxTimeout, 32'd600);
+    apb_write(0, RegRetryLimit, 32'd2);
+    bring_up(0, 2);
+    bring_up(1, 2);
+    env.wire_log_on = 1;
+    env.hbm_slow_cycles[2] = HbmSlow;
+    env.hbm_slow_rd[2] = 1000000;
+    fork
+      flood_reads(1, 2, 30000);
+      begin
+        wait_cycles(3000);
+        for (int p = 0; p < 8; p++) env.part_rd_cap[0][p] = 4;
+        for (int r = 0; r < 10; r++) begin
+          for (int k = 0; k < 32; k++) begin
+            tb_txn t = sized_txn(0, 2, KindRead, 32, k % 8, 100 + k % 8);
+            sent.push_back(t);
+            issue(t);
+          end
+          while (env.open_count[0] + env.presented[0] + env.ar_q[0].size() != 0) @(posedge clk);
+        end
+        for (int p = 0; p < 8; p++) env.part_rd_cap[0][p] = -1;
+      end
+    join
+    env.hbm_slow_rd[2] = 0;
+    wait_idle();
+    env.wire_log_on = 0;
+
+    for (int b = 0; b < env.wire_frames[2].size(); b++) begin
+      tb_wire_frame busy = env.wire_frames[2][b];
+      longint unsigned claim;
+      longint unsigned freed = 0;
+      longint unsigned accept;
+      int answers = 0;
+      if (busy.dst != 0 || busy.req_ack_kind != AckBusy || seen.exists(busy.req_ack_seq)) continue;
+      seen[busy.req_ack_seq] = 1;
+      refused++;
+
+      // node 1 refused shortly before and not yet accepted holds the claim first
+      claim = busy.cycle;
+      for (int i = b - 1; i >= 0; i--) begin
+        tb_wire_frame f = env.wire_frames[2][i];
+        if (f.dst != 1 || f.req_ack_kind == AckNone) continue;
+        if (f.req_ack_kind == AckBusy && busy.cycle - f.cycle <= Backoff + RtxDefault) begin
+          longint unsigned other = accepted_at(2, 1, f.req_ack_seq, f.cycle);
+          if (other > claim) claim = other;
+        end
+        break;
+      end
+
+      for (int i = 0; i < env.wire_rsp_cycle[2].size(); i++) begin
+        if (env.wire_rsp_cycle[2][i] < claim) continue;
+        answers++;
+        if (answers == 32) begin
+          freed = env.wire_rsp_cycle[2][i] + longint'(2 * delay);
+          break;
+        end
+      end
+      accept = accepted_at(2, 0, busy.req_ack_seq, busy.cycle);
+      if (accept == 0 || freed == 0) begin
+        env.error($sformatf("node 0 frame %0d refused at %0d: accepted at %0d, 32 answers sent by %0d",
+                            busy.req_ack_seq, busy.cycle, accept, freed));
+        continue;
+      end
+      if (longint'(accept) - longint'(freed) > worst) worst = longint'(accept) - longint'(freed);
+      if (accept - busy.cycle > wait_worst) wait_worst = accept - busy.cycle;
+      if (accept > freed + longint'(bound + AckSlack)) begin
+        late++;
+        env.error($sformatf("node 0 frame %0d refused at %0d, claim from %0d, resources free by %0d, accepted at %0d",
+                            busy.req_ack_seq, busy.cycle, claim, freed, accept));
+      end
+    end
+    $display("MEASURE refused_source_frames=%0d late=%0d worst_after_free=%0d bound=%0d refusal_to_accept_worst=%0d",
+             refused, late, worst, bound + AckSlack, wait_worst);
+    if (refused == 0) env.error("node 2 never refused a frame of node 0", 1);
+    drain_faults(0, FaultCodePeerDown, 2, downs, overflow);
+    $display("MEASURE refused_source_peer_down_entries=%0d", downs);
+    if (downs != 0) env.error($sformatf("node 0 marked node 2 down %0d times", downs), 1);
+  endtask
