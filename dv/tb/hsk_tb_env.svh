@@ -176,6 +176,7 @@ class tb_env;
   longint signed advance_min_gap[NumNodes][NumNodes];
   // a restart count may advance at most once per this many cycles (0: not checked)
   int advance_spacing[NumNodes];
+  bit sess_trace;
 
   // every write and atomic predicted OKAY, per target and initiator, for the final replay
   tb_txn wr_log[NumNodes][int][$];
@@ -191,6 +192,7 @@ class tb_env;
     serial = 0;
     sw_latency = 16;
     abandon_slack = 256;
+    sess_trace = $test$plusargs("sess_trace");
     abandon_worst = -1;
     for (int a = 0; a < NumNodes; a++) begin
       for (int b = 0; b < NumNodes; b++) advance_min_gap[a][b] = -1;
@@ -732,6 +734,12 @@ class tb_env;
   endfunction
 
   function void track_session(int node, int dst, link_hdr_t link);
+    if (sess_trace && (!sess_seen[node][dst] || link.src_sess != sess_src[node][dst]
+        || link.echo_sess != sess_echo[node][dst] || link.echo_valid != sess_echo_valid[node][dst])) begin
+      note($sformatf("node%0d to node%0d %s src=%07h echo=%07h%s ask=%0d", node, dst,
+                     link.fclass.name(), link.src_sess, link.echo_sess,
+                     link.echo_valid ? "" : " (none)", link.ask));
+    end
     if (sess_seen[node][dst] && link.src_sess != sess_src[node][dst]) begin
       // the restart count of one incarnation advances at most once per spacing interval
       if (link.src_sess[SessW-1-:IncW] == sess_src[node][dst][SessW-1-:IncW]) begin

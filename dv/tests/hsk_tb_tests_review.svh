@@ -328,6 +328,7 @@
     apb_write(0, RegRetryLimit, 32'd3);
     env.sw_cut[0][2] = 1;
     env.sw_cut[2][0] = 1;
+    env.pair_trigger(0, 2, 0);
     start = env.cycle;
     for (int i = 0; i < 10; i++) begin
       tb_txn rd = doomed(make_txn(0, KindRead, fab_addr(2, 'h100 + 64 * i), 3, 1, 6, 0, BurstIncr));
@@ -464,6 +465,7 @@
     for (int r = 0; r < rounds; r++) begin
       int seen;
       env.sw_cut[1][0] = 1;
+      env.pair_trigger(0, 1, 0);
       issue(doomed(make_txn(0, KindRead, fab_addr(1, 'h80), 2, 9, 6, 0, BurstIncr)));
       wait_downs(0, 1, 1, 20000, seen);
       if (seen == 0) begin
@@ -498,6 +500,7 @@
     while (env.held_frames.size() == 0) @(posedge clk);
     env.sw_cut[0][1] = 1;
     env.sw_cut[1][0] = 1;
+    env.pair_trigger(0, 1, 0);
     start = env.cycle;
     while (downs < 7 && env.cycle - start < 60000) begin
       int seen;
