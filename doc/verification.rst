@@ -363,14 +363,14 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - The lost reads end with SLVERR or OKAY, and the 600 later requests complete, which
        needs every read tag back.
    * - peer_never_up
-     - Node 2 is cut off from node 0 from the start. Node 0 (retransmit interval 400, retry
+     - Node 2 is cut off from node 0 from the start. Node 0 (retransmit interval 1,024, retry
        limit 3) sends it 10 reads and 10 writes while node 0 and node 1 carry traffic. The
        path then returns (SR-03).
      - Each of the 20 ends with SLVERR, a peer-down entry names node 2, the session comes up
        once the path is back, and later requests succeed.
    * - busy_not_down
      - Node 1's HBM answers every read after 1,500 cycles while node 2 keeps 256 small reads
-       open at node 1. Node 0 (retransmit interval 600, retry limit 2) sends 12 rounds of 32
+       open at node 1. Node 0 (retransmit interval 1,024, retry limit 2) sends 12 rounds of 32
        reads of 32 bytes (SR-04).
      - Node 1 refuses node 0 with BUSY, node 0 never marks node 1 down, and every read ends
        OKAY.
@@ -446,7 +446,7 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - As above, at the bound the specification states.
    * - refused_source
      - Node 1 keeps 256 reads of 32 bytes open at node 2 from 32 partitions, and node 2's HBM
-       answers reads after 1,500 cycles. Node 0 (``RTX_TIMEOUT`` 600, ``RETRY_LIMIT`` 2) sends
+       answers reads after 1,500 cycles. Node 0 (``RTX_TIMEOUT`` 1,024, ``RETRY_LIMIT`` 2) sends
        ten rounds of 32 reads of 32 bytes to node 2, a frame each.
      - Every frame of node 0 that node 2 refuses is acknowledged as taken within 5/4 x
        ``BUSY_BACKOFF`` + 2D + 128 cycles (plus 40 cycles for the acknowledgement) of the point

@@ -324,7 +324,7 @@
     longint unsigned start;
     longint unsigned up_at = 0;
     bit up;
-    apb_write(0, RegRtxTimeout, 32'd400);
+    apb_write(0, RegRtxTimeout, 32'd1024);
     apb_write(0, RegRetryLimit, 32'd3);
     env.sw_cut[0][2] = 1;
     env.sw_cut[2][0] = 1;
@@ -350,7 +350,7 @@
     join
     wait_idle();
     expect_slverr(lost, "request to a peer that never came up");
-    $display("MEASURE never_up_slverr_cycles=%0d rtx=400 retry_limit=3", env.cycle - start);
+    $display("MEASURE never_up_slverr_cycles=%0d rtx=1024 retry_limit=3", env.cycle - start);
     drain_faults(0, FaultCodePeerDown, 2, downs, overflow);
     $display("MEASURE never_up_peer_down_entries=%0d", downs);
     if (downs == 0) env.error("no peer-down entry for node 2 in node 0's fault log", 1);
@@ -383,7 +383,7 @@
     tb_txn sent[$];
     int downs;
     int overflow;
-    apb_write(0, RegRtxTimeout, 32'd600);
+    apb_write(0, RegRtxTimeout, 32'd1024);
     apb_write(0, RegRetryLimit, 32'd2);
     bring_up(0, 1);
     bring_up(1, 2);
@@ -457,7 +457,7 @@
   task automatic test_restart_count_wrap();
     int rounds = 17;
     void'($value$plusargs("rounds=%d", rounds));
-    apb_write(0, RegRtxTimeout, 32'd300);
+    apb_write(0, RegRtxTimeout, 32'd1024);
     apb_write(0, RegRetryLimit, 32'd2);
     apb_write(0, RegE2eTimeout, 32'd6000);
     apb_write(1, RegE2eTimeout, 32'd6000);
@@ -490,7 +490,7 @@
     tb_txn held;
     int downs = 0;
     longint unsigned start;
-    apb_write(0, RegRtxTimeout, 32'd300);
+    apb_write(0, RegRtxTimeout, 32'd1024);
     apb_write(0, RegRetryLimit, 32'd1);
     apb_write(0, RegE2eTimeout, 32'd4000);
     bring_up(0, 1);
@@ -505,7 +505,7 @@
     while (downs < 7 && env.cycle - start < 60000) begin
       int seen;
       issue(doomed(make_txn(0, KindRead, fab_addr(1, 'h80), 2, 9, 6, 0, BurstIncr)));
-      wait_downs(0, 1, 1, 400, seen);
+      wait_downs(0, 1, 1, 3000, seen);
       downs += seen;
     end
     env.sw_cut[0][1] = 0;

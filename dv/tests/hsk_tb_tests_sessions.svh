@@ -433,7 +433,7 @@
     int downs;
     int overflow;
     tb_txn sent[$];
-    apb_write(0, RegRtxTimeout, 32'd600);
+    apb_write(0, RegRtxTimeout, 32'(RtxSmallest));
     apb_write(0, RegRetryLimit, 32'd2);
     bring_up(0, 2);
     bring_up(1, 2);
