@@ -384,10 +384,11 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        Node 0 advances its restart count for node 1 each round, so it wraps.
      - One peer-down per round, the session up again and the requests successful every round.
    * - restart_burst
-     - A request frame with a write from node 0 to node 1 is held in the switch. Node 0 and
-       node 1 are cut apart until node 0 has marked node 1 down seven times, then joined, and
-       the held frame is released once the session is up.
-     - Exactly 7 peer-downs, and the held write never executes.
+     - A request frame with a write from node 0 to node 1 is held in the switch. Node 0 gets
+       seven ``PEER_RESTART`` commands for node 1, one every 1,100 cycles with ``RTX_TIMEOUT`` at
+       1,024, and the held frame is released once the session is up.
+     - Exactly 7 advances of the restart count, and the held write never executes after its
+       release.
    * - stale_ack
      - Copies of node 1's control frames to node 0 arrive 300 cycles late, four at a time,
        during 400 requests from node 0 (mostly writes) and 100 from node 1.
@@ -705,10 +706,62 @@ Known issues found by these tests:
 #. A read that is being returned when its deadline passes can end with SLVERR beats after
    OKAY beats, and a read that HBM answers late makes other requests of its source time out.
 
+Session tests
+~~~~~~~~~~~~~
+
+The node reset, restart, stray answer, refused-source and tag-cap tests were run once each on
+their seeds against main with the 12-bit restart count and the target's claim specified but the
+abandonment rule, ``PEER_RESTART`` and ``HBM_STRAY`` not yet in the RTL. hbm_stray and
+peer_restart were also run against the RTL of the branch that adds the two registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - node_reset_alone
+     - pass
+     - Each pair with the reset node was in session 66 to 2,662 cycles after ``LINK_EN``,
+       against 8,192 (4 x ``RTX_TIMEOUT``).
+   * - node_reset_traffic, node_reset_first
+     - fail
+     - Sessions were back 1,326 to 3,012 cycles after ``LINK_EN``. Requests of the abandoned
+       sessions were still open 1,280 cycles after their pair settled and ended at their
+       20,000-cycle deadline, the worst 19,382 cycles after settling, against 1,024. The replay
+       of the open bytes found them right (1,110 bytes at node 0). The first-cycle checks
+       passed, and ``HBM_STRAY`` answers PSLVERR.
+   * - hbm_stray
+     - fails on the counter
+     - About 800 stray answers per node were dropped with no assertion and no effect on 2,000
+       requests. ``HBM_STRAY`` answers PSLVERR on main and reads 0 with the registers added.
+   * - peer_restart, restart_alias_a, restart_alias_b
+     - fail
+     - ``PEER_RESTART`` answers PSLVERR on main. With the register added the write is taken
+       but the restart count never advances, so the pair never settles.
+   * - refused_source
+     - pass
+     - Node 2 refused 11 frames of node 0. Each was taken before node 2 had sent 32 answers
+       since node 0's claim began, at worst 1,900 cycles after its first refusal. No
+       peer-down entry.
+   * - tag_cap_flood
+     - fails
+     - Partition 21 waited up to 2,404 cycles for its AR handshake beside partition 20 at its
+       cap, and a write over partition 20's cap was accepted 4,045 cycles before its first B.
+   * - reset_edges
+     - fails
+     - Requests caught by the resets end at their deadline (65,536 cycles here). The pair of
+       nodes 1 and 2 came back only 40,108 cycles after node 1's reset, but a trace of every
+       frame between them shows that neither sent anything until the test's next traffic,
+       after which the pair was up in 57 cycles. Nothing waited between them, so the
+       specification sets no bound there, and this is not a fault of the design.
+
 Not yet covered
 ---------------
 
 The protocol model's cases have no direct hook into a single cycle of the design, so
 back_to_back, ack_sent_cycle and busy_behind_gap create the conditions with load and check the
-outcome on the wire. The restart command of the model's cases has no register, so the restart
-tests use peer-downs and resets to advance the restart count.
+outcome on the wire. The long restart aliasing runs (``restart_alias_a_long`` and
+``restart_alias_b_long``) have not been run, because ``PEER_RESTART`` does not yet advance the
+restart count.

@@ -383,10 +383,10 @@
     tb_txn sent[$];
     int downs;
     int overflow;
-    apb_write(0, RegRtxTimeout, 32'd1024);
-    apb_write(0, RegRetryLimit, 32'd2);
     bring_up(0, 1);
     bring_up(1, 2);
+    apb_write(0, RegRtxTimeout, 32'd1024);
+    apb_write(0, RegRetryLimit, 32'd2);
     env.hbm_slow_cycles[1] = 1500;
     env.hbm_slow_rd[1] = 100000;
     fork
@@ -457,11 +457,11 @@
   task automatic test_restart_count_wrap();
     int rounds = 17;
     void'($value$plusargs("rounds=%d", rounds));
+    bring_up(0, 1);
     apb_write(0, RegRtxTimeout, 32'd1024);
     apb_write(0, RegRetryLimit, 32'd2);
     apb_write(0, RegE2eTimeout, 32'd6000);
     apb_write(1, RegE2eTimeout, 32'd6000);
-    bring_up(0, 1);
     for (int r = 0; r < rounds; r++) begin
       int seen;
       env.sw_cut[1][0] = 1;
@@ -484,35 +484,32 @@
     end
   endtask
 
-  // a request frame from node 0 is held in the switch while node 0 marks node 1 down seven
-  // times; released after the session is back, it is stale and must be dropped
+  // a request frame from node 0 is held in the switch while node 0 gets seven restart commands
+  // for node 1, one an interval; released after the session is back, it is stale and must be
+  // dropped
   task automatic test_restart_burst();
     tb_txn held;
-    int downs = 0;
-    longint unsigned start;
-    apb_write(0, RegRtxTimeout, 32'd1024);
-    apb_write(0, RegRetryLimit, 32'd1);
-    apb_write(0, RegE2eTimeout, 32'd4000);
+    int settled;
+    int advances;
     bring_up(0, 1);
+    apb_write(0, RegRtxTimeout, 32'd1024);
+    apb_write(0, RegE2eTimeout, 32'd4000);
+    env.advance_spacing[0] = 1024;
     env.sw_hold_req[0][1] = 1;
     held = doomed(make_txn(0, KindWrite, fab_addr(1, 'hA00), 3, 4, 7, 1, BurstIncr));
     issue(held);
     while (env.held_frames.size() == 0) @(posedge clk);
-    env.sw_cut[0][1] = 1;
-    env.sw_cut[1][0] = 1;
-    env.pair_trigger(0, 1, 0);
-    start = env.cycle;
-    while (downs < 7 && env.cycle - start < 60000) begin
-      int seen;
+    advances = env.count_advances[0][1];
+    for (int k = 0; k < 7; k++) begin
+      settled = env.count_settled[0][1];
+      peer_restart(0, 1);
       issue(doomed(make_txn(0, KindRead, fab_addr(1, 'h80), 2, 9, 6, 0, BurstIncr)));
-      wait_downs(0, 1, 1, 3000, seen);
-      downs += seen;
+      wait_cycles(1100);
     end
-    env.sw_cut[0][1] = 0;
-    env.sw_cut[1][0] = 0;
-    $display("MEASURE restart_burst_downs=%0d", downs);
-    if (downs != 7) env.error($sformatf("node 0 marked node 1 down %0d times, wanted 7", downs), 1);
-    wait_session(0, 1, 20000);
+    wait_settled(0, 1, settled, 8 * 1024 + 4000);
+    advances = env.count_advances[0][1] - advances;
+    $display("MEASURE restart_burst_advances=%0d", advances);
+    if (advances != 7) env.error($sformatf("seven restart commands advanced the restart count %0d times", advances), 1);
 
     // release the stale frame; its write must never execute
     held.no_exec_after = env.cycle;
