@@ -1,7 +1,5 @@
 // Test programs for node resets, restart commands, stray HBM answers and restart aliasing
 
-  localparam logic [ApbAddrW-1:0] RegPeerRestart = 16'h030;
-  localparam logic [ApbAddrW-1:0] RegHbmStray = 16'h460;
   localparam int RtxDefault = 2048;
   localparam int RtxSmallest = 1024;
   localparam int FrameLifetime = 1 << 20;
