@@ -64,8 +64,9 @@ Sizes and run times
 
 The model is run twice with different constants, because one run with sessions, channel
 faults and sequence wrap together did not finish within five minutes. The times below
-were measured on an 8-core machine shared with simulation jobs (load average about 100),
-so an idle machine is several times faster.
+were measured on an 8-core machine shared with simulation jobs (load average 60 to 100),
+so an idle machine is several times faster. ``make model`` gives each verifier two threads
+(``MODEL_THREADS``).
 
 .. list-table::
    :header-rows: 1
@@ -84,8 +85,8 @@ so an idle machine is several times faster.
      - as above with one frame in flight each way, two messages and no duplication or
        BUSY, plus one peer-down and one node reset, 2-bit incarnation and restart
        count
-     - 217,811
-     - 7 to 26 s
+     - 249,196
+     - 40 s
 
 With two losses the link run grows to 3,953,786 states (315 s) and finds nothing more.
 

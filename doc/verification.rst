@@ -203,8 +203,11 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - End to end path, sessions up (SESS_UP) both ways.
    * - csr
      - Register reset values, refused writes to read-only and unmapped addresses, refused read of
-       FAULT_POP, a PSTRB write, then the smoke traffic.
-     - Register map.
+       FAULT_POP, a PSTRB write, the ACL staging registers written and read back, and a DECERR
+       with ``IRQ_ENABLE`` off and then on, then the smoke traffic.
+     - Register map. ``irq_o`` stays low while ``IRQ_ENABLE`` is 0, goes high with
+       ``IRQ_ENABLE[0]`` set and a fault logged, and falls once the log is drained and
+       ``IRQ_STATUS.FAULT`` is cleared.
    * - sizes
      - Node 0 to node 1: for every size from 1 to 128 bytes, INCR bursts (one beat, two beats, up to
        the block end, unaligned start), WRAP of every legal length and unaligned FIXED, each

@@ -312,6 +312,37 @@
     if (err !== 1'b0) env.error("node1 BUSY_BACKOFF strobed write refused");
     check_reg(1, RegBusyBackoff, 32'h0012_CD56, "BUSY_BACKOFF after a PSTRB=0010 write");
     apb_write(1, RegBusyBackoff, 32'd256);
+
+    for (int n = 0; n < NumNodes; n++) begin
+      check_reg(n, RegIrqStatus, 32'h0, "IRQ_STATUS");
+      check_reg(n, RegIrqEnable, 32'h0, "IRQ_ENABLE");
+    end
+    check_acl_staging(2);
+    check_irq(0);
+  endtask
+
+  task automatic expect_irq(int node, logic level, string when);
+    repeat (2) @(posedge clk);
+    if (irq[node] !== level) env.error($sformatf("node%0d irq_o=%b %s", node, irq[node], when));
+  endtask
+
+  // irq_o follows IRQ_STATUS.FAULT only while IRQ_ENABLE[0] is set
+  task automatic check_irq(int node);
+    tb_txn t;
+    expect_irq(node, 1'b0, "after reset");
+    t = make_txn(node, KindRead, 48'h0000_0000_5000, 1, 2, 6, 0, BurstIncr);
+    issue(t);
+    wait_idle();
+    check_reg(node, RegIrqStatus, 32'h1, "IRQ_STATUS after a DECERR");
+    expect_irq(node, 1'b0, "with a fault logged and IRQ_ENABLE 0");
+    apb_write(node, RegIrqEnable, 32'h1);
+    expect_irq(node, 1'b1, "with a fault logged and IRQ_ENABLE 1");
+    apb_write(node, RegFaultPop, 32'h0);
+    apb_write(node, RegIrqStatus, 32'h1);
+    expect_irq(node, 1'b0, "after the log was drained and FAULT cleared");
+    check_reg(node, RegIrqStatus, 32'h0, "IRQ_STATUS after the log was drained and FAULT cleared");
+    apb_write(node, RegIrqEnable, 32'h0);
+    env.decerr_log[node].delete();
   endtask
 
   // the fault log holds the oldest DECERRs in order and counts the rest as overflow

@@ -371,6 +371,19 @@
     env.acl_atomic[node][part] = atomic;
   endtask
 
+  // ACL staging registers reset to all ones, keep what is written and leave the rows alone
+  task automatic check_acl_staging(int node);
+    logic [ApbAddrW-1:0] regs[6] = '{RegAclReadLo, RegAclReadHi, RegAclWriteLo, RegAclWriteHi,
+                                     RegAclAtomicLo, RegAclAtomicHi};
+    foreach (regs[i]) check_reg(node, regs[i], 32'hFFFF_FFFF, $sformatf("ACL staging %03h", regs[i]));
+    foreach (regs[i]) apb_write(node, regs[i], 32'h5A5A_0F0F ^ 32'(i));
+    foreach (regs[i]) begin
+      check_reg(node, regs[i], 32'h5A5A_0F0F ^ 32'(i), $sformatf("ACL staging %03h after a write",
+                                                                  regs[i]));
+    end
+    foreach (regs[i]) apb_write(node, regs[i], 32'hFFFF_FFFF);
+  endtask
+
   // partition 3 of node 0 may read everywhere, write only to peer 2 and never use atomics
   task automatic test_acl_deny();
     logic [ApbDataW-1:0] status;
@@ -554,6 +567,10 @@
           longint unsigned issued = env.cycle;
           issue(t);
           while (t.accept_cycle == 0) @(posedge clk);
+          if (t.accept_cycle - issued > 200) begin
+            env.note($sformatf("partition 21 read #%0d offered at %0d, accepted at %0d", t.serial,
+                               issued, t.accept_cycle));
+          end
           if (t.accept_cycle - issued > worst_wait) worst_wait = t.accept_cycle - issued;
           fork
             begin
