@@ -80,7 +80,7 @@ so an idle machine is several times faster. ``make model`` gives each verifier t
        from node 0 (the sequence wraps), one loss, one duplication, one BUSY, no
        resets
      - 2,055,448
-     - 302 s
+     - 177 s
    * - ``gbn_sessions``
      - as above with one frame in flight each way, two messages and no duplication or
        BUSY, plus one peer-down and one node reset, 2-bit incarnation and restart
