@@ -747,9 +747,10 @@ Session tests
 ~~~~~~~~~~~~~
 
 The node reset, restart, stray answer, refused-source and tag-cap tests were run once each on
-their seeds against main with the 12-bit restart count and the target's claim specified but the
-abandonment rule, ``PEER_RESTART`` and ``HBM_STRAY`` not yet in the RTL. hbm_stray and
-peer_restart were also run against the RTL of the branch that adds the two registers.
+their seeds against main, where ``PEER_RESTART`` and ``HBM_STRAY`` exist but the send side of the
+abandonment rule and of the restart command has not landed yet. node_reset_traffic, peer_restart
+and the short restart aliasing tests were also run against the RTL of the transmit branch that
+adds them.
 
 .. list-table::
    :header-rows: 1
@@ -763,36 +764,48 @@ peer_restart were also run against the RTL of the branch that adds the two regis
      - Each pair with the reset node was in session 66 to 2,662 cycles after ``LINK_EN``,
        against 8,192 (4 x ``RTX_TIMEOUT``).
    * - node_reset_traffic, node_reset_first
-     - fail
+     - fail on main
      - Sessions were back 1,326 to 3,012 cycles after ``LINK_EN``. Requests of the abandoned
        sessions were still open 1,280 cycles after their pair settled and ended at their
-       20,000-cycle deadline, the worst 19,382 cycles after settling, against 1,024. The replay
-       of the open bytes found them right (1,110 bytes at node 0). The first-cycle checks
-       passed, and ``HBM_STRAY`` answers PSLVERR.
+       20,000-cycle deadline, up to 19,216 cycles after settling, against 1,024. The replay of
+       the open bytes found them right (1,110 bytes at node 0). The first-cycle checks passed.
+       With the transmit branch, node_reset_traffic passes: sessions back 126 to 232 cycles
+       after ``LINK_EN``, and the last old request ended 22 cycles after its pair settled.
    * - hbm_stray
-     - fails on the counter
-     - About 800 stray answers per node were dropped with no assertion and no effect on 2,000
-       requests. ``HBM_STRAY`` answers PSLVERR on main and reads 0 with the registers added.
-   * - peer_restart, restart_alias_a, restart_alias_b
-     - fail
-     - ``PEER_RESTART`` answers PSLVERR on main. With the register added the write is taken
-       but the restart count never advances, so the pair never settles.
+     - pass
+     - 842, 791 and 827 stray answers taken at the three nodes, each counted in ``HBM_STRAY``,
+       with no assertion and no effect on about 2,000 requests.
+   * - peer_restart
+     - fail on main
+     - The restart count never advances after a ``PEER_RESTART`` write. With the transmit
+       branch it passes: each restart count advanced 3 times (at least 5,126 cycles apart on the
+       wire), the pair settled 1,904 to 3,440 cycles after each command, and the last old request
+       ended 41 cycles after its pair settled.
    * - refused_source
      - pass
      - Node 2 refused 11 frames of node 0. Each was taken before node 2 had sent 32 answers
-       since node 0's claim began, at worst 1,900 cycles after its first refusal. No
-       peer-down entry.
+       since node 0's claim began, at worst 1,900 cycles after its first refusal. No peer-down
+       entry.
    * - tag_cap_flood
      - fails
-     - Partition 21 waited up to 2,404 cycles for its AR handshake beside partition 20 at its
-       cap, and a write over partition 20's cap was accepted 4,045 cycles before its first B.
+     - Reads and writes over partition 20's caps wait for a tag of their pool (3 cycles after
+       the first came back). A partition 20 read offered within its cap holds the AR channel for
+       2,404 cycles, so partition 21 waits as long.
+   * - csr, csr_rinit
+     - pass
+     - ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, ACL staging registers read back.
    * - reset_edges
-     - fails
-     - Requests caught by the resets end at their deadline (65,536 cycles here). The pair of
-       nodes 1 and 2 came back only 40,108 cycles after node 1's reset, but a trace of every
-       frame between them shows that neither sent anything until the test's next traffic,
-       after which the pair was up in 57 cycles. Nothing waited between them, so the
-       specification sets no bound there, and this is not a fault of the design.
+     - fails on main
+     - Requests caught by the resets end at their deadline. The pair of nodes 1 and 2 came back
+       only 40,108 cycles after node 1's reset, but a trace of every frame between them shows
+       that neither sent anything until the test's next traffic, after which the pair was up in
+       57 cycles. Nothing waited between them, so the specification sets no bound there, and
+       this is not a fault of the design.
+
+With the new reference model, two_node, link_mix, guard_revoke_rw, e2e_late_read,
+peer_reset_old_responses and lost_session_answer still pass. reset_mid_rw now fails on main
+because its requests to the reset node end at their deadline, which the abandonment rule no
+longer allows.
 
 Not yet covered
 ---------------
