@@ -256,28 +256,18 @@ level never exceeds the burst it was given in the cycle before.
 Measured
 ^^^^^^^^
 
-These figures come from a unit-level testbench run during development. It compares every grant,
-cycle by cycle, with a model of the queues, the deficit round-robin and the buckets written from
-this description. Random runs commit random settings to
-random partitions while traffic flows. In the accuracy run, 16 partitions with rates between 2 and
-30 bytes a cycle and a 2,048-byte burst share the grants with one unshaped partition, all of them
-backlogged.
+The shaper has no testbench of its own. Its accuracy, burst bound and latency are measured at the
+top level by the ``shaping``, ``shaping_long`` and ``loaded_latency`` tests of ``make test``, and
+those figures depend on the whole link reaching its rate, so they are given with the block's other
+results in the README. Timing comes from ``make synth``:
 
-.. list-table:: Unit results
+.. list-table:: Synthesis, whole block, slow corner, 3,000 ps
    :header-rows: 1
 
-   * - Quantity
-     - Result
-   * - Enqueue into an idle shaper to grant
-     - 2 cycles
-   * - Spread of charged bytes, 64 backlogged partitions, 20,000 cycles
-     - 1,752 bytes (bound 1,904)
-   * - Worst rate error of a shaped partition over 200,000 cycles
-     - 0.072%
-   * - Grants in the accuracy run (17 backlogged partitions, tx always ready)
-     - 160,775 in 202,064 cycles
-   * - Bytes of a shaped partition above burst plus rate times interval
-     - none
-   * - Synthesis of the shaper and tx together at 3.0 ns, slow corner
-     - every path between registers met, the worst (+84 ps) from tx's replay line count through
-       its grant decision to its class deficit
+   * - Path
+     - Slack
+   * - Worst path ending in the shaper (``grant_part_q`` to ``second_q``, the refill of the
+       granted partition)
+     - +183 ps
+   * - Paths from the shaper into other units
+     - none among the block's 40 worst endpoints, and no unit's worst path starts in the shaper
