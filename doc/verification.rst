@@ -237,7 +237,9 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Node 2 is reset for 40 cycles under random traffic among all nodes, then configured with
        a new incarnation while the others carry on. 200 more requests follow.
      - Requests caught by the reset end with OKAY or SLVERR, exactly once. Sessions come up
-       again with no software at the peers, and requests after that succeed.
+       again with no software at the peers, and requests after that succeed. Recovery is
+       promised only for a pair with a request waiting, so the reset node and each peer send
+       each other a read before the sessions are polled.
    * - reset_mid_rw, guard_revoke_rw
      - reset_mid and guard_revoke with reads and writes only (``+atomic_pct=0``).
      - The same checks, kept apart from the atomic path.
@@ -319,10 +321,18 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Nodes 0 and 1 send each other reads, then writes, of 32, 64, 224 and 256 bytes, both
        ways at once, from 16 partitions held at 16 reads or 8 writes each (every tag of both
        pools), with every fabric and HBM handshake ready and no loss in the switch. Each size
-       has 1,500 cycles of warm-up and a 4,000-cycle window.
+       has 1,000 cycles of warm-up and a 2,500-cycle window (``throughput_long`` in
+       ``dv/tests/long.list``: 1,500 and 10,000).
      - At least 90% of the rate the wire allows (below) at each node for every size, and no
        retransmit-timer expiry. The link counters and the frames on the wire are printed for
-       each size.
+       each size, and a replay or NAK counter that reads zero after the wire showed one fails
+       the test.
+   * - write_packing
+     - Node 0 writes 256 bytes to node 1 from 16 partitions at 8 writes each, and node 1 sends
+       only write responses, with every handshake ready. 1,500 cycles of warm-up and a
+       4,000-cycle window.
+     - At least 90% of 57.5 bytes a cycle (four writes in every request frame) and at least 3.6
+       writes in a request frame on average.
    * - rx_line_rate, rx_line_rate_256
      - Nodes 1 and 2 read 32 (or 256) bytes from node 0 and node 0 reads as much from both, 16
        partitions at 16 reads each on every node, every handshake ready, no loss in the switch,
@@ -397,7 +407,8 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        of all frames, so streams replay while acknowledgements fall due.
      - Every frame taken, or received again, is answered in a frame to its source that starts
        after its last beat and no later than the first frame the receiver starts more than
-       16 cycles after that beat. Gap frames are left out, since a gap is NAKed once only.
+       16 cycles after that beat. Gap frames are left out, since a gap is NAKed once only. The
+       acknowledgement a node sends one peer never goes back, replayed frames included.
    * - seq_wrap_lost_ack
      - link_faults built with 3-bit sequence numbers (``+define+HSK_TB_SEQW=3``), half of all
        control frames and 1% of all frames dropped.
@@ -595,14 +606,26 @@ units were still being fixed. Tests not in the table below have not been run yet
        in both.
    * - throughput
      - fails
-     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.26 and 0.27
-       against 24.1, 64-byte reads 1.6 and 2.7 against 36.1, 224-byte reads 4.7 and 3.6
-       against 55.9, 256-byte reads 3.5 and 6.3 against 57.8, 32-byte writes 3.5 and 3.3
-       against 18.0, 64-byte writes 2.1 and 7.3 against 28.9, 224-byte writes 42.3 and 42.2
-       against 50.5 (84%), 256-byte writes 45.1 and 45.0 against 52.3 (86%). For reads and
-       small writes most frames on the wire are go-back-N replays after frames that rx dropped
-       for its own space. Large writes run without replays, but a request frame holds only 1.4
-       to 1.6 writes. The link counters answered PSLVERR on this tree.
+     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.30 and 0.30
+       against 24.1, 64-byte reads 7.8 and 3.9 against 36.1, 224-byte reads 3.0 and 3.4
+       against 55.9, 256-byte reads 2.2 and 9.6 against 57.8, 32-byte writes 2.8 and 1.7
+       against 18.0, 64-byte writes 3.3 and 7.4 against 28.9, 224-byte writes 42.3 and 42.2
+       against 50.5 (84%), 256-byte writes 45.1 and 45.4 against 52.3 (86 and 87%). For reads
+       and small writes most frames on the wire are go-back-N replays after frames that rx
+       dropped for its own space. Large writes run without replays, but a request frame holds
+       only 1.4 to 1.6 writes. Every link counter read zero although the wire showed NAKs,
+       BUSYs and replays, because tx and rx do not feed the counters yet.
+   * - shaping_long, shaping_all_long, shaping_two_node_long
+     - fail
+     - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
+       bytes a cycle against 3.75 to 22, the 64 partitions of shaping_all_long 6 to 17% of their
+       rates and those of shaping_two_node_long 4 to 31%. The burst bound held in all three.
+       In shaping_all_long four requests from node 0 to node 2 ended with SLVERR at the
+       65,536-cycle deadline on a loss-free switch.
+   * - write_packing
+     - fails
+     - 54.5 bytes a cycle against 57.5 (95%), but request frames carried 2.58 writes on average
+       against 4.
    * - rx_line_rate, rx_line_rate_256
      - fail
      - 23 and 56 frames carried a NAK, and 1,250 and 2,517 response frames were replayed, on a
@@ -615,12 +638,18 @@ units were still being fixed. Tests not in the table below have not been run yet
    * - latency
      - fails
      - AR to the first TX beat 9 cycles and RX header beat to ARVALID 7. Good FCS to AWVALID
-       takes 6 cycles for a write whose header came in an earlier beat and 8 for one whose
-       header is in the last beat, against 4.
+       takes 5 cycles for a write whose header came in an earlier beat and 6 for one whose
+       header is in the last beat, against 4 (6 and 8 before the target's early write decision
+       was merged).
    * - ack_sent_cycle
      - fails
      - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
-       first frame due to carry the acknowledgement, up to 32 cycles after their last beat.
+       first frame due to carry the acknowledgement, the latest 43 and 54 cycles after their last
+       beat. No acknowledgement went back.
+   * - reset_edges, reset_hbm_stray
+     - pass
+     - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
+       and 2,028 cycles after each node's reset in reset_edges.
    * - e2e_late_read
      - fails
      - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
