@@ -199,8 +199,10 @@ module hsk_token_bucket_props #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_of_reset_q |-> level <= previous_burst);
 
   // Grant only when covered
+  // The shaper leaves the charge unknown while a partition's queue is empty.
   a_ok_matches_level :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ok_o == (!enable_i || level >= cost));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(cost_i) |-> ok_o == (!enable_i || level >= cost));
   a_take_never_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i && enable_i |-> unclamped >= 0);
 
