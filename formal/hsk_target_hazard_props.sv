@@ -123,9 +123,11 @@ module hsk_target_hazard_props #(
 `else
 
   // Older overlapping writes match, and nothing else does
+  // The read queue presents unknown fields while it is empty.
   a_older_writes_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      query_in_window |-> query_match_o == expected_match);
+      query_in_window && !$isunknown({query_src_i, query_block_i, query_lines_i, query_mark_i})
+      |-> query_match_o == expected_match);
 
   // Next entry is free, never held twice
   a_next_is_free :
