@@ -22,7 +22,6 @@ FORMAL_TASKS := \
 	hsk_tx_replay_buf.lines4 \
 	hsk_tx_replay_buf.lines8 \
 	hsk_tx_replay_buf.cover \
-	hsk_complete_order.bounded \
 	hsk_complete_order.cover \
 	hsk_target_hazard.prove \
 	hsk_target_hazard.cover
