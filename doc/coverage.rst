@@ -6,11 +6,14 @@ regression counts neither. The top-level testbench and every unit testbench are 
 time in Verilator with coverage counters, every test of their lists is run with the same seed and
 plusargs as in ``make test``, and the counts of all runs are merged. The figures below are the
 merged result over all testbenches, since a unit testbench reaches corners that the top level
-cannot steer to.
+cannot steer to. The same runs also count the test plan's cover points (Verification, Cover
+points), so there is no separate run for them.
 
-``make coverage`` does all of this and fails when a testbench does not build, when a test fails
-that is not listed in ``dv/tests/known_issues.list``, or when line or branch coverage of the whole
-of ``rtl/`` is below 90%. The Makefile picks the target up from ``dv/coverage/coverage.mk``.
+``make coverage`` does all of this and is part of ``make ci``. It fails when a testbench does not
+build, when a test fails that is not listed in ``dv/tests/known_issues.list``, when line or branch
+coverage of the whole of ``rtl/`` is below 90%, or when a cover point of
+``dv/coverage/cover_points.txt`` was not hit, is missing from the data, or is in the data but not
+in the list. The Makefile picks the target up from ``dv/coverage/coverage.mk``.
 
 Running it
 ----------
@@ -28,8 +31,9 @@ Running it
    * - ``python3 dv/coverage/run.py --bench rx``
      - Runs one testbench only (``top`` or a unit name). ``--test NAME`` picks single tests.
 
-``COVERAGE_JOBS`` sets how many tests run at once (4 by default) and ``COVERAGE_TARGET`` the
-threshold. Everything lands in ``build/coverage/``:
+``COVERAGE_JOBS`` sets how many tests run at once (``JOBS``, so all cores under ``make ci``) and
+``COVERAGE_TARGET`` the threshold. A testbench's tests start as soon as its own build is done, so
+the unit tests run while the top level still compiles, and the slowest tests start first. Everything lands in ``build/coverage/``:
 
 .. list-table::
    :header-rows: 1
@@ -50,8 +54,9 @@ threshold. Everything lands in ``build/coverage/``:
 How the counts are taken
 ------------------------
 
-The testbenches are built with ``--coverage-line`` and ``--assert``, so the design assertions
-stay armed while coverage is collected. Toggle coverage is off. Verilator places a counter on
+The testbenches are built with ``--coverage-line``, ``--coverage-user`` and ``--assert``, so the
+design assertions and the properties bound from ``formal/`` stay armed while coverage is
+collected. Toggle coverage is off. Verilator places a counter on
 every block of procedural statements and on every arm of an ``if``, ``case`` or ``?:``, including
 the implicit ``else`` of an ``if`` without one. From these we count:
 
@@ -66,19 +71,24 @@ register and memory contents (``+verilator+rand+reset+2``), in the testbench as 
 design, and the others start from zero.
 
 The generated C++ of these testbenches is large (over 100 MB for the top level), and Verilator
-inlines every testbench task at each of its calls, which leaves single functions of several
-megabytes. We build it unoptimized
-(``OPT_FAST=-O0``) with ``-fno-inline-funcs-eager``. The top level then builds in about six
-minutes, where the default optimization had compiled less than a tenth of it after ten.
+inlines every testbench task at each of its calls, which leaves coroutines of several megabytes.
+The default optimization had compiled less than a tenth of the top level after ten minutes. We
+therefore compile the few files that hold coroutines (the testbench processes, 14 MB of the top
+level) unoptimized and without the precompiled header, and the design files at ``-O1``. The top
+level then takes 9.5 CPU minutes to build, and runs three to five times faster than an
+unoptimized build (``reset_mid`` in 62 s, ``smoke`` in 8 s).
 
 Results
 -------
 
-Figures from one full run of every test list, 97 tests of which 91 passed. The six that failed
-(latency, tag caps, shaping, loaded latency, ``restart_burst`` and ``ack_sent_cycle``) fail in the
-regular regression as well and are listed as known issues. The run took 47 minutes with four tests
-at a time on a shared machine, most of it in the top-level reset and throughput tests (5 to 20
-minutes each), so the half-hour CI budget needs more parallel jobs.
+Figures from one full run of every test list, 104 tests in two parallel jobs, of which 93 passed.
+The run was built before the last merge of main, so the newer csr checks (``IRQ_ENABLE``, ``irq_o``,
+ACL read-back) are not in it. Nine failed that are listed as known issues, and two failed that
+are not: ``rx_line_rate_256`` (a new top-level test) and ``complete_abandon`` (a new unit test),
+both from the present main. A failing test writes no data, so these eleven add nothing. The run
+took about 80 minutes of wall time on a machine loaded far beyond its 8 cores (two builds of the
+top level of 19 minutes each, 160 minutes of test time in all). ``throughput`` was not in the
+list when the run started and is not in it.
 
 .. list-table::
    :header-rows: 1
@@ -95,24 +105,24 @@ minutes each), so the half-hour CI budget needs more parallel jobs.
      - 14 of 14
      - 100.0%
    * - complete
-     - 477 of 477
+     - 570 of 570
      - 100.0%
-     - 157 of 157
+     - 186 of 186
      - 100.0%
    * - csr
-     - 320 of 327
-     - 97.9%
-     - 123 of 130
-     - 94.6%
+     - 369 of 398
+     - 92.7%
+     - 135 of 167
+     - 80.8%
    * - guard
      - 85 of 85
      - 100.0%
      - 31 of 31
      - 100.0%
    * - ingress
-     - 298 of 298
+     - 326 of 326
      - 100.0%
-     - 126 of 126
+     - 133 of 133
      - 100.0%
    * - rx
      - 730 of 732
@@ -120,14 +130,14 @@ minutes each), so the half-hour CI budget needs more parallel jobs.
      - 231 of 233
      - 99.1%
    * - shaper
-     - 229 of 229
+     - 240 of 240
      - 100.0%
-     - 80 of 81
-     - 98.8%
+     - 86 of 87
+     - 98.9%
    * - target
-     - 702 of 702
+     - 796 of 796
      - 100.0%
-     - 306 of 306
+     - 359 of 359
      - 100.0%
    * - top
      - 6 of 6
@@ -140,12 +150,14 @@ minutes each), so the half-hour CI budget needs more parallel jobs.
      - 330 of 330
      - 100.0%
    * - total
-     - 3547 of 3556
-     - 99.7%
-     - 1400 of 1410
-     - 99.3%
+     - 3822 of 3853
+     - 99.2%
+     - 1507 of 1542
+     - 97.7%
 
-``common`` is the package, the FIFO and the RAM wrapper, and ``top`` is ``hsk_top``.
+``common`` is the package, the FIFO and the RAM wrapper, and ``top`` is ``hsk_top``. Both totals are
+above 90%. 21 of the 22 cover points were hit. ``cp_guard_commit_in_flight`` was missed
+(Verification, Cover points), so ``make coverage`` fails on this run.
 
 Exclusions
 ----------
@@ -183,8 +195,8 @@ assignment per arm and one return at the end reads the true counts.
 What is not covered
 -------------------
 
-The few points that no test reaches are listed here by unit. Line numbers are those of the RTL
-that was measured and move with edits, so ``report.txt`` of the latest run is the reference.
+The points that no test reaches, by unit. Line numbers move with edits, so ``report.txt`` of the
+latest run is the reference.
 
 .. list-table::
    :header-rows: 1
@@ -192,27 +204,20 @@ that was measured and move with edits, so ``report.txt`` of the latest run is th
 
    * - Where
      - What is missed
-   * - ``hsk_csr`` (write decode)
-     - Writes to the EtherType and IRQ enable registers. No test changes the EtherType from its
-       reset value or enables an interrupt.
-   * - ``hsk_csr`` (read decode)
-     - Reads of the IRQ status, IRQ enable and the upper session-up word (peers 32 to 63), and
-       a read of a staged guard row. The CSR test reads neither.
+   * - ``hsk_csr`` (decode)
+     - Writes of the EtherType, ``IRQ_ENABLE``, the counter peer select and the restart command,
+       and reads of ``IRQ_STATUS``, the upper session-up word and the link counters.
+   * - ``hsk_csr_counters``
+     - The counter clear and per-peer counts, whose event inputs are still tied off at the top
+       level.
    * - ``hsk_csr_fault_log``
      - Saturation of the overflow counter, which needs more dropped faults than the counter holds.
    * - ``hsk_rx_elem``
-     - A session reset of the peer while a response frame waits for its frame end. The wait is
-       then cancelled without accepting the frame.
+     - A session reset of the peer while a response frame waits for its frame end.
    * - ``hsk_rx_parse``
-     - The beat counter held at its maximum. Only a frame of 32 beats or more reaches it, far past
-       the largest legal frame of 12 beats, and the MAC models never send one.
+     - The beat counter held at its maximum, which only a frame of 32 beats or more reaches.
    * - ``hsk_token_bucket``
-     - A rate larger than the burst, where the level is clamped to the burst. The tests always set
-       a burst of at least one cycle of rate.
-
-Every other line and arm in ``rtl/`` was reached. The first two rows need only a few more APB
-accesses in the CSR test. The others need a directed case (a session restart timed into a response
-frame, an overlong frame from the MAC, a bucket with rate above burst).
+     - A rate larger than the burst, where the level is clamped to the burst.
 
 Limits of the measurement
 -------------------------
@@ -223,5 +228,6 @@ issues add nothing to the figures while they fail.
 Verilator checks concurrent assertions, but not the sequence operators ``or``, ``within`` and
 ``[->N]``, so a property that uses them is checked only by the regular regression.
 
-The testbenches hold no covergroups or cover properties, so there are no functional cover points
-to report yet.
+Verilator counts covergroup bins (``--coverage-user``) but its ``get_coverage()`` returns 0 and it
+ignores ``binsof``. The cover points are therefore plain bins of single expressions, read from the
+coverage data by ``dv/coverage/report.py``, and no test reads its own coverage.

@@ -1,11 +1,12 @@
 Formal verification
 ===================
 
-Three parts of the block are proved with SymbiYosys at small sizes: one token bucket of the shaper,
-the sequence acceptance of the receive streams and the replay pointers of the transmit streams.
+Six parts of the block are proved with SymbiYosys at small sizes: one token bucket of the shaper,
+the sequence acceptance of the receive streams, the replay pointers and the replay free list of the
+transmit streams, the per-ID order lists of complete and the write hazard table of the target.
 These are the places where simulation most easily misses a corner (a wrap of the sequence space, a
-reset in the same cycle as a frame end, a saturating level), and where a small size shows the same
-behaviour as the real one.
+reset in the same cycle as a frame end, a saturating level, two appends to one list while its last
+tag leaves), and where a small size shows the same behaviour as the real one.
 
 Every proof has the same three pieces in ``formal/``. A harness drives the RTL module from free
 inputs, under assumptions that state what its neighbours guarantee. A property module holds the
@@ -15,7 +16,14 @@ concurrent SVA property for simulation. Adding the property and bind files of a 
 file list checks the properties in every instance during that test. A few properties need the
 harness (frame numbers wider than the wire, the peer's receive count) and exist only in the proof.
 
-``make formal`` runs every task and prints ``N passed, N failed``. A failed, undecided or timed-out
+The three newer proofs (order lists, hazard table, free list) state their properties at the
+module ports only. The property module keeps its own picture of the module's state from what
+went in and out, so a redesign of the inside for timing does not touch the proof.
+
+``make formal`` runs every task, ``JOBS`` at a time, and prints ``N passed, N failed``. It is part
+of ``make ci``. All 19 tasks passed in 279 s with two at a time on a shared, heavily loaded
+machine. The times in the tables of the order lists, hazard table and free list are from that
+run, and the older tables keep the times of their first runs. A failed, undecided or timed-out
 task fails the target. A bounded task is a failure-finder up to its depth and nothing more, and
 the tables below say which tasks are bounded.
 
@@ -214,6 +222,167 @@ frame, a restart and a walk, but not for a sequence wrap with lines in use. The 
 line reservations of the front end (one line is reserved per beat), timers and retries beyond their
 effect on replays, and the data in the buffer.
 
+Per-ID order lists
+------------------
+
+``hsk_complete_order`` keeps, per AXI ID, the tags of complete in acceptance order and offers the
+oldest ready one from a register loaded a cycle ahead. The harness drives it with 2 IDs and 3
+tags (4 for the cover task). Appends are free under the rules complete keeps: a tag is appended only while it is in no
+list, the two appends of a cycle name different tags (A counts as older than B), and a listed
+tag's ready bit never falls before the tag is picked. ``pick_ready_i`` is free.
+
+The property module records, from the ports, which tags are listed, the ID of each and which
+listed tag came before which. In simulation it keeps a queue per ID instead, which gives the same
+order and is cheap at 256 tags.
+
+.. list-table:: Order list properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Oldest first, once
+     - An offered pick names a listed, ready tag with the offered ID, and no listed tag of that ID
+       is older. A tag leaves only by its pick, so it is never picked twice, and a tag of an ID
+       never leaves ahead of an older one.
+   * - Nothing stuck
+     - When an ID's oldest tag is ready in a cycle and is not picked in that cycle, a pick is
+       offered in the next cycle.
+
+.. list-table:: Order list tasks
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Tags
+     - Depth
+     - Time
+   * - ``prove``
+     - abc pdr
+     - 3
+     - unbounded
+     - 24 s
+   * - ``cover``
+     - smtbmc, yices
+     - 4
+     - 12 cycles
+     - 1 s
+
+With the pick taken straight from the list heads (the module before its pick was registered for
+timing), PDR proved both properties at 4 tags in 110 s, and ignoring the second append of a cycle
+to the same list failed them in two steps. With the registered pick, PDR at 4 tags had not
+decided after 15 minutes, and a bounded check at 4 tags took over a minute a step from the sixth
+cycle, so the proof now runs at 3 tags. That still lets one list hold three tags, or two lists
+share them, with both appends of a cycle landing on a list whose last tag leaves. Ignoring the
+second append to the same list fails the 3-tag proof at once.
+
+Write hazard table
+------------------
+
+``hsk_target_hazard`` holds every write from its arrival until its B and answers whether a read
+has an older overlapping write of the same source. The harness drives it as the target does:
+inserts only while ``next_valid_o`` is high, write sequence numbers that count the inserts, frees
+of held entries only (two a cycle at most) and any query.
+
+.. list-table:: Hazard table properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Older overlapping writes match
+     - For every held write, a query matches exactly when the write has the query's source and
+       block, shares a 64-byte line with it and was inserted before the read took its mark. This
+       holds while no held write has 32,768 younger ones and the read's mark is younger than
+       that, which the read queue keeps. A read therefore never passes an older overlapping write,
+       and waits for nothing else.
+   * - Free entry
+     - ``next_valid_o`` is high exactly when an entry is free, and ``next_idx_o`` then names a free
+       one, so no entry is held twice.
+   * - Nothing lost
+     - ``free_count_o`` equals the entries not held.
+
+The property module computes age as the number of inserts since the write and since the read's
+mark, not with the serial compare of the design, so the two are checked against each other.
+
+.. list-table:: Hazard table tasks
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Entries
+     - Depth
+     - Time
+   * - ``prove``
+     - k-induction (smtbmc, bitwuzla)
+     - 4
+     - unbounded (induction length 4)
+     - 8 s
+   * - ``wide``
+     - k-induction (smtbmc, bitwuzla)
+     - 16
+     - unbounded (induction length 4)
+     - 174 s
+   * - ``cover``
+     - smtbmc, yices
+     - 4
+     - 12 cycles
+     - 3 s
+
+The harness adds induction helpers that tie the table's stored fields to the property module's
+copy. Yices did not finish the induction step in nine minutes, where bitwuzla takes seconds.
+Testing the lines with OR in place of AND fails the base case in two steps, and comparing one
+bit too low of the serial difference fails the induction.
+
+Replay free list
+----------------
+
+``hsk_tx_replay_buf`` keeps the free replay lines as a linked list, popped one line per beat and
+appended one line a cycle as acknowledged frames return theirs. The harness allocates only from a
+non-empty list, returns only lines it holds, and links only a held line in a cycle that allocates,
+as replay control does. Data, chain reads and the RAM contents are free.
+
+.. list-table:: Free list properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Never held twice
+     - An allocated line is never one that is in use.
+   * - Nothing lost
+     - ``free_count_o`` equals the lines not in use. Together with the first property, every line
+       returned comes out of the list again before the list runs empty.
+
+.. list-table:: Free list tasks
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Lines
+     - Depth
+     - Time
+   * - ``lines4``
+     - abc pdr
+     - 4
+     - unbounded
+     - 11 s
+   * - ``lines8``
+     - bounded model check (smtbmc, yices)
+     - 8
+     - 12 cycles
+     - 15 s
+   * - ``cover``
+     - smtbmc, yices
+     - 4
+     - 12 cycles
+     - 2 s
+
+PDR on eight lines had not finished after three minutes, and the bounded check took over a
+minute a step past 13 cycles, so eight lines stop at 12 cycles, enough to allocate every line,
+return some and allocate them again. Moving the tail only when the list is not empty (a plausible
+slip in the empty-list case) fails ``lines4`` at once.
+
 Findings
 --------
 
@@ -231,7 +400,7 @@ Findings
        same underflow in the acknowledgement decode lets an acknowledgement after the first restart
        free up to seven frames of the new session. The frame being built should not count once its
        frame is stale, in both places.
-     - open, RTL fix needed
+     - ``pointers`` and ``lines`` pass on the current RTL
    * - Grant in the first cycle out of reset (token bucket)
      - The level is 64 KiB for one cycle whatever the burst.
      - no fix, the shaper cannot grant then
@@ -239,16 +408,19 @@ Findings
 Simulation
 ----------
 
-For simulation the property files and bind files of a module go into the test's file list after
-the RTL::
+``formal/sim.f`` lists the property and bind files that run in simulation, and the top-level
+testbench includes it, so every top-level test checks these properties in every instance of the
+three nodes: the token buckets, the receive streams, replay control and its free list, both order
+lists of complete and the hazard table. The properties cost no measurable simulation time (smoke
+takes the same CPU time with and without them). ``smoke``, ``raw_order``, ``link_drop`` and
+``slow_partition`` pass with them in the simulator, and every top-level test of the coverage run
+carries them in Verilator.
 
-   formal/hsk_token_bucket_props.sv
-   formal/hsk_token_bucket_bind.sv
-   formal/hsk_rx_stream_props.sv
-   formal/hsk_rx_stream_bind.sv
-   formal/hsk_tx_replay_props.sv
-   formal/hsk_tx_replay_bind.sv
+The bucket's ``ok_o`` check holds only while the charge is known. The shaper leaves the charge of
+an empty partition queue unknown, so in the four-state simulator ``ok_o`` is unknown too and the
+check failed 7,028 times in ``slow_partition`` until it was limited to known charges. The proof
+and Verilator, which are two-state, never see this.
 
-The replay properties pass in the tx unit testbench on seeds 1 and 3 and in its 3-bit build. The
-bucket and stream properties were run in the simulator on random stimulus, where the faults listed
-above each failed them.
+The acknowledgement properties of the receive stream (``hsk_rx_stream_ack_props``) are not bound.
+They are written for the proof harness only, as immediate assertions that assume its two peers,
+and fire at once in the top level.

@@ -844,3 +844,169 @@ back_to_back, ack_sent_cycle and busy_behind_gap create the conditions with load
 outcome on the wire. The long restart aliasing runs (``restart_alias_a_long`` and
 ``restart_alias_b_long``) have not been run, because ``PEER_RESTART`` does not yet advance the
 restart count.
+
+Cover points
+------------
+
+The cover points show that the regression reaches the cases the requirements name and the
+recovery paths behind them. Each is one bin of the covergroup ``cg_plan`` in
+``dv/tb/hsk_tb_cover.sv``, which is bound into ``hsk_top`` of every node and reads its ports and
+the nets between its units. A point counts when any node hits it in any test. ``make coverage``
+reports every point as hit or missed from the coverage data, and a missed point fails it. The list
+that it checks is ``dv/coverage/cover_points.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Point
+     - Event
+     - Hit in the coverage run by
+   * - ``cp_fabric_slverr``, ``cp_fabric_decerr``
+     - A fabric R or B with SLVERR, and with DECERR
+     - guard, acl_deny, e2e tests; decerr
+   * - ``cp_fabric_backpressure``, ``cp_hbm_backpressure``
+     - ARVALID held while ARREADY is low, at the fabric and at the HBM port
+     - backpressure and most others
+   * - ``cp_atomic_store``, ``cp_atomic_load``, ``cp_atomic_swap``, ``cp_atomic_compare``
+     - Each AXI5 atomic kind leaves the HBM port
+     - atomics, atomic_order, reset_mid
+   * - ``cp_rx_bad_frame``
+     - A received frame ends with TUSER set (bad FCS or cut short)
+     - link_corrupt, link_truncate, link_mix
+   * - ``cp_discard_after_read``
+     - A request frame whose read already reached the target is discarded at its end (bad FCS
+       after an early read)
+     - link_corrupt, link_truncate
+   * - ``cp_discard_with_write``
+     - A request frame holding a write is discarded at its end (truncation inside a write)
+     - link_corrupt, link_truncate, link_mix
+   * - ``cp_nak_received``, ``cp_busy_received``
+     - A NAK, and a BUSY, arrive for one of the node's streams
+     - link tests; busy_not_down, backpressure
+   * - ``cp_sequence_wrap``
+     - An acknowledged sequence number drops below the previous one of its peer (a wrap, or a
+       stream restarted at 0)
+     - seq_wrap_lost_ack, reset and restart tests
+   * - ``cp_peer_down``, ``cp_session_restart``
+     - A peer is marked down after its retries, and a newer session of a peer restarts the
+       streams
+     - peer_never_up; reset_mid
+   * - ``cp_guard_refused``, ``cp_guard_commit_in_flight``
+     - The guard refuses an access, and a guard row is committed while older requests are in
+       flight (a window revoked under traffic)
+     - guard; missed
+   * - ``cp_acl_denied``
+     - The source ACL denies a request
+     - acl_deny
+   * - ``cp_timeout``, ``cp_late_response``
+     - A request ends at its end-to-end deadline, and complete refuses a response header (stale
+       tag or generation, or a copy)
+     - e2e tests, reset tests; most tests
+   * - ``cp_reset_in_traffic``
+     - A node's reset falls while it has fabric requests open
+     - peer_reset_old_responses
+
+``cp_guard_commit_in_flight`` was missed. It samples ``epoch_busy`` in the cycle of the commit
+request, and no test showed a busy epoch in that cycle. Whether the point reads the wrong signal
+or guard_revoke commits between bursts of traffic has not been looked into. Until it is hit,
+``make coverage`` fails on it. ``early_read_discard``
+does not hit ``cp_discard_after_read`` (its faulted frames end before their reads reach the
+target), and ``cp_late_response`` and ``cp_sequence_wrap`` are wider than the corner cases they
+stand for, so they show only that the paths run.
+
+Continuous integration
+----------------------
+
+``make ci`` runs six targets in this order, and ``.ci/run`` runs them one by one on a clean clone
+with all cores, printing the time each took. A failing target does not stop the later ones, and
+CI fails when any of them fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Target
+     - What it checks
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on the shipped build, with the waivers of
+       ``rtl/lint/verilator.vlt``.
+   * - ``test``
+     - Every test of ``dv/tests/tests.list`` and of the unit lists, in the simulator, slowest
+       first (by ``dv/tests/durations.txt``). The properties of ``formal/sim.f`` and the cover
+       points are bound into the top-level testbench.
+   * - ``elab``
+     - Synthesis reads the whole design and finds no latch, combinational loop, undriven or
+       multiply driven net (see ``tools/``).
+   * - ``coverage``
+     - Line and branch coverage of ``rtl/`` and the cover points above, in Verilator
+       (Coverage, in the design documents).
+   * - ``formal``
+     - Every SymbiYosys task, several at a time (Formal verification, in the design documents).
+   * - ``mutants``
+     - Every row of the mutant table against its own test (below).
+
+The measurements that need long runs are outside CI in ``make long``, which runs
+``dv/tests/long.list`` (the three 200,000-cycle shaping runs). The figures they give are the ones
+the README credits to ``make long``.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds deliberate test bugs: one-line faults drawn
+with ``shuf`` across the units, half in control logic, each with the line's old and new text and
+the test that should catch it. ``make mutants`` applies each row to a copy of the RTL in
+``build/mutants/`` and runs its test there. The product never carries a mutant.
+
+A row is killed when its test fails. A test that runs past the cycle limit of its row also fails,
+because the runner binds a cycle watchdog (``dv/mutants/hsk_mutant_watchdog.sv``) into the
+testbench. The limits are twice the cycles of a clean run plus 20,000, kept per test in
+``dv/mutants/cycles.tsv`` and written by ``python3 dv/mutants/run.py --calibrate``, which also
+checks that every test passes on the clean copy. A row that does not build (checked by Verilator
+lint on the copy) or runs into the wall-clock limit of 900 s is not killed. A row's line number
+follows its statement when the RTL moves it. The row leaves the table only when the statement is
+gone or the mutant does not build, and later draws only add rows.
+
+Survivors are listed in ``dv/mutants/known.tsv``, each as ``open`` with what its test must check,
+or ``waived`` with the reason. ``make mutants`` fails when a row survives that is not listed there,
+when a row could not be applied or run, or when more than two rows are waived.
+
+The table has 30 rows, 15 of them in control logic. Rows 1 to 36 come from two earlier draws,
+of which eight rows left (six lines gone, two not building). Rows 37 and 38 were drawn from the
+present RTL with the same script to bring the table back to 30. The state of every row:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rows
+     - State
+   * - 3, 5, 7, 8, 9, 11, 13, 16, 19, 20, 22, 24, 25, 26, 29, 32, 33, 34, 36
+     - Killed by their own tests in the first run of the table, on the RTL of that time. Not run
+       again since.
+   * - 15
+     - Killed by ``csr`` in the first run and again on the present RTL.
+   * - 1
+     - Killed by ``multi`` (the cycle watchdog ends the test), instead of ``sizes``, which it
+       survived.
+   * - 12
+     - Killed by ``acl_deny``: the staging registers stay at their reset values, so the ACL
+       never denies. The csr test survived it.
+   * - 2, 6, 28
+     - Killed by ``csr_rinit`` and ``csr``, which now read ``IRQ_ENABLE`` after reset from random
+       state, check ``irq_o`` against ``IRQ_STATUS`` and ``IRQ_ENABLE``, and read back the ACL
+       staging registers.
+   * - 17
+     - Open. It only closes every frame after the beat on the wire, so all elements still leave.
+       A packing check in the tx unit test (frames must average at least 36 slots) kills it
+       with ``tx_small_1`` on the branch that adds the check.
+   * - 10, 31
+     - Waived. Each drops the reset of a data register (a response unit's last lane, a tag's
+       size) that is written at allocation and read only for an allocated unit or tag. Both
+       survive their tests from random start state (``target_rinit``, ``complete_random_rinit``).
+       No equivalence proof was run.
+   * - 37
+     - Killed by ``rx_all_1``.
+   * - 38
+     - Survived ``multi``, which never enables a bucket, and is killed by ``slow_partition``
+       (the cycle watchdog ends it), which is now its test.
