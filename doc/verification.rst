@@ -946,6 +946,35 @@ CI fails when any of them fails.
    * - ``mutants``
      - Every row of the mutant table against its own test (below).
 
+No run of the whole of ``make ci`` has been timed. The machine these targets ran on is shared by
+several teams and was loaded to 60 to 80 runnable jobs on 8 cores throughout, so the times below
+are of single targets under that load and say little about a quiet 8-core or 2-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 30 55
+
+   * - Target
+     - Time measured
+     - Run
+   * - ``lint``, ``elab``
+     - not measured
+     - not run here
+   * - ``test``
+     - not measured as a whole
+     - 61 top-level tests of a full run with 8 jobs took 8,848 s of test time, the longest 807 s
+       (``throughput``). The unit tests take seconds each.
+   * - ``coverage``
+     - about 80 min
+     - two jobs, 104 tests, with two top-level builds of 19 min each
+   * - ``formal``
+     - 279 s
+     - ``make formal JOBS=2``, 19 tasks
+   * - ``mutants``
+     - not measured as a whole
+     - 16 rows run one or two at a time: top-level rows 1 to 2.5 min each, unit rows under 1 min,
+       calibration of the 12 tests about 5 min
+
 The measurements that need long runs are outside CI in ``make long``, which runs
 ``dv/tests/long.list`` (the three 200,000-cycle shaping runs). The figures they give are the ones
 the README credits to ``make long``.
