@@ -1,20 +1,22 @@
-// Per-partition guard windows with a two-cycle lookup and shadow rows.
-// Each partition has an active and a shadow copy of its eight windows, one copy per RAM macro, and a
-// select flop says which copy is active. A lookup reads the active row in its first cycle and compares
-// all eight windows in its second, so the result is out two cycles after the request. A commit
-// writes the shadow copy and the partition's select flips at the next frame boundary.
+// Per-partition guard windows with a two-cycle lookup on each of two ports, and shadow rows.
+// Each partition has an active and a shadow copy of its eight windows, and a select flop says which
+// copy is active. Each port has its own RAM macro per copy, so both ports look up every cycle. A
+// lookup reads the active row in its first cycle and compares all eight windows in its second, so the
+// result is out two cycles after the request. A commit writes the shadow copy of both ports and the
+// partition's select flips at the next frame boundary.
 module hsk_guard
   import hsk_pkg::*;
 #(
-    parameter hsk_cfg_t Cfg = DefaultCfg
+    parameter hsk_cfg_t Cfg = DefaultCfg,
+    parameter int unsigned NumPorts = 2
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // lookup, result two cycles later
-    input  logic                          req_valid_i,
-    input  guard_req_t                    req_i,
-    output logic                          rsp_valid_o,
-    output guard_rsp_t                    rsp_o,
+    // lookups, result two cycles later
+    input  logic       [NumPorts-1:0]     req_valid_i,
+    input  guard_req_t [NumPorts-1:0]     req_i,
+    output logic       [NumPorts-1:0]     rsp_valid_o,
+    output guard_rsp_t [NumPorts-1:0]     rsp_o,
     // table swap point
     input  logic                          frame_boundary_i,
     // staged rows from the CSR
@@ -50,7 +52,7 @@ module hsk_guard
   typedef stored_win_t [GuardWindows-1:0] stored_row_t;
   localparam int unsigned RowW = $bits(stored_row_t);
 
-  // lookup stage 1
+  // selects, swaps and epochs
   logic [MaxParts-1:0] active_q;
   logic [MaxParts-1:0] swap_ready_q;
   logic [1:0][MaxParts-1:0] row_valid_q;
@@ -58,42 +60,17 @@ module hsk_guard
   logic swap_now;
   logic [MaxParts-1:0] active_now;
   logic [EpochW-1:0] epoch_now;
-  logic lookup_copy;
-
-  // lookup stage 2
-  logic s1_valid_q;
-  logic [GuardWindows-1:0] s1_copy_q;
-  logic s1_row_valid_q;
-  req_kind_e s1_kind_q;
-  logic [BlockW-1:0] s1_block_q;
-  logic [EpochW-1:0] s1_epoch_q;
-  stored_row_t s1_row;
-  logic [PageW-1:0] s1_page;
-  logic [GuardWindows-1:0] hit;
-  logic [GuardWindows-1:0][PageW-1:0] moved_page;
-  logic hit_any;
-  logic [PageW-1:0] hit_page;
-
-  // result register
-  logic [GuardWindows-1:0] s2_hit_q;
-  logic [GuardWindows-1:0][PageW-1:0] s2_moved_q;
-  logic [BlockW-1:0] s2_block_q;
-  logic [EpochW-1:0] s2_epoch_q;
+  logic [NumPorts-1:0] lookup_copy;
 
   // commit queue and shadow write
   logic commit_push_ready;
   logic commit_valid;
   logic commit_pop;
+  logic commit_blocked;
   guard_commit_t commit_head;
   logic commit_copy;
   stored_row_t commit_row;
   logic [$clog2(CommitDepth+1)-1:0] commit_count;
-
-  // RAM ports
-  logic [1:0] ram_req;
-  logic [1:0] ram_we;
-  logic [1:0][PartW-1:0] ram_addr;
-  logic [1:0][RowW-1:0] ram_rdata;
 
   // epoch drain
   logic [DrainW-1:0] drain_q;
@@ -108,7 +85,10 @@ module hsk_guard
   assign swap_now = frame_boundary_i && (swap_ready_q != '0) && !next_epoch_busy;
   assign active_now = swap_now ? (active_q ^ swap_ready_q) : active_q;
   assign epoch_now = swap_now ? EpochW'(epoch_q + 1'b1) : epoch_q;
-  assign lookup_copy = active_now[req_i.part];
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) lookup_copy[p] = active_now[req_i[p].part];
+  end
 
   // Commit queue
   hsk_fifo #(
@@ -127,11 +107,19 @@ module hsk_guard
   );
 
   // Shadow write
-  // The write waits while a lookup uses the same macro and during a boundary, so that a row never
-  // lands in a copy that is being swapped in that cycle.
+  // The row goes into the shadow copy of every port at once. It waits while a lookup on any port
+  // uses that copy, and while its partition is being swapped in, so that it never lands in a copy
+  // that becomes active in the same cycle.
   assign commit_copy = !active_q[commit_head.part];
-  assign commit_pop = commit_valid && !frame_boundary_i &&
-      !(req_valid_i && (lookup_copy == commit_copy));
+
+  always_comb begin
+    commit_blocked = swap_now && swap_ready_q[commit_head.part];
+    for (int p = 0; p < NumPorts; p++) begin
+      if (req_valid_i[p] && (lookup_copy[p] == commit_copy)) commit_blocked = 1'b1;
+    end
+  end
+
+  assign commit_pop = commit_valid && !commit_blocked;
 
   // the queued row is valid by construction
   logic unused_commit_valid;
@@ -147,25 +135,6 @@ module hsk_guard
       commit_row[w].limit = commit_head.row[w].limit;
       commit_row[w].offset = commit_head.row[w].reloc - commit_head.row[w].base;
     end
-  end
-
-  // Table copies
-  for (genvar c = 0; c < 2; c++) begin : g_copy
-    assign ram_we[c]   = commit_pop && (commit_copy == 1'(c));
-    assign ram_req[c]  = ram_we[c] || (req_valid_i && (lookup_copy == 1'(c)));
-    assign ram_addr[c] = ram_we[c] ? commit_head.part : req_i.part;
-
-    hsk_ram_1p #(
-        .Depth(NumParts),
-        .Width(RowW)
-    ) u_ram (
-        .clk_i,
-        .req_i  (ram_req[c]),
-        .we_i   (ram_we[c]),
-        .addr_i (ram_addr[c][$clog2(NumParts)-1:0]),
-        .wdata_i(commit_row),
-        .rdata_o(ram_rdata[c])
-    );
   end
 
   // Select, swap and epoch state
@@ -189,94 +158,150 @@ module hsk_guard
     end
   end
 
-  // A request never leaves its 256-byte block, so its byte offsets cannot cross a page.
-  logic unused_req_bytes;
-  assign unused_req_bytes = ^{req_i.first_byte, req_i.last_byte};
+  // Lookup ports
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic [1:0] ram_req;
+    logic [1:0] ram_we;
+    logic [1:0][PartW-1:0] ram_addr;
+    logic [1:0][RowW-1:0] ram_rdata;
 
-  // Lookup stage 1
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_copy_q <= '0;
-      s1_row_valid_q <= 1'b0;
-      s1_kind_q <= ReqRead;
-      s1_block_q <= '0;
-      s1_epoch_q <= '0;
-    end else begin
-      s1_valid_q <= req_valid_i;
-      if (req_valid_i) begin
-        s1_copy_q <= {GuardWindows{lookup_copy}};
-        s1_row_valid_q <= row_valid_q[lookup_copy][req_i.part];
-        s1_kind_q <= req_i.kind;
-        s1_block_q <= req_i.block;
-        s1_epoch_q <= epoch_now;
+    // lookup stage 1
+    logic s1_valid_q;
+    logic [GuardWindows-1:0] s1_copy_q;
+    logic s1_row_valid_q;
+    req_kind_e s1_kind_q;
+    logic [BlockW-1:0] s1_block_q;
+    logic [EpochW-1:0] s1_epoch_q;
+    stored_row_t s1_row;
+    logic [PageW-1:0] s1_page;
+    logic [GuardWindows-1:0] hit;
+    logic [GuardWindows-1:0][PageW-1:0] moved_page;
+
+    // result register
+    logic [GuardWindows-1:0] s2_hit_q;
+    logic [GuardWindows-1:0][PageW-1:0] s2_moved_q;
+    logic [BlockW-1:0] s2_block_q;
+    logic [EpochW-1:0] s2_epoch_q;
+    logic hit_any;
+    logic [PageW-1:0] hit_page;
+
+    // table copies of this port
+    for (genvar c = 0; c < 2; c++) begin : g_copy
+      assign ram_we[c]   = commit_pop && (commit_copy == 1'(c));
+      assign ram_req[c]  = ram_we[c] || (req_valid_i[p] && (lookup_copy[p] == 1'(c)));
+      assign ram_addr[c] = ram_we[c] ? commit_head.part : req_i[p].part;
+
+      hsk_ram_1p #(
+          .Depth(NumParts),
+          .Width(RowW)
+      ) u_ram (
+          .clk_i,
+          .req_i  (ram_req[c]),
+          .we_i   (ram_we[c]),
+          .addr_i (ram_addr[c][$clog2(NumParts)-1:0]),
+          .wdata_i(commit_row),
+          .rdata_o(ram_rdata[c])
+      );
+    end
+
+    // A request never leaves its 256-byte block, so its byte offsets cannot cross a page.
+    logic unused_req_bytes;
+    assign unused_req_bytes = ^{req_i[p].first_byte, req_i[p].last_byte};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        s1_valid_q <= 1'b0;
+        s1_copy_q <= '0;
+        s1_row_valid_q <= 1'b0;
+        s1_kind_q <= ReqRead;
+        s1_block_q <= '0;
+        s1_epoch_q <= '0;
+      end else begin
+        s1_valid_q <= req_valid_i[p];
+        if (req_valid_i[p]) begin
+          s1_copy_q <= {GuardWindows{lookup_copy[p]}};
+          s1_row_valid_q <= row_valid_q[lookup_copy[p]][req_i[p].part];
+          s1_kind_q <= req_i[p].kind;
+          s1_block_q <= req_i[p].block;
+          s1_epoch_q <= epoch_now;
+        end
       end
     end
-  end
 
-  // Lookup stage 2
-  // A request lies in one 256-byte block and so in one 4 KiB page, and comparing the page is enough.
-  // The copy select flop is repeated per window, because a single one fanning out to the whole row
-  // was the worst path after synthesis.
-  always_comb begin
-    stored_row_t row0;
-    stored_row_t row1;
-    row0 = stored_row_t'(ram_rdata[0]);
-    row1 = stored_row_t'(ram_rdata[1]);
-    for (int w = 0; w < GuardWindows; w++) s1_row[w] = s1_copy_q[w] ? row1[w] : row0[w];
-  end
-  assign s1_page = s1_block_q[BlockW-1:PageInBlockW];
-
-  always_comb begin
-    for (int w = 0; w < GuardWindows; w++) begin
-      logic permitted;
-      unique case (s1_kind_q)
-        ReqRead:   permitted = s1_row[w].perm_read;
-        ReqWrite:  permitted = s1_row[w].perm_write;
-        ReqAtomic: permitted = s1_row[w].perm_atomic;
-        default:   permitted = 1'b0;
-      endcase
-      hit[w] = s1_row_valid_q && s1_row[w].valid && permitted &&
-          (s1_page >= s1_row[w].base) && (s1_page <= s1_row[w].limit);
-      moved_page[w] = s1_page + s1_row[w].offset;
+    // Lookup stage 2
+    // A request lies in one 256-byte block and so in one 4 KiB page, and comparing the page is
+    // enough. The copy select flop is repeated per window, because a single one fanning out to the
+    // whole row was the worst path after synthesis.
+    always_comb begin
+      stored_row_t row0;
+      stored_row_t row1;
+      row0 = stored_row_t'(ram_rdata[0]);
+      row1 = stored_row_t'(ram_rdata[1]);
+      for (int w = 0; w < GuardWindows; w++) s1_row[w] = s1_copy_q[w] ? row1[w] : row0[w];
     end
-  end
+    assign s1_page = s1_block_q[BlockW-1:PageInBlockW];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_o <= 1'b0;
-      s2_hit_q <= '0;
-      s2_moved_q <= '0;
-      s2_block_q <= '0;
-      s2_epoch_q <= '0;
-    end else begin
-      rsp_valid_o <= s1_valid_q;
-      if (s1_valid_q) begin
-        s2_hit_q   <= hit;
-        s2_moved_q <= moved_page;
-        s2_block_q <= s1_block_q;
-        s2_epoch_q <= s1_epoch_q;
+    always_comb begin
+      for (int w = 0; w < GuardWindows; w++) begin
+        logic permitted;
+        unique case (s1_kind_q)
+          ReqRead:   permitted = s1_row[w].perm_read;
+          ReqWrite:  permitted = s1_row[w].perm_write;
+          ReqAtomic: permitted = s1_row[w].perm_atomic;
+          default:   permitted = 1'b0;
+        endcase
+        hit[w] = s1_row_valid_q && s1_row[w].valid && permitted &&
+            (s1_page >= s1_row[w].base) && (s1_page <= s1_row[w].limit);
+        moved_page[w] = s1_page + s1_row[w].offset;
       end
     end
-  end
 
-  // Result
-  // The compares and sums are registered and the lowest window that hits is picked after the
-  // register, which takes the pick off the path behind the RAM.
-  always_comb begin
-    hit_any  = 1'b0;
-    hit_page = s2_block_q[BlockW-1:PageInBlockW];
-    for (int w = GuardWindows - 1; w >= 0; w--) begin
-      if (s2_hit_q[w]) begin
-        hit_any  = 1'b1;
-        hit_page = s2_moved_q[w];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_valid_o[p] <= 1'b0;
+        s2_hit_q <= '0;
+        s2_moved_q <= '0;
+        s2_block_q <= '0;
+        s2_epoch_q <= '0;
+      end else begin
+        rsp_valid_o[p] <= s1_valid_q;
+        if (s1_valid_q) begin
+          s2_hit_q   <= hit;
+          s2_moved_q <= moved_page;
+          s2_block_q <= s1_block_q;
+          s2_epoch_q <= s1_epoch_q;
+        end
       end
     end
-  end
 
-  assign rsp_o.ok = hit_any;
-  assign rsp_o.block = {hit_page, s2_block_q[PageInBlockW-1:0]};
-  assign rsp_o.epoch = s2_epoch_q;
+    // Result
+    // The compares and sums are registered and the lowest window that hits is picked after the
+    // register, which takes the pick off the path behind the RAM.
+    always_comb begin
+      hit_any  = 1'b0;
+      hit_page = s2_block_q[BlockW-1:PageInBlockW];
+      for (int w = GuardWindows - 1; w >= 0; w--) begin
+        if (s2_hit_q[w]) begin
+          hit_any  = 1'b1;
+          hit_page = s2_moved_q[w];
+        end
+      end
+    end
+
+    assign rsp_o[p].ok = hit_any;
+    assign rsp_o[p].block = {hit_page, s2_block_q[PageInBlockW-1:0]};
+    assign rsp_o[p].epoch = s2_epoch_q;
+
+`ifndef SYNTHESIS
+    a_rsp_two_cycles :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i[p] |-> ##2 rsp_valid_o[p]);
+
+    a_no_write_on_lookup :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (ram_we[0] -> !(req_valid_i[p] && !lookup_copy[p])) &&
+        (ram_we[1] -> !(req_valid_i[p] && lookup_copy[p])));
+`endif
+  end
 
   // Busy
   always_comb begin
@@ -292,16 +317,9 @@ module hsk_guard
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i.valid |-> commit_push_ready)
   else $error("hsk_guard: commit queue overflow");
 
-  a_rsp_two_cycles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> ##2 rsp_valid_o);
-
   a_part_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_i.valid |-> int'(commit_i.part) < NumParts);
-
-  a_no_write_on_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ram_we[0] -> !(req_valid_i && !lookup_copy)) && (ram_we[1] -> !(req_valid_i && lookup_copy)));
 `endif
 
 endmodule

@@ -38,11 +38,11 @@ module hsk_rx
     output logic                             rsp_fend_valid_o,
     output logic                             rsp_fend_accept_o,
     output rdb_wr_t      [SlotsPerBlock-1:0] rdb_wr_o,
-    // guard lookup
-    output logic                             guard_req_valid_o,
-    output guard_req_t                       guard_req_o,
-    input  logic                             guard_rsp_valid_i,
-    input  guard_rsp_t                       guard_rsp_i,
+    // guard lookups, port 0 for reads and port 1 for writes
+    output logic         [              1:0] guard_req_valid_o,
+    output guard_req_t   [              1:0] guard_req_o,
+    input  logic         [              1:0] guard_rsp_valid_i,
+    input  guard_rsp_t   [              1:0] guard_rsp_i,
     output logic                             frame_boundary_o,
     // request elements to the target
     output logic                             rd_elem_valid_o,
@@ -51,12 +51,16 @@ module hsk_rx
     output tgt_wr_elem_t                     wr_elem_o,
     output logic                             fend_valid_o,
     output tgt_fend_t                        fend_o,
+    output logic                             fdec_valid_o,
+    output tgt_fend_t                        fdec_o,
     input  tgt_rsv_t                         rsv_i,
     // landing buffer read by the target (data on the next cycle)
     input  logic                             land_rd_valid_i,
     input  logic         [    LandLineW-1:0] land_rd_line_i,
     output logic                             land_rd_ready_o,
-    output land_line_t                       land_rd_data_o
+    output land_line_t                       land_rd_data_o,
+    // counter events
+    output rx_count_t                        count_o
 );
   import hsk_rx_pkg::*;
 
@@ -84,7 +88,12 @@ module hsk_rx
   // parser
   logic [SlotsPerBeat-1:0] item_push;
   rx_item_t [SlotsPerBeat-1:0] item_new;
-  logic [7:0] item_free;
+  logic [7:0] rsp_free;
+  logic req_open;
+  logic hdr_crc_bad;
+  logic wr_look_valid;
+  logic [LaneIdxW-1:0] wr_look_lane;
+  guard_req_t wr_look;
   logic [1:0][BankCountW-1:0] land_free;
   logic [1:0][1:0][BankIdxW-1:0] land_head;
   logic [1:0][1:0] land_pop;
@@ -111,7 +120,12 @@ module hsk_rx
       .mac_rx_req_i,
       .item_valid_o(item_push),
       .item_o(item_new),
-      .item_free_i(item_free),
+      .rsp_free_i(rsp_free),
+      .req_open_o(req_open),
+      .hdr_crc_bad_o(hdr_crc_bad),
+      .wr_look_valid_o(wr_look_valid),
+      .wr_look_lane_o(wr_look_lane),
+      .wr_look_o(wr_look),
       .land_free_i(land_free),
       .land_head_i(land_head),
       .land_pop_o(land_pop),
@@ -129,43 +143,47 @@ module hsk_rx
       .s2_ring_beat_o(s2_ring_beat)
   );
 
-  // item queue
-  logic item_valid;
-  logic item_ready;
-  rx_item_t item;
+  // frame stage
+  logic [SlotsPerBeat-1:0] req_elem;
+  logic [SlotsPerBeat-1:0] reserve;
+  rx_elem_t [SlotsPerBeat-1:0] elem;
+  logic [PeerW-1:0] elem_src;
+  logic [FnumW-1:0] elem_fnum;
+  logic fnum_alloc;
+  logic [NumFnums-1:0] fnum_open;
+  logic [1:0][1:0] land_unused_valid;
+  logic [1:0][1:0][LandLineW-1:0] land_unused_line;
+  logic [SlotsPerBeat-1:0] rsp_push;
+  rx_rsp_item_t [SlotsPerBeat-1:0] rsp_item_new;
+  logic [MaxPeers-1:0][ResetGenW-1:0] reset_gen;
 
-  hsk_rx_items u_items (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(item_push),
-      .push_item_i(item_new),
-      .pop_ready_i(item_ready),
-      .pop_valid_o(item_valid),
-      .pop_item_o(item),
-      .free_o(item_free)
-  );
-
-  // element pipeline
-  logic rsp_begin;
-  logic [RspTagW-1:0] rsp_tag;
-  logic resolve_valid;
-  logic [ElemIdxW-1:0] resolve_idx;
-  logic resolve_ok;
-  logic [RdTagW-1:0] resolve_rtag;
-  logic resolve_all;
-  logic rsp_busy;
-  logic [1:0] land_unused_valid;
-  logic [1:0][LandLineW-1:0] land_unused_line;
-
-  hsk_rx_elem #(
+  hsk_rx_frame #(
       .Cfg(Cfg)
-  ) u_elem (
+  ) u_frame (
       .clk_i,
       .rst_ni,
       .cfg_i(cfg_q),
-      .item_valid_i(item_valid),
-      .item_i(item),
-      .item_ready_o(item_ready),
+      .item_valid_i(item_push),
+      .item_i(item_new),
+      .hdr_crc_bad_i(hdr_crc_bad),
+      .req_elem_o(req_elem),
+      .reserve_o(reserve),
+      .elem_o(elem),
+      .elem_src_o(elem_src),
+      .elem_fnum_o(elem_fnum),
+      .fnum_alloc_o(fnum_alloc),
+      .fnum_open_i(fnum_open),
+      .rd_push_i(rd_elem_valid_o),
+      .wr_push_i(wr_elem_valid_o),
+      .wr_push_atomic_i(wr_elem_o.is_atomic),
+      .fdec_valid_o,
+      .fdec_o,
+      .rsv_i,
+      .land_free_valid_o(land_unused_valid),
+      .land_free_line_o(land_unused_line),
+      .rsp_push_o(rsp_push),
+      .rsp_item_o(rsp_item_new),
+      .reset_gen_o(reset_gen),
       .link_peer_i,
       .link_state_o,
       .ack_pending_o,
@@ -180,6 +198,75 @@ module hsk_rx
       .sess_restart_peer_o,
       .peer_down_valid_i,
       .peer_down_peer_i,
+      .count_o
+  );
+
+  // request lanes
+  hsk_rx_req #(
+      .Cfg(Cfg)
+  ) u_req (
+      .clk_i,
+      .rst_ni,
+      .req_open_i(req_open),
+      .wr_look_valid_i(wr_look_valid),
+      .wr_look_lane_i(wr_look_lane),
+      .wr_look_i(wr_look),
+      .req_elem_i(req_elem),
+      .reserve_i(reserve),
+      .elem_i(elem),
+      .elem_src_i(elem_src),
+      .elem_fnum_i(elem_fnum),
+      .fnum_alloc_i(fnum_alloc),
+      .fnum_open_o(fnum_open),
+      .fdec_valid_i(fdec_valid_o),
+      .fdec_i(fdec_o),
+      .guard_req_valid_o,
+      .guard_req_o,
+      .guard_rsp_valid_i,
+      .guard_rsp_i,
+      .frame_boundary_o,
+      .rd_elem_valid_o,
+      .rd_elem_o,
+      .wr_elem_valid_o,
+      .wr_elem_o,
+      .fend_valid_o,
+      .fend_o
+  );
+
+  // response lane
+  logic rsp_item_valid;
+  logic rsp_item_ready;
+  rx_rsp_item_t rsp_item;
+  logic rsp_begin;
+  logic [RspTagW-1:0] rsp_tag;
+  logic resolve_valid;
+  logic [ElemIdxW-1:0] resolve_idx;
+  logic resolve_ok;
+  logic [RdTagW-1:0] resolve_rtag;
+  logic resolve_all;
+  logic rsp_busy;
+
+  hsk_rx_items #(
+      .item_t(rx_rsp_item_t),
+      .Depth (ItemDepth)
+  ) u_rsp_queue (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(rsp_push),
+      .push_item_i(rsp_item_new),
+      .pop_ready_i(rsp_item_ready),
+      .pop_valid_o(rsp_item_valid),
+      .pop_item_o(rsp_item),
+      .free_o(rsp_free)
+  );
+
+  hsk_rx_elem u_elem (
+      .clk_i,
+      .rst_ni,
+      .item_valid_i(rsp_item_valid),
+      .item_i(rsp_item),
+      .item_ready_o(rsp_item_ready),
+      .reset_gen_i(reset_gen),
       .rsp_hdr_valid_o,
       .rsp_hdr_o,
       .rsp_hdr_ok_i,
@@ -192,21 +279,7 @@ module hsk_rx
       .resolve_ok_o(resolve_ok),
       .resolve_rtag_o(resolve_rtag),
       .resolve_all_o(resolve_all),
-      .rsp_busy_i(rsp_busy),
-      .guard_req_valid_o,
-      .guard_req_o,
-      .guard_rsp_valid_i,
-      .guard_rsp_i,
-      .frame_boundary_o,
-      .rd_elem_valid_o,
-      .rd_elem_o,
-      .wr_elem_valid_o,
-      .wr_elem_o,
-      .fend_valid_o,
-      .fend_o,
-      .rsv_i,
-      .land_free_valid_o(land_unused_valid),
-      .land_free_line_o(land_unused_line)
+      .rsp_busy_i(rsp_busy)
   );
 
   // response data

@@ -1,6 +1,7 @@
-// Free list of landing lines in one bank: two pops and two pushes a cycle, full after reset
+// Free list of landing lines in one bank: two pops and three pushes a cycle, full after reset
 module hsk_rx_freelist #(
     parameter  int unsigned Depth  = 64,
+    parameter  int unsigned Pushes = 3,
     localparam int unsigned IdxW   = $clog2(Depth),
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
@@ -9,8 +10,8 @@ module hsk_rx_freelist #(
     input  logic [       1:0]           pop_i,
     output logic [       1:0][IdxW-1:0] head_o,
     output logic [CountW-1:0]           count_o,
-    input  logic [       1:0]           push_valid_i,
-    input  logic [       1:0][IdxW-1:0] push_idx_i
+    input  logic [Pushes-1:0]           push_valid_i,
+    input  logic [Pushes-1:0][IdxW-1:0] push_idx_i
 );
 
   logic [Depth-1:0][IdxW-1:0] mem_q;
@@ -20,13 +21,23 @@ module hsk_rx_freelist #(
   logic [1:0] pops_q;
   logic [1:0] pops;
   logic [1:0] pushes;
+  logic [Pushes-1:0][IdxW-1:0] push_rank;
   logic [IdxW-1:0] rd_ptr;
   logic [CountW-1:0] count;
 
   // The pops arrive late from the parser, so they are registered and taken off the read pointer
   // and the count in the next cycle, after the flops. rd_ptr and count are the exact values.
   assign pops = 2'(pop_i[0]) + 2'(pop_i[1]);
-  assign pushes = 2'(push_valid_i[0]) + 2'(push_valid_i[1]);
+  always_comb begin
+    logic [1:0] taken;
+    taken = '0;
+    for (int k = 0; k < Pushes; k++) begin
+      push_rank[k] = wr_ptr_q + IdxW'(taken);
+      taken = taken + 2'(push_valid_i[k]);
+    end
+    pushes = taken;
+  end
+
   assign rd_ptr = rd_ptr_q + IdxW'(pops_q);
   assign count = count_q - CountW'(pops_q);
 
@@ -43,8 +54,9 @@ module hsk_rx_freelist #(
       count_q  <= CountW'(Depth);
       pops_q   <= '0;
     end else begin
-      if (push_valid_i[0]) mem_q[wr_ptr_q] <= push_idx_i[0];
-      if (push_valid_i[1]) mem_q[wr_ptr_q+IdxW'(push_valid_i[0])] <= push_idx_i[1];
+      for (int k = 0; k < Pushes; k++) begin
+        if (push_valid_i[k]) mem_q[push_rank[k]] <= push_idx_i[k];
+      end
       wr_ptr_q <= wr_ptr_q + IdxW'(pushes);
       rd_ptr_q <= rd_ptr;
       count_q  <= count + CountW'(pushes);

@@ -1,10 +1,9 @@
-// Item queue between the parser and the element pipeline: up to four in, one out, fall-through.
-// It holds the elements of a whole frame of reads arriving at full rate while the pipeline
-// takes one a cycle.
+// Lane queue: up to four in and one out a cycle, with fall-through when empty
 module hsk_rx_items
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
 #(
+    parameter type item_t = rx_item_t,
     parameter  int unsigned Depth  = ItemDepth,
     localparam int unsigned PtrW   = $clog2(Depth),
     localparam int unsigned CountW = $clog2(Depth + 1)
@@ -12,14 +11,14 @@ module hsk_rx_items
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic     [SlotsPerBeat-1:0] push_valid_i,
-    input  rx_item_t [SlotsPerBeat-1:0] push_item_i,
+    input  item_t [SlotsPerBeat-1:0] push_item_i,
     input  logic                        pop_ready_i,
     output logic                        pop_valid_o,
-    output rx_item_t                    pop_item_o,
+    output item_t                    pop_item_o,
     output logic     [             7:0] free_o
 );
 
-  localparam int unsigned ItemW = $bits(rx_item_t);
+  localparam int unsigned ItemW = $bits(item_t);
   localparam int unsigned LowW = ItemW / 2;
   localparam int unsigned HighW = ItemW - LowW;
 
@@ -48,7 +47,7 @@ module hsk_rx_items
   end
 
   assign pop_valid_o = !empty || (push_valid_i != '0);
-  assign pop_item_o = empty ? push_item_i[first_lane] : rx_item_t'({mem_high_q[rd_ptr_q], mem_low_q[rd_ptr_q]});
+  assign pop_item_o = empty ? push_item_i[first_lane] : item_t'({mem_high_q[rd_ptr_q], mem_low_q[rd_ptr_q]});
   assign pop = pop_valid_o && pop_ready_i;
   assign through = empty && pop;
 

@@ -18,8 +18,8 @@ module hsk_rx_land
     output logic       [             1:0][           1:0][BankIdxW-1:0] head_o,
     input  logic       [             1:0][           1:0]               pop_i,
     // lines of writes that never reached the target
-    input  logic       [             1:0]                               free_valid_i,
-    input  logic       [             1:0][ LandLineW-1:0]               free_line_i,
+    input  logic       [             1:0][           1:0]               free_valid_i,
+    input  logic       [             1:0][           1:0][LandLineW-1:0] free_line_i,
     // data lanes
     input  logic                                                        s2_valid_i,
     input  logic       [       DataW-1:0]                               s2_data_i,
@@ -45,18 +45,20 @@ module hsk_rx_land
   // Free lists
   // -------------------------------------------------------------------------
 
-  logic [1:0][1:0] push_valid;
-  logic [1:0][1:0][BankIdxW-1:0] push_idx;
+  logic [1:0][2:0] push_valid;
+  logic [1:0][2:0][BankIdxW-1:0] push_idx;
   logic rd_grant;
 
   always_comb begin
     push_valid = '0;
     push_idx   = '0;
     for (int b = 0; b < 2; b++) begin
-      push_valid[b][0] = free_valid_i[b];
-      push_idx[b][0]   = BankIdxW'(free_line_i[b] >> 1);
-      push_valid[b][1] = rd_grant && (rd_line_i[0] == 1'(b));
-      push_idx[b][1]   = BankIdxW'(rd_line_i >> 1);
+      for (int k = 0; k < 2; k++) begin
+        push_valid[b][k] = free_valid_i[b][k];
+        push_idx[b][k]   = BankIdxW'(free_line_i[b][k] >> 1);
+      end
+      push_valid[b][2] = rd_grant && (rd_line_i[0] == 1'(b));
+      push_idx[b][2]   = BankIdxW'(rd_line_i >> 1);
     end
   end
 
@@ -220,6 +222,8 @@ module hsk_rx_land
             else $error("landing line %0d allocated twice", {head_o[b][k], 1'(b)});
             held_q[{head_o[b][k], 1'(b)}] <= 1'b1;
           end
+        end
+        for (int k = 0; k < 3; k++) begin
           if (push_valid[b][k]) begin
             assert (held_q[{push_idx[b][k], 1'(b)}])
             else $error("landing line %0d freed while free", {push_idx[b][k], 1'(b)});

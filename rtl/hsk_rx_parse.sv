@@ -1,7 +1,7 @@
 // Receive parser: input register, then the slot CRCs, slot 0 checks and element walk of one beat.
 // All four slots of a beat are checked in parallel, and a chain over the lanes finds which slots are
 // element headers from the lengths of the headers before them. Headers and slot 0 leave as items for
-// the element pipeline, data slots of writes go to the landing buffer with their lines allocated here,
+// the frame stage, data slots of writes go to the landing buffer with their lines allocated here,
 // and beats with response data go to the response ring.
 module hsk_rx_parse
   import hsk_pkg::*;
@@ -19,10 +19,16 @@ module hsk_rx_parse
     input  csr_cfg_t                                                      cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  axis_req_t                                                     mac_rx_req_i,
-    // items for the element pipeline
+    // items for the frame stage
     output logic         [SlotsPerBeat-1:0]                               item_valid_o,
     output rx_item_t     [SlotsPerBeat-1:0]                               item_o,
-    input  logic         [             7:0]                               item_free_i,
+    input  logic         [             7:0]                               rsp_free_i,
+    output logic                                                          req_open_o,
+    output logic                                                          hdr_crc_bad_o,
+    // first write header of the beat, for its guard lookup in this cycle
+    output logic                                                          wr_look_valid_o,
+    output logic         [    LaneIdxW-1:0]                               wr_look_lane_o,
+    output guard_req_t                                                    wr_look_o,
     // landing line allocation, two lines a bank at most
     input  logic         [             1:0][BankCountW-1:0]               land_free_i,
     input  logic         [             1:0][           1:0][BankIdxW-1:0] land_head_i,
@@ -211,11 +217,12 @@ module hsk_rx_parse
       (link.dst_peer == cfg_i.own_peer) && (int'(link.src_peer) < Cfg.NumPeers) &&
       (link.fclass != fclass_e'(2'd3));
 
-  // A frame is admitted only with room for its slot 0 and its end, and one that is not admitted is
-  // dropped whole, as if it had been lost on the wire.
+  // The response lane is written a cycle later, so up to a beat of items may be on its way to it
+  // already. A response frame without room for its slot 0 and its end is dropped whole, as if it
+  // had been lost on the wire.
   logic admit;
 
-  assign admit  = link_ok && (item_free_i >= 8'd2);
+  assign admit  = link_ok && ((link.fclass != ClassRsp) || (rsp_free_i >= 8'(SlotsPerBeat + 2)));
   assign fclass = first_beat ? link.fclass : fclass_q;
   assign drop   = first_beat ? !admit : drop_q;
 
@@ -258,8 +265,9 @@ module hsk_rx_parse
   always_comb begin
     logic [FrameSlotIdxW-1:0] next;
     logic done;
+    // the walk of a first beat does not wait for the slot 0 checks
     next = first_beat ? FrameSlotIdxW'(1) : next_hdr_q;
-    done = first_beat ? (drop || (fclass == ClassCtrl)) : (done_q || drop_q);
+    done = first_beat ? (fclass == ClassCtrl) : (done_q || drop_q);
     next_at[0] = next;
     done_at[0] = done;
     for (int j = 0; j < SlotsPerBeat; j++) begin
@@ -365,13 +373,14 @@ module hsk_rx_parse
     end
   end
 
-  // A frame that finds the item queue or the response ring full stores nothing more and is
-  // discarded at its end. Room for a whole beat of items is asked for, whatever the beat holds, so
-  // that the check waits for nothing in this cycle, and one entry stays free for the frame's end.
-  assign elems_fit = (item_free_i >= 8'(SlotsPerBeat + 1));
-  assign overrun = (first_beat ? 1'b0 : overrun_q) || ((is_elem != '0) && !elems_fit) ||
-      ((rsp_lane != '0) && (ring_free_i < 6'd2));
-  assign write_elems = !overrun;
+  // A response frame that finds the response lane or the ring full stores nothing more and is
+  // discarded at its end. Room for two whole beats of items is asked for, this one and the one in
+  // the frame stage, so that the check waits for nothing in this cycle, and one entry stays free
+  // for the frame's end. Request frames never overrun.
+  assign elems_fit = (rsp_free_i >= 8'(2 * SlotsPerBeat + 1));
+  assign overrun = (fclass == ClassRsp) && ((first_beat ? 1'b0 : overrun_q) ||
+      ((is_elem != '0) && !elems_fit) || ((rsp_lane != '0) && (ring_free_i < 6'd2)));
+  assign write_elems = !overrun && !drop;
   assign ring_store = (rsp_lane != '0) && !overrun;
 
   // -------------------------------------------------------------------------
@@ -553,6 +562,28 @@ module hsk_rx_parse
     item_valid_o = valid;
   end
 
+  // first write header for the write lane's guard lookup, before the CRCs and slot 0 are known
+  always_comb begin
+    wr_look_valid_o = 1'b0;
+    wr_look_lane_o  = '0;
+    for (int j = SlotsPerBeat - 1; j >= 0; j--) begin
+      if (is_elem[j] && kind_write[j]) begin
+        wr_look_valid_o = 1'b1;
+        wr_look_lane_o  = LaneIdxW'(j);
+      end
+    end
+    wr_look_o = '{
+        kind: (hdr[wr_look_lane_o].kind == ElemAtReq) ? ReqAtomic : ReqWrite,
+        part: hdr[wr_look_lane_o].part,
+        block: hdr[wr_look_lane_o].block,
+        first_byte: hdr[wr_look_lane_o].first_byte,
+        last_byte: hdr[wr_look_lane_o].last_byte
+    };
+  end
+
+  assign req_open_o = in_frame_q && !drop_q && (fclass_q == ClassReq);
+  assign hdr_crc_bad_o = first_beat && s1_slot0_full_q && !lane_crc_ok[0];
+
   // -------------------------------------------------------------------------
   // Frame state update
   // -------------------------------------------------------------------------
@@ -677,10 +708,6 @@ module hsk_rx_parse
   end
 
 `ifndef SYNTHESIS
-  a_items_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'($countones(
-      item_valid_o
-  )) <= int'(item_free_i));
   a_alloc_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_total <= 3'd4);
 `endif

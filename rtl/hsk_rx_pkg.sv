@@ -83,6 +83,66 @@ package hsk_rx_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Streams of a peer are reset at most a few times while its frames wait in the response lane, so
+  // two bits of reset count are enough to tell that a reset came in between.
+  localparam int unsigned ResetGenW = 2;
+
+  // request frames whose writes a read may have to wait for
+  localparam int unsigned WriteCountW = 8;
+
+  // item of the response lane, decided in the frame stage
+  typedef struct packed {
+    logic is_start;
+    logic is_elem;
+    logic is_end;
+    logic send;
+    logic accept;
+    logic [PeerW-1:0] src;
+    logic [ResetGenW-1:0] gen;
+    logic [RspTagW-1:0] rsp_tag;
+    elem_kind_e kind;
+    logic [WrTagW-1:0] wtag;
+    logic [GenW-1:0] wgen;
+    logic [RdTagW-1:0] rtag;
+    logic [GenW-1:0] rgen;
+    logic [1:0] status;
+    logic [SlotIdxW-1:0] rot;
+    logic [ElemIdxW-1:0] elem_idx;
+    logic has_data;
+  } rx_rsp_item_t;
+
+  // read waiting in the read lane
+  typedef struct packed {
+    logic [FnumW-1:0] fnum;
+    logic [PeerW-1:0] src;
+    logic [PartW-1:0] part;
+    logic [RdTagW-1:0] rtag;
+    logic [GenW-1:0] rgen;
+    logic [HbmAddrW-ByteIdxW-1:0] block;
+    logic [ByteIdxW-1:0] first_byte;
+    logic [ByteIdxW-1:0] last_byte;
+    logic [WriteCountW-1:0] after_writes;
+  } rx_rd_t;
+
+  // write or atomic waiting in the write lane
+  typedef struct packed {
+    logic [FnumW-1:0] fnum;
+    logic [PeerW-1:0] src;
+    logic [PartW-1:0] part;
+    logic is_atomic;
+    logic [WrTagW-1:0] wtag;
+    logic [GenW-1:0] wgen;
+    logic [RdTagW-1:0] rtag;
+    logic [GenW-1:0] rgen;
+    logic [HbmAddrW-ByteIdxW-1:0] block;
+    logic [ByteIdxW-1:0] first_byte;
+    logic [ByteIdxW-1:0] last_byte;
+    logic [5:0] atop;
+    logic [2:0] asize;
+    logic [LinesPerBlock-1:0] line_used;
+    logic [LinesPerBlock-1:0][LandLineW-1:0] line;
+  } rx_wr_t;
+
   // one stored beat of a response frame, lanes that carry response data
   typedef struct packed {
     logic [RspTagW-1:0] rsp_tag;

@@ -15,12 +15,14 @@ module hsk_rx_stream #(
     input  logic                                            check_rsp_i,
     input  logic               [    SeqW-1:0]               check_seq_i,
     output logic                                            check_take_o,
+    output logic                                            check_newer_o,
     // frame end, index 0 for requests and 1 for responses
     input  logic               [         1:0]               end_valid_i,
     input  logic               [         1:0][PeerIdxW-1:0] end_peer_i,
     input  logic               [         1:0][    SeqW-1:0] end_seq_i,
     input  logic               [         1:0]               end_intact_i,
     input  logic               [         1:0]               end_refused_i,
+    output logic               [         1:0]               end_nak_o,
     // session restart or peer down
     input  logic               [NumPeers-1:0]               reset_i,
     // acknowledgement state for tx
@@ -72,6 +74,7 @@ module hsk_rx_stream #(
       logic [SeqW-1:0] offset;
       logic take;
       logic gap;
+      end_nak_o[c] = 1'b0;
       end_old[c] = stream_acked[end_peer_i[c]][c];
       offset = end_seq_i[c] - end_old[c].expected;
       take = (offset == '0);
@@ -91,6 +94,7 @@ module hsk_rx_stream #(
           end
         end else if (gap) begin
           if (!end_old[c].nak_sent && !end_old[c].busy_hold) begin
+            end_nak_o[c] = end_valid_i[c];
             end_new[c].nak_sent = 1'b1;
             end_new[c].kind = AckNak;
             end_new[c].pending = 1'b1;
@@ -134,7 +138,11 @@ module hsk_rx_stream #(
     end
   end
 
+  logic [SeqW-1:0] check_offset;
+
+  assign check_offset = check_seq_i - (reset_i[check_peer_i] ? '0 : check_expected);
   assign check_take_o = reset_i[check_peer_i] ? (check_seq_i == '0) : (check_seq_i == check_expected);
+  assign check_newer_o = !check_take_o && !check_offset[SeqW-1];
 
   // acknowledgement fields
   assign ack_req_kind_o = stream_q[ack_peer_i][0].kind;

@@ -133,11 +133,11 @@ module hsk_top
   logic rsp_fend_accept;
   rdb_wr_t [SlotsPerBlock-1:0] rdb_wr;
 
-  // rx to guard
-  logic guard_req_valid;
-  guard_req_t guard_req;
-  logic guard_rsp_valid;
-  guard_rsp_t guard_rsp;
+  // rx to guard, port 0 for reads and port 1 for writes
+  logic [1:0] guard_req_valid;
+  guard_req_t [1:0] guard_req;
+  logic [1:0] guard_rsp_valid;
+  guard_rsp_t [1:0] guard_rsp;
   logic frame_boundary;
   logic [2**EpochW-1:0] epoch_busy;
 
@@ -148,6 +148,12 @@ module hsk_top
   tgt_wr_elem_t wr_elem;
   logic fend_valid;
   tgt_fend_t fend;
+  // verilator lint_off UNUSEDSIGNAL
+  // the frame decision and the rx counter events have no consumer yet
+  logic fdec_valid;
+  tgt_fend_t fdec;
+  rx_count_t rx_count;
+  // verilator lint_on UNUSEDSIGNAL
   tgt_rsv_t rsv;
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
@@ -350,11 +356,14 @@ module hsk_top
       .wr_elem_o(wr_elem),
       .fend_valid_o(fend_valid),
       .fend_o(fend),
+      .fdec_valid_o(fdec_valid),
+      .fdec_o(fdec),
       .rsv_i(rsv),
       .land_rd_valid_i(land_rd_valid),
       .land_rd_line_i(land_rd_line),
       .land_rd_ready_o(land_rd_ready),
-      .land_rd_data_o(land_rd_data)
+      .land_rd_data_o(land_rd_data),
+      .count_o(rx_count)
   );
 
   hsk_guard #(

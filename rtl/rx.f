@@ -4,6 +4,8 @@ rtl/hsk_rx_session.sv
 rtl/hsk_rx_freelist.sv
 rtl/hsk_rx_parse.sv
 rtl/hsk_rx_items.sv
+rtl/hsk_rx_frame.sv
+rtl/hsk_rx_req.sv
 rtl/hsk_rx_elem.sv
 rtl/hsk_rx_rspdata.sv
 rtl/hsk_rx_land.sv

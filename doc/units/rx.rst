@@ -6,11 +6,12 @@ slot 0 and every element header, decides per frame whether the frame is taken, a
 elements to the guard and the target and response elements to complete. It also owns the receive
 side of every stream, the session table and the landing buffer for write data.
 
-Work is split between a parser, which handles a whole beat (four slots) every cycle, and an element
-pipeline, which handles one element a cycle. The parser turns slot 0 and each element header into an
-item for the pipeline, writes request data into the landing buffer and puts beats with response data
-into a small ring. Everything that depends on the stream state (taking a frame, pushing its
-elements, acknowledging it) happens in the pipeline, in arrival order.
+Everything that decides the fate of a frame runs at beat rate: a parser handles the four slots of a
+beat in one cycle, and a frame stage takes the parser's results one cycle later and checks the
+session, the stream, the reservations of every element in the beat and, at the last beat, the
+frame as a whole. Elements then move on in three lanes that run in parallel, each at one element a
+cycle: read requests, write and atomic requests, and response headers. Each request lane has its
+own guard lookup port.
 
 .. list-table:: Parts
    :header-rows: 1
@@ -21,10 +22,14 @@ elements, acknowledging it) happens in the pipeline, in arrival order.
      - top level, TREADY
    * - ``hsk_rx_parse``
      - input register, slot CRCs, slot 0 checks, element walk, landing line allocation
+   * - ``hsk_rx_frame``
+     - frame stage: sessions, stream checks, frame numbers, reservations, frame decision, counters
+   * - ``hsk_rx_req``
+     - read and write lanes, guard lookups, pushes to the target, frame ends
    * - ``hsk_rx_items``
-     - item queue (48 items, up to four in and one out a cycle)
+     - response lane queue (48 items, up to four in and one out a cycle)
    * - ``hsk_rx_elem``
-     - element pipeline: guard lookup, session and stream checks, reservations, pushes, frame ends
+     - response lane: headers to complete, data results, response frame ends
    * - ``hsk_rx_session``
      - per-peer session table
    * - ``hsk_rx_stream``
@@ -34,70 +39,120 @@ elements, acknowledging it) happens in the pipeline, in arrival order.
    * - ``hsk_rx_rspdata``
      - response data ring and read-data buffer writes
 
+In what follows, cycle 0 is the cycle in which a beat is on the MAC port. The parser works on it in
+cycle 1 and the frame stage in cycle 2.
+
 Parser
 ^^^^^^
 
-A beat is registered at the port and parsed in the next cycle. The four CRC-16 checks run in
-parallel, each through the package's ``crc16_tree`` (one XOR tree per CRC bit, because the serial
-form is too deep for one cycle). Slot 0 passes when the destination MAC, EtherType, link-header CRC, version and destination
-peer are right, the source peer exists and ``link_en`` is set. A frame that fails is dropped whole
-and leaves no trace, not even an acknowledgement.
+A beat is registered at the port and parsed in cycle 1. The four CRC-16 checks run in parallel, each
+through the package's ``crc16_tree`` (one XOR tree per CRC bit, because the serial form is too deep
+for one cycle). Slot 0 passes when the destination MAC, EtherType, link-header CRC, version and
+destination peer are right, the source peer exists and ``link_en`` is set. A frame that fails is
+dropped whole and leaves no trace, not even an acknowledgement.
 
 Headers are found by a chain over the four lanes. The first header is slot 1, and each header's
 length (one slot for a read, two plus the touched slots for a write or atomic, the touched slots for
 a response with data) gives the position of the next. A kind of zero, or the end of the frame, ends
-the walk, so MAC padding is harmless. Missing bytes of the last beat read as zero. The chain does
-not wait for the CRC. A header with a bad CRC still sets the next position, and the frame is refused
-at its end anyway. So does an unknown kind, or a first byte above the last.
+the walk, so MAC padding is harmless. Missing bytes of the last beat read as zero. The chain waits
+neither for the CRCs nor for the slot 0 checks. A header with a bad CRC still sets the next position,
+and the frame is refused at its end anyway. So does an unknown kind, or a first byte above the last.
 
-Each slot 0 and each header becomes an item. The frame's end rides on its last item, or on an item
-of its own when the last beat holds none. A frame is admitted only if the item queue has room for
-its slot 0 and its end. Otherwise it is dropped whole, as if lost on the wire. Element items are
-written only while the queue has room for a whole beat of items and the frame's end. A frame that
-runs out of room (overrun) stores nothing more and is refused at its end. The queue holds 48 items,
-enough for a frame of 46 reads arriving one beat a cycle while the pipeline takes one item a cycle.
+The parser hands the frame stage one item per lane: slot 0 of the first beat and every header it
+found. The frame's end and its ending status (bad FCS, element cut short, malformed) ride on the
+beat. Write data goes to the landing buffer and beats with response data go to the response ring,
+one cycle later.
 
-Element pipeline
-^^^^^^^^^^^^^^^^
+Frame stage
+^^^^^^^^^^^
 
-The pipeline takes one item a cycle into its stage 0 register, straight from the parser when the
-queue is empty.
+In cycle 2 the frame stage takes the beat's items from a register. At slot 0 it checks the sessions
+and then the sequence number against the expected value of the frame's (source, class). A request
+frame that is taken also gets a frame number (0 to 15 in turn), unless the target still uses that
+number (``rsv_i.fnum_busy``) or its ``fend`` has not been sent yet. A taken frame without a number
+is refused BUSY.
 
-.. list-table:: Pipeline stages
+Every request element of the beat is then checked against the free counts that the target exports
+in ``rsv_i``, all four at once. A read needs a response entry, a response unit and a read-queue slot.
+A write needs an entry, a hazard entry and a write-queue slot, and an atomic all four. Writes also
+need their landing lines, which the parser has already taken. The target's counts only see an
+element when it is pushed, so the frame stage keeps its own count of elements that it has reserved
+and not yet pushed, per resource, and takes them off. Lane by lane, an element passes when the
+elements before it in the beat and itself still fit. Once one element of a frame fails, or has a bad
+CRC, no later element of that frame passes, and the frame is refused at its end.
+
+Because the read lane's queue is counted against the target's read-queue slots, and the write
+lane's against its write-queue slots, the lanes can never fill up. A frame is therefore refused only
+by the target's reservations, never for space in rx, whatever mix of elements it carries.
+
+At the frame's last beat the frame stage decides. A request frame is accepted when it got a frame
+number, its FCS is good, every element CRC checked, no element was cut short, nothing was malformed
+and every element passed. The decision is registered and goes to the target in cycle 3 as
+``fdec_o``, straight to the target's held writes. The stream update and the acknowledgement fields
+(``ack_in_o``) are made in the same cycle 2.
+
+Request lanes
+^^^^^^^^^^^^^
+
+Each lane holds a queue (64 reads, 16 writes and atomics) and looks up one element a cycle in its
+own guard port. The result comes back two cycles after the lookup, and the element is pushed to the
+target with it in that cycle. A read is looked up in cycle 2 straight from the frame stage when its
+queue is empty, and from the queue otherwise. A write is looked up in cycle 1, straight from the
+parser, when its lane is idle (the queue is empty and cycle 2 holds no write that still needs a
+lookup). The lookup of a write in cycle 1 is made before its CRC and reservation are known. If the
+frame stage then refuses it, the result is thrown away.
+
+Both lanes push in arrival order. A read is looked up only once every older write has been looked up
+in an earlier cycle, so it is pushed after them and the target's hazard table already holds them. A
+write never waits for reads. Lines of a write that is not pushed return to the free lists one cycle
+after the frame stage.
+
+The guard swaps a partition's shadow row in at ``frame_boundary_o``. We raise it only in a cycle in
+which no request frame is open in the parser and no element of an earlier frame still waits for its
+lookup, so every frame is checked against one table. That is the case between frames whenever the
+lanes have drained, which under sustained load is every few frames.
+
+A frame's ``fend`` (frame number and the same accept as ``fdec_o``) leaves once both lanes have
+pushed all its elements, and no earlier than its ``fdec_o``. A frame number is reused only after its
+``fend``.
+
+Frame decision and AWVALID
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Good FCS to AWVALID takes four cycles, counted from the last beat on the MAC port to AWVALID at the
+HBM port. The table shows a write whose header arrived in an earlier beat (A) and a write whose
+header is in the last beat (B, a single 32-byte write takes one beat). Column B is also the review
+case of a write in its frame's last beat: its guard lookup starts in its CRC cycle.
+
+.. list-table:: Frame end of a request frame, cycle by cycle
    :header-rows: 1
 
-   * - Stage
-     - Slot 0 item
-     - Element item
+   * - Cycle
+     - A: header in an earlier beat
+     - B: header in the last beat
+   * - earlier
+     - header parsed, looked up and pushed, held in the target
+     - 
    * - 0
-     - ``frame_boundary_o`` for a request frame
-     - guard lookup for a request element
+     - last beat with TUSER on the port
+     - last beat with TUSER on the port
    * - 1
-     - session check, stream check, frame number
-     - reservation check, response header to complete
+     - element CRCs of the last beat, walk
+     - CRCs, walk, guard lookup of the write from the parser
    * - 2
-     - (frame end, if merged)
-     - push to the target with the guard result, response result to the data writer, frame end
+     - frame decision from TUSER, the beat's CRCs and reservations, registered
+     - decision, guard compare, landing line written
+   * - 3
+     - ``fdec_o`` accept, the target loads AW from the held write
+     - ``fdec_o`` accept and ``wr_elem_o`` with the guard result, the target loads AW from it
+   * - 4
+     - AWVALID
+     - AWVALID
 
-The guard is asked for every request element in stage 0, before its CRC is known, and its answer
-comes back exactly in stage 2. The request and ``frame_boundary_o`` leave from the stage 0 register,
-because the guard must have its RAM address early in the cycle, and the item queue's fall-through
-from the parser arrives too late for that. Reservations are checked in stage 1 against ``rsv_i``,
-minus what the element in stage 2 is pushing in that cycle (``rsv_i`` has not seen it yet). A read
-needs a response entry, a response unit and a read-queue slot. A write needs an entry, a hazard entry
-and a write-queue slot, and an atomic all four. Writes also need their landing lines, which the
-parser has already taken. Once one element of a frame fails, no later element of that frame is
-pushed.
-
-A request frame gets a frame number (0 to 15 in turn) at its slot 0 when it is taken, unless
-``rsv_i.fnum_busy`` shows that number still in use. Then the frame is refused BUSY without a number
-and without ``fend``. Every numbered frame gets exactly one ``fend``, in the cycle of its last push
-or later. Reads are pushed as soon as they pass, so a read's push can come long before its frame
-ends.
-
-A response frame's end waits until all its data is in the read-data buffer, and items of later
-response frames wait behind it, so complete always sees the headers of one frame followed by its
-``rsp_fend``. Request and control items go on meanwhile.
+The target releases a held write on ``fdec_o`` and loads its AW register in the same cycle, from the
+oldest releasable write of that source, including one pushed in that cycle. A write that is pushed
+after its frame's ``fdec_o`` (the write lane was backed up) is released when it is pushed. A write
+behind many reads in the same frame no longer waits for them, because the lanes are separate.
 
 Frame outcomes
 ^^^^^^^^^^^^^^
@@ -121,8 +176,8 @@ Frame outcomes
      - pushed, accepted
      - expected + 1, ACK pending
      - yes
-   * - sequence equal, frame good, a reservation failed (or no frame number, or overrun)
-     - undone (``fend`` accept 0)
+   * - sequence equal, frame good, a reservation failed (or no frame number)
+     - undone (``fdec`` and ``fend`` accept 0)
      - BUSY(seq) pending, gap NAKs held back
      - yes
    * - sequence equal, bad FCS, bad element CRC, element cut short, malformed
@@ -143,13 +198,28 @@ session (or the first one from a peer) is recorded, resets both receive streams 
 is answered with a control frame. ``sess_restart`` pulses for every newer session except the first.
 A frame that echoes our current session marks the session up. Both happen at slot 0, before the
 frame's FCS is known, because slot 0 has its own CRC. ``peer_down`` advances our restart count for
-the peer, resets its streams and takes the session down, and a frame of that peer still in the
-pipeline is then refused. Response frames are never refused BUSY. An overrun response frame is
-simply discarded, and the gap NAK or the retransmit timer brings it back.
+the peer, resets its streams and takes the session down, and a frame of that peer still arriving is
+then refused. Response frames are never refused BUSY. A response frame that finds the response lane
+full is discarded (overrun), and the gap NAK or the retransmit timer brings it back.
 
 The acknowledgement state of the peer that tx asks about (``link_peer_i``) is read from flops in the
 same cycle. ``ack_sent_valid_i`` clears the pending bits of that peer and turns a NAK or BUSY back
 into an ACK with the same number, unless a frame end of that same cycle brings news.
+
+Response lane
+^^^^^^^^^^^^^
+
+Response frames go through a queue of 48 items: slot 0, each header, and the frame's end, which
+rides on the last item. The lane takes one item a cycle, sends taken headers to complete
+(``rsp_hdr_o``) and records complete's answer for the data writer. A response frame's end waits
+until all its data is in the read-data buffer, and items of later response frames wait behind it,
+so complete always sees the headers of one frame followed by its ``rsp_fend``. The stream has
+already been updated in the frame stage. If the peer's streams are reset between the frame stage
+and ``rsp_fend`` (peer down, or a newer session), the frame ends with accept 0 and its remaining
+headers are not sent.
+
+The queue is written in cycle 2, so the parser admits the elements of a response beat only while
+the queue has room for two beats of items and the frame's end.
 
 Landing buffer
 ^^^^^^^^^^^^^^
@@ -164,23 +234,49 @@ the writer never waits.
 
 The target reads a line with ``land_rd_*``. The read is granted unless the parser writes that bank
 in the same cycle, the data follows one cycle later, and the grant returns the line to its free
-list. Lines of a write that the pipeline did not push (bad CRC, failed reservation, frame not taken)
-return in stage 2. If a write finds too few free lines, it fails its reservation and the frame is
-refused.
+list. If a write finds too few free lines, it fails its reservation and the frame is refused.
 
 Response data
 ^^^^^^^^^^^^^
 
 Beats of a response frame that carry data slots are written into a 16-beat ring (two one-port banks,
 even and odd beats), with each data lane's element number and the frame's number. The writer takes
-only beats of the frame that the pipeline is on. Frame numbers have six bits, because frames without
-data leave no beat in the ring, and a smaller number could come round again while a frame waits.
-When complete answers a header (``rsp_hdr_ok_i``), the pipeline records the element's result. A beat
-leaves the ring once every element with data in it has a result, and its slots of matched elements
-are written to bank (frame slot mod 8) of the read-data buffer, word = read tag. At a response
-frame's end every element without a result counts as unmatched. ``rsp_hdr_o.rot`` is (frame slot of
-the first data slot - first block slot) mod 8. A response frame that finds the ring full is
-discarded (overrun).
+only beats of the frame that the response lane is on. Frame numbers have six bits, because frames
+without data leave no beat in the ring, and a smaller number could come round again while a frame
+waits. When complete answers a header (``rsp_hdr_ok_i``), the lane records the element's result. A
+beat leaves the ring once every element with data in it has a result, and its slots of matched
+elements are written to bank (frame slot mod 8) of the read-data buffer, word = read tag. At a
+response frame's end every element without a result counts as unmatched. ``rsp_hdr_o.rot`` is
+(frame slot of the first data slot - first block slot) mod 8. A response frame that finds the ring
+full is discarded (overrun).
+
+Counters
+^^^^^^^^
+
+``rx_count_o`` pulses once per event for the CSR counters. A discarded frame counts under one
+reason only, the first that applies in the order of the table.
+
+.. list-table:: Counter events
+   :header-rows: 1
+
+   * - Field
+     - Event
+   * - ``hdr_crc``
+     - first beat with a complete slot 0 whose link-header CRC is bad
+   * - ``session``
+     - frame dropped for an older source session or a wrong echo
+   * - ``fcs``
+     - frame that passed the link checks ends with TUSER set
+   * - ``truncated``
+     - an element was cut short by the end of the frame
+   * - ``elem_crc``
+     - an element CRC failed, or a header was malformed
+   * - ``duplicate``, ``seq_gap``
+     - whole frame with an older or newer sequence number
+   * - ``refused``
+     - frame refused BUSY (reservation or frame number)
+   * - ``nak_tx``, ``busy_tx``
+     - per peer, a NAK or BUSY raised for tx
 
 Latency and limits
 ^^^^^^^^^^^^^^^^^^
@@ -190,58 +286,43 @@ Latency and limits
 
    * - Path
      - Cycles
-   * - beat with a read header at the port to ``rd_elem_valid_o`` (header in the first beat)
-     - 5
-   * - last beat at the port to ``fend_valid_o`` (write header alone in the last beat)
+   * - beat with a read header at the port to ``rd_elem_valid_o``
      - 4
-   * - last beat at the port to ``fend_valid_o``, write in the last beat behind 28 reads
-     - 26
+   * - last beat at the port to ``fdec_valid_o`` and ``wr_elem_valid_o`` (write header in the last beat)
+     - 3
 
-A header behind slot 0 in the same beat waits one cycle for it, and every element waits for the
-elements ahead of it, since the guard takes one lookup a cycle. With the target's two cycles from
-``rd_elem_valid_o`` to ARVALID, a read reaches the HBM port seven cycles after its beat, within the
-eight-cycle target. With its two cycles from ``fend`` to AWVALID, a write alone in a frame's last beat
-reaches AWVALID six cycles after the beat, two more than the four-cycle target, and a write behind
-many reads later still. Sustained traffic of more than one element a cycle (frames of small reads or
-small responses at line rate) overruns the item queue. Request frames are then refused BUSY and
-response frames discarded, and the senders replay them.
+In the top-level ``latency`` test (``make test``) a read reaches ARVALID six cycles after the beat
+with its header, within the eight-cycle target. Good FCS to AWVALID measures six cycles while the
+target still releases writes on ``fend``, and becomes four once it releases them on ``fdec_o`` as
+described above.
 
 Timing
 ^^^^^^
 
-The guard request is registered in stage 0, which takes the slot 0 checks, the lane walk and the item
-queue's fall-through off the path into the guard's RAM address. It costs one cycle on every element
-and every frame end. The landing free lists register the pops that the parser takes late in the
-cycle, and take them off the read pointer and the count after the flops in the next cycle, so no
-adder follows the lane walk. The count that the parser sees is still exact.
-
-Synthesized together with the guard at the slow corner, with the RAMs as macros and 40% of the period
-given to the far side of every port, the two units are about 170,000 cells, 39,000 of them flops.
-The guard's RAM address then has about 80 ps to spare and the free-line counts over 900 ps. The
-longest path left starts at the stage 1 register and runs through the session compare of slot 0 (a
-20-bit serial-number compare) and the stream check into the frame state (``acc_refused_q``,
-``next_fnum_q``). It misses the clock by about 150 ps in that run and by about 250 ps in the
-whole-block synthesis.
+The guard lookup of a write in cycle 1 comes from the lane walk, which does not wait for the CRCs or
+the slot 0 checks, so only the walk and a four-way select sit in front of the guard's RAM address.
+Reads are looked up from flops. The landing free lists register the pops that the parser takes late
+in the cycle, and take them off the read pointer and the count after the flops in the next cycle, so
+no adder follows the lane walk. The count that the parser sees is still exact.
 
 Verification
 ^^^^^^^^^^^^
 
-The unit testbench (``tb_hsk_rx``) drives frames into the MAC port and models the guard (fixed
-relocation, one partition without windows), the target (reservation counters, frame numbers, line
-reads with random gaps) and complete (read tags below 200 are live). A reference model of sessions
-and streams, written from the specification, predicts each frame's outcome, its pushes and
-acknowledgements, and the testbench checks element fields, landing line contents and strobes,
+The unit testbench (``tb_rx``) drives frames into the MAC port and models the guard (fixed
+relocation, one partition without windows, two ports), the target (reservation counters, frame
+numbers, line reads with random gaps) and complete (read tags below 200 are live). A reference model
+of sessions and streams, written from the specification, predicts each frame's outcome, its pushes
+and acknowledgements, and the testbench checks element fields, landing line contents and strobes,
 read-data buffer contents and the acknowledgement state that tx would sample. It covers the link
 checks, every frame outcome above, newer, stale and wrong-echo sessions, peer down, busy frame
 numbers, response frames without data between frames with data, random bursts of back-to-back frames
 with bad FCS, truncation and element CRC errors, floods of full frames from a go-back-N sender
 (requests, responses and landing buffer exhaustion), and a reset in mid-traffic followed by a frame
-in the first cycle after reset. Every landing line is back in its free list at the end. It passes on
-seeds 1 to 15 with 1,000 to 1,500 random frames each, and from a random initial state of the unit's
-flops.
+in the first cycle after reset. Every landing line is back in its free list at the end.
 
 ``hsk_rx_stream`` is also proved at two peers with 3-bit sequence numbers (property directed
-reachability, so the proof is unbounded, ``hsk_rx_stream_ack`` in ``make formal``). The expected value moves only by one accepted frame or to
-zero on a reset, a NAK is raised only by a frame end, once until a frame is taken and never while a
-BUSY is held, BUSY is presented only while held, and the check sees the update of a frame ending in
-the same cycle. Each of these properties failed on a copy of the module with a planted fault.
+reachability, so the proof is unbounded, ``hsk_rx_stream_ack`` in ``make formal``). The expected
+value moves only by one accepted frame or to zero on a reset, a NAK is raised only by a frame end,
+once until a frame is taken and never while a BUSY is held, BUSY is presented only while held, and
+the check sees the update of a frame ending in the same cycle. Each of these properties failed on a
+copy of the module with a planted fault.

@@ -41,10 +41,10 @@ module tb_rx;
   logic rsp_fend_valid;
   logic rsp_fend_accept;
   rdb_wr_t [SlotsPerBlock-1:0] rdb_wr;
-  logic guard_req_valid;
-  guard_req_t guard_req;
-  logic guard_rsp_valid;
-  guard_rsp_t guard_rsp;
+  logic [1:0] guard_req_valid;
+  guard_req_t [1:0] guard_req;
+  logic [1:0] guard_rsp_valid;
+  guard_rsp_t [1:0] guard_rsp;
   logic frame_boundary;
   logic rd_elem_valid;
   tgt_rd_elem_t rd_elem;
@@ -52,6 +52,9 @@ module tb_rx;
   tgt_wr_elem_t wr_elem;
   logic fend_valid;
   tgt_fend_t fend;
+  logic fdec_valid;
+  tgt_fend_t fdec;
+  rx_count_t rx_count;
   tgt_rsv_t rsv;
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
@@ -95,11 +98,14 @@ module tb_rx;
       .wr_elem_o(wr_elem),
       .fend_valid_o(fend_valid),
       .fend_o(fend),
+      .fdec_valid_o(fdec_valid),
+      .fdec_o(fdec),
       .rsv_i(rsv),
       .land_rd_valid_i(land_rd_valid),
       .land_rd_line_i(land_rd_line),
       .land_rd_ready_o(land_rd_ready),
-      .land_rd_data_o(land_rd_data)
+      .land_rd_data_o(land_rd_data),
+      .count_o(rx_count)
   );
 
   int unsigned cycle = 0;
@@ -110,11 +116,13 @@ module tb_rx;
   always @(posedge clk) begin
     if (trace) begin
       if (mac.tvalid) $display("[%0d] beat last=%0d user=%0d", cycle, mac.t.last, mac.t.user);
-      if (dut.u_elem.p1_valid_q) $display("[%0d]   p1 start=%0d elem=%0d end=%0d req=%0d rsp=%0d crc=%0d fin=%b", cycle,
-          dut.u_elem.p1_item_q.is_start, dut.u_elem.p1_item_q.is_elem, dut.u_elem.p1_item_q.is_end,
-          dut.u_elem.p1_item_q.req_frame, dut.u_elem.p1_item_q.rsp_frame, dut.u_elem.p1_item_q.crc_ok, dut.u_elem.p1_item_q.fin);
-      if (fend_valid) $display("[%0d]   fend %0d accept %0d land free %0d %0d refused %0d bad %0d", cycle, fend.fnum, fend.accept,
-          dut.u_land.free_o[0], dut.u_land.free_o[1], dut.u_elem.acc_refused_q, dut.u_elem.acc_bad_q);
+      for (int j = 0; j < 4; j++) if (dut.u_frame.valid_q[j]) $display("[%0d]   c2 lane %0d start=%0d elem=%0d end=%0d req=%0d rsp=%0d crc=%0d fin=%b reserve=%0d", cycle, j,
+          dut.u_frame.item_q[j].is_start, dut.u_frame.item_q[j].is_elem, dut.u_frame.item_q[j].is_end,
+          dut.u_frame.item_q[j].req_frame, dut.u_frame.item_q[j].rsp_frame, dut.u_frame.item_q[j].crc_ok, dut.u_frame.item_q[j].fin,
+          dut.u_frame.reserve[j]);
+      if (fdec_valid) $display("[%0d]   fdec %0d accept %0d", cycle, fdec.fnum, fdec.accept);
+      if (fend_valid) $display("[%0d]   fend %0d accept %0d land free %0d %0d", cycle, fend.fnum, fend.accept,
+          dut.u_land.free_o[0], dut.u_land.free_o[1]);
       if (rsp_fend_valid) $display("[%0d]   rsp_fend accept %0d", cycle, rsp_fend_accept);
       if (rd_elem_valid) $display("[%0d]   rd rtag %0d", cycle, rd_elem.rtag);
       if (wr_elem_valid) $display("[%0d]   wr wtag %0d", cycle, wr_elem.wtag);
@@ -278,20 +286,28 @@ module tb_rx;
   // -------------------------------------------------------------------------
 
   localparam logic [HbmAddrW-ByteIdxW-1:0] Reloc = 'h1000;
-  guard_req_t guard_pipe[2];
-  logic [1:0] guard_pipe_valid;
+  guard_req_t guard_pipe[2][2];
+  logic [1:0][1:0] guard_pipe_valid;
 
-  always @(posedge clk) begin
-    guard_pipe_valid <= {guard_pipe_valid[0], guard_req_valid};
-    guard_pipe[1] <= guard_pipe[0];
-    guard_pipe[0] <= guard_req;
+  for (genvar p = 0; p < 2; p++) begin : g_guard
+    always @(posedge clk) begin
+      guard_pipe_valid[p] <= {guard_pipe_valid[p][0], guard_req_valid[p]};
+      guard_pipe[p][1] <= guard_pipe[p][0];
+      guard_pipe[p][0] <= guard_req[p];
+    end
+
+    always_comb begin
+      guard_rsp_valid[p] = guard_pipe_valid[p][1];
+      guard_rsp[p].ok = (guard_pipe[p][1].part != 6'd63);
+      guard_rsp[p].block = guard_pipe[p][1].block + Reloc;
+      guard_rsp[p].epoch = 2'd1;
+    end
   end
 
-  always_comb begin
-    guard_rsp_valid = guard_pipe_valid[1];
-    guard_rsp.ok = (guard_pipe[1].part != 6'd63);
-    guard_rsp.block = guard_pipe[1].block + Reloc;
-    guard_rsp.epoch = 2'd1;
+  // every lookup on the write port is for a write, on the read port for a read
+  always @(posedge clk iff rst_n) begin
+    if (guard_req_valid[0] && guard_req[0].kind != ReqRead) fail("write looked up on the read port");
+    if (guard_req_valid[1] && guard_req[1].kind == ReqRead) fail("read looked up on the write port");
   end
 
   // -------------------------------------------------------------------------
@@ -333,7 +349,13 @@ module tb_rx;
         rsv_rd_queue--;
         pend_entries[rd_elem.fnum]++;
         pend_units[rd_elem.fnum]++;
-        pend_rdq[rd_elem.fnum]++;
+        // the target issues a read from its queue shortly after the push
+        fork
+          begin
+            repeat (2) @(posedge clk);
+            if (rst_n) rsv_rd_queue++;
+          end
+        join_none
         fnum_busy[rd_elem.fnum] <= 1'b1;
       end
       if (wr_elem_valid) begin
@@ -586,11 +608,27 @@ module tb_rx;
   int unsigned fend_count = 0;
   tgt_fend_t fend_seen[$];
 
+  // each frame decision comes first and its fend repeats it
+  tgt_fend_t fdec_open[$];
+  int unsigned refused_count = 0;
+  int unsigned overrun_count = 0;
+
   always @(posedge clk iff rst_n) begin
+    if (fdec_valid) fdec_open.push_back(fdec);
     if (fend_valid) begin
       fend_seen.push_back(fend);
       fend_count++;
+      if (fdec_open.size() == 0) begin
+        fail("fend before its frame decision");
+      end else if (fdec_open[0].fnum != fend.fnum || fdec_open[0].accept != fend.accept) begin
+        fail($sformatf("fend %0d/%0d differs from its decision %0d/%0d", fend.fnum, fend.accept,
+                       fdec_open[0].fnum, fdec_open[0].accept));
+      end else begin
+        void'(fdec_open.pop_front());
+      end
     end
+    if (rx_count.refused) refused_count++;
+    if (dut.u_frame.end_live && dut.u_frame.rsp_frame && dut.u_frame.fin.overrun) overrun_count++;
   end
 
   function automatic logic [DataW-1:0] line_data(input elem_t e, input int unsigned line);
@@ -1063,6 +1101,117 @@ module tb_rx;
   endtask
 
   // -------------------------------------------------------------------------
+  // Line rate: full frames of one element mix, paced as the MAC delivers them
+  // -------------------------------------------------------------------------
+
+  localparam int unsigned LineBytesPerCycle = 75;
+  localparam int unsigned WireOverhead = 24;
+
+  typedef enum {
+    MixReads,
+    MixWrites,
+    MixAtomics,
+    MixRequests,
+    MixReadRsps,
+    MixWriteRsps,
+    MixResponses
+  } mix_e;
+
+  function automatic elem_t mix_elem(input mix_e mix);
+    int unsigned first;
+    int unsigned last;
+    int unsigned pick;
+    random_range(first, last);
+    pick = $urandom_range(0, 2);
+    if (mix == MixRequests) mix = mix_e'(pick);
+    if (mix == MixResponses) mix = (pick == 0) ? MixWriteRsps : MixReadRsps;
+    tag_seed = (tag_seed + 1) % 200;
+    unique case (mix)
+      MixReads: return make_read($urandom_range(0, 62), first, last);
+      MixWrites: return make_write($urandom_range(0, 62), first, last, 0);
+      MixAtomics: begin
+        first = first & 8'hf8;
+        return make_write($urandom_range(0, 62), first, first + 7, 1);
+      end
+      MixReadRsps: return make_rsp(ElemRdRsp, tag_seed, first, last, RespOkay);
+      default: return make_rsp(ElemWrRsp, tag_seed % 128, first, last, RespOkay);
+    endcase
+  endfunction
+
+  // Each frame is followed by the idle time that the line rate leaves, and by more where the frame
+  // would bring one lane more than an element a cycle.
+  task automatic line_rate(input int unsigned src, input mix_e mix, input int unsigned count);
+    frame_t fs[$];
+    outcome_e outs[$];
+    int unsigned refused0;
+    int unsigned overrun0;
+    bit rsp;
+    rsp = (mix >= MixReadRsps);
+    refused0 = refused_count;
+    overrun0 = overrun_count;
+    for (int i = 0; i < count; i++) begin
+      frame_t f;
+      f = new_frame(rsp ? ClassRsp : ClassReq, src, model[src].expected[rsp] + i);
+      while (1) begin
+        f.elems.push_back(mix_elem(mix));
+        if (frame_slot_count(f) > MaxFrameSlots) begin
+          void'(f.elems.pop_back());
+          break;
+        end
+      end
+      fs.push_back(f);
+    end
+    foreach (fs[i]) outs.push_back(predict(fs[i]));
+    // frames are checked as they end, so that the target model drains their landing lines
+    fork
+      foreach (fs[i]) begin
+        int unsigned slots;
+        int unsigned beats;
+        int unsigned reads;
+        int unsigned writes;
+        int unsigned pace;
+        slots = frame_slot_count(fs[i]);
+        beats = (slots + 3) / 4;
+        reads = 0;
+        writes = 0;
+        foreach (fs[i].elems[k]) begin
+          if (fs[i].elems[k].hdr.kind == ElemRdReq) reads++;
+          else if (!rsp) writes++;
+        end
+        pace = (slots * SlotBytes + WireOverhead + LineBytesPerCycle - 1) / LineBytesPerCycle;
+        if (!rsp && reads > pace) pace = reads;
+        if (!rsp && writes > pace) pace = writes;
+        if (rsp && fs[i].elems.size() + 5 > pace) pace = fs[i].elems.size() + 5;
+        send(fs[i], 0);
+        frames_sent++;
+        @(negedge clk);
+        mac.tvalid = 1'b0;
+        if (pace > beats + 1) repeat (pace - beats - 1) @(negedge clk);
+      end
+      foreach (fs[i]) begin
+        int unsigned waited;
+        waited = 0;
+        while ((rsp ? rsp_fend_seen.size() <= obs_rsp_fend : fend_seen.size() <= obs_fend) &&
+               waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        @(posedge clk);
+        if (outs[i] != OutAccept) fail($sformatf("line rate frame %0d predicted %s", i, outs[i].name()));
+        check_frame(fs[i], outs[i]);
+      end
+    join
+    repeat (50) @(posedge clk);
+    if (obs_rd != got_rd.size() || obs_wr != got_wr.size()) fail("extra elements pushed");
+    if (obs_fend != fend_seen.size()) fail("extra fend");
+    if (obs_rsp != got_rsp.size()) fail("extra response headers");
+    if (refused_count != refused0) fail($sformatf("%s: frames refused at line rate", mix.name()));
+    if (overrun_count != overrun0) fail($sformatf("%s: response frames overrun at line rate", mix.name()));
+    while (!land_pause && land_queue.size() != 0) @(posedge clk);
+    $display("line rate %s: %0d frames from peer %0d", mix.name(), count, src);
+  endtask
+
+  // -------------------------------------------------------------------------
   // Latency probes
   // -------------------------------------------------------------------------
 
@@ -1076,6 +1225,7 @@ module tb_rx;
     int unsigned read_cycle;
     int unsigned end_cycle;
     int unsigned fend_cycle;
+    int unsigned write_cycle;
 
     // read header in the first beat
     f = new_frame(ClassReq, 1, model[1].expected[0]);
@@ -1103,11 +1253,34 @@ module tb_rx;
       begin
         @(posedge clk iff (mac.tvalid && mac.t.last));
         end_cycle = cycle;
-        @(posedge clk iff fend_valid);
+        @(posedge clk iff fdec_valid);
+        fend_cycle = cycle;
+      end
+      begin
+        @(posedge clk iff (mac.tvalid && mac.t.last));
+        @(posedge clk iff (wr_elem_valid && wr_elem.last_byte == 31));
+        write_cycle = cycle;
+      end
+    join
+    $display("MEASURE rx_last_beat_to_fdec_cycles=%0d", fend_cycle - end_cycle);
+    $display("MEASURE rx_last_beat_to_last_write_cycles=%0d", write_cycle - end_cycle);
+    fend_latency_max = fend_cycle - end_cycle;
+    if (write_cycle > fend_cycle) fail("write in the last beat pushed after its frame decision");
+
+    // one write alone in one beat, as the smallest write frame
+    f = new_frame(ClassReq, 1, model[1].expected[0]);
+    f.elems.push_back(make_write(3, 0, 31, 0));
+    fork
+      run_frame(f, out);
+      begin
+        @(posedge clk iff (mac.tvalid && mac.t.last));
+        end_cycle = cycle;
+        @(posedge clk iff fdec_valid);
         fend_cycle = cycle;
       end
     join
-    $display("MEASURE rx_last_beat_to_fend_cycles=%0d", fend_cycle - end_cycle);
+    $display("MEASURE rx_single_beat_to_fdec_cycles=%0d", fend_cycle - end_cycle);
+    if (fend_cycle - end_cycle > fend_latency_max) fend_latency_max = fend_cycle - end_cycle;
 
     // the same write behind 28 reads
     f = new_frame(ClassReq, 1, model[1].expected[0]);
@@ -1118,12 +1291,14 @@ module tb_rx;
       begin
         @(posedge clk iff (mac.tvalid && mac.t.last));
         end_cycle = cycle;
-        @(posedge clk iff fend_valid);
+        @(posedge clk iff fdec_valid);
         fend_cycle = cycle;
       end
     join
-    $display("MEASURE rx_last_beat_to_fend_after_28_reads_cycles=%0d", fend_cycle - end_cycle);
-    fend_latency_max = fend_cycle - end_cycle;
+    $display("MEASURE rx_last_beat_to_fdec_after_28_reads_cycles=%0d", fend_cycle - end_cycle);
+    if (fend_cycle - end_cycle > fend_latency_max) fend_latency_max = fend_cycle - end_cycle;
+    if (read_latency_max > 4) fail($sformatf("read header to push took %0d cycles", read_latency_max));
+    if (fend_latency_max > 3) fail($sformatf("last beat to frame decision took %0d cycles", fend_latency_max));
   endtask
 
   // -------------------------------------------------------------------------
@@ -1376,6 +1551,22 @@ module tb_rx;
       check_link(4);
     end
 
+    // every element mix at line rate, nothing refused for rx's own space
+    if (test == "all" || test == "line_rate") begin
+      for (int p = 3; p <= 4; p++) begin
+        if (!sess_up[p]) begin
+          f = new_frame(ClassCtrl, p, 0);
+          f.echo_valid = 0;
+          run_frame(f, out);
+          f = new_frame(ClassCtrl, p, 0);
+          run_frame(f, out);
+        end
+      end
+      for (int m = 0; m <= MixResponses; m++) line_rate(3 + m % 2, mix_e'(m), 12);
+      check_link(3);
+      check_link(4);
+    end
+
     // random traffic with faults, two sources, frames back to back
     if (test == "all" || test == "random") begin
       rsv_wr_queue = 64;
@@ -1476,6 +1667,7 @@ module tb_rx;
       got_rsp.delete();
       got_ack_in.delete();
       fend_seen.delete();
+      fdec_open.delete();
       rsp_fend_seen.delete();
       land_queue.delete();
       answers.delete();
