@@ -42,9 +42,12 @@ module hsk_rx_elem
   logic rsp_wait_q;
   logic stall;
   logic issue;
+  logic rsp_done;
 
-  // next frame's items wait while this frame's end is on its way
-  assign stall = (p1_valid_q && p1_q.is_end) || (p2_valid_q && p2_q.is_end) || rsp_wait_q;
+  // The next frame's items wait while this frame's end is on its way. The first of them may enter
+  // in the cycle of the end, so that its header reaches complete the cycle after.
+  assign stall = (p1_valid_q && p1_q.is_end) || (p2_valid_q && p2_q.is_end) ||
+      (rsp_wait_q && !rsp_done);
   assign item_ready_o = !stall;
   assign issue = item_valid_i && !stall;
 
@@ -102,7 +105,6 @@ module hsk_rx_elem
   logic [PeerW-1:0] wait_src_q;
   logic [ResetGenW-1:0] wait_gen_q;
   logic wait_accept_q;
-  logic rsp_done;
 
   assign rsp_done = rsp_wait_q && !rsp_busy_i;
 
@@ -132,6 +134,8 @@ module hsk_rx_elem
   a_behind_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p1_valid_q |-> !(p2_valid_q && p2_q.is_end) && !rsp_wait_q);
+  a_header_after_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_hdr_valid_o |-> !rsp_fend_valid_o);
 `endif
 
 endmodule

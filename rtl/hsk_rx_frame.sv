@@ -564,11 +564,27 @@ module hsk_rx_frame
   assign item_gen = is_start ? reset_gen_d[PeerIdxW'(frame_src)] :
       reset_gen_q[PeerIdxW'(frame_src)];
 
+  // Slot 0 rides on the next item of its beat, if there is one, to save the lane a cycle per frame.
+  logic [SlotsPerBeat-1:0] rsp_start;
+  logic start_merged;
+
+  assign start_merged = is_start && rsp_frame && (valid_q[SlotsPerBeat-1:1] != '0);
+
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    for (int j = 0; j < SlotsPerBeat; j++) begin
+      rsp_start[j] = item_q[j].is_start || (carry && valid_q[j]);
+      if (start_merged && j == 0) carry = 1'b1;
+      else if (valid_q[j]) carry = 1'b0;
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < SlotsPerBeat; j++) begin
-      rsp_push_o[j] = valid_q[j] && item_q[j].rsp_frame;
+      rsp_push_o[j] = valid_q[j] && item_q[j].rsp_frame && !(start_merged && j == 0);
       rsp_item_o[j] = '{
-          is_start: item_q[j].is_start,
+          is_start: rsp_start[j],
           is_elem: item_q[j].is_elem,
           is_end: item_q[j].is_end,
           send: item_q[j].is_elem && frame_take && !frame_killed && !bad_through[j],

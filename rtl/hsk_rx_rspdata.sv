@@ -157,17 +157,14 @@ module hsk_rx_rspdata
   // Read-data buffer writes, bank = frame slot mod 8
   // -------------------------------------------------------------------------
 
-  logic out_valid_q;
   logic [SlotsPerBlock-1:0] bank_valid_q;
   logic [SlotsPerBlock-1:0][RdTagW-1:0] bank_rtag_q;
   logic [SlotsPerBlock-1:0][SlotW-1:0] bank_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
       bank_valid_q <= '0;
     end else begin
-      out_valid_q  <= hold_retire;
       bank_valid_q <= '0;
       if (hold_retire) begin
         for (int j = 0; j < SlotsPerBeat; j++) begin
@@ -199,7 +196,9 @@ module hsk_rx_rspdata
     end
   end
 
-  assign busy_o = head_ready || hold_valid_q || out_valid_q;
+  // The frame may end in the cycle that its last slots are written, because complete reads a
+  // response's data only after the frame's end.
+  assign busy_o = head_ready || hold_valid_q;
   assign free_o = 6'(RingDepth) - 6'(count_q);
 
 `ifndef SYNTHESIS

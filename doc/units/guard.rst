@@ -2,10 +2,12 @@ hsk_guard
 ~~~~~~~~~
 
 The guard holds each partition's eight windows and tells rx, two cycles after a request, whether an
-access may proceed and where it lands in HBM. The table has two copies, each in its own one-port RAM
-with one row per partition, and a select flop per partition says which copy is active. Software
-writes a whole row into the inactive (shadow) copy, and the partition's select flips at the next
-request frame boundary, so every frame is checked against one table.
+access may proceed and where it lands in HBM. It has two lookup ports, one for rx's read lane and
+one for its write lane, and both can look up in every cycle. The table has two copies (active and
+shadow), and a select flop per partition says which copy is active. Each port has its own one-port
+RAM per copy with one row per partition, so the guard holds four RAMs. Software writes a whole row
+into the shadow copy, and the partition's select flips at the next frame boundary from rx, so every
+frame is checked against one table.
 
 .. list-table:: Ports of hsk_guard
    :header-rows: 1
@@ -13,15 +15,15 @@ request frame boundary, so every frame is checked against one table.
    * - Port
      - Direction
      - Meaning
-   * - ``req_valid_i``, ``req_i``
+   * - ``req_valid_i[p]``, ``req_i[p]``
      - in
-     - lookup: kind, partition, block, first and last byte
-   * - ``rsp_valid_o``, ``rsp_o``
+     - lookup on port p (0 for reads, 1 for writes): kind, partition, block, first and last byte
+   * - ``rsp_valid_o[p]``, ``rsp_o[p]``
      - out
      - result exactly two cycles after the request: ok, HBM block, epoch
    * - ``frame_boundary_i``
      - in
-     - first beat of a request frame, before its first lookup
+     - no lookup of an earlier frame is still to come, so a swap may happen in this cycle
    * - ``commit_i``
      - in
      - a partition's whole staged row from the CSR
@@ -54,16 +56,21 @@ refused.
 Commits and swaps
 ^^^^^^^^^^^^^^^^^
 
-A commit enters a two-entry queue and is written into the partition's shadow copy in the next cycle
-in which no lookup uses that RAM and no boundary is signalled. Lookups always win the RAM. Once the
-row is written, the partition waits for a boundary. At a boundary every partition with a written
-row flips its select, and the epoch counter advances by one. A lookup in the boundary cycle already
-uses the new rows and the new epoch, because it belongs to the new frame.
+A commit enters a two-entry queue and is written into the partition's shadow copy, on both ports
+at once, in the next cycle in which no lookup on either port uses that copy. Lookups always win the
+RAMs. Once the row is written, the partition waits for a boundary. At a boundary every partition
+with a written row flips its select, and the epoch counter advances by one. A lookup in the boundary
+cycle already uses the new rows and the new epoch, because it belongs to the new frame.
+
+rx raises the boundary only while no request frame is open in its parser and no element of an
+earlier frame waits for a lookup, which includes every idle cycle. A frame whose first beat arrives
+in such a cycle is checked against the new rows, and one that arrives while its predecessor's
+elements still queue is checked against the old rows, and the swap waits for a later boundary.
 
 A commit for a partition that already has a row waiting simply overwrites the shadow copy, and the
-later row is the one swapped in. No row is written in a boundary cycle. If that boundary swaps the
-partition, its next row goes into the copy that has just become the shadow and waits for the
-following boundary.
+later row is the one swapped in. A row is not written in a cycle in which its partition is swapped,
+because that copy becomes the active one. It goes into the new shadow copy in a later cycle and
+waits for the following boundary.
 
 Epochs and busy
 ^^^^^^^^^^^^^^^
@@ -84,10 +91,9 @@ Timing
 
 The copy select is repeated in one flop per window, because a single select flop fanning out to
 all eight windows was the worst path, and the pick of the lowest hit sits after the register for the
-same reason. Synthesized alone at the slow corner with its RAMs as black boxes, the guard is about
-7,900 cells. Its layout estimate meets the 3.0 ns clock, but the path from the RAM through the
-compares and adds has little margin and the RAM's own access time is not part of that estimate, so
-it is the first path to watch when the block is timed whole.
+same reason. The write port's address comes from rx's lane walk in the parser cycle, so the RAM address setup
+follows the walk and a four-way select. The path from the RAM through the compares and adds is the
+other one to watch.
 
 Verification
 ^^^^^^^^^^^^

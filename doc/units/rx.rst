@@ -209,11 +209,14 @@ into an ACK with the same number, unless a frame end of that same cycle brings n
 Response lane
 ^^^^^^^^^^^^^
 
-Response frames go through a queue of 48 items: slot 0, each header, and the frame's end, which
-rides on the last item. The lane takes one item a cycle, sends taken headers to complete
-(``rsp_hdr_o``) and records complete's answer for the data writer. A response frame's end waits
-until all its data is in the read-data buffer, and items of later response frames wait behind it,
-so complete always sees the headers of one frame followed by its ``rsp_fend``. The stream has
+Response frames go through a queue of 48 items: each header, with slot 0 riding on the first
+item of its beat and the frame's end on the last item. The lane takes one item a cycle, sends taken
+headers to complete (``rsp_hdr_o``) and records complete's answer for the data writer. A response
+frame's end waits until all its data is in the read-data buffer, and items of later response frames
+wait behind it, so complete always sees the headers of one frame followed by its ``rsp_fend``. The
+end may come in the cycle of the frame's last read-data buffer writes, because complete reads a
+response's data only after the end, and the next frame's first item enters the lane in that cycle.
+A frame therefore costs the lane its headers plus about three cycles. The stream has
 already been updated in the frame stage. If the peer's streams are reset between the frame stage
 and ``rsp_fend`` (peer down, or a newer session), the frame ends with accept 0 and its remaining
 headers are not sent.
