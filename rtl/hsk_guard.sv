@@ -1,9 +1,10 @@
 // Per-partition guard windows with a two-cycle lookup on each of two ports, and shadow rows.
 // Each partition has an active and a shadow copy of its eight windows, and a select flop says which
 // copy is active. Each port has its own RAM macro per copy, so both ports look up every cycle. A
-// lookup reads the active row in its first cycle and compares all eight windows in its second, so the
-// result is out two cycles after the request. A commit writes the shadow copy of both ports and the
-// partition's select flips at the next frame boundary.
+// lookup reads both copies of the row in its first cycle, picks the active one and compares all
+// eight windows in its second, so the result is out two cycles after the request. A commit writes
+// the shadow copy of both ports in a cycle that rx keeps free of lookups, and the partition's select
+// flips at the next frame boundary.
 module hsk_guard
   import hsk_pkg::*;
 #(
@@ -19,6 +20,8 @@ module hsk_guard
     output guard_rsp_t [NumPorts-1:0]     rsp_o,
     // table swap point
     input  logic                          frame_boundary_i,
+    // no lookup in this cycle, a row is being written
+    output logic                          hold_o,
     // staged rows from the CSR
     input  guard_commit_t                 commit_i,
     output logic                          busy_o,
@@ -66,7 +69,7 @@ module hsk_guard
   logic commit_push_ready;
   logic commit_valid;
   logic commit_pop;
-  logic commit_blocked;
+  logic hold_q;
   guard_commit_t commit_head;
   logic commit_copy;
   stored_row_t commit_row;
@@ -82,7 +85,7 @@ module hsk_guard
   // The swap waits while the epoch it would move to still has accesses in flight, to avoid merging
   // two epochs in one counter.
   assign next_epoch_busy = epoch_busy_i[EpochW'(epoch_q+1'b1)] || (drain_q != '0);
-  assign swap_now = frame_boundary_i && (swap_ready_q != '0) && !next_epoch_busy;
+  assign swap_now = frame_boundary_i && (swap_ready_q != '0) && !next_epoch_busy && !hold_q;
   assign active_now = swap_now ? (active_q ^ swap_ready_q) : active_q;
   assign epoch_now = swap_now ? EpochW'(epoch_q + 1'b1) : epoch_q;
 
@@ -107,19 +110,21 @@ module hsk_guard
   );
 
   // Shadow write
-  // The row goes into the shadow copy of every port at once. It waits while a lookup on any port
-  // uses that copy, and while its partition is being swapped in, so that it never lands in a copy
-  // that becomes active in the same cycle.
+  // A queued row asks rx for a cycle without lookups and goes into the shadow copy of every port in
+  // that cycle. Lookups read both copies, so a write cannot share a cycle with any lookup, and
+  // deciding it a cycle ahead keeps it off the path from rx to the RAM pins. No swap happens in
+  // that cycle, so the row never lands in a copy that becomes active.
   assign commit_copy = !active_q[commit_head.part];
+  assign commit_pop = hold_q && commit_valid;
+  assign hold_o = hold_q;
 
-  always_comb begin
-    commit_blocked = swap_now && swap_ready_q[commit_head.part];
-    for (int p = 0; p < NumPorts; p++) begin
-      if (req_valid_i[p] && (lookup_copy[p] == commit_copy)) commit_blocked = 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= (commit_count - (($clog2(CommitDepth+1))'(commit_pop))) != '0 || commit_i.valid;
     end
   end
-
-  assign commit_pop = commit_valid && !commit_blocked;
 
   // the queued row is valid by construction
   logic unused_commit_valid;
@@ -188,8 +193,8 @@ module hsk_guard
     // table copies of this port
     for (genvar c = 0; c < 2; c++) begin : g_copy
       assign ram_we[c]   = commit_pop && (commit_copy == 1'(c));
-      assign ram_req[c]  = ram_we[c] || (req_valid_i[p] && (lookup_copy[p] == 1'(c)));
-      assign ram_addr[c] = ram_we[c] ? commit_head.part : req_i[p].part;
+      assign ram_req[c]  = ram_we[c] || req_valid_i[p];
+      assign ram_addr[c] = hold_q ? commit_head.part : req_i[p].part;
 
       hsk_ram_1p #(
           .Depth(NumParts),
@@ -296,10 +301,8 @@ module hsk_guard
     a_rsp_two_cycles :
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i[p] |-> ##2 rsp_valid_o[p]);
 
-    a_no_write_on_lookup :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (ram_we[0] -> !(req_valid_i[p] && !lookup_copy[p])) &&
-        (ram_we[1] -> !(req_valid_i[p] && lookup_copy[p])));
+    a_no_lookup_on_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !req_valid_i[p]);
 `endif
   end
 

@@ -43,6 +43,7 @@ module hsk_rx
     output guard_req_t   [              1:0] guard_req_o,
     input  logic         [              1:0] guard_rsp_valid_i,
     input  guard_rsp_t   [              1:0] guard_rsp_i,
+    input  logic                             guard_hold_i,
     output logic                             frame_boundary_o,
     // request elements to the target
     output logic                             rd_elem_valid_o,
@@ -54,6 +55,8 @@ module hsk_rx
     output logic                             fdec_valid_o,
     output tgt_fend_t                        fdec_o,
     input  tgt_rsv_t                         rsv_i,
+    input  tgt_claim_t                       claim_i,
+    output tgt_refusal_t                     refusal_o,
     // landing buffer read by the target (data on the next cycle)
     input  logic                             land_rd_valid_i,
     input  logic         [    LandLineW-1:0] land_rd_line_i,
@@ -179,6 +182,8 @@ module hsk_rx
       .fdec_valid_o,
       .fdec_o,
       .rsv_i,
+      .claim_i,
+      .refusal_o,
       .land_free_valid_o(land_unused_valid),
       .land_free_line_o(land_unused_line),
       .rsp_push_o(rsp_push),
@@ -224,6 +229,7 @@ module hsk_rx
       .guard_req_o,
       .guard_rsp_valid_i,
       .guard_rsp_i,
+      .guard_hold_i,
       .frame_boundary_o,
       .rd_elem_valid_o,
       .rd_elem_o,

@@ -32,6 +32,8 @@ module hsk_rx_frame
     output logic                                       fdec_valid_o,
     output tgt_fend_t                                  fdec_o,
     input  tgt_rsv_t                                   rsv_i,
+    input  tgt_claim_t                                 claim_i,
+    output tgt_refusal_t                               refusal_o,
     // lines of writes that are not pushed, a cycle later
     output logic         [             1:0][1:0]       land_free_valid_o,
     output logic         [             1:0][1:0][LandLineW-1:0] land_free_line_o,
@@ -315,17 +317,24 @@ module hsk_rx_frame
   logic [NumRes-1:0][ResW-1:0] held_q;
   logic [NumRes-1:0][ResW-1:0] free_count;
   logic [NumRes-1:0][SlotsPerBeat:1] avail_ge;
+  // verilator lint_off UNUSEDSIGNAL
+  // frame numbers are checked against rsv_i itself
+  tgt_rsv_t rsv_view;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // counts left to this frame's source while the target holds freed resources for another one
+  assign rsv_view = rsv_for_src(rsv_i, claim_i, frame_src);
 
   always_comb begin
-    free_count[ResEntry] = ResW'(rsv_i.rsp_entries);
-    free_count[ResUnit] = ResW'(rsv_i.rsp_units);
-    free_count[ResHazard] = ResW'(rsv_i.hazards);
+    free_count[ResEntry] = ResW'(rsv_view.rsp_entries);
+    free_count[ResUnit] = ResW'(rsv_view.rsp_units);
+    free_count[ResHazard] = ResW'(rsv_view.hazards);
     // the target's queues are never deeper than the lanes, but the lanes must not overflow if it
     // reports more
-    free_count[ResRdQueue] = (int'(rsv_i.rd_queue) > Cfg.RdElemDepth) ? ResW'(Cfg.RdElemDepth) :
-        ResW'(rsv_i.rd_queue);
-    free_count[ResWrQueue] = (int'(rsv_i.wr_queue) > Cfg.WrElemDepth) ? ResW'(Cfg.WrElemDepth) :
-        ResW'(rsv_i.wr_queue);
+    free_count[ResRdQueue] = (int'(rsv_view.rd_queue) > Cfg.RdElemDepth) ?
+        ResW'(Cfg.RdElemDepth) : ResW'(rsv_view.rd_queue);
+    free_count[ResWrQueue] = (int'(rsv_view.wr_queue) > Cfg.WrElemDepth) ?
+        ResW'(Cfg.WrElemDepth) : ResW'(rsv_view.wr_queue);
     for (int r = 0; r < NumRes; r++) begin
       for (int k = 1; k <= SlotsPerBeat; k++) begin
         avail_ge[r][k] = ({1'b0, free_count[r]} >= {1'b0, held_q[r]} + (ResW + 1)'(k));
@@ -436,12 +445,51 @@ module hsk_rx_frame
     end
   end
 
+  // elements of the frame with a good CRC, by kind, for the target's claim on a refusal
+  logic [FrameElemW-1:0] cur_reads_q;
+  logic [FrameElemW-1:0] cur_writes_q;
+  logic [FrameElemW-1:0] cur_atomics_q;
+  logic [FrameElemW-1:0] frame_reads;
+  logic [FrameElemW-1:0] frame_writes;
+  logic [FrameElemW-1:0] frame_atomics;
+
+  always_comb begin
+    frame_reads = is_start ? '0 : cur_reads_q;
+    frame_writes = is_start ? '0 : cur_writes_q;
+    frame_atomics = is_start ? '0 : cur_atomics_q;
+    for (int j = 0; j < SlotsPerBeat; j++) begin
+      if (is_req[j] && !crc_bad[j]) begin
+        unique case (elem[j].kind)
+          ElemRdReq: frame_reads = frame_reads + 1'b1;
+          ElemWrReq: frame_writes = frame_writes + 1'b1;
+          default: frame_atomics = frame_atomics + 1'b1;
+        endcase
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_busy_q <= 1'b0;
+      cur_reads_q <= '0;
+      cur_writes_q <= '0;
+      cur_atomics_q <= '0;
+      refusal_o <= '0;
     end else begin
       end_busy_q <= end_live && req_frame && frame_intact && frame_take && frame_refused &&
           !end_down;
+      if (valid_q != '0) begin
+        cur_reads_q <= frame_reads;
+        cur_writes_q <= frame_writes;
+        cur_atomics_q <= frame_atomics;
+      end
+      refusal_o <= '{
+          valid: end_live && req_frame && frame_intact && frame_take && frame_refused && !end_down,
+          src: frame_src,
+          reads: frame_reads,
+          writes: frame_writes,
+          atomics: frame_atomics
+      };
     end
   end
 
@@ -652,6 +700,20 @@ module hsk_rx_frame
     ack_pending_o[NumPeers-1:0] = pending;
     sess_up_o[NumPeers-1:0] = sess_up;
   end
+
+`ifdef HSK_DEBUG_SESS
+  always @(posedge clk_i) begin
+    if (rst_ni && is_start && start.fclass != ClassReq)
+      $display("%t %m start src=%0d cls=%0d seq=%0d src_sess=%h echo=%0d/%h stale=%0d rec=%0d first=%0d echo_ok=%0d take=%0d up=%b",
+               $time, start.src, start.fclass, start.seq, start.src_sess, start.echo_valid, start.echo_sess,
+               sess_stale, sess_record, sess_first, sess_echo_ok, start_take, sess_up[start_src]);
+    if (rst_ni && is_start && start.fclass == ClassReq && !(start_current && check_take))
+      $display("%t %m reqstart src=%0d seq=%0d src_sess=%h echo=%0d/%h stale=%0d rec=%0d echo_ok=%0d take=%0d",
+               $time, start.src, start.seq, start.src_sess, start.echo_valid, start.echo_sess,
+               sess_stale, sess_record, sess_echo_ok, check_take);
+    if (rst_ni && peer_down_valid_i) $display("%t %m peer_down %0d", $time, peer_down_peer_i);
+  end
+`endif
 
 `ifndef SYNTHESIS
   a_start_in_lane_zero :

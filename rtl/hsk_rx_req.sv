@@ -31,6 +31,7 @@ module hsk_rx_req
     output guard_req_t [             1:0]         guard_req_o,
     input  logic       [             1:0]         guard_rsp_valid_i,
     input  guard_rsp_t [             1:0]         guard_rsp_i,
+    input  logic                                  guard_hold_i,
     output logic                                  frame_boundary_o,
     // target
     output logic                                  rd_elem_valid_o,
@@ -174,8 +175,9 @@ module hsk_rx_req
   logic wr_from_queue;
   logic wr_direct;
 
-  assign wr_from_queue = !wr_empty;
-  assign wr_direct = wr_empty && !wr_pending && wr_look_valid_i;
+  // no lookup while the guard writes a row
+  assign wr_from_queue = !wr_empty && !guard_hold_i;
+  assign wr_direct = wr_empty && !wr_pending && wr_look_valid_i && !guard_hold_i;
   assign wr_pop = wr_from_queue;
 
   assign guard_req_valid_o[1] = wr_from_queue || wr_direct;
@@ -298,9 +300,9 @@ module hsk_rx_req
   assign rd_empty = (rd_free == 8'(RdDepth));
   assign rd_head_wait = rd_head.after_writes - writes_looked_q;
   assign rd_head_ready = (rd_head_wait == '0) || rd_head_wait[WriteCountW-1];
-  assign rd_from_queue = !rd_empty && rd_head_ready;
+  assign rd_from_queue = !rd_empty && rd_head_ready && !guard_hold_i;
   assign rd_direct = rd_empty && rd_first_valid && !write_ahead[rd_first_lane] &&
-      (writes_looked_q == writes_reserved_q);
+      (writes_looked_q == writes_reserved_q) && !guard_hold_i;
   assign rd_pop = rd_from_queue;
 
   always_comb begin

@@ -139,6 +139,7 @@ module hsk_top
   logic [1:0] guard_rsp_valid;
   guard_rsp_t [1:0] guard_rsp;
   logic frame_boundary;
+  logic guard_hold;
   logic [2**EpochW-1:0] epoch_busy;
 
   // rx to target
@@ -148,17 +149,18 @@ module hsk_top
   tgt_wr_elem_t wr_elem;
   logic fend_valid;
   tgt_fend_t fend;
-  // verilator lint_off UNUSEDSIGNAL
-  // the frame decision and the rx counter events have no consumer yet
   logic fdec_valid;
   tgt_fend_t fdec;
+  tgt_refusal_t rx_refusal;
+  // verilator lint_off UNUSEDSIGNAL
+  // the rx counter events have no consumer yet
   rx_count_t rx_count;
   // verilator lint_on UNUSEDSIGNAL
   tgt_rsv_t rsv;
   peer_event_t tgt_abandon;
-  // verilator lint_off UNUSEDSIGNAL
-  // claim for rx, counter events for the CSR
   tgt_claim_t tgt_claim;
+  // verilator lint_off UNUSEDSIGNAL
+  // counter events for the CSR
   tgt_count_t tgt_count;
   // verilator lint_on UNUSEDSIGNAL
   logic land_rd_valid;
@@ -356,6 +358,7 @@ module hsk_top
       .guard_req_o(guard_req),
       .guard_rsp_valid_i(guard_rsp_valid),
       .guard_rsp_i(guard_rsp),
+      .guard_hold_i(guard_hold),
       .frame_boundary_o(frame_boundary),
       .rd_elem_valid_o(rd_elem_valid),
       .rd_elem_o(rd_elem),
@@ -366,6 +369,8 @@ module hsk_top
       .fdec_valid_o(fdec_valid),
       .fdec_o(fdec),
       .rsv_i(rsv),
+      .claim_i(tgt_claim),
+      .refusal_o(rx_refusal),
       .land_rd_valid_i(land_rd_valid),
       .land_rd_line_i(land_rd_line),
       .land_rd_ready_o(land_rd_ready),
@@ -383,6 +388,7 @@ module hsk_top
       .rsp_valid_o(guard_rsp_valid),
       .rsp_o(guard_rsp),
       .frame_boundary_i(frame_boundary),
+      .hold_o(guard_hold),
       .commit_i(guard_commit),
       .busy_o(guard_busy),
       .epoch_busy_i(epoch_busy)
@@ -401,13 +407,13 @@ module hsk_top
       .rd_elem_i(rd_elem),
       .wr_elem_valid_i(wr_elem_valid),
       .wr_elem_i(wr_elem),
-      .fdec_valid_i(fend_valid),
-      .fdec_i(fend),
+      .fdec_valid_i(fdec_valid),
+      .fdec_i(fdec),
       .fend_valid_i(fend_valid),
       .fend_i(fend),
       .rsv_o(rsv),
       .claim_o(tgt_claim),
-      .refusal_i('0),
+      .refusal_i(rx_refusal),
       .land_rd_valid_o(land_rd_valid),
       .land_rd_line_o(land_rd_line),
       .land_rd_ready_i(land_rd_ready),

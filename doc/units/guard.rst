@@ -24,6 +24,9 @@ frame is checked against one table.
    * - ``frame_boundary_i``
      - in
      - no lookup of an earlier frame is still to come, so a swap may happen in this cycle
+   * - ``hold_o``
+     - out
+     - from a flop: rx must make no lookup in this cycle, because a row is written
    * - ``commit_i``
      - in
      - a partition's whole staged row from the CSR
@@ -37,7 +40,8 @@ frame is checked against one table.
 Lookup
 ^^^^^^
 
-In the request cycle the active row of the partition is read. In the next cycle all eight windows are
+In the request cycle the partition's row is read from both copies, and which one is active is
+registered. In the next cycle all eight windows are
 compared in parallel and each one's relocated page is added up, and both are registered. In the
 result cycle the lowest hit is picked from those flops. A request never leaves its 256-byte block,
 so it lies in one 4 KiB page, and comparing that page with each window's base and limit (both inclusive)
@@ -56,9 +60,10 @@ refused.
 Commits and swaps
 ^^^^^^^^^^^^^^^^^
 
-A commit enters a two-entry queue and is written into the partition's shadow copy, on both ports
-at once, in the next cycle in which no lookup on either port uses that copy. Lookups always win the
-RAMs. Once the row is written, the partition waits for a boundary. At a boundary every partition
+A commit enters a two-entry queue. While the queue holds a row, the guard raises ``hold_o`` from a
+flop, rx makes no lookup in that cycle, and the row is written into the partition's shadow copy on
+both ports. Each commit therefore costs rx one cycle of lookups on both lanes, and no lookup ever
+waits on the write's arbitration. Once the row is written, the partition waits for a boundary. At a boundary every partition
 with a written row flips its select, and the epoch counter advances by one. A lookup in the boundary
 cycle already uses the new rows and the new epoch, because it belongs to the new frame.
 
@@ -68,9 +73,8 @@ in such a cycle is checked against the new rows, and one that arrives while its 
 elements still queue is checked against the old rows, and the swap waits for a later boundary.
 
 A commit for a partition that already has a row waiting simply overwrites the shadow copy, and the
-later row is the one swapped in. A row is not written in a cycle in which its partition is swapped,
-because that copy becomes the active one. It goes into the new shadow copy in a later cycle and
-waits for the following boundary.
+later row is the one swapped in. No swap happens in a hold cycle, so a row never lands in a copy
+that becomes active in the same cycle.
 
 Epochs and busy
 ^^^^^^^^^^^^^^^
@@ -91,9 +95,10 @@ Timing
 
 The copy select is repeated in one flop per window, because a single select flop fanning out to
 all eight windows was the worst path, and the pick of the lowest hit sits after the register for the
-same reason. The write port's address comes from rx's lane walk in the parser cycle, so the RAM address setup
-follows the walk and a four-way select. The path from the RAM through the compares and adds is the
-other one to watch.
+same reason. Lookups read both copies, so the copy select only reaches a flop and the shadow write is decided a
+cycle ahead. The RAM address and enable then depend only on rx's request and the hold flop. The
+write port's address comes from rx's lane walk in the parser cycle, so its setup follows the walk and
+a four-way select. The path from the RAM through the compares and adds is the other one to watch.
 
 Verification
 ^^^^^^^^^^^^

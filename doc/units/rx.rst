@@ -81,6 +81,11 @@ and not yet pushed, per resource, and takes them off. Lane by lane, an element p
 elements before it in the beat and itself still fit. Once one element of a frame fails, or has a bad
 CRC, no later element of that frame passes, and the frame is refused at its end.
 
+While the target holds freed resources for a source it has refused (``claim_i``), frames from any
+other source reserve against the counts it leaves them (``rsv_for_src``). Every request frame
+answered BUSY is reported on ``refusal_o`` at its end, with its source and the number of element
+headers with a good CRC of each kind, the ones after the failing element included.
+
 Because the read lane's queue is counted against the target's read-queue slots, and the write
 lane's against its write-queue slots, the lanes can never fill up. A frame is therefore refused only
 by the target's reservations, never for space in rx, whatever mix of elements it carries.
@@ -100,7 +105,8 @@ target with it in that cycle. A read is looked up in cycle 2 straight from the f
 queue is empty, and from the queue otherwise. A write is looked up in cycle 1, straight from the
 parser, when its lane is idle (the queue is empty and cycle 2 holds no write that still needs a
 lookup). The lookup of a write in cycle 1 is made before its CRC and reservation are known. If the
-frame stage then refuses it, the result is thrown away.
+frame stage then refuses it, the result is thrown away. Neither lane looks up in a cycle with
+``guard_hold_i``, in which the guard writes a row.
 
 Both lanes push in arrival order. A read is looked up only once every older write has been looked up
 in an earlier cycle, so it is pushed after them and the target's hazard table already holds them. A

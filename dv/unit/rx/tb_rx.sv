@@ -46,6 +46,7 @@ module tb_rx;
   logic [1:0] guard_rsp_valid;
   guard_rsp_t [1:0] guard_rsp;
   logic frame_boundary;
+  logic guard_hold;
   logic rd_elem_valid;
   tgt_rd_elem_t rd_elem;
   logic wr_elem_valid;
@@ -55,6 +56,8 @@ module tb_rx;
   logic fdec_valid;
   tgt_fend_t fdec;
   rx_count_t rx_count;
+  tgt_claim_t claim = '0;
+  tgt_refusal_t refusal;
   tgt_rsv_t rsv;
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
@@ -91,6 +94,7 @@ module tb_rx;
       .guard_req_o(guard_req),
       .guard_rsp_valid_i(guard_rsp_valid),
       .guard_rsp_i(guard_rsp),
+      .guard_hold_i(guard_hold),
       .frame_boundary_o(frame_boundary),
       .rd_elem_valid_o(rd_elem_valid),
       .rd_elem_o(rd_elem),
@@ -101,6 +105,8 @@ module tb_rx;
       .fdec_valid_o(fdec_valid),
       .fdec_o(fdec),
       .rsv_i(rsv),
+      .claim_i(claim),
+      .refusal_o(refusal),
       .land_rd_valid_i(land_rd_valid),
       .land_rd_line_i(land_rd_line),
       .land_rd_ready_o(land_rd_ready),
@@ -304,8 +310,12 @@ module tb_rx;
     end
   end
 
+  // the guard asks for a cycle without lookups now and then, as when it writes a row
+  always @(negedge clk) guard_hold = rst_n && ($urandom_range(0, 31) == 0);
+
   // every lookup on the write port is for a write, on the read port for a read
   always @(posedge clk iff rst_n) begin
+    if (guard_hold && guard_req_valid != '0) fail("guard lookup in a hold cycle");
     if (guard_req_valid[0] && guard_req[0].kind != ReqRead) fail("write looked up on the read port");
     if (guard_req_valid[1] && guard_req[1].kind == ReqRead) fail("read looked up on the write port");
   end
@@ -325,6 +335,24 @@ module tb_rx;
   int pend_hazards[16];
   int pend_rdq[16];
   int pend_wrq[16];
+  bit decided[16] = '{default: 0};
+
+  task automatic free_wr_slot();
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        if (rst_n) rsv_wr_queue++;
+      end
+    join_none
+  endtask
+
+  always @(posedge clk iff rst_n) begin
+    if (fdec_valid) begin
+      decided[fdec.fnum] = 1;
+      repeat (pend_wrq[fdec.fnum]) free_wr_slot();
+      pend_wrq[fdec.fnum] = 0;
+    end
+  end
 
   always_comb begin
     rsv.rsp_entries = (RspEntryW + 1)'(rsv_entries);
@@ -366,7 +394,9 @@ module tb_rx;
         rsv_wr_queue--;
         pend_entries[wr_elem.fnum]++;
         pend_hazards[wr_elem.fnum]++;
-        pend_wrq[wr_elem.fnum]++;
+        // a write leaves the target's queue when its frame is decided, or at once if it already is
+        if (decided[wr_elem.fnum]) free_wr_slot();
+        else pend_wrq[wr_elem.fnum]++;
         if (wr_elem.is_atomic) begin
           rsv_units--;
           pend_units[wr_elem.fnum]++;
@@ -383,7 +413,7 @@ module tb_rx;
     rsv_units += pend_units[fnum];
     rsv_hazards += pend_hazards[fnum];
     rsv_rd_queue += pend_rdq[fnum];
-    rsv_wr_queue += pend_wrq[fnum];
+    decided[fnum] = 0;
     pend_entries[fnum] = 0;
     pend_units[fnum] = 0;
     pend_hazards[fnum] = 0;
@@ -611,6 +641,9 @@ module tb_rx;
   // each frame decision comes first and its fend repeats it
   tgt_fend_t fdec_open[$];
   int unsigned refused_count = 0;
+  int unsigned busy_count = 0;
+  int unsigned refusal_count = 0;
+  tgt_refusal_t last_refusal;
   int unsigned overrun_count = 0;
 
   always @(posedge clk iff rst_n) begin
@@ -628,6 +661,11 @@ module tb_rx;
       end
     end
     if (rx_count.refused) refused_count++;
+    if (rx_count.busy_tx.valid) busy_count++;
+    if (refusal.valid) begin
+      refusal_count++;
+      last_refusal = refusal;
+    end
     if (dut.u_frame.end_live && dut.u_frame.rsp_frame && dut.u_frame.fin.overrun) overrun_count++;
   end
 
@@ -1398,6 +1436,10 @@ module tb_rx;
     rsv_hazards = 0;
     run_frame(f, out);
     if (out != OutBusy) fail("frame without hazard entries should be refused busy");
+    if (last_refusal.src != PeerW'(2) || last_refusal.reads != 1 || last_refusal.writes != 1 ||
+        last_refusal.atomics != 0) begin
+      fail("refusal does not name the frame's source and elements");
+    end
     check_link(2);
     rsv_hazards = 64;
     f.seq = 2;
@@ -1686,6 +1728,7 @@ module tb_rx;
         pend_wrq[i] = 0;
       end
       fnum_busy = '0;
+      decided = '{default: 0};
       mac.tvalid = 1'b0;
       // the first beat sits at the port in the cycle that reset ends
       f = new_frame(ClassCtrl, 1, 0);
@@ -1715,6 +1758,9 @@ module tb_rx;
 
     $display("frames sent %0d, accepted %0d, landing lines read %0d", frames_sent, frames_accepted,
              land_lines_read);
+    if (refusal_count != busy_count) begin
+      fail($sformatf("%0d refusals to the target for %0d BUSY answers", refusal_count, busy_count));
+    end
     if (errors == 0) $display("PASS tb_rx");
     else $fatal(1, "FAIL tb_rx: %0d errors", errors);
     $finish;
