@@ -40,16 +40,25 @@ module hsk_rx_elem
   // verilator lint_on UNUSEDSIGNAL
   logic p2_sent_q;
   logic rsp_wait_q;
-  logic stall;
-  logic issue;
+  logic p2_end;
+  logic end_now;
   logic rsp_done;
+  logic p1_block;
+  logic p1_hold;
+  logic p1_go;
+  logic issue;
 
-  // The next frame's items wait while this frame's end is on its way. The first of them may enter
-  // in the cycle of the end, so that its header reaches complete the cycle after.
-  assign stall = (p1_valid_q && p1_q.is_end) || (p2_valid_q && p2_q.is_end) ||
-      (rsp_wait_q && !rsp_done);
-  assign item_ready_o = !stall;
-  assign issue = item_valid_i && !stall;
+  // A frame ends straight from the second stage once its data has left the ring, and otherwise
+  // waits. The next frame's first item is held in the first stage until then, so that complete
+  // sees its header in or after the cycle of the previous frame's end.
+  assign p2_end = p2_valid_q && p2_q.is_end;
+  assign end_now = p2_end && !rsp_busy_i;
+  assign rsp_done = rsp_wait_q && !rsp_busy_i;
+  assign p1_block = (p2_end && !end_now) || (rsp_wait_q && !rsp_done);
+  assign p1_hold = p1_valid_q && p1_block;
+  assign p1_go = p1_valid_q && !p1_block;
+  assign issue = item_valid_i && !p1_hold;
+  assign item_ready_o = !p1_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,22 +66,22 @@ module hsk_rx_elem
       p2_valid_q <= 1'b0;
       p2_sent_q  <= 1'b0;
     end else begin
-      p1_valid_q <= issue;
-      p2_valid_q <= p1_valid_q;
+      p1_valid_q <= p1_hold || issue;
+      p2_valid_q <= p1_go;
       p2_sent_q  <= rsp_hdr_valid_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) p1_q <= item_i;
-    if (p1_valid_q) p2_q <= p1_q;
+    if (p1_go) p2_q <= p1_q;
   end
 
   // Headers
   logic p1_live;
 
   assign p1_live = (reset_gen_i[p1_q.src] == p1_q.gen);
-  assign rsp_hdr_valid_o = p1_valid_q && p1_q.is_elem && p1_q.send && p1_live;
+  assign rsp_hdr_valid_o = p1_go && p1_q.is_elem && p1_q.send && p1_live;
   assign rsp_hdr_o = '{
           kind: p1_q.kind,
           peer: p1_q.src,
@@ -84,7 +93,7 @@ module hsk_rx_elem
           rot: p1_q.rot
       };
 
-  assign rsp_begin_o = p1_valid_q && p1_q.is_start;
+  assign rsp_begin_o = p1_go && p1_q.is_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,12 +110,10 @@ module hsk_rx_elem
   assign resolve_rtag_o = p2_q.rtag;
   assign resolve_all_o = rsp_wait_q;
 
-  // Frame end, once its data is in the read-data buffer
+  // Frame end, once its data has left the ring
   logic [PeerW-1:0] wait_src_q;
   logic [ResetGenW-1:0] wait_gen_q;
   logic wait_accept_q;
-
-  assign rsp_done = rsp_wait_q && !rsp_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +123,7 @@ module hsk_rx_elem
       wait_accept_q <= 1'b0;
     end else begin
       if (rsp_done) rsp_wait_q <= 1'b0;
-      if (p2_valid_q && p2_q.is_end) begin
+      if (p2_end && !end_now) begin
         rsp_wait_q <= 1'b1;
         wait_src_q <= p2_q.src;
         wait_gen_q <= p2_q.gen;
@@ -125,17 +132,16 @@ module hsk_rx_elem
     end
   end
 
-  assign rsp_fend_valid_o  = rsp_done;
-  assign rsp_fend_accept_o = wait_accept_q && (reset_gen_i[wait_src_q] == wait_gen_q);
+  assign rsp_fend_valid_o = end_now || rsp_done;
+  assign rsp_fend_accept_o = end_now ? (p2_q.accept && (reset_gen_i[p2_q.src] == p2_q.gen)) :
+      (wait_accept_q && (reset_gen_i[wait_src_q] == wait_gen_q));
 
 `ifndef SYNTHESIS
   a_one_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p2_valid_q && p2_q.is_end |-> !rsp_wait_q);
-  a_behind_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p2_end |-> !rsp_wait_q);
+  a_header_not_before_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p1_valid_q |-> !(p2_valid_q && p2_q.is_end) && !rsp_wait_q);
-  a_header_after_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_hdr_valid_o |-> !rsp_fend_valid_o);
+      rsp_hdr_valid_o && p1_q.is_start |-> !(p2_end && !end_now) && !(rsp_wait_q && !rsp_done));
 `endif
 
 endmodule

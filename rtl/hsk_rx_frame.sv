@@ -712,6 +712,10 @@ module hsk_rx_frame
                $time, start.src, start.seq, start.src_sess, start.echo_valid, start.echo_sess,
                sess_stale, sess_record, sess_echo_ok, check_take);
     if (rst_ni && peer_down_valid_i) $display("%t %m peer_down %0d", $time, peer_down_peer_i);
+    if (rst_ni && end_live && (fin.overrun || (req_frame && frame_refused) || !frame_take))
+      $display("%t %m end src=%0d req=%0d seq=%0d take=%0d overrun=%0d refused=%0d started=%0d intact=%0d",
+               $time, frame_src, req_frame, frame_seq, frame_take, fin.overrun, frame_refused,
+               frame_started, frame_intact);
   end
 `endif
 

@@ -1,7 +1,8 @@
 // Response data: beats with response data wait in a ring until complete has answered for their
 // elements, then the data slots of matched elements are written to the read-data buffer.
 // The ring is two one-port banks (even and odd beats), and where the parser writes a bank the read
-// waits a cycle.
+// waits a cycle. The head beat is read ahead into a holding register, even before its frame begins,
+// so that it leaves in the cycle its last element is answered.
 module hsk_rx_rspdata
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
@@ -50,20 +51,19 @@ module hsk_rx_rspdata
 
   logic hold_valid_q;
   logic hold_bank_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // the tag is checked before the read, not on the held beat
   rx_rsp_beat_t hold_meta_q;
-  // verilator lint_on UNUSEDSIGNAL
+  logic hold_current;
   logic hold_retire;
   logic read;
   logic [1:0] bank_req;
   logic [1:0] bank_we;
   logic [1:0][PtrW-2:0] bank_addr;
   logic [1:0][DataW-1:0] bank_rdata;
-  logic head_ready;
+  logic head_current;
 
-  assign head_ready = active_q && (count_q != '0) && (meta_q[rd_ptr_q].rsp_tag == tag_i);
-  assign read = head_ready && (!hold_valid_q || hold_retire) &&
+  assign head_current = (count_q != '0) && (meta_q[rd_ptr_q].rsp_tag == tag_i);
+  assign hold_current = hold_valid_q && active_q && (hold_meta_q.rsp_tag == tag_i);
+  assign read = (count_q != '0) && (!hold_valid_q || hold_retire) &&
       !(wr_valid_i && (wr_ptr_q[0] == rd_ptr_q[0]));
 
   always_comb begin
@@ -98,17 +98,25 @@ module hsk_rx_rspdata
 
   logic [DataW-1:0] hold_data;
   logic [SlotsPerBeat-1:0] lane_ready;
+  logic [SlotsPerBeat-1:0] lane_ok;
+  logic [SlotsPerBeat-1:0][RdTagW-1:0] lane_rtag;
 
   assign hold_data = bank_rdata[hold_bank_q];
 
+  // an answer of this cycle counts already
   always_comb begin
     for (int j = 0; j < SlotsPerBeat; j++) begin
-      lane_ready[j] = !hold_meta_q.lane_data[j] || resolved_q[hold_meta_q.lane_elem[j]] ||
+      logic now;
+      now = resolve_valid_i && (resolve_idx_i == hold_meta_q.lane_elem[j]);
+      lane_ready[j] = !hold_meta_q.lane_data[j] || resolved_q[hold_meta_q.lane_elem[j]] || now ||
           resolve_all_i;
+      lane_ok[j] = now ? resolve_ok_i :
+          (resolved_q[hold_meta_q.lane_elem[j]] && ok_q[hold_meta_q.lane_elem[j]]);
+      lane_rtag[j] = now ? resolve_rtag_i : rtag_q[hold_meta_q.lane_elem[j]];
     end
   end
 
-  assign hold_retire = hold_valid_q && (lane_ready == '1);
+  assign hold_retire = hold_current && (lane_ready == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,8 +138,9 @@ module hsk_rx_rspdata
       end else if (hold_retire) begin
         hold_valid_q <= 1'b0;
       end
-      if (begin_i) active_q <= 1'b1;
+      // the next frame may begin in the cycle this one ends
       if (end_i) active_q <= 1'b0;
+      if (begin_i) active_q <= 1'b1;
     end
   end
 
@@ -141,11 +150,11 @@ module hsk_rx_rspdata
       resolved_q <= '0;
       ok_q <= '0;
     end else begin
-      if (begin_i) resolved_q <= '0;
       if (resolve_valid_i) begin
         resolved_q[resolve_idx_i] <= 1'b1;
         ok_q[resolve_idx_i] <= resolve_ok_i;
       end
+      if (begin_i) resolved_q <= '0;
     end
   end
 
@@ -170,10 +179,7 @@ module hsk_rx_rspdata
         for (int j = 0; j < SlotsPerBeat; j++) begin
           logic [SlotIdxW-1:0] bank;
           bank = SlotIdxW'(hold_meta_q.slot_base + FrameSlotIdxW'(j));
-          if (hold_meta_q.lane_data[j] && resolved_q[hold_meta_q.lane_elem[j]] &&
-              ok_q[hold_meta_q.lane_elem[j]]) begin
-            bank_valid_q[bank] <= 1'b1;
-          end
+          if (hold_meta_q.lane_data[j] && lane_ok[j]) bank_valid_q[bank] <= 1'b1;
         end
       end
     end
@@ -184,7 +190,7 @@ module hsk_rx_rspdata
       for (int j = 0; j < SlotsPerBeat; j++) begin
         logic [SlotIdxW-1:0] bank;
         bank = SlotIdxW'(hold_meta_q.slot_base + FrameSlotIdxW'(j));
-        bank_rtag_q[bank] <= rtag_q[hold_meta_q.lane_elem[j]];
+        bank_rtag_q[bank] <= lane_rtag[j];
         bank_data_q[bank] <= hold_data[SlotW*j+:SlotW];
       end
     end
@@ -196,9 +202,10 @@ module hsk_rx_rspdata
     end
   end
 
-  // The frame may end in the cycle that its last slots are written, because complete reads a
-  // response's data only after the frame's end.
-  assign busy_o = head_ready || hold_valid_q;
+  // The frame may end in the cycle that its last beat leaves the ring, a cycle before its slots
+  // reach the read-data buffer, because complete reads a response's data no earlier than three
+  // cycles after the frame's end.
+  assign busy_o = head_current || (hold_current && !hold_retire);
   assign free_o = 6'(RingDepth) - 6'(count_q);
 
 `ifndef SYNTHESIS
@@ -206,8 +213,9 @@ module hsk_rx_rspdata
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> int'(count_q) < RingDepth);
   a_banks_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(bank_valid_q) <= SlotsPerBeat);
-  a_no_read_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> active_q);
+  a_hold_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      end_i && !begin_i |-> !hold_current || hold_retire);
 `endif
 
 endmodule

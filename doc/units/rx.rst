@@ -220,9 +220,13 @@ item of its beat and the frame's end on the last item. The lane takes one item a
 headers to complete (``rsp_hdr_o``) and records complete's answer for the data writer. A response
 frame's end waits until all its data is in the read-data buffer, and items of later response frames
 wait behind it, so complete always sees the headers of one frame followed by its ``rsp_fend``. The
-end may come in the cycle of the frame's last read-data buffer writes, because complete reads a
-response's data only after the end, and the next frame's first item enters the lane in that cycle.
-A frame therefore costs the lane its headers plus about three cycles. The stream has
+data writer reads the ring's head beat ahead, even before its frame begins, and lets it go in the
+cycle that its last element is answered. A frame therefore ends straight from the lane's second
+stage when its last header is answered and its data has left the ring, and the next frame's first
+header goes to complete in that same cycle (complete counts a header by the cycle after it). The
+read-data buffer is written a cycle after the end, which is safe because complete reads a
+response's data no earlier than three cycles after it. A frame of one header costs the lane two
+cycles, and otherwise one cycle a header. The stream has
 already been updated in the frame stage. If the peer's streams are reset between the frame stage
 and ``rsp_fend`` (peer down, or a newer session), the frame ends with accept 0 and its remaining
 headers are not sent.

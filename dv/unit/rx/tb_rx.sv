@@ -1152,7 +1152,9 @@ module tb_rx;
     MixRequests,
     MixReadRsps,
     MixWriteRsps,
-    MixResponses
+    MixResponses,
+    MixSmallReads,
+    MixSmallRsps
   } mix_e;
 
   function automatic elem_t mix_elem(input mix_e mix);
@@ -1163,6 +1165,11 @@ module tb_rx;
     pick = $urandom_range(0, 2);
     if (mix == MixRequests) mix = mix_e'(pick);
     if (mix == MixResponses) mix = (pick == 0) ? MixWriteRsps : MixReadRsps;
+    if (mix == MixSmallReads || mix == MixSmallRsps) begin
+      first = first & 8'he0;
+      last = first + 31;
+      mix = (mix == MixSmallReads) ? MixReads : MixReadRsps;
+    end
     tag_seed = (tag_seed + 1) % 200;
     unique case (mix)
       MixReads: return make_read($urandom_range(0, 62), first, last);
@@ -1184,7 +1191,8 @@ module tb_rx;
     int unsigned refused0;
     int unsigned overrun0;
     bit rsp;
-    rsp = (mix >= MixReadRsps);
+    rsp = (mix == MixReadRsps) || (mix == MixWriteRsps) || (mix == MixResponses) ||
+        (mix == MixSmallRsps);
     refused0 = refused_count;
     overrun0 = overrun_count;
     for (int i = 0; i < count; i++) begin
@@ -1196,6 +1204,8 @@ module tb_rx;
           void'(f.elems.pop_back());
           break;
         end
+        // frames of one or two small elements, as when the sender never waits to fill a frame
+        if ((mix == MixSmallReads || mix == MixSmallRsps) && f.elems.size() >= $urandom_range(1, 2)) break;
       end
       fs.push_back(f);
     end
@@ -1219,7 +1229,7 @@ module tb_rx;
         pace = (slots * SlotBytes + WireOverhead + LineBytesPerCycle - 1) / LineBytesPerCycle;
         if (!rsp && reads > pace) pace = reads;
         if (!rsp && writes > pace) pace = writes;
-        if (rsp && fs[i].elems.size() + 5 > pace) pace = fs[i].elems.size() + 5;
+        if (rsp && fs[i].elems.size() + 1 > pace) pace = fs[i].elems.size() + 1;
         send(fs[i], 0);
         frames_sent++;
         @(negedge clk);
@@ -1604,7 +1614,7 @@ module tb_rx;
           run_frame(f, out);
         end
       end
-      for (int m = 0; m <= MixResponses; m++) line_rate(3 + m % 2, mix_e'(m), 12);
+      for (int m = 0; m <= MixSmallRsps; m++) line_rate(3 + m % 2, mix_e'(m), (m >= MixSmallReads) ? 60 : 12);
       check_link(3);
       check_link(4);
     end
