@@ -65,14 +65,19 @@ module hsk_guard
   logic [EpochW-1:0] epoch_now;
   logic [NumPorts-1:0] lookup_copy;
 
-  // commit queue and shadow write
+  // commit queue and shadow write, rows kept as stored
+  typedef struct packed {
+    logic [PartW-1:0] part;
+    stored_row_t row;
+  } commit_entry_t;
+
   logic commit_push_ready;
   logic commit_valid;
   logic commit_pop;
   logic hold_q;
-  guard_commit_t commit_head;
+  commit_entry_t commit_new;
+  commit_entry_t commit_head;
   logic commit_copy;
-  stored_row_t commit_row;
   logic [$clog2(CommitDepth+1)-1:0] commit_count;
 
   // epoch drain
@@ -95,14 +100,14 @@ module hsk_guard
 
   // Commit queue
   hsk_fifo #(
-      .data_t(guard_commit_t),
+      .data_t(commit_entry_t),
       .Depth (CommitDepth)
   ) u_commit_fifo (
       .clk_i,
       .rst_ni,
       .push_valid_i(commit_i.valid),
       .push_ready_o(commit_push_ready),
-      .push_data_i (commit_i),
+      .push_data_i (commit_new),
       .pop_valid_o (commit_valid),
       .pop_ready_i (commit_pop),
       .pop_data_o  (commit_head),
@@ -126,19 +131,17 @@ module hsk_guard
     end
   end
 
-  // the queued row is valid by construction
-  logic unused_commit_valid;
-  assign unused_commit_valid = commit_head.valid;
-
+  // the offsets are worked out on the way into the queue, off the path to the RAM
   always_comb begin
+    commit_new.part = commit_i.part;
     for (int w = 0; w < GuardWindows; w++) begin
-      commit_row[w].valid = commit_head.row[w].valid;
-      commit_row[w].perm_atomic = commit_head.row[w].perm_atomic;
-      commit_row[w].perm_write = commit_head.row[w].perm_write;
-      commit_row[w].perm_read = commit_head.row[w].perm_read;
-      commit_row[w].base = commit_head.row[w].base;
-      commit_row[w].limit = commit_head.row[w].limit;
-      commit_row[w].offset = commit_head.row[w].reloc - commit_head.row[w].base;
+      commit_new.row[w].valid = commit_i.row[w].valid;
+      commit_new.row[w].perm_atomic = commit_i.row[w].perm_atomic;
+      commit_new.row[w].perm_write = commit_i.row[w].perm_write;
+      commit_new.row[w].perm_read = commit_i.row[w].perm_read;
+      commit_new.row[w].base = commit_i.row[w].base;
+      commit_new.row[w].limit = commit_i.row[w].limit;
+      commit_new.row[w].offset = commit_i.row[w].reloc - commit_i.row[w].base;
     end
   end
 
@@ -173,7 +176,8 @@ module hsk_guard
     // lookup stage 1
     logic s1_valid_q;
     logic [GuardWindows-1:0] s1_copy_q;
-    logic s1_row_valid_q;
+    logic [PartW-1:0] s1_part_q;
+    logic s1_row_valid;
     req_kind_e s1_kind_q;
     logic [BlockW-1:0] s1_block_q;
     logic [EpochW-1:0] s1_epoch_q;
@@ -204,7 +208,7 @@ module hsk_guard
           .req_i  (ram_req[c]),
           .we_i   (ram_we[c]),
           .addr_i (ram_addr[c][$clog2(NumParts)-1:0]),
-          .wdata_i(commit_row),
+          .wdata_i(commit_head.row),
           .rdata_o(ram_rdata[c])
       );
     end
@@ -217,7 +221,7 @@ module hsk_guard
       if (!rst_ni) begin
         s1_valid_q <= 1'b0;
         s1_copy_q <= '0;
-        s1_row_valid_q <= 1'b0;
+        s1_part_q <= '0;
         s1_kind_q <= ReqRead;
         s1_block_q <= '0;
         s1_epoch_q <= '0;
@@ -225,7 +229,7 @@ module hsk_guard
         s1_valid_q <= req_valid_i[p];
         if (req_valid_i[p]) begin
           s1_copy_q <= {GuardWindows{lookup_copy[p]}};
-          s1_row_valid_q <= row_valid_q[lookup_copy[p]][req_i[p].part];
+          s1_part_q <= req_i[p].part;
           s1_kind_q <= req_i[p].kind;
           s1_block_q <= req_i[p].block;
           s1_epoch_q <= epoch_now;
@@ -246,6 +250,10 @@ module hsk_guard
     end
     assign s1_page = s1_block_q[BlockW-1:PageInBlockW];
 
+    // Rows are written only in hold cycles, which have no lookup, so the flag reads the same a
+    // cycle after the request.
+    assign s1_row_valid = row_valid_q[s1_copy_q[0]][s1_part_q];
+
     always_comb begin
       for (int w = 0; w < GuardWindows; w++) begin
         logic permitted;
@@ -255,7 +263,7 @@ module hsk_guard
           ReqAtomic: permitted = s1_row[w].perm_atomic;
           default:   permitted = 1'b0;
         endcase
-        hit[w] = s1_row_valid_q && s1_row[w].valid && permitted &&
+        hit[w] = s1_row_valid && s1_row[w].valid && permitted &&
             (s1_page >= s1_row[w].base) && (s1_page <= s1_row[w].limit);
         moved_page[w] = s1_page + s1_row[w].offset;
       end

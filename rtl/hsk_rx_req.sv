@@ -142,6 +142,8 @@ module hsk_rx_req
 
   logic [SlotsPerBeat-1:0] wr_push;
   rx_wr_t [SlotsPerBeat-1:0] wr_push_item;
+  logic [SlotsPerBeat-1:0] wr_push_q;
+  rx_wr_t [SlotsPerBeat-1:0] wr_push_item_q;
   logic wr_pop;
   logic wr_head_valid;
   rx_wr_t wr_head;
@@ -155,28 +157,42 @@ module hsk_rx_req
     end
   end
 
+  // Queue writes are registered, which takes the queue's write decode off the reservation path.
+  // A lane counts as empty only when nothing waits in that register either.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_push_q <= '0;
+    end else begin
+      wr_push_q <= wr_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_push != '0) wr_push_item_q <= wr_push_item;
+  end
+
   hsk_rx_items #(
       .item_t(rx_wr_t),
       .Depth (WrDepth)
   ) u_wr_queue (
       .clk_i,
       .rst_ni,
-      .push_valid_i(wr_push),
-      .push_item_i (wr_push_item),
+      .push_valid_i(wr_push_q),
+      .push_item_i (wr_push_item_q),
       .pop_ready_i (wr_pop),
       .pop_valid_o (wr_head_valid),
       .pop_item_o  (wr_head),
       .free_o      (wr_free)
   );
 
-  assign wr_empty = (wr_free == 8'(WrDepth));
+  assign wr_empty = (wr_free == 8'(WrDepth)) && (wr_push_q == '0);
 
   // lookup from the queue, or straight from the parser when the lane is idle
   logic wr_from_queue;
   logic wr_direct;
 
   // no lookup while the guard writes a row
-  assign wr_from_queue = !wr_empty && !guard_hold_i;
+  assign wr_from_queue = (wr_free != 8'(WrDepth)) && !guard_hold_i;
   assign wr_direct = wr_empty && !wr_pending && wr_look_valid_i && !guard_hold_i;
   assign wr_pop = wr_from_queue;
 
@@ -295,12 +311,14 @@ module hsk_rx_req
   logic rd_direct;
   logic [SlotsPerBeat-1:0] rd_push;
   rx_rd_t [SlotsPerBeat-1:0] rd_push_item;
+  logic [SlotsPerBeat-1:0] rd_push_q;
+  rx_rd_t [SlotsPerBeat-1:0] rd_push_item_q;
   logic [WriteCountW-1:0] rd_head_wait;
 
-  assign rd_empty = (rd_free == 8'(RdDepth));
+  assign rd_empty = (rd_free == 8'(RdDepth)) && (rd_push_q == '0);
   assign rd_head_wait = rd_head.after_writes - writes_looked_q;
   assign rd_head_ready = (rd_head_wait == '0) || rd_head_wait[WriteCountW-1];
-  assign rd_from_queue = !rd_empty && rd_head_ready && !guard_hold_i;
+  assign rd_from_queue = (rd_free != 8'(RdDepth)) && rd_head_ready && !guard_hold_i;
   assign rd_direct = rd_empty && rd_first_valid && !write_ahead[rd_first_lane] &&
       (writes_looked_q == writes_reserved_q) && !guard_hold_i;
   assign rd_pop = rd_from_queue;
@@ -312,14 +330,26 @@ module hsk_rx_req
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_push_q <= '0;
+    end else begin
+      rd_push_q <= rd_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_push != '0) rd_push_item_q <= rd_push_item;
+  end
+
   hsk_rx_items #(
       .item_t(rx_rd_t),
       .Depth (RdDepth)
   ) u_rd_queue (
       .clk_i,
       .rst_ni,
-      .push_valid_i(rd_push),
-      .push_item_i (rd_push_item),
+      .push_valid_i(rd_push_q),
+      .push_item_i (rd_push_item_q),
       .pop_ready_i (rd_pop),
       .pop_valid_o (rd_head_valid),
       .pop_item_o  (rd_head),
@@ -421,8 +451,17 @@ module hsk_rx_req
       PendW'(rd_elem_valid_o && (rd_elem_o.fnum == dec_head.fnum)) -
       PendW'(wr_elem_valid_o && (wr_elem_o.fnum == dec_head.fnum));
   assign dec_pop = dec_valid && (dec_left == '0);
-  assign fend_valid_o = dec_pop;
-  assign fend_o = dec_head;
+
+  // registered, so that the target's frame state does not follow the count compare
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fend_valid_o <= 1'b0;
+      fend_o <= '0;
+    end else begin
+      fend_valid_o <= dec_pop;
+      fend_o <= dec_head;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,7 +476,7 @@ module hsk_rx_req
         if (wr_elem_valid_o && (wr_elem_o.fnum == FnumW'(f))) count = count - 1'b1;
         pending_q[f] <= count;
       end
-      if (dec_pop) open_q[dec_head.fnum] <= 1'b0;
+      if (fend_valid_o) open_q[fend_o.fnum] <= 1'b0;
       if (fnum_alloc_i) open_q[elem_fnum_i] <= 1'b1;
     end
   end
@@ -453,10 +492,10 @@ module hsk_rx_req
   assert property (@(posedge clk_i) disable iff (!rst_ni) fdec_valid_i |-> dec_push_ready);
   a_wr_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'($countones(wr_push)) <= int'(wr_free));
+      int'($countones(wr_push_q)) <= int'(wr_free));
   a_rd_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'($countones(rd_push)) <= int'(rd_free));
+      int'($countones(rd_push_q)) <= int'(rd_free));
   a_rd_guard_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_elem_valid_o |-> guard_rsp_valid_i[0]);
   a_wr_guard_on_time :
