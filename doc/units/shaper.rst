@@ -138,15 +138,61 @@ Making the pick a cycle early has a few effects, all on the safe side:
 * The pick sees ``peer_blocked_i`` a cycle before the grant is offered. tx checks the peer again
   and refuses a grant that has become blocked, and the pick then changes.
 * Buckets are compared before the refill of the cycle in which the pick is made, so a bucket can
-  only hold more than the pick assumed. A partition whose settings are committed in a cycle takes
-  no part in that cycle's picks, because the commit may lower its burst or switch its bucket on.
+  only hold more than the pick assumed. A partition whose settings are being applied in a cycle
+  takes no part in that cycle's picks, because the commit may lower its burst or switch its bucket
+  on.
 * The search after a handshake leaves the granted partition out, because its next state is not
   known in time. A lone backlogged partition that runs out of deficit is therefore offered again
   one cycle later, with its next quantum.
 
 Within one round every backlogged partition sends at most one quantum plus one request, which is
-what the loaded latency budget relies on. Over any interval in which two partitions stay backlogged
-their charged bytes differ by at most one quantum plus two maximum costs (1,904 bytes).
+what the loaded latency budget below relies on. Over any interval in which two partitions stay
+backlogged their charged bytes differ by at most one quantum plus two maximum costs (1,904 bytes).
+
+Loaded latency budget
+^^^^^^^^^^^^^^^^^^^^^
+
+The specification bounds the wait of a conforming partition's request at 1,600 cycles from
+acceptance to the wire, with all 64 partitions backlogged and responses taking half the link. We
+work it out for the worst case, in which the request arrives just after the turn has passed its
+partition, so every one of the other 63 partitions gets a visit first.
+
+A visit starts with a deficit below one maximum cost (631 bytes at most, or the partition would
+have gone on) plus one quantum. With the reset quantum of 640 that is at most 1,271 bytes, which
+pays for two requests at the most (two 256-byte writes are 1,264 bytes). The largest request on
+the wire is a 256-byte write in a frame of its own: slot 0, ten element slots and 24 bytes of FCS,
+preamble and gap, 376 bytes in all. Partitions of one node often alternate between peers, so we do
+not count on sharing a frame.
+
+.. list-table:: Worst-case wait of a conforming request
+   :header-rows: 1
+
+   * - Part
+     - Bytes
+     - Cycles
+   * - 63 visits of two 256-byte writes each, on half the link (37.5 bytes a cycle)
+     - 47,376
+     - 1,263
+   * - Class split lag in tx (its deficit is clamped at 64 slots)
+     - 2,048
+     - 55
+   * - Acceptance to first pick, grant to first beat on the wire
+     -
+     - 16
+   * - Total
+     -
+     - 1,334
+
+That leaves 266 cycles against the target. The budget needs quanta of at most 640 bytes. A larger
+quantum lets a visit carry more requests and lengthens the round in proportion. A smaller one saves
+nothing in the worst case for 256-byte requests, because a visit that cannot pay for its head
+passes the turn with two empty cycles, and that costs grant rate when requests are small.
+
+The budget also needs the link to run at its rate. It counts wire time only, so a stall that holds
+the request stream (a replay, a BUSY backoff or a retransmit timeout) adds its full length. A
+conforming partition must also stay conforming at the bucket: if acceptance is held up at the
+fabric (for example because the tags of slow reads are not back yet) and its requests then arrive
+together, the later ones wait for tokens, and that wait counts too.
 
 Each partition's two deficit compares (deficit against cost, deficit plus quantum against cost)
 are made in parallel ahead of the pick, so a pick is the eligibility vector, the round-robin
@@ -170,11 +216,12 @@ fraction. The level is also an output, for the shaper's check of two charges aft
 Rate, burst, quantum and an enable bit per partition sit in flops here and are written by
 ``bucket_commit_i``, all four at once. A disabled bucket still counts but always reports that it
 holds the charge, and every bucket is disabled after reset, so an unprogrammed shaper schedules by
-deficit round-robin alone. A commit takes effect at its clock edge. The bucket is fed the new
-burst in the commit cycle, so a level above a smaller burst is cut at that same edge and a grant
-never draws on more than the burst in force. For example, a partition whose bucket holds 10,000
-bytes when software commits a 2,048-byte burst can be granted at most 2,048 bytes plus its refill
-from the next cycle on.
+deficit round-robin alone. The commit pulse is registered first, with its partition decoded into
+one bit per partition, and is applied at the next edge. That keeps the decode off the grant pick.
+In the cycle in between, the bucket is fed the new burst, so a level above a smaller burst is cut
+at the same edge that applies the settings, and a grant never draws on more than the burst in
+force. For example, a partition whose bucket holds 10,000 bytes when software commits a 2,048-byte
+burst in cycle t can be granted at most 2,048 bytes plus its refill from cycle t + 2 on.
 
 A partition whose burst is below its head's charge (at most 632 bytes) never becomes eligible, and
 neither does a partition with a zero rate once its bucket is empty. Its requests then wait, holding
