@@ -204,12 +204,13 @@ module hsk_rx_frame
   logic [1:0][SeqW-1:0] end_seq;
   logic [1:0] end_intact;
   logic [1:0] end_refused;
-  logic [1:0] end_nak;
   ack_kind_e ack_req_kind;
   logic [SeqW-1:0] ack_req_seq;
   ack_kind_e ack_rsp_kind;
   logic [SeqW-1:0] ack_rsp_seq;
   logic [NumPeers-1:0] pending;
+  logic sent_nak;
+  logic sent_busy;
 
   hsk_rx_stream #(
       .NumPeers(NumPeers),
@@ -227,7 +228,6 @@ module hsk_rx_frame
       .end_seq_i(end_seq),
       .end_intact_i(end_intact),
       .end_refused_i(end_refused),
-      .end_nak_o(end_nak),
       .reset_i(stream_reset),
       .ack_peer_i(PeerIdxW'(link_peer_i)),
       .ack_req_kind_o(ack_req_kind),
@@ -236,7 +236,9 @@ module hsk_rx_frame
       .ack_rsp_seq_o(ack_rsp_seq),
       .pending_o(pending),
       .ack_sent_valid_i(ack_sent_valid_i),
-      .ack_sent_peer_i(PeerIdxW'(ack_sent_peer_i))
+      .ack_sent_peer_i(PeerIdxW'(ack_sent_peer_i)),
+      .sent_nak_o(sent_nak),
+      .sent_busy_o(sent_busy)
   );
 
   // frame numbers
@@ -411,7 +413,6 @@ module hsk_rx_frame
   logic req_accept;
   logic rsp_accept;
   logic end_live;
-  logic end_busy_q;
   logic end_down;
 
   assign frame_intact = !fin.fcs_bad && !fin.early_end && !fin.malformed &&
@@ -470,14 +471,11 @@ module hsk_rx_frame
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      end_busy_q <= 1'b0;
       cur_reads_q <= '0;
       cur_writes_q <= '0;
       cur_atomics_q <= '0;
       refusal_o <= '0;
     end else begin
-      end_busy_q <= end_live && req_frame && frame_intact && frame_take && frame_refused &&
-          !end_down;
       if (valid_q != '0) begin
         cur_reads_q <= frame_reads;
         cur_writes_q <= frame_writes;
@@ -675,8 +673,9 @@ module hsk_rx_frame
           count_o.refused <= 1'b1;
         end
       end
-      count_o.nak_tx <= '{valid: end_nak != '0, peer: PeerW'(end_peer[0])};
-      count_o.busy_tx <= '{valid: end_busy_q, peer: PeerW'(end_peer[0])};
+      // counted as they go out with a frame, once per frame
+      count_o.nak_tx <= '{valid: sent_nak, peer: ack_sent_peer_i};
+      count_o.busy_tx <= '{valid: sent_busy, peer: ack_sent_peer_i};
     end
   end
 

@@ -22,7 +22,6 @@ module hsk_rx_stream #(
     input  logic               [         1:0][    SeqW-1:0] end_seq_i,
     input  logic               [         1:0]               end_intact_i,
     input  logic               [         1:0]               end_refused_i,
-    output logic               [         1:0]               end_nak_o,
     // session restart or peer down
     input  logic               [NumPeers-1:0]               reset_i,
     // acknowledgement state for tx
@@ -33,7 +32,10 @@ module hsk_rx_stream #(
     output logic               [    SeqW-1:0]               ack_rsp_seq_o,
     output logic               [NumPeers-1:0]               pending_o,
     input  logic                                            ack_sent_valid_i,
-    input  logic               [PeerIdxW-1:0]               ack_sent_peer_i
+    input  logic               [PeerIdxW-1:0]               ack_sent_peer_i,
+    // a NAK or BUSY went out with what tx has just sampled
+    output logic                                            sent_nak_o,
+    output logic                                            sent_busy_o
 );
 
   import hsk_pkg::*;
@@ -74,7 +76,6 @@ module hsk_rx_stream #(
       logic [SeqW-1:0] offset;
       logic take;
       logic gap;
-      end_nak_o[c] = 1'b0;
       end_old[c] = stream_acked[end_peer_i[c]][c];
       offset = end_seq_i[c] - end_old[c].expected;
       take = (offset == '0);
@@ -94,7 +95,6 @@ module hsk_rx_stream #(
           end
         end else if (gap) begin
           if (!end_old[c].nak_sent && !end_old[c].busy_hold) begin
-            end_nak_o[c] = end_valid_i[c];
             end_new[c].nak_sent = 1'b1;
             end_new[c].kind = AckNak;
             end_new[c].pending = 1'b1;
@@ -143,6 +143,15 @@ module hsk_rx_stream #(
   assign check_offset = check_seq_i - (reset_i[check_peer_i] ? '0 : check_expected);
   assign check_take_o = reset_i[check_peer_i] ? (check_seq_i == '0) : (check_seq_i == check_expected);
   assign check_newer_o = !check_take_o && !check_offset[SeqW-1];
+
+  always_comb begin
+    sent_nak_o  = 1'b0;
+    sent_busy_o = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (stream_q[ack_sent_peer_i][c].kind == AckNak) sent_nak_o = ack_sent_valid_i;
+      if (stream_q[ack_sent_peer_i][c].kind == AckBusy) sent_busy_o = ack_sent_valid_i;
+    end
+  end
 
   // acknowledgement fields
   assign ack_req_kind_o = stream_q[ack_peer_i][0].kind;

@@ -289,7 +289,7 @@ reason only, the first that applies in the order of the table.
    * - ``refused``
      - frame refused BUSY (reservation or frame number)
    * - ``nak_tx``, ``busy_tx``
-     - per peer, a NAK or BUSY raised for tx
+     - per peer, tx takes acknowledgement state with a NAK or BUSY for a frame (once a frame)
 
 Latency and limits
 ^^^^^^^^^^^^^^^^^^

@@ -1768,8 +1768,9 @@ module tb_rx;
 
     $display("frames sent %0d, accepted %0d, landing lines read %0d", frames_sent, frames_accepted,
              land_lines_read);
-    if (refusal_count != busy_count) begin
-      fail($sformatf("%0d refusals to the target for %0d BUSY answers", refusal_count, busy_count));
+    if (refusal_count != refused_count) begin
+      fail($sformatf("%0d refusals to the target for %0d frames refused", refusal_count,
+                     refused_count));
     end
     if (errors == 0) $display("PASS tb_rx");
     else $fatal(1, "FAIL tb_rx: %0d errors", errors);
