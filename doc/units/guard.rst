@@ -96,9 +96,11 @@ Timing
 The copy select is repeated in one flop per window, because a single select flop fanning out to
 all eight windows was the worst path, and the pick of the lowest hit sits after the register for the
 same reason. Lookups read both copies, so the copy select only reaches a flop and the shadow write is decided a
-cycle ahead. The RAM address and enable then depend only on rx's request and the hold flop. The
-write port's address comes from rx's lane walk in the parser cycle, so its setup follows the walk and
-a four-way select. The path from the RAM through the compares and adds is the other one to watch.
+cycle ahead. The RAM address and enable then depend only on rx's request and the hold flop. A row's
+written flag is read in the second lookup cycle, from the registered partition, and a committed
+row's offsets are worked out as it enters the queue, so the RAM's write data comes from flops. In
+the whole-block synthesis at the slow corner (``make synth``) the guard's worst path meets the
+3.0 ns clock with 336 ps to spare.
 
 Verification
 ^^^^^^^^^^^^

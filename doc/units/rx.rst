@@ -314,9 +314,17 @@ Timing
 
 The guard lookup of a write in cycle 1 comes from the lane walk, which does not wait for the CRCs or
 the slot 0 checks, so only the walk and a four-way select sit in front of the guard's RAM address.
-Reads are looked up from flops. The landing free lists register the pops that the parser takes late
-in the cycle, and take them off the read pointer and the count after the flops in the next cycle, so
-no adder follows the lane walk. The count that the parser sees is still exact.
+Reads are looked up from flops. The frame stage's longest path runs from the stream state through
+the sequence check, the frame number and the reservations of the beat, so the lanes register what
+they push into their queues and the frame ends they hand the target, and neither the queue's write
+decode nor the target's frame state follows that path. The landing free lists register the pops
+that the parser takes late in the cycle, and take them off the read pointer and the count after the
+flops in the next cycle, so no adder follows the lane walk. The count that the parser sees is still
+exact.
+
+In the whole-block synthesis at the slow corner (``make synth``) rx's worst path meets the 3.0 ns
+clock with 8 ps to spare. It runs from the registered stream end through the sequence check of the
+next frame and the reservations into the lanes' frame counts.
 
 Verification
 ^^^^^^^^^^^^
