@@ -339,7 +339,17 @@ checks, every frame outcome above, newer, stale and wrong-echo sessions, peer do
 numbers, response frames without data between frames with data, random bursts of back-to-back frames
 with bad FCS, truncation and element CRC errors, floods of full frames from a go-back-N sender
 (requests, responses and landing buffer exhaustion), and a reset in mid-traffic followed by a frame
-in the first cycle after reset. Every landing line is back in its free list at the end.
+in the first cycle after reset. Every landing line is back in its free list at the end. The guard
+model raises a hold cycle now and then, and the testbench checks that no lookup falls in one, that
+every ``fend`` repeats its ``fdec`` and that every frame refused BUSY is reported to the target.
+
+The line-rate test (``+test=line_rate``) streams full frames of every element mix (reads, writes,
+atomics, a mix of the three, read responses, write responses, a mix of both) and frames of one or
+two 32-byte reads or read responses, paced at the MAC's 75 bytes a cycle with 24 bytes of framing.
+Where the line rate would bring one lane more than one element a cycle (frames of reads only, or of
+write responses only), frames are paced at one element a cycle. The target model frees a read's
+queue slot two cycles after its push and a write's two cycles after its frame decision. Every frame
+must be accepted, with no BUSY and no overrun.
 
 ``hsk_rx_stream`` is also proved at two peers with 3-bit sequence numbers (property directed
 reachability, so the proof is unbounded, ``hsk_rx_stream_ack`` in ``make formal``). The expected
