@@ -14,10 +14,10 @@ module hsk_guard
     input  logic                          clk_i,
     input  logic                          rst_ni,
     // lookups, result two cycles later
-    input  logic       [NumPorts-1:0]     req_valid_i,
-    input  guard_req_t [NumPorts-1:0]     req_i,
-    output logic       [NumPorts-1:0]     rsp_valid_o,
-    output guard_rsp_t [NumPorts-1:0]     rsp_o,
+    input  logic          [ NumPorts-1:0] req_valid_i,
+    input  guard_req_t    [ NumPorts-1:0] req_i,
+    output logic          [ NumPorts-1:0] rsp_valid_o,
+    output guard_rsp_t    [ NumPorts-1:0] rsp_o,
     // table swap point
     input  logic                          frame_boundary_i,
     // no lookup in this cycle, a row is being written
@@ -127,7 +127,7 @@ module hsk_guard
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= (commit_count - (($clog2(CommitDepth+1))'(commit_pop))) != '0 || commit_i.valid;
+      hold_q <= (commit_count - (($clog2(CommitDepth + 1))'(commit_pop))) != '0 || commit_i.valid;
     end
   end
 
@@ -220,17 +220,17 @@ module hsk_guard
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         s1_valid_q <= 1'b0;
-        s1_copy_q <= '0;
-        s1_part_q <= '0;
-        s1_kind_q <= ReqRead;
+        s1_copy_q  <= '0;
+        s1_part_q  <= '0;
+        s1_kind_q  <= ReqRead;
         s1_block_q <= '0;
         s1_epoch_q <= '0;
       end else begin
         s1_valid_q <= req_valid_i[p];
         if (req_valid_i[p]) begin
-          s1_copy_q <= {GuardWindows{lookup_copy[p]}};
-          s1_part_q <= req_i[p].part;
-          s1_kind_q <= req_i[p].kind;
+          s1_copy_q  <= {GuardWindows{lookup_copy[p]}};
+          s1_part_q  <= req_i[p].part;
+          s1_kind_q  <= req_i[p].kind;
           s1_block_q <= req_i[p].block;
           s1_epoch_q <= epoch_now;
         end

@@ -7,28 +7,28 @@ module hsk_rx_elem
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // items
-    input  logic                                   item_valid_i,
-    input  rx_rsp_item_t                           item_i,
-    output logic                                   item_ready_o,
+    input  logic                                       item_valid_i,
+    input  rx_rsp_item_t                               item_i,
+    output logic                                       item_ready_o,
     input  logic         [MaxPeers-1:0][ResetGenW-1:0] reset_gen_i,
     // response headers to complete
-    output logic                                   rsp_hdr_valid_o,
-    output cpl_rsp_t                               rsp_hdr_o,
-    input  logic                                   rsp_hdr_ok_i,
-    output logic                                   rsp_fend_valid_o,
-    output logic                                   rsp_fend_accept_o,
+    output logic                                       rsp_hdr_valid_o,
+    output cpl_rsp_t                                   rsp_hdr_o,
+    input  logic                                       rsp_hdr_ok_i,
+    output logic                                       rsp_fend_valid_o,
+    output logic                                       rsp_fend_accept_o,
     // response data writer
-    output logic                                   rsp_begin_o,
-    output logic         [     RspTagW-1:0]        rsp_tag_o,
-    output logic                                   resolve_valid_o,
-    output logic         [    ElemIdxW-1:0]        resolve_idx_o,
-    output logic                                   resolve_ok_o,
-    output logic         [      RdTagW-1:0]        resolve_rtag_o,
-    output logic                                   resolve_all_o,
-    input  logic                                   rsp_busy_i
+    output logic                                       rsp_begin_o,
+    output logic         [ RspTagW-1:0]                rsp_tag_o,
+    output logic                                       resolve_valid_o,
+    output logic         [ElemIdxW-1:0]                resolve_idx_o,
+    output logic                                       resolve_ok_o,
+    output logic         [  RdTagW-1:0]                resolve_rtag_o,
+    output logic                                       resolve_all_o,
+    input  logic                                       rsp_busy_i
 );
 
   logic p1_valid_q;

@@ -8,56 +8,56 @@ module hsk_rx_frame
 #(
     parameter hsk_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    input  csr_cfg_t                                   cfg_i,
+    input  csr_cfg_t                                                      cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     // items of one beat from the parser
-    input  logic         [SlotsPerBeat-1:0]            item_valid_i,
-    input  rx_item_t     [SlotsPerBeat-1:0]            item_i,
-    input  logic                                       hdr_crc_bad_i,
+    input  logic         [SlotsPerBeat-1:0]                               item_valid_i,
+    input  rx_item_t     [SlotsPerBeat-1:0]                               item_i,
+    input  logic                                                          hdr_crc_bad_i,
     // request elements of the beat in this stage, for the lanes
-    output logic         [SlotsPerBeat-1:0]            req_elem_o,
-    output logic         [SlotsPerBeat-1:0]            reserve_o,
-    output rx_elem_t     [SlotsPerBeat-1:0]            elem_o,
-    output logic         [       PeerW-1:0]            elem_src_o,
-    output logic         [       FnumW-1:0]            elem_fnum_o,
-    output logic                                       fnum_alloc_o,
-    input  logic         [    NumFnums-1:0]            fnum_open_i,
-    input  logic                                       rd_push_i,
-    input  logic                                       wr_push_i,
-    input  logic                                       wr_push_atomic_i,
+    output logic         [SlotsPerBeat-1:0]                               req_elem_o,
+    output logic         [SlotsPerBeat-1:0]                               reserve_o,
+    output rx_elem_t     [SlotsPerBeat-1:0]                               elem_o,
+    output logic         [       PeerW-1:0]                               elem_src_o,
+    output logic         [       FnumW-1:0]                               elem_fnum_o,
+    output logic                                                          fnum_alloc_o,
+    input  logic         [    NumFnums-1:0]                               fnum_open_i,
+    input  logic                                                          rd_push_i,
+    input  logic                                                          wr_push_i,
+    input  logic                                                          wr_push_atomic_i,
     // frame decision, a cycle later
-    output logic                                       fdec_valid_o,
-    output tgt_fend_t                                  fdec_o,
-    input  tgt_rsv_t                                   rsv_i,
-    input  tgt_claim_t                                 claim_i,
-    output tgt_refusal_t                               refusal_o,
+    output logic                                                          fdec_valid_o,
+    output tgt_fend_t                                                     fdec_o,
+    input  tgt_rsv_t                                                      rsv_i,
+    input  tgt_claim_t                                                    claim_i,
+    output tgt_refusal_t                                                  refusal_o,
     // lines of writes that are not pushed, a cycle later
-    output logic         [             1:0][1:0]       land_free_valid_o,
-    output logic         [             1:0][1:0][LandLineW-1:0] land_free_line_o,
+    output logic         [             1:0][          1:0]                land_free_valid_o,
+    output logic         [             1:0][          1:0][LandLineW-1:0] land_free_line_o,
     // response lane
-    output logic         [SlotsPerBeat-1:0]            rsp_push_o,
-    output rx_rsp_item_t [SlotsPerBeat-1:0]            rsp_item_o,
-    output logic         [    MaxPeers-1:0][ResetGenW-1:0] reset_gen_o,
+    output logic         [SlotsPerBeat-1:0]                               rsp_push_o,
+    output rx_rsp_item_t [SlotsPerBeat-1:0]                               rsp_item_o,
+    output logic         [    MaxPeers-1:0][ResetGenW-1:0]                reset_gen_o,
     // link state to tx
-    input  logic         [       PeerW-1:0]            link_peer_i,
-    output link_state_t                                link_state_o,
-    output logic         [    MaxPeers-1:0]            ack_pending_o,
-    output logic         [    MaxPeers-1:0]            sess_up_o,
-    input  logic                                       ack_sent_valid_i,
-    input  logic         [       PeerW-1:0]            ack_sent_peer_i,
-    output logic                                       ack_in_valid_o,
-    output ack_in_t                                    ack_in_o,
-    output logic                                       sess_answer_valid_o,
-    output logic         [       PeerW-1:0]            sess_answer_peer_o,
-    output logic                                       sess_restart_valid_o,
-    output logic         [       PeerW-1:0]            sess_restart_peer_o,
-    input  logic                                       peer_down_valid_i,
-    input  logic         [       PeerW-1:0]            peer_down_peer_i,
+    input  logic         [       PeerW-1:0]                               link_peer_i,
+    output link_state_t                                                   link_state_o,
+    output logic         [    MaxPeers-1:0]                               ack_pending_o,
+    output logic         [    MaxPeers-1:0]                               sess_up_o,
+    input  logic                                                          ack_sent_valid_i,
+    input  logic         [       PeerW-1:0]                               ack_sent_peer_i,
+    output logic                                                          ack_in_valid_o,
+    output ack_in_t                                                       ack_in_o,
+    output logic                                                          sess_answer_valid_o,
+    output logic         [       PeerW-1:0]                               sess_answer_peer_o,
+    output logic                                                          sess_restart_valid_o,
+    output logic         [       PeerW-1:0]                               sess_restart_peer_o,
+    input  logic                                                          peer_down_valid_i,
+    input  logic         [       PeerW-1:0]                               peer_down_peer_i,
     // counter events
-    output rx_count_t                                  count_o
+    output rx_count_t                                                     count_o
 );
 
   localparam int unsigned NumPeers = Cfg.NumPeers;
@@ -397,11 +397,11 @@ module hsk_rx_frame
     end
   end
 
-  assign req_elem_o  = is_req;
-  assign reserve_o   = reserve;
-  assign elem_o      = elem;
-  assign elem_src_o  = frame_src;
-  assign elem_fnum_o = frame_fnum;
+  assign req_elem_o   = is_req;
+  assign reserve_o    = reserve;
+  assign elem_o       = elem;
+  assign elem_src_o   = frame_src;
+  assign elem_fnum_o  = frame_fnum;
   assign fnum_alloc_o = start_started;
 
   // -------------------------------------------------------------------------
@@ -455,15 +455,15 @@ module hsk_rx_frame
   logic [FrameElemW-1:0] frame_atomics;
 
   always_comb begin
-    frame_reads = is_start ? '0 : cur_reads_q;
-    frame_writes = is_start ? '0 : cur_writes_q;
+    frame_reads   = is_start ? '0 : cur_reads_q;
+    frame_writes  = is_start ? '0 : cur_writes_q;
     frame_atomics = is_start ? '0 : cur_atomics_q;
     for (int j = 0; j < SlotsPerBeat; j++) begin
       if (is_req[j] && !crc_bad[j]) begin
         unique case (elem[j].kind)
           ElemRdReq: frame_reads = frame_reads + 1'b1;
           ElemWrReq: frame_writes = frame_writes + 1'b1;
-          default: frame_atomics = frame_atomics + 1'b1;
+          default:   frame_atomics = frame_atomics + 1'b1;
         endcase
       end
     end
@@ -477,8 +477,8 @@ module hsk_rx_frame
       refusal_o <= '0;
     end else begin
       if (valid_q != '0) begin
-        cur_reads_q <= frame_reads;
-        cur_writes_q <= frame_writes;
+        cur_reads_q   <= frame_reads;
+        cur_writes_q  <= frame_writes;
         cur_atomics_q <= frame_atomics;
       end
       refusal_o <= '{
@@ -674,7 +674,7 @@ module hsk_rx_frame
         end
       end
       // counted as they go out with a frame, once per frame
-      count_o.nak_tx <= '{valid: sent_nak, peer: ack_sent_peer_i};
+      count_o.nak_tx  <= '{valid: sent_nak, peer: ack_sent_peer_i};
       count_o.busy_tx <= '{valid: sent_busy, peer: ack_sent_peer_i};
     end
   end
@@ -699,24 +699,6 @@ module hsk_rx_frame
     ack_pending_o[NumPeers-1:0] = pending;
     sess_up_o[NumPeers-1:0] = sess_up;
   end
-
-`ifdef HSK_DEBUG_SESS
-  always @(posedge clk_i) begin
-    if (rst_ni && is_start && start.fclass != ClassReq)
-      $display("%t %m start src=%0d cls=%0d seq=%0d src_sess=%h echo=%0d/%h stale=%0d rec=%0d first=%0d echo_ok=%0d take=%0d up=%b",
-               $time, start.src, start.fclass, start.seq, start.src_sess, start.echo_valid, start.echo_sess,
-               sess_stale, sess_record, sess_first, sess_echo_ok, start_take, sess_up[start_src]);
-    if (rst_ni && is_start && start.fclass == ClassReq && !(start_current && check_take))
-      $display("%t %m reqstart src=%0d seq=%0d src_sess=%h echo=%0d/%h stale=%0d rec=%0d echo_ok=%0d take=%0d",
-               $time, start.src, start.seq, start.src_sess, start.echo_valid, start.echo_sess,
-               sess_stale, sess_record, sess_echo_ok, check_take);
-    if (rst_ni && peer_down_valid_i) $display("%t %m peer_down %0d", $time, peer_down_peer_i);
-    if (rst_ni && end_live && (fin.overrun || (req_frame && frame_refused) || !frame_take))
-      $display("%t %m end src=%0d req=%0d seq=%0d take=%0d overrun=%0d refused=%0d started=%0d intact=%0d",
-               $time, frame_src, req_frame, frame_seq, frame_take, fin.overrun, frame_refused,
-               frame_started, frame_intact);
-  end
-`endif
 
 `ifndef SYNTHESIS
   a_start_in_lane_zero :

@@ -4,18 +4,18 @@ module hsk_rx_items
   import hsk_rx_pkg::*;
 #(
     parameter type item_t = rx_item_t,
-    parameter  int unsigned Depth  = ItemDepth,
-    localparam int unsigned PtrW   = $clog2(Depth),
+    parameter int unsigned Depth = ItemDepth,
+    localparam int unsigned PtrW = $clog2(Depth),
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic     [SlotsPerBeat-1:0] push_valid_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic  [SlotsPerBeat-1:0] push_valid_i,
     input  item_t [SlotsPerBeat-1:0] push_item_i,
-    input  logic                        pop_ready_i,
-    output logic                        pop_valid_o,
+    input  logic                     pop_ready_i,
+    output logic                     pop_valid_o,
     output item_t                    pop_item_o,
-    output logic     [             7:0] free_o
+    output logic  [             7:0] free_o
 );
 
   localparam int unsigned ItemW = $bits(item_t);

@@ -11,30 +11,30 @@ module hsk_rx_land
     localparam int unsigned BankIdxW = $clog2(BankLines),
     localparam int unsigned BankCountW = $clog2(BankLines + 1)
 ) (
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
     // allocation by the parser
-    output logic       [             1:0][BankCountW-1:0]               free_o,
-    output logic       [             1:0][           1:0][BankIdxW-1:0] head_o,
-    input  logic       [             1:0][           1:0]               pop_i,
+    output logic       [             1:0][BankCountW-1:0]                free_o,
+    output logic       [             1:0][           1:0][ BankIdxW-1:0] head_o,
+    input  logic       [             1:0][           1:0]                pop_i,
     // lines of writes that never reached the target
-    input  logic       [             1:0][           1:0]               free_valid_i,
+    input  logic       [             1:0][           1:0]                free_valid_i,
     input  logic       [             1:0][           1:0][LandLineW-1:0] free_line_i,
     // data lanes
-    input  logic                                                        s2_valid_i,
-    input  logic       [       DataW-1:0]                               s2_data_i,
-    input  logic       [SlotsPerBeat-1:0]                               s2_mask_i,
-    input  logic       [SlotsPerBeat-1:0]                               s2_land_i,
-    input  logic       [SlotsPerBeat-1:0][  SlotIdxW-1:0]               s2_block_slot_i,
-    input  logic       [SlotsPerBeat-1:0][ LandLineW-1:0]               s2_line_i,
-    input  logic       [SlotsPerBeat-1:0]                               s2_line_start_i,
-    input  logic       [SlotsPerBeat-1:0]                               s2_line_last_i,
-    input  logic                                                        s2_frame_last_i,
+    input  logic                                                         s2_valid_i,
+    input  logic       [       DataW-1:0]                                s2_data_i,
+    input  logic       [SlotsPerBeat-1:0]                                s2_mask_i,
+    input  logic       [SlotsPerBeat-1:0]                                s2_land_i,
+    input  logic       [SlotsPerBeat-1:0][  SlotIdxW-1:0]                s2_block_slot_i,
+    input  logic       [SlotsPerBeat-1:0][ LandLineW-1:0]                s2_line_i,
+    input  logic       [SlotsPerBeat-1:0]                                s2_line_start_i,
+    input  logic       [SlotsPerBeat-1:0]                                s2_line_last_i,
+    input  logic                                                         s2_frame_last_i,
     // target reads
-    input  logic                                                        rd_valid_i,
-    input  logic       [   LandLineW-1:0]                               rd_line_i,
-    output logic                                                        rd_ready_o,
-    output land_line_t                                                  rd_data_o
+    input  logic                                                         rd_valid_i,
+    input  logic       [   LandLineW-1:0]                                rd_line_i,
+    output logic                                                         rd_ready_o,
+    output land_line_t                                                   rd_data_o
 );
 
   localparam int unsigned NumBuilders = 3;

@@ -9,37 +9,37 @@ module hsk_rx_req
 #(
     parameter hsk_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // parser, cycle 1
-    input  logic                                  req_open_i,
-    input  logic                                  wr_look_valid_i,
-    input  logic       [    LaneIdxW-1:0]         wr_look_lane_i,
-    input  guard_req_t                            wr_look_i,
+    input  logic                            req_open_i,
+    input  logic                            wr_look_valid_i,
+    input  logic         [    LaneIdxW-1:0] wr_look_lane_i,
+    input  guard_req_t                      wr_look_i,
     // frame stage, cycle 2
-    input  logic       [SlotsPerBeat-1:0]         req_elem_i,
-    input  logic       [SlotsPerBeat-1:0]         reserve_i,
-    input  rx_elem_t   [SlotsPerBeat-1:0]         elem_i,
-    input  logic       [       PeerW-1:0]         elem_src_i,
-    input  logic       [       FnumW-1:0]         elem_fnum_i,
-    input  logic                                  fnum_alloc_i,
-    output logic       [    NumFnums-1:0]         fnum_open_o,
-    input  logic                                  fdec_valid_i,
-    input  tgt_fend_t                             fdec_i,
+    input  logic         [SlotsPerBeat-1:0] req_elem_i,
+    input  logic         [SlotsPerBeat-1:0] reserve_i,
+    input  rx_elem_t     [SlotsPerBeat-1:0] elem_i,
+    input  logic         [       PeerW-1:0] elem_src_i,
+    input  logic         [       FnumW-1:0] elem_fnum_i,
+    input  logic                            fnum_alloc_i,
+    output logic         [    NumFnums-1:0] fnum_open_o,
+    input  logic                            fdec_valid_i,
+    input  tgt_fend_t                       fdec_i,
     // guard, port 0 for reads and port 1 for writes
-    output logic       [             1:0]         guard_req_valid_o,
-    output guard_req_t [             1:0]         guard_req_o,
-    input  logic       [             1:0]         guard_rsp_valid_i,
-    input  guard_rsp_t [             1:0]         guard_rsp_i,
-    input  logic                                  guard_hold_i,
-    output logic                                  frame_boundary_o,
+    output logic         [             1:0] guard_req_valid_o,
+    output guard_req_t   [             1:0] guard_req_o,
+    input  logic         [             1:0] guard_rsp_valid_i,
+    input  guard_rsp_t   [             1:0] guard_rsp_i,
+    input  logic                            guard_hold_i,
+    output logic                            frame_boundary_o,
     // target
-    output logic                                  rd_elem_valid_o,
-    output tgt_rd_elem_t                          rd_elem_o,
-    output logic                                  wr_elem_valid_o,
-    output tgt_wr_elem_t                          wr_elem_o,
-    output logic                                  fend_valid_o,
-    output tgt_fend_t                             fend_o
+    output logic                            rd_elem_valid_o,
+    output tgt_rd_elem_t                    rd_elem_o,
+    output logic                            wr_elem_valid_o,
+    output tgt_wr_elem_t                    wr_elem_o,
+    output logic                            fend_valid_o,
+    output tgt_fend_t                       fend_o
 );
 
   localparam int unsigned RdDepth = Cfg.RdElemDepth;
@@ -51,7 +51,8 @@ module hsk_rx_req
   function automatic rx_rd_t make_rd(input rx_elem_t e, input logic [PeerW-1:0] src,
                                      input logic [FnumW-1:0] fnum,
                                      input logic [WriteCountW-1:0] after_writes);
-    return '{
+    return
+    '{
         fnum: fnum,
         src: src,
         part: e.part,
@@ -61,12 +62,14 @@ module hsk_rx_req
         first_byte: e.first_byte,
         last_byte: e.last_byte,
         after_writes: after_writes
-    };
+    }
+    ;
   endfunction
 
   function automatic rx_wr_t make_wr(input rx_elem_t e, input logic [PeerW-1:0] src,
                                      input logic [FnumW-1:0] fnum);
-    return '{
+    return
+    '{
         fnum: fnum,
         src: src,
         part: e.part,
@@ -82,7 +85,8 @@ module hsk_rx_req
         asize: e.asize,
         line_used: e.line_used,
         line: e.line
-    };
+    }
+    ;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -115,7 +119,7 @@ module hsk_rx_req
     ahead = 1'b0;
     for (int j = 0; j < SlotsPerBeat; j++) begin
       writes_before[j] = count;
-      write_ahead[j] = ahead;
+      write_ahead[j]   = ahead;
       if (is_write[j] && reserve_i[j]) count = count + 1'b1;
       if (is_write[j]) ahead = 1'b1;
     end
@@ -212,11 +216,11 @@ module hsk_rx_req
   end
 
   // second and third lookup cycles
-  logic wr_s1_valid_q;
+  logic   wr_s1_valid_q;
   rx_wr_t wr_s1_q;
-  logic wr_s1_valid;
+  logic   wr_s1_valid;
   rx_wr_t wr_s1;
-  logic wr_s2_valid_q;
+  logic   wr_s2_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   // the block is replaced by the guard's
   rx_wr_t wr_s2_q;
@@ -275,7 +279,7 @@ module hsk_rx_req
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       writes_reserved_q <= '0;
-      writes_looked_q <= '0;
+      writes_looked_q   <= '0;
     end else begin
       writes_reserved_q <= writes_reserved_q + WriteCountW'(writes_reserved_now);
       writes_looked_q <= writes_looked_q + WriteCountW'(wr_from_queue) +
@@ -368,9 +372,9 @@ module hsk_rx_req
           last_byte: rd_look.last_byte
       };
 
-  logic rd_s1_valid_q;
+  logic   rd_s1_valid_q;
   rx_rd_t rd_s1_q;
-  logic rd_s2_valid_q;
+  logic   rd_s2_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   // the block is replaced by the guard's, and the write count has done its job
   rx_rd_t rd_s2_q;
@@ -491,11 +495,13 @@ module hsk_rx_req
   a_decision_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fdec_valid_i |-> dec_push_ready);
   a_wr_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'($countones(wr_push_q)) <= int'(wr_free));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'($countones(
+      wr_push_q
+  )) <= int'(wr_free));
   a_rd_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'($countones(rd_push_q)) <= int'(rd_free));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'($countones(
+      rd_push_q
+  )) <= int'(rd_free));
   a_rd_guard_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_elem_valid_o |-> guard_rsp_valid_i[0]);
   a_wr_guard_on_time :
@@ -506,8 +512,7 @@ module hsk_rx_req
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_from_queue || rd_direct |-> writes_looked_q == writes_reserved_q || rd_from_queue);
   a_fend_after_pushes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fend_valid_o |-> open_q[fend_o.fnum]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fend_valid_o |-> open_q[fend_o.fnum]);
 `endif
 
 endmodule

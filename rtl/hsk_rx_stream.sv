@@ -155,9 +155,9 @@ module hsk_rx_stream #(
 
   // acknowledgement fields
   assign ack_req_kind_o = stream_q[ack_peer_i][0].kind;
-  assign ack_req_seq_o = stream_q[ack_peer_i][0].expected;
+  assign ack_req_seq_o  = stream_q[ack_peer_i][0].expected;
   assign ack_rsp_kind_o = stream_q[ack_peer_i][1].kind;
-  assign ack_rsp_seq_o = stream_q[ack_peer_i][1].expected;
+  assign ack_rsp_seq_o  = stream_q[ack_peer_i][1].expected;
 
   always_comb begin
     for (int p = 0; p < NumPeers; p++) begin
