@@ -94,7 +94,8 @@ At the frame's last beat the frame stage decides. A request frame is accepted wh
 number, its FCS is good, every element CRC checked, no element was cut short, nothing was malformed
 and every element passed. The decision is registered and goes to the target in cycle 3 as
 ``fdec_o``, straight to the target's held writes. The stream update and the acknowledgement fields
-(``ack_in_o``) are made in the same cycle 2.
+(``ack_in_o``) follow in cycle 3 as well, so tx has a frame's acknowledgement about four cycles
+after its last beat.
 
 Request lanes
 ^^^^^^^^^^^^^
@@ -158,7 +159,7 @@ case of a write in its frame's last beat: its guard lookup starts in its CRC cyc
 The target releases a held write on ``fdec_o`` and loads its AW register in the same cycle, from the
 oldest releasable write of that source, including one pushed in that cycle. A write that is pushed
 after its frame's ``fdec_o`` (the write lane was backed up) is released when it is pushed. A write
-behind many reads in the same frame no longer waits for them, because the lanes are separate.
+behind many reads in the same frame does not wait for them, because the lanes are separate.
 
 Frame outcomes
 ^^^^^^^^^^^^^^
@@ -305,9 +306,8 @@ Latency and limits
      - 3
 
 In the top-level ``latency`` test (``make test``) a read reaches ARVALID six cycles after the beat
-with its header, within the eight-cycle target. Good FCS to AWVALID measures six cycles while the
-target still releases writes on ``fend``, and becomes four once it releases them on ``fdec_o`` as
-described above.
+with its header, against eight, and good FCS to AWVALID takes four cycles, against four, both for a
+write whose header came in an earlier beat and for one whose header is in the last beat.
 
 Timing
 ^^^^^^
