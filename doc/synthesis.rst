@@ -322,4 +322,82 @@ Not covered here
 ----------------
 
 Synthesis times setup at the slow corner only. Hold, the fast corner, the clock tree and the reset
-tree are timed by the layout flow, which reads ``syn/hsk_top.sdc`` without the reset false path.
+tree are timed by the layout flow, which reads ``syn/layout/hsk_layout.sdc`` (section Layout below).
+
+Layout
+------
+
+``make pnr`` lays out the block unit by unit at full size, from one flow configuration and one SDC
+(``syn/layout/``, described in ``syn/README.rst``). Each unit is synthesized alone with its RAM
+macros, placed and routed on ASAP7 with both corners loaded, and then checked. A unit passes when
+every net is routed, the router reports no DRC violation, no path group has negative setup or hold
+slack at ``WC`` or ``BC``, and the routed netlist is proved equal to the unit's RTL. The check stops
+at the first failure, so a unit that fails timing gets no equivalence run from ``make pnr``.
+
+The flow has been run on the guard only. It meets everything except timing on the ports. Every
+failing path starts at an input port, nearly all at ``commit_i`` (the staged rows from the CSR).
+
+.. list-table:: Guard layout, measured by ``make pnr`` (``PNR_UNITS=hsk_guard``, 4 cores)
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Cells after synthesis
+     - 12,322, of which 2,323 registers
+   * - Macros
+     - 12 of 64x256
+   * - Worst slack after synthesis (ps)
+     - -26, ``g_port[0].s1_copy_q`` to ``g_port[0].s2_moved_q``
+   * - Core area and utilization
+     - 21,842 um2 of cells and macros, 43%
+   * - Clock tree at ``WC``
+     - 127 buffers, latency 159 to 344 ps, skew 184 ps
+   * - Hold buffers inserted
+     - 9,663 (4,394 after the clock tree, 5,269 after global route)
+   * - Every net routed
+     - yes
+   * - Router DRC violations
+     - 0
+   * - Setup slack at ``WC`` (ps)
+     - -35.7 (fails)
+   * - Hold slack at ``WC`` (ps)
+     - -175.0 (fails)
+   * - Setup slack at ``BC`` (ps)
+     - 461.9
+   * - Hold slack at ``BC`` (ps)
+     - -113.8 (fails)
+   * - Recovery and removal of ``rst_ni``
+     - met at both corners (141.4 and 59.8 ps of removal slack)
+   * - Routed netlist equal to the RTL
+     - proved (registers free, macros compared at their pins)
+   * - Run time
+     - 3 minutes for synthesis, layout and the report check
+
+The -26 ps after synthesis is a 32-bit ripple add inside the guard, which the layout repair closed.
+Inside the unit every register-to-register path meets setup and hold at both corners.
+
+The ports do not. ``hsk_layout.sdc`` puts a minimum input delay of 0 ps on every input, counted
+from the ideal clock edge, while the capturing flops see the clock 159 to 344 ps later at ``WC``.
+Every hold violation is such a path: 51 endpoints at ``WC``, all in ``u_commit_fifo`` from
+``commit_i``, and 379 at ``BC``, of which 19 are lookup registers fed by ``req_i``. The 23 setup
+violations at ``WC`` also start at ``commit_i`` and end in ``u_commit_fifo``. The hold
+repair pads them with buffers, but ``commit_i`` also feeds the offset subtract in front of the same
+flops, which already takes about 1,600 ps after the 1,200 ps input delay. The padding therefore
+pushes that path past the clock, so setup fails at ``WC`` on the same endpoints. A first run with
+the 50 ps uncertainty on hold as well failed the same way by more (-44 ps setup, -360 ps hold at
+``WC``, -231 ps hold at ``BC``).
+
+Two fixes are open. In the RTL, registering ``commit_i`` before the subtract removes the long path
+that the padding lands on. In the constraints, port delays could be counted from the clock at the
+partner's flops, which sit on the same tree, but that needs the insertion delay of the top-level
+tree, which we do not have yet.
+
+Not run yet:
+
+* the layout of the other seven units, because the guard does not pass yet and the flow was tried
+  on it first;
+* the gate-level checks of the synthesized full block (one top-level test, and every control output
+  known after reset from an unknown start), which have no make target yet.
+
+The equivalence figure above was run by hand with the same script that ``make pnr`` calls, because
+``make pnr`` stops at the timing failure before it.

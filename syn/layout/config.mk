@@ -1,0 +1,36 @@
+# Layout of one unit on ASAP7 (DESIGN_CONFIG of the stock flow)
+
+LAYOUT_DIR     := $(dir $(lastword $(MAKEFILE_LIST)))
+LAYOUT_UNIT    ?= hsk_guard
+LAYOUT_NETLIST ?= $(LAYOUT_DIR)../../build/pnr/$(LAYOUT_UNIT)/synth/$(LAYOUT_UNIT).v
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(LAYOUT_UNIT)
+export DESIGN_NICKNAME = $(LAYOUT_UNIT)
+
+# Netlist and constraints
+export SYNTH_NETLIST_FILES = $(abspath $(LAYOUT_NETLIST))
+export SDC_FILE            = $(abspath $(LAYOUT_DIR)hsk_layout.sdc)
+
+# RAM macros
+export ADDITIONAL_LEFS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram7_*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib))
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for repair, fast corner for hold
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+
+# Repair every failing endpoint, and leave hold a little margin at the fast corner
+export TNS_END_PERCENT   = 100
+export HOLD_SLACK_MARGIN = 10
+
+# Per-corner slack for the report check
+export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_DIR)corner_slack.tcl)
