@@ -12,3 +12,4 @@ ELAB_WAIVERS = tools/elab_waivers.txt
 TEAM_TOOLS = poppy gatesyn laypnr eqcheck
 
 -include tools/synth.mk
+-include tools/pnr.mk

@@ -1,0 +1,29 @@
+# Layout of each unit under the stock flow (make pnr), outside CI
+
+PNR_UNITS  ?= hsk_guard
+PNR_DIR    ?= $(BUILD)/pnr
+PNR_CORES  ?= 4
+PNR_SDC    := syn/layout/hsk_layout.sdc
+PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
+LAYPNR     := $(shell command -v laypnr)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on PATH"; exit 1; }
+	@rm -rf $(addprefix $(PNR_DIR)/$*/,synth logs objects reports results)
+	@mkdir -p $(PNR_DIR)/$*/synth
+
+	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/$*/synth $* $(PNR_SDC) \
+		> $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -30 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+	@grep -q '^#### end' $(PNR_DIR)/$*/synth/synth.log || { echo "pnr: synthesis of $* incomplete"; exit 1; }
+
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) LAYOUT_UNIT=$* \
+		WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+		> $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+	python3 syn/layout/check_reports.py $(PNR_DIR)/$* $*
+
+	tools/pnr_eqcheck.sh $(PNR_DIR)/$* $*
