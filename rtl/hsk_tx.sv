@@ -1,12 +1,11 @@
-// Frame builder and class arbiter of the link transmitter.
+// Frame builder, class arbiter and send side of the sessions of the link transmitter.
 //
-// We build one frame at a time for one peer and class and stream it to the MAC as it is built.
-// The front end keeps a run going for one stream while the shaper or the target offers more for
-// the same peer, and at a run boundary a deficit counter splits the link between requests and the
-// response side (responses and control frames). Every sequenced frame is kept in the replay buffer
-// until its stream is acknowledged, and replayed from there go-back-N. A peer whose streams or
-// session probes go unanswered for the retry limit is marked down, and its grants then complete
-// here with SLVERR until its session comes up again.
+// We build one frame at a time for one peer and class and stream it to the MAC as it is built. A
+// run continues for one stream while the shaper or the target offers more for the same peer, a
+// deficit counter splits the link between requests and the response side at run boundaries, and a
+// due control frame opens ahead of any data frame. Sequenced frames stay in the replay buffer until
+// acknowledged and are replayed go-back-N. Every abandonment of a peer's streams advances its stream
+// generation, so nothing taken before it is sent after it.
 module hsk_tx
   import hsk_pkg::*;
 #(
@@ -60,6 +59,12 @@ module hsk_tx
     input  logic        [        PeerW-1:0]               sess_restart_peer_i,
     output logic                                          peer_down_valid_o,
     output logic        [        PeerW-1:0]               peer_down_peer_o,
+    // sessions: restart command from csr, abandonment to complete and target, generations to ingress
+    input  peer_event_t                                   restart_cmd_i,
+    output peer_event_t                                   abandon_o,
+    output stream_gen_t [     MaxPeers-1:0]               stream_gen_o,
+    // counter events to csr
+    output tx_count_t                                     count_o,
     // complete
     output logic                                          lerr_valid_o,
     output cpl_lerr_t                                     lerr_o,
@@ -83,13 +88,8 @@ module hsk_tx
   localparam int unsigned FrameOverheadSlots = 2;
   localparam int signed DeficitLimit = 64;
   localparam int unsigned DeficitW = 8;
-  // The ack control frame is raised this many cycles before the ack delay runs out. At idle it
-  // reaches TVALID six cycles after it is raised, and rx takes up to three cycles from the frame
-  // end to ack_pending.
-  localparam int unsigned AckLead = 9;
-  localparam int unsigned AckTrigger = (Cfg.AckDelay > AckLead) ? Cfg.AckDelay - AckLead : 1;
-  localparam int unsigned AckAgeW = $clog2(AckTrigger + 1);
-  localparam logic [1:0] SessAgeReady = 2'd2;
+  // interval ticks since a peer's last session frame or restart
+  localparam logic [1:0] AgeReady = 2'd2;
 
   // -------------------------------------------------------------------------
   // Declarations
@@ -112,6 +112,7 @@ module hsk_tx
   logic [1:0] beat_slots;
   logic [NumStreams-1:0] hold;
   logic [NumPeers-1:0] expired;
+  logic [NumPeers-1:0] expiry;
   logic restart_valid;
   logic [PeerW-1:0] restart_peer;
 
@@ -134,7 +135,7 @@ module hsk_tx
   logic rtx_tick;
   logic backoff_tick;
 
-  // peers down
+  // restarts, peers down and stream generations
   logic [NumPeers-1:0] sess_ok;
   logic [MaxPeers-1:0] sess_ok_wide;
   logic [NumPeers-1:0] down_q;
@@ -142,15 +143,26 @@ module hsk_tx
   logic [NumPeers-1:0][RetryW-1:0] probes_q;
   logic [NumPeers-1:0] probes_out_q;
   logic [NumPeers-1:0] down_want;
-  logic down_fire;
-  logic [PeerIdxW-1:0] down_peer;
-  logic down_cand_valid_q;
-  logic [PeerIdxW-1:0] down_cand_q;
+  logic [NumPeers-1:0] command_q;
+  logic [NumPeers-1:0][1:0] spacing_q;
+  logic [NumPeers-1:0] restart_want;
+  logic restart_cand_valid_q;
+  logic [PeerIdxW-1:0] restart_cand_q;
+  logic own_restart;
+  logic own_down;
+  logic [NumPeers-1:0][StreamGenW-1:0] gen_q;
+  peer_event_t abandon_q;
   logic take_lerr;
   logic lerr_valid_q;
   cpl_lerr_t lerr_q;
   logic fault_valid_q;
   fault_t fault_q;
+
+  // counters
+  logic [NumPeers-1:0] expiry_pend_q;
+  logic [NumPeers-1:0] expiry_first;
+  logic [PeerIdxW-1:0] expiry_peer;
+  tx_count_t count_q;
 
   // replay buffer
   logic alloc_valid;
@@ -179,14 +191,16 @@ module hsk_tx
   logic elem_first;
   logic [3:0] elem_slots;
   logic [1:0] elem_rsv;
+  logic [StreamGenW-1:0] elem_gen;
+  logic elem_skip;
   logic [ElemSlots-1:0][SlotW-1:0] elem_data;
   logic pack_ack_sent;
   logic [PeerW-1:0] pack_ack_peer;
+  logic pack_ctrl_start;
 
   // front end
   logic req_ok;
   logic rsp_ok;
-  logic ctrl_ok;
   logic [3:0] grant_slots;
   logic [3:0] rsp_slots;
   logic [1:0] grant_rsv;
@@ -196,13 +210,13 @@ module hsk_tx
   logic pick_rsp_side;
   logic take_req;
   logic take_rsp;
-  logic take_ctrl;
   logic take_first;
   logic take_valid;
   fclass_e take_class;
   logic [PeerW-1:0] take_peer;
   logic [3:0] take_slots;
   logic [1:0] take_rsv;
+  logic [StreamGenW-1:0] take_gen;
 
   logic running_q;
   logic run_active_q;
@@ -216,14 +230,14 @@ module hsk_tx
   logic tick;
   logic [NumPeers-1:0][1:0] sess_age_q;
   logic [NumPeers-1:0] answer_q;
-  logic [NumPeers-1:0][AckAgeW-1:0] ack_age_q;
-  logic [NumPeers-1:0] ctrl_wait_q;
   logic [NumPeers-1:0] ctrl_due;
   logic ctrl_pick_valid_q;
   logic [PeerIdxW-1:0] ctrl_pick_q;
+  logic ctrl_alone_q;
   logic [PeerIdxW-1:0] ctrl_last_q;
-  logic ctrl_pick_valid;
+  logic [NumPeers-1:0] ctrl_lowest;
   logic [PeerIdxW-1:0] ctrl_pick;
+  logic ctrl_valid;
 
   logic [MaxPeers-1:0] peer_blocked_q;
 
@@ -233,6 +247,16 @@ module hsk_tx
 
   function automatic logic peer_in_range(input logic [PeerW-1:0] peer);
     return int'(peer) < NumPeers;
+  endfunction
+
+  // lowest set bit as an index
+  function automatic logic [PeerIdxW-1:0] index_of(input logic [NumPeers-1:0] onehot);
+    logic [PeerIdxW-1:0] index;
+    index = '0;
+    for (int unsigned peer = 0; peer < NumPeers; peer++) begin
+      if (onehot[peer]) index = index | PeerIdxW'(peer);
+    end
+    return index;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -284,7 +308,6 @@ module hsk_tx
   assign take_lerr = running_q && grant_valid_i && cfg_i.link_en && peer_in_range(
       grant_i.peer
   ) && down_q[PeerIdxW'(grant_i.peer)];
-  assign ctrl_ok = running_q && ctrl_pick_valid_q && cfg_i.link_en && fetch_room;
 
   // -------------------------------------------------------------------------
   // Runs and class arbitration
@@ -295,27 +318,25 @@ module hsk_tx
   assign cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_ok &&
       rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots);
 
-  // A due control frame goes first, even inside a run. Otherwise the response side wins a run
-  // boundary unless requests are behind in the deficit.
+  // The response side wins a run boundary unless requests are behind in the deficit.
   assign pick_rsp_side = rsp_ok && (!req_ok || deficit_q >= 0);
 
   always_comb begin
-    take_req  = 1'b0;
-    take_rsp  = 1'b0;
-    take_ctrl = 1'b0;
-    if (ctrl_ok) take_ctrl = 1'b1;
-    else if (cont_req) take_req = 1'b1;
+    take_req = 1'b0;
+    take_rsp = 1'b0;
+    if (cont_req) take_req = 1'b1;
     else if (cont_rsp) take_rsp = 1'b1;
     else if (pick_rsp_side) take_rsp = 1'b1;
     else if (req_ok) take_req = 1'b1;
   end
 
-  assign take_first = ctrl_ok || !(cont_req || cont_rsp);
-  assign take_valid = take_req || take_rsp || take_ctrl;
-  assign take_class = take_req ? ClassReq : (take_rsp ? ClassRsp : ClassCtrl);
-  assign take_peer = take_req ? grant_i.peer : (take_rsp ? rsp_i.peer : PeerW'(ctrl_pick_q));
-  assign take_slots = take_req ? grant_slots : (take_rsp ? rsp_slots : 4'd0);
-  assign take_rsv = take_req ? grant_rsv : (take_rsp ? rsp_rsv : 2'd0);
+  assign take_first = !(cont_req || cont_rsp);
+  assign take_valid = take_req || take_rsp;
+  assign take_class = take_req ? ClassReq : ClassRsp;
+  assign take_peer = take_req ? grant_i.peer : rsp_i.peer;
+  assign take_slots = take_req ? grant_slots : rsp_slots;
+  assign take_rsv = take_req ? grant_rsv : rsp_rsv;
+  assign take_gen = take_req ? gen_q[PeerIdxW'(grant_i.peer)] : gen_q[PeerIdxW'(rsp_i.peer)];
 
   assign grant_ready_o = take_req || take_lerr;
   assign rsp_ready_o = take_rsp;
@@ -326,8 +347,6 @@ module hsk_tx
       run_class_q  <= ClassReq;
       run_peer_q   <= '0;
       run_slots_q  <= '0;
-    end else if (take_ctrl) begin
-      run_active_q <= 1'b0;
     end else if (take_valid) begin
       run_active_q <= 1'b1;
       run_class_q  <= take_class;
@@ -340,7 +359,7 @@ module hsk_tx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
-    end else if (take_valid || rp_start || rp_read) begin
+    end else if (take_valid || rp_start || rp_read || pack_ctrl_start) begin
       int signed cost;
       int signed replay_cost;
       int signed next;
@@ -349,6 +368,7 @@ module hsk_tx
       // replayed frames count for their class, a whole line at a time
       replay_cost = (rp_start ? int'(FrameOverheadSlots) : 0) + (rp_read ? int'(SlotsPerBeat) : 0);
       next = rp_stream[0] ? next - replay_cost : next + replay_cost;
+      if (pack_ctrl_start) next = next - 1 - int'(FrameOverheadSlots);
       if (next > DeficitLimit) next = DeficitLimit;
       if (next < -DeficitLimit) next = -DeficitLimit;
       deficit_q <= DeficitW'(next);
@@ -356,7 +376,7 @@ module hsk_tx
   end
 
   // -------------------------------------------------------------------------
-  // Control frames
+  // Ticks
   // -------------------------------------------------------------------------
 
   assign tick = interval_q >= cfg_i.rtx_timeout;
@@ -369,135 +389,138 @@ module hsk_tx
     if (!rst_ni) begin
       rtx_quarter_q <= '0;
       backoff_quarter_q <= '0;
+      interval_q <= '0;
     end else begin
       rtx_quarter_q <= rtx_tick ? '0 : rtx_quarter_q + 1'b1;
       backoff_quarter_q <= backoff_tick ? '0 : backoff_quarter_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      interval_q <= '0;
-    end else begin
       interval_q <= tick ? '0 : interval_q + 1'b1;
     end
   end
 
-  // A session frame may go once the interval has ticked twice since the last one, so two of them
-  // to one peer are always more than one interval apart.
+  // -------------------------------------------------------------------------
+  // Control frames
+  // -------------------------------------------------------------------------
+
+  // An acknowledgement is due as soon as rx reports it. A session frame may go once the interval
+  // has ticked twice since the last frame to that peer, so two of them are always more than one
+  // interval apart. Any frame to the peer serves both, so a peer with a frame opening in this
+  // cycle is left out of the pick.
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
-    logic issued;
-    logic ack_seen;
+    logic sent;
     logic sess_due;
-    logic ack_due;
     logic probing;
 
     // A peer that is down is probed even with nothing waiting for it, so that its return is seen.
-    assign issued = take_ctrl && ctrl_pick_q == PeerIdxW'(peer);
-    assign ack_seen = pack_ack_sent && pack_ack_peer == PeerW'(peer);
+    assign sent = pack_ack_sent && pack_ack_peer == PeerW'(peer);
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_q[peer];
-    assign sess_due = sess_age_q[peer] == SessAgeReady &&
+    assign sess_due = sess_age_q[peer] == AgeReady &&
         (((peer_wanted_i[peer] || down_q[peer]) && !sess_up_i[peer]) || answer_q[peer]);
-    assign ack_due = ack_pending_i[peer] && ack_age_q[peer] >= AckAgeW'(AckTrigger);
-    assign ctrl_due[peer] = cfg_i.link_en && !ctrl_wait_q[peer] && (sess_due || ack_due);
+    assign ctrl_due[peer] = cfg_i.link_en && !sent && (ack_pending_i[peer] || sess_due);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sess_age_q[peer] <= SessAgeReady;
+        sess_age_q[peer] <= AgeReady;
         answer_q[peer] <= 1'b0;
-        ack_age_q[peer] <= '0;
-        ctrl_wait_q[peer] <= 1'b0;
       end else begin
-        if (issued) sess_age_q[peer] <= '0;
-        else if (tick && sess_age_q[peer] != SessAgeReady)
-          sess_age_q[peer] <= sess_age_q[peer] + 1'b1;
+        if (sent) sess_age_q[peer] <= '0;
+        else if (tick && sess_age_q[peer] != AgeReady) sess_age_q[peer] <= sess_age_q[peer] + 1'b1;
 
         if (sess_answer_valid_i && sess_answer_peer_i == PeerW'(peer)) answer_q[peer] <= 1'b1;
-        else if (issued) answer_q[peer] <= 1'b0;
-
-        if (!ack_pending_i[peer] || ack_seen || issued) ack_age_q[peer] <= '0;
-        else if (ack_age_q[peer] < AckAgeW'(AckTrigger)) ack_age_q[peer] <= ack_age_q[peer] + 1'b1;
-
-        // A control frame in the pipeline holds back the next one until its slot 0 is built.
-        if (issued) ctrl_wait_q[peer] <= 1'b1;
-        else if (ack_seen || !cfg_i.link_en) ctrl_wait_q[peer] <= 1'b0;
+        else if (sent) answer_q[peer] <= 1'b0;
       end
     end
 
-    // unanswered session probes
+    // Unanswered session probes. A control frame sent only for an acknowledgement is no probe.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         probes_q[peer] <= '0;
         probes_out_q[peer] <= 1'b0;
       end else if (sess_up_i[peer] || down_q[peer] ||
-                   (down_fire && down_peer == PeerIdxW'(peer))) begin
+                   (own_restart && restart_cand_q == PeerIdxW'(peer))) begin
         probes_q[peer] <= '0;
         probes_out_q[peer] <= 1'b0;
-      end else if (issued && probing) begin
+      end else if (sent && probing && sess_age_q[peer] == AgeReady) begin
         if (probes_q[peer] == cfg_i.retry_limit) probes_out_q[peer] <= 1'b1;
         else probes_q[peer] <= probes_q[peer] + 1'b1;
       end
     end
   end
 
-  // round robin after the peer served last, without the one issued this cycle
+  // round robin after the peer served last
   always_comb begin
-    logic [NumPeers-1:0] due;
     logic [NumPeers-1:0] upper;
-    logic [NumPeers-1:0] lowest;
-    due = ctrl_due;
-    if (take_ctrl) due[ctrl_pick_q] = 1'b0;
-    upper = due & (({NumPeers{1'b1}} << ctrl_last_q) << 1);
-    if (upper != '0) lowest = upper & (~upper + 1'b1);
-    else lowest = due & (~due + 1'b1);
-    ctrl_pick_valid = |due;
-    ctrl_pick = '0;
-    for (int unsigned peer = 0; peer < NumPeers; peer++) begin
-      if (lowest[peer]) ctrl_pick = ctrl_pick | PeerIdxW'(peer);
-    end
+    upper = ctrl_due & (({NumPeers{1'b1}} << ctrl_last_q) << 1);
+    if (upper != '0) ctrl_lowest = upper & (~upper + 1'b1);
+    else ctrl_lowest = ctrl_due & (~ctrl_due + 1'b1);
   end
+
+  assign ctrl_pick = index_of(ctrl_lowest);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_pick_valid_q <= 1'b0;
       ctrl_pick_q <= '0;
+      ctrl_alone_q <= 1'b0;
       ctrl_last_q <= '0;
     end else begin
-      ctrl_pick_valid_q <= ctrl_pick_valid;
+      ctrl_pick_valid_q <= ctrl_due != '0;
       ctrl_pick_q <= ctrl_pick;
-      if (take_ctrl) ctrl_last_q <= ctrl_pick_q;
+      ctrl_alone_q <= (ctrl_due & ~ctrl_lowest) == '0;
+      if (pack_ctrl_start) ctrl_last_q <= ctrl_pick_q;
     end
   end
 
+  assign ctrl_valid = ctrl_pick_valid_q && cfg_i.link_en &&
+      !(restart_valid && PeerIdxW'(restart_peer) == ctrl_pick_q);
+
   // -------------------------------------------------------------------------
-  // Peers down
+  // Restarts and peers down
   // -------------------------------------------------------------------------
 
-  // One peer is given up a cycle, never in a cycle with a session restart from rx, because both
-  // reach the replay control through its one restart port. The peer is chosen a cycle ahead and
-  // checked again when it goes, so the 64-way choice stays off the restart path.
+  // Our own restarts (a peer given up, or the restart command) advance the restart count that rx
+  // keeps for the peer, at most once in two interval ticks, so more than one interval apart. A
+  // request waits in its flag until then. One restart goes a cycle, never in a cycle with a
+  // session restart from rx, because both reach the replay control through its one restart port.
+  // The peer is chosen a cycle ahead and checked again when it goes, so the 64-way choice stays off
+  // the restart path.
   assign down_want = (expired | probes_out_q) & ~down_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      down_cand_valid_q <= 1'b0;
-      down_cand_q <= '0;
-    end else begin
-      down_cand_valid_q <= 1'b0;
-      for (int peer = NumPeers - 1; peer >= 0; peer--) begin
-        if (down_want[peer]) begin
-          down_cand_valid_q <= 1'b1;
-          down_cand_q <= PeerIdxW'(peer);
-        end
+  for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_restart
+    logic fired;
+    assign fired = own_restart && restart_cand_q == PeerIdxW'(peer);
+    assign restart_want[peer] = (down_want[peer] || command_q[peer]) &&
+        spacing_q[peer] == AgeReady;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        command_q[peer] <= 1'b0;
+        spacing_q[peer] <= AgeReady;
+      end else begin
+        if (restart_cmd_i.valid && restart_cmd_i.peer == PeerW'(peer)) command_q[peer] <= 1'b1;
+        else if (fired) command_q[peer] <= 1'b0;
+
+        if (fired) spacing_q[peer] <= '0;
+        else if (tick && spacing_q[peer] != AgeReady) spacing_q[peer] <= spacing_q[peer] + 1'b1;
       end
     end
   end
 
-  assign down_peer = down_cand_q;
-  assign down_fire = down_cand_valid_q && down_want[down_cand_q] && !sess_restart_valid_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_cand_valid_q <= 1'b0;
+      restart_cand_q <= '0;
+    end else begin
+      restart_cand_valid_q <= restart_want != '0;
+      restart_cand_q <= index_of(restart_want & (~restart_want + 1'b1));
+    end
+  end
 
-  assign restart_valid = sess_restart_valid_i || down_fire;
-  assign restart_peer = sess_restart_valid_i ? sess_restart_peer_i : PeerW'(down_peer);
+  assign own_restart = restart_cand_valid_q && restart_want[restart_cand_q] &&
+      !sess_restart_valid_i;
+  assign own_down = own_restart && down_want[restart_cand_q];
+
+  assign restart_valid = sess_restart_valid_i || own_restart;
+  assign restart_peer = sess_restart_valid_i ? sess_restart_peer_i : PeerW'(restart_cand_q);
 
   // A peer stays down until its session comes up again, which rx shows as a rising sess_up.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -507,14 +530,38 @@ module hsk_tx
     end else begin
       up_seen_q <= sess_up_i[NumPeers-1:0];
       for (int unsigned peer = 0; peer < NumPeers; peer++) begin
-        if (down_fire && down_peer == PeerIdxW'(peer)) down_q[peer] <= 1'b1;
+        if (own_down && restart_cand_q == PeerIdxW'(peer)) down_q[peer] <= 1'b1;
         else if (sess_up_i[peer] && !up_seen_q[peer]) down_q[peer] <= 1'b0;
       end
     end
   end
 
-  assign peer_down_valid_o = down_fire;
-  assign peer_down_peer_o  = PeerW'(down_peer);
+  // rx advances the restart count and resets the receive streams on this port.
+  assign peer_down_valid_o = own_restart;
+  assign peer_down_peer_o  = PeerW'(restart_cand_q);
+
+  // Every abandonment advances the peer's stream generation. The event and the new generation
+  // appear together on the next cycle, so the event covers every grant taken before it, and a
+  // grant taken from then on carries an old stamp only if it was accepted before the abandonment.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+      abandon_q <= '0;
+    end else begin
+      abandon_q.valid <= restart_valid && peer_in_range(restart_peer);
+      abandon_q.peer <= restart_peer;
+      if (restart_valid && peer_in_range(restart_peer)) begin
+        gen_q[PeerIdxW'(restart_peer)] <= gen_q[PeerIdxW'(restart_peer)] + 1'b1;
+      end
+    end
+  end
+
+  assign abandon_o = abandon_q;
+
+  always_comb begin
+    stream_gen_o = '0;
+    for (int unsigned peer = 0; peer < NumPeers; peer++) stream_gen_o[peer] = gen_q[peer];
+  end
 
   // local errors and fault reports
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -532,7 +579,7 @@ module hsk_tx
       fault_valid_q <= restart_valid;
       if (restart_valid) begin
         fault_q <= '0;
-        fault_q.code <= sess_restart_valid_i ? FaultSessRestart : FaultPeerDown;
+        fault_q.code <= own_down ? FaultPeerDown : FaultSessRestart;
         fault_q.peer <= restart_peer;
       end
     end
@@ -542,6 +589,36 @@ module hsk_tx
   assign lerr_o = lerr_q;
   assign fault_valid_o = fault_valid_q;
   assign fault_o = fault_q;
+
+  // -------------------------------------------------------------------------
+  // Counter events
+  // -------------------------------------------------------------------------
+
+  // Expiries come on the shared quarter tick, so several peers can expire in one cycle. They are
+  // kept per peer and reported one a cycle, well within the next tick.
+  assign expiry_first = expiry_pend_q & (~expiry_pend_q + 1'b1);
+  assign expiry_peer  = index_of(expiry_first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expiry_pend_q <= '0;
+      count_q <= '0;
+    end else begin
+      expiry_pend_q <= (expiry_pend_q & ~expiry_first) | expiry;
+      count_q.rtx_expire.valid <= expiry_pend_q != '0;
+      count_q.rtx_expire.peer <= PeerW'(expiry_peer);
+      count_q.nak_rx.valid <= ack_in_valid_i && peer_in_range(ack_in_i.peer) &&
+          (ack_in_i.req_kind == AckNak || ack_in_i.rsp_kind == AckNak);
+      count_q.nak_rx.peer <= ack_in_i.peer;
+      count_q.busy_rx.valid <= ack_in_valid_i && peer_in_range(ack_in_i.peer) &&
+          (ack_in_i.req_kind == AckBusy || ack_in_i.rsp_kind == AckBusy);
+      count_q.busy_rx.peer <= ack_in_i.peer;
+      count_q.replay_frame.valid <= rp_start;
+      count_q.replay_frame.peer <= PeerW'(rp_stream[StreamW-1:1]);
+    end
+  end
+
+  assign count_o = count_q;
 
   // -------------------------------------------------------------------------
   // Peers blocked at the shaper
@@ -570,6 +647,9 @@ module hsk_tx
   // Units
   // -------------------------------------------------------------------------
 
+  // An element taken before its peer's last abandonment is never sent.
+  assign elem_skip = elem_gen != gen_q[PeerIdxW'(elem_peer)];
+
   hsk_tx_fetch #(
       .Depth(FetchDepth)
   ) u_fetch (
@@ -581,6 +661,7 @@ module hsk_tx
       .take_peer_i    (take_peer),
       .take_slots_i   (take_slots),
       .take_rsv_i     (take_rsv),
+      .take_gen_i     (take_gen),
       .take_qid_i     (grant_i.qid),
       .take_rsp_i     (rsp_i),
       .room_o         (fetch_room),
@@ -608,6 +689,7 @@ module hsk_tx
       .elem_first_o   (elem_first),
       .elem_slots_o   (elem_slots),
       .elem_rsv_o     (elem_rsv),
+      .elem_gen_o     (elem_gen),
       .elem_data_o    (elem_data)
   );
 
@@ -630,11 +712,16 @@ module hsk_tx
       .elem_first_i    (elem_first),
       .elem_slots_i    (elem_slots),
       .elem_rsv_i      (elem_rsv),
+      .elem_skip_i     (elem_skip),
       .elem_data_i     (elem_data),
       .stage_valid_i   (stage_valid),
       .stage_peer_i    (stage_peer),
       .stage_class_i   (stage_class),
       .stage_follows_i (stage_follows),
+      .ctrl_valid_i    (ctrl_valid),
+      .ctrl_peer_i     (PeerW'(ctrl_pick_q)),
+      .ctrl_alone_i    (ctrl_alone_q),
+      .ctrl_start_o    (pack_ctrl_start),
       .link_peer_o,
       .link_state_i,
       .ack_sent_valid_o(pack_ack_sent),
@@ -673,7 +760,7 @@ module hsk_tx
   ) u_replay (
       .clk_i,
       .rst_ni,
-      .rsv_valid_i    (take_req || take_rsp),
+      .rsv_valid_i    (take_valid),
       .rsv_rsp_i      (take_rsp),
       .rsv_lines_i    (take_rsv),
       .release_valid_i(release_valid),
@@ -697,6 +784,7 @@ module hsk_tx
       .retry_limit_i  (cfg_i.retry_limit),
       .hold_o         (hold),
       .expired_o      (expired),
+      .expiry_o       (expiry),
       .rp_active_o    (rp_active),
       .rp_stream_o    (rp_stream),
       .rp_valid_o     (rp_valid),
@@ -751,7 +839,7 @@ module hsk_tx
       grant_ready_o && !take_lerr |-> grant_valid_i && sess_up_i[grant_i.peer])
   else $error("hsk_tx: grant accepted for a peer without session");
   a_one_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_req, take_rsp, take_ctrl}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && take_rsp))
   else $error("hsk_tx: more than one element taken in a cycle");
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -765,9 +853,13 @@ module hsk_tx
   a_lerr_only_down :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_lerr |-> !take_req)
   else $error("hsk_tx: grant both sent and completed locally");
-  a_down_not_with_restart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(down_fire && sess_restart_valid_i))
-  else $error("hsk_tx: peer given up in a cycle with a session restart");
+  a_restart_not_with_rx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(own_restart && sess_restart_valid_i))
+  else $error("hsk_tx: own restart in a cycle with a session restart");
+  a_restart_spaced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      own_restart |-> spacing_q[restart_cand_q] == AgeReady)
+  else $error("hsk_tx: restart count advanced twice within an interval");
   a_no_take_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && hold[stream_of(
       grant_i.peer, 1'b0

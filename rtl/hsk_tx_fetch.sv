@@ -20,6 +20,7 @@ module hsk_tx_fetch
     input  logic      [        PeerW-1:0]               take_peer_i,
     input  logic      [              3:0]               take_slots_i,
     input  logic      [              1:0]               take_rsv_i,
+    input  logic      [   StreamGenW-1:0]               take_gen_i,
     input  logic      [         QidW-1:0]               take_qid_i,
     input  rsp_desc_t                                   take_rsp_i,
     output logic                                        room_o,
@@ -51,6 +52,7 @@ module hsk_tx_fetch
     output logic                                        elem_first_o,
     output logic      [              3:0]               elem_slots_o,
     output logic      [              1:0]               elem_rsv_o,
+    output logic      [   StreamGenW-1:0]               elem_gen_o,
     output logic      [    ElemSlots-1:0][   SlotW-1:0] elem_data_o
 );
 
@@ -60,6 +62,7 @@ module hsk_tx_fetch
     logic first;
     logic [3:0] slots;
     logic [1:0] rsv;
+    logic [StreamGenW-1:0] gen;
   } elem_info_t;
 
   localparam int unsigned QueueCountW = $clog2(Depth + 1);
@@ -71,6 +74,7 @@ module hsk_tx_fetch
   logic [PeerW-1:0] s1_peer_q;
   logic [3:0] s1_slots_q;
   logic [1:0] s1_rsv_q;
+  logic [StreamGenW-1:0] s1_gen_q;
   rsp_desc_t s1_rsp_q;
 
   // stage 2: data on the input, captured into the queue
@@ -80,6 +84,7 @@ module hsk_tx_fetch
   logic [PeerW-1:0] s2_peer_q;
   logic [3:0] s2_slots_q;
   logic [1:0] s2_rsv_q;
+  logic [StreamGenW-1:0] s2_gen_q;
   logic [SlotW-1:0] s2_header_q;
   logic s2_write_q;
   logic s2_rsp_data_q;
@@ -113,6 +118,7 @@ module hsk_tx_fetch
       s1_peer_q  <= '0;
       s1_slots_q <= '0;
       s1_rsv_q   <= '0;
+      s1_gen_q   <= '0;
       s1_rsp_q   <= '0;
     end else begin
       s1_valid_q <= take_valid_i;
@@ -122,6 +128,7 @@ module hsk_tx_fetch
         s1_peer_q  <= take_peer_i;
         s1_slots_q <= take_slots_i;
         s1_rsv_q   <= take_rsv_i;
+        s1_gen_q   <= take_gen_i;
         s1_rsp_q   <= take_rsp_i;
       end
     end
@@ -214,6 +221,7 @@ module hsk_tx_fetch
       s2_peer_q <= '0;
       s2_slots_q <= '0;
       s2_rsv_q <= '0;
+      s2_gen_q <= '0;
       s2_header_q <= '0;
       s2_write_q <= 1'b0;
       s2_rsp_data_q <= 1'b0;
@@ -227,6 +235,7 @@ module hsk_tx_fetch
         s2_peer_q <= s1_peer_q;
         s2_slots_q <= s1_slots_q;
         s2_rsv_q <= s1_rsv_q;
+        s2_gen_q <= s1_gen_q;
         s2_header_q <= SlotW'(header);
         s2_write_q <= s1_write;
         s2_rsp_data_q <= s1_rsp_data;
@@ -255,6 +264,7 @@ module hsk_tx_fetch
     s2_info.first = s2_first_q;
     s2_info.slots = s2_slots_q;
     s2_info.rsv = s2_rsv_q;
+    s2_info.gen = s2_gen_q;
     s2_data = '0;
     s2_data[0] = s2_header_q;
     if (s2_write_q) begin
@@ -313,6 +323,7 @@ module hsk_tx_fetch
   assign elem_first_o = head.first;
   assign elem_slots_o = head.slots;
   assign elem_rsv_o = head.rsv;
+  assign elem_gen_o = head.gen;
 
   // oldest element still in the pipeline
   assign stage_valid_o = s2_valid_q || s1_valid_q;
@@ -350,8 +361,7 @@ module hsk_tx_fetch
   else $error("hsk_tx_fetch: response element for another peer");
   a_slots_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_valid_i |-> int'(take_slots_i) <= ElemSlots &&
-                       (take_class_i == ClassCtrl || take_slots_i != '0))
+      take_valid_i |-> int'(take_slots_i) <= ElemSlots && take_slots_i != '0)
   else $error("hsk_tx_fetch: element size out of range");
 `endif
 

@@ -5,7 +5,8 @@
 // exists, so the held slots can still become the last beat. Once a frame is on the wire we close
 // it whenever the output would run dry, which keeps TVALID high inside every frame without ever
 // waiting for data that is not yet fetched. A replayed frame gets a fresh slot 0 and reads the
-// rest of its lines from the replay buffer, one a cycle, as fast as the output drains.
+// rest of its lines from the replay buffer, one a cycle, as fast as the output drains. A due
+// control frame (slot 0 alone) opens ahead of any other frame at a frame boundary.
 module hsk_tx_pack
   import hsk_pkg::*;
 #(
@@ -35,12 +36,18 @@ module hsk_tx_pack
     input  logic                                   elem_first_i,
     input  logic        [          3:0]            elem_slots_i,
     input  logic        [          1:0]            elem_rsv_i,
+    input  logic                                   elem_skip_i,
     input  logic        [ElemSlots-1:0][SlotW-1:0] elem_data_i,
     // oldest element still being fetched
     input  logic                                   stage_valid_i,
     input  logic        [    PeerW-1:0]            stage_peer_i,
     input  fclass_e                                stage_class_i,
     input  logic                                   stage_follows_i,
+    // control frame due, and whether it is the only one
+    input  logic                                   ctrl_valid_i,
+    input  logic        [    PeerW-1:0]            ctrl_peer_i,
+    input  logic                                   ctrl_alone_i,
+    output logic                                   ctrl_start_o,
     // link state for slot 0
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
@@ -106,6 +113,7 @@ module hsk_tx_pack
   logic slot0_pending_q;
   logic [SlotW-1:0] slot0_raw_q;
   logic [PeerW-1:0] frame_peer_q;
+  logic ctrl_q;
   fclass_e frame_class_q;
   logic [6:0] frame_rsv_q;
   logic [3:0] frame_beats_q;
@@ -127,6 +135,13 @@ module hsk_tx_pack
   logic cand_drop;
   logic cand_blocked;
   logic cand_ok;
+
+  // control frame
+  logic data_next;
+  logic [PeerW-1:0] data_peer;
+  logic ctrl_go;
+  logic ctrl_start;
+  logic ctrl_push;
 
   // replay frame
   logic [PeerW-1:0] rp_peer;
@@ -150,6 +165,7 @@ module hsk_tx_pack
   fclass_e s0_class;
 
   // slots of this cycle
+  logic [3:0] head_slots;
   logic [3:0] remaining;
   logic [2:0] new_count;
   logic more;
@@ -184,22 +200,28 @@ module hsk_tx_pack
   assign cand_valid = elem_valid_i || stage_valid_i;
   assign cand_peer = elem_valid_i ? elem_peer_i : stage_peer_i;
   assign cand_class = elem_valid_i ? elem_class_i : stage_class_i;
-  assign cand_drop = !cfg_i.link_en || (cand_class != ClassCtrl && !sess_up_i[cand_peer]);
+  assign cand_drop = !cfg_i.link_en || !sess_up_i[cand_peer] || (elem_valid_i && elem_skip_i);
   assign cand_blocked = (restart_valid_i && restart_peer_i == cand_peer) ||
-      (rp_active_i && cand_class != ClassCtrl && rp_peer == cand_peer && rp_class == cand_class);
+      (rp_active_i && rp_peer == cand_peer && rp_class == cand_class);
   assign cand_ok = cand_valid && !cand_drop && !cand_blocked;
 
   // A replayed frame goes ahead of a new frame of its own side of the link, and of the other side
-  // when its side is behind. A due control frame still goes first, and replayed and new frames
-  // alternate while both wait, so a long replay never holds up the element queue for more than
-  // one frame.
+  // when its side is behind. Replayed and new frames alternate while both wait, so a long replay
+  // never holds up the element queue for more than one frame.
   assign rp_peer = PeerW'(rp_stream_i[StreamW-1:1]);
   assign rp_class = rp_stream_i[0] ? ClassRsp : ClassReq;
-  assign rp_wins = !cand_ok || (!rp_last_q && cand_class != ClassCtrl &&
+  assign rp_wins = !cand_ok || (!rp_last_q &&
       ((cand_class != ClassReq) == rp_stream_i[0] || rp_stream_i[0] == rsp_first_i));
-  assign rp_go = rp_valid_i && rp_wins && !slot0_pending_q;
-  assign s0_peer = rp_go ? rp_peer : cand_peer;
-  assign s0_class = rp_go ? rp_class : cand_class;
+
+  // A due control frame opens first. When it is the only one due and the data frame that would
+  // open is for the same peer, that frame carries the acknowledgement instead.
+  assign data_next = (rp_valid_i && rp_wins) || cand_ok;
+  assign data_peer = (rp_valid_i && rp_wins) ? rp_peer : cand_peer;
+  assign ctrl_go = ctrl_valid_i && !slot0_pending_q &&
+      !(ctrl_alone_i && data_next && data_peer == ctrl_peer_i);
+  assign rp_go = rp_valid_i && rp_wins && !slot0_pending_q && !ctrl_go;
+  assign s0_peer = ctrl_go ? ctrl_peer_i : (rp_go ? rp_peer : cand_peer);
+  assign s0_class = ctrl_go ? ClassCtrl : (rp_go ? rp_class : cand_class);
 
   // slot 0
   always_comb begin
@@ -217,8 +239,9 @@ module hsk_tx_pack
     link.echo_sess = link_state_i.peer_sess;
     link.echo_valid = link_state_i.peer_sess_valid;
     link.ask = !link_state_i.sess_up;
-    if (rp_go) link.seq = SeqWireW'(rp_seq_i);
-    else link.seq = (cand_class == ClassCtrl) ? '0 : SeqWireW'(start_seq_i);
+    if (ctrl_go) link.seq = '0;
+    else if (rp_go) link.seq = SeqWireW'(rp_seq_i);
+    else link.seq = SeqWireW'(start_seq_i);
     link.req_ack_kind = link_state_i.req_kind;
     link.req_ack_seq = link_state_i.req_seq;
     link.rsp_ack_kind = link_state_i.rsp_kind;
@@ -246,16 +269,20 @@ module hsk_tx_pack
 
 
   assign link_peer_o = s0_peer;
-  assign ack_sent_valid_o = start || rp_start;
+  assign ack_sent_valid_o = start || rp_start || ctrl_start;
   assign ack_sent_peer_o = s0_peer;
-  assign start_valid_o = start && cand_class != ClassCtrl;
+  assign ctrl_start_o = ctrl_start;
+  assign start_valid_o = start;
   assign start_stream_o = {PeerIdxW'(cand_peer), cand_class == ClassRsp};
 
   // -------------------------------------------------------------------------
   // Slots of this cycle
   // -------------------------------------------------------------------------
 
-  assign remaining = elem_slots_i - {quad_q, 2'b00};
+  // An element that may not be sent packs no slots, and its lines go back when the frame ends. The
+  // check is made before its first slot is packed and kept to its end.
+  assign head_slots = (elem_skip_i && quad_q == '0) ? 4'd0 : elem_slots_i;
+  assign remaining = head_slots - {quad_q, 2'b00};
   assign more = remaining > 4'd4;
   assign new_count = more ? 3'd4 : remaining[2:0];
   assign total = 4'(hold_count_q) + 4'(new_count);
@@ -289,15 +316,29 @@ module hsk_tx_pack
     hold_shift = 1'b0;
     rp_start = 1'b0;
     rp_read = 1'b0;
+    ctrl_start = 1'b0;
+    ctrl_push = 1'b0;
 
     if (rp_frame_q) begin
       // replayed frame: next line while the output keeps room for the line in flight
       rp_read = rp_more_q && rp_room;
+    end else if (ctrl_q) begin
+      // control frame: slot 0 alone
+      if (out_room) begin
+        push = 1'b1;
+        push_last = 1'b1;
+        push_count = 3'd1;
+        push_from_hold = 1'b1;
+        ctrl_push = 1'b1;
+      end
     end else if (!open_q) begin
-      // idle: drop what may not be sent, else open a replayed frame or one for the next element
-      if (elem_valid_i && cand_drop) begin
+      // idle: drop what may not be sent, else open a control frame, a replayed frame or one for
+      // the next element
+      if (elem_valid_i && cand_drop && !ctrl_go) begin
         drop = 1'b1;
         pop  = 1'b1;
+      end else if (ctrl_go) begin
+        ctrl_start = 1'b1;
       end else if (rp_go) begin
         rp_start = 1'b1;
         rp_read  = rp_room;
@@ -313,8 +354,8 @@ module hsk_tx_pack
           hold_shift = 1'b1;
           pop = !more;
         end
-      end else if ((elem_class_i == ClassCtrl || must_push ||
-                    (!on_wire_q && !elem_more_i && !stage_follows_i)) && out_room) begin
+      end else if ((must_push || (!on_wire_q && !elem_more_i && !stage_follows_i)) && out_room)
+          begin
         take = 1'b1;
         pop = 1'b1;
         push = 1'b1;
@@ -334,7 +375,8 @@ module hsk_tx_pack
         push_count = hold_count_q;
         push_from_hold = 1'b1;
         close = 1'b1;
-        start = cand_ok && !(rp_valid_i && rp_wins);
+        ctrl_start = ctrl_go;
+        start = cand_ok && !(rp_valid_i && rp_wins) && !ctrl_go;
       end
     end else if (!fresh_q && (must_push || (!on_wire_q && !stage_follows_i)) && out_room) begin
       // nothing more for this frame in time
@@ -432,14 +474,17 @@ module hsk_tx_pack
       frame_rsv_q <= '0;
       frame_beats_q <= '0;
       slot0_pending_q <= 1'b0;
+      ctrl_q <= 1'b0;
     end else begin
-      slot0_pending_q <= start || rp_start;
+      slot0_pending_q <= start || rp_start || ctrl_start;
+      if (ctrl_start) ctrl_q <= 1'b1;
+      else if (ctrl_push) ctrl_q <= 1'b0;
       if (take) begin
         fresh_q <= 1'b0;
         quad_q  <= pop ? '0 : quad_q + 1'b1;
         if (pop) frame_rsv_q <= frame_rsv_q + 7'(elem_rsv_i);
       end
-      if (push) begin
+      if (push && !ctrl_push) begin
         on_wire_q <= 1'b1;
         frame_beats_q <= frame_beats_q + 1'b1;
       end
@@ -466,7 +511,7 @@ module hsk_tx_pack
   end
 
   always_ff @(posedge clk_i) begin
-    if (start || rp_start) begin
+    if (start || rp_start || ctrl_start) begin
       hold_q <= '0;
       slot0_raw_q <= slot0_raw;
       crc_fixed_q <= crc_fixed;
@@ -481,7 +526,7 @@ module hsk_tx_pack
   end
 
   // replay and line accounting
-  assign beat_valid_o = push && frame_class_q != ClassCtrl;
+  assign beat_valid_o = push && !ctrl_push;
   assign beat_first_o = frame_beats_q == '0;
   assign beat_last_o  = push_last;
   assign beat_data_o  = out_beat.data;
@@ -495,7 +540,7 @@ module hsk_tx_pack
       release_valid_o = 1'b1;
       release_rsp_o   = elem_class_i == ClassRsp;
       release_lines_o = 7'(elem_rsv_i);
-    end else if (close && frame_class_q != ClassCtrl) begin
+    end else if (close) begin
       release_valid_o = 1'b1;
       release_rsp_o = frame_class_q == ClassRsp;
       release_lines_o = frame_rsv_q + ((take && pop) ? 7'(elem_rsv_i) : 7'd0) -
@@ -538,7 +583,7 @@ module hsk_tx_pack
 
   a_replay_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rp_frame_q |-> !open_q && !start && !push && !drop)
+      rp_frame_q |-> !open_q && !ctrl_q && !start && !push && !drop)
   else $error("hsk_tx_pack: new frame activity inside a replayed frame");
   a_replay_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rp_push |-> out_push_ready)
@@ -561,12 +606,12 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: beat with no slots");
   a_frame_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push |-> int'(frame_beats_q) < int'(MaxFrameBeats) &&
+      push && !ctrl_push |-> int'(frame_beats_q) < int'(MaxFrameBeats) &&
                (!push_last || 4 * int'(frame_beats_q) + int'(push_count) <= int'(MaxFrameSlots)))
   else $error("hsk_tx_pack: frame longer than the maximum");
   a_release_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      close && frame_class_q != ClassCtrl |->
+      close |->
           int'(frame_rsv_q) + ((take && pop) ? int'(elem_rsv_i) : 0) >= int'(frame_beats_q) + 1)
   else $error("hsk_tx_pack: frame wrote more lines than it reserved");
   a_element_stays :
@@ -574,12 +619,17 @@ module hsk_tx_pack
       quad_q != '0 |-> elem_valid_i && elem_peer_i == frame_peer_q && elem_class_i == frame_class_q)
   else $error("hsk_tx_pack: element changed while partly packed");
   a_slot0_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !slot0_pending_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start || rp_start || ctrl_start |-> !slot0_pending_q)
   else $error("hsk_tx_pack: frame opened while slot 0 is completed");
   a_same_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take |-> elem_peer_i == frame_peer_q && elem_class_i == frame_class_q)
   else $error("hsk_tx_pack: element packed into a frame of another stream");
+  a_ctrl_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_q |-> !open_q && !start && !rp_start && !ctrl_start && !take && !drop)
+  else $error("hsk_tx_pack: other activity while a control frame is pushed");
 `endif
 
 endmodule

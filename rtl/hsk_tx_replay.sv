@@ -54,6 +54,7 @@ module hsk_tx_replay
     input  logic    [    RetryW-1:0]             retry_limit_i,
     output logic    [NumStreams-1:0]             hold_o,
     output logic    [  NumPeers-1:0]             expired_o,
+    output logic    [  NumPeers-1:0]             expiry_o,
     // replay frames to the packer
     output logic                                 rp_active_o,
     output logic    [   StreamW-1:0]             rp_stream_o,
@@ -130,6 +131,7 @@ module hsk_tx_replay
   logic [AgeW-1:0] backoff_age_q[NumStreams];
   logic [RetryW-1:0] tries_q[NumStreams];
   logic [NumStreams-1:0] expired_q;
+  logic [NumStreams-1:0] expiry;
   logic [1:0] ack_nak;
   logic [1:0] ack_busy;
   logic [NumStreams-1:0] restarting;
@@ -395,7 +397,6 @@ module hsk_tx_replay
     logic nak;
     logic busy;
     logic progress;
-    logic expiry;
     logic backoff_over;
     logic replay_over;
     logic timing;
@@ -405,7 +406,7 @@ module hsk_tx_replay
     assign progress = busy || (ack_hit[stream%2] && ack_stream[stream%2] == StreamW'(stream));
     assign replay_over = rp_done && rp_stream_q == StreamW'(stream);
     assign timing = ended_any[stream] && !want_q[stream] && !backoff_q[stream] && !locked[stream];
-    assign expiry = timing && rtx_tick_i && age_q[stream] == AgeW'(ExpiryTicks - 1);
+    assign expiry[stream] = timing && rtx_tick_i && age_q[stream] == AgeW'(ExpiryTicks - 1);
     assign backoff_over = backoff_q[stream] && backoff_tick_i &&
         backoff_age_q[stream] == AgeW'(ExpiryTicks - 1);
 
@@ -427,7 +428,7 @@ module hsk_tx_replay
       end else begin
         // replay requests
         if (busy) want_q[stream] <= 1'b0;
-        else if (nak || backoff_over || (expiry && tries_q[stream] != retry_limit_i))
+        else if (nak || backoff_over || (expiry[stream] && tries_q[stream] != retry_limit_i))
           want_q[stream] <= 1'b1;
         else if (rp_load && rp_sel_q == StreamW'(stream)) want_q[stream] <= 1'b0;
         else if (!ended_any[stream]) want_q[stream] <= 1'b0;
@@ -444,20 +445,21 @@ module hsk_tx_replay
 
         // retransmit timer
         if (progress || replay_over || !timing) age_q[stream] <= '0;
-        else if (expiry) age_q[stream] <= '0;
+        else if (expiry[stream]) age_q[stream] <= '0;
         else if (rtx_tick_i) age_q[stream] <= age_q[stream] + 1'b1;
 
         // expiries without progress
         if (progress) tries_q[stream] <= '0;
-        else if (expiry && tries_q[stream] != retry_limit_i)
+        else if (expiry[stream] && tries_q[stream] != retry_limit_i)
           tries_q[stream] <= tries_q[stream] + 1'b1;
-        if (expiry && tries_q[stream] == retry_limit_i) expired_q[stream] <= 1'b1;
+        if (expiry[stream] && tries_q[stream] == retry_limit_i) expired_q[stream] <= 1'b1;
       end
     end
   end
 
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_expired
     assign expired_o[peer] = expired_q[2*peer] || expired_q[2*peer+1];
+    assign expiry_o[peer]  = expiry[2*peer] || expiry[2*peer+1];
   end
 
   for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_hold

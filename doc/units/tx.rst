@@ -7,7 +7,9 @@ descriptors and write data read from ingress. Response elements come from the ta
 data read from the response data buffer. Every request and response frame is written to the replay
 buffer beat by beat as it leaves, and stays there until the peer acknowledges it. Frames that the
 peer asks for again, or that time out, are replayed go-back-N from there. Control frames (slot 0
-only) carry acknowledgements and session state when no other frame to that peer is due.
+only) carry acknowledgements and session state when no other frame to that peer is due. The unit
+also owns the send side of sessions: it spaces our own restarts, abandons the streams with a peer and
+keeps the per-peer stream generation that tells old requests from new ones.
 
 The unit has four parts:
 
@@ -17,7 +19,8 @@ The unit has four parts:
    * - Module
      - Job
    * - ``hsk_tx``
-     - front end: what to fetch next, runs, class arbitration, control-frame timers, blocked peers
+     - front end: what to fetch next, runs, class arbitration, control frames due, restarts,
+       abandonment and stream generations, counter events, blocked peers
    * - ``hsk_tx_fetch``
      - three-stage fetch of descriptors and data into a four-entry element queue
    * - ``hsk_tx_pack``
@@ -62,8 +65,7 @@ The frame ends (the held slots are pushed with TLAST) in these cases:
 * the next element starts a new run (another peer or class, or the run is full);
 * the frame is not yet on the wire and nothing more is queued or being fetched for it;
 * the frame is on the wire and the beat now leaving the output queue is its last one, so TVALID
-  would drop next cycle;
-* the element is a control frame.
+  would drop next cycle.
 
 The third rule is what keeps TVALID high inside every frame. We never wait for an element that is
 not yet fetched. If the MAC drains the output faster than elements arrive, the frame simply ends
@@ -102,8 +104,8 @@ counter is zero or above, and requests win while it is negative. The counter sat
 minus 64 slots, so a long stretch of one class alone buys the other class at most about one frame of
 catch-up.
 
-A control frame, when one is due, is taken ahead of everything else, even in the middle of a run.
-Control frames are short and rare, and this keeps the acknowledgement delay bounded.
+Control frames never pass through the element queue. The packer opens them itself at a frame
+boundary (see Sessions and control frames), and each one counts as three slots for the response side.
 
 Replay buffer
 ^^^^^^^^^^^^^
@@ -162,33 +164,66 @@ shaper so one cycle later. ``peer_blocked_o[p]`` is also set while the request s
 window, while the request class has fewer than three lines available, and while the link is
 disabled.
 
-Control frames are raised per peer for three reasons:
+A control frame is due for peer p for three reasons:
 
 .. list-table:: Control frames
    :header-rows: 1
 
    * - Reason
-     - Raised when
+     - Due when
+   * - acknowledgement
+     - ``ack_pending_i[p]`` is set
    * - session probe
      - not ``sess_up_i[p]``, and ``peer_wanted_i[p]`` or p is down
    * - session answer
      - ``sess_answer_valid_i`` named p
-   * - acknowledgement
-     - ``ack_pending_i[p]`` has been set for 7 cycles with no frame to p
 
-Probes and answers share one rate limit per peer. A free-running interval counter ticks every
-``RTX_TIMEOUT`` cycles, and a peer may send a session frame only after two ticks since its last
-control frame, so two of them are always more than one interval and at most two intervals apart. The
-acknowledgement frame is raised nine cycles before the 16-cycle ack delay. At idle it reaches TVALID
-six cycles after it is raised (13 cycles after ``ack_pending_i`` rises), which leaves three cycles
-for rx between the frame end and ``ack_pending_i``. Under load a control frame still waits for the
-frame on the wire and at most one replayed frame, so the delay from ``ack_pending_i`` to slot 0
-grows with the MAC's backpressure (see Results). While a control frame to p is in the pipeline no
-other is raised for p.
+Any frame to p serves all three, because every slot 0 carries the current acknowledgements and
+sessions. Probes and answers share one rate limit per peer. A free-running interval counter ticks
+every ``RTX_TIMEOUT`` cycles, and a peer may get a session frame only after two ticks since its last
+frame, so two of them are always more than one interval and at most two intervals apart.
 
-A session restart for p resets both streams to p to sequence 0. Frames already ended become
-returnable at once. A frame still being built carries the old session, so it is returned as soon as
-it ends. No frame to p opens in the cycle of the restart.
+The front end picks one due peer a cycle, round robin, into a register, leaving out a peer whose
+slot 0 is built in that cycle. It also registers whether that peer is the only one due. An
+acknowledgement is therefore due at the packer from the second cycle after ``ack_pending_i`` rises.
+At every frame boundary the packer opens the control frame before any new or replayed data frame,
+with one exception: when the picked peer is the only one due and the data frame that would open is
+for that same peer, the data frame goes and carries the acknowledgement. A control frame takes two
+packer cycles, one to build slot 0 and one to push it as a one-slot last beat.
+
+For example, with frames to peer 3 waiting and an acknowledgement pending for peer 5, the frame on
+the wire ends, a control frame to peer 5 goes next, and the frame to peer 3 follows it. If the
+acknowledgement were for peer 3, the frame to peer 3 would carry it and no control frame would be
+sent. At idle a control frame reaches TVALID four cycles after ``ack_pending_i`` rises.
+
+Restarts and stream generations
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We abandon the streams with peer p in three cases: rx records a newer session from p
+(``sess_restart_valid_i``), we give p up (see Peers down), or software writes p into
+``PEER_RESTART`` (``restart_cmd_i``). The last two are our own restarts. They reach rx on
+``peer_down_valid_o``, which advances our restart count for p and resets the receive streams from p.
+
+Our own restarts of one peer are spaced by at least one ``RTX_TIMEOUT`` interval. Each peer keeps a
+two-bit count of interval ticks since its last own restart, and a restart that is wanted earlier
+waits in a flag until the count has seen two ticks. One own restart goes a cycle. The peer is chosen
+a cycle ahead (lowest index first) and checked again when it goes, and it never goes in a cycle with
+``sess_restart_valid_i``, because both share the replay control's restart port.
+
+A restart resets both streams to p to sequence 0. Frames already ended become returnable at once. A
+frame still being built carries the old session, so it is returned as soon as it ends. No frame to
+p opens in the cycle of the restart.
+
+Every abandonment advances ``stream_gen_o[p]`` (eight bits) and pulses ``abandon_o`` for p, both one
+cycle after the restart. Ingress stamps each request with the generation of its peer at acceptance.
+A grant taken in the cycle of ``abandon_o`` or later already sees the new generation. The event
+therefore covers exactly the grants taken before it, which complete ends with SLVERR.
+
+Each element carries the generation of its peer at the cycle it was taken. When it reaches the
+packer before its first slot is packed, an element whose generation is no longer current is
+skipped. It packs no slots and its replay lines go back at the frame end, or at once if no frame is
+open. A frame already open for p at the restart may still go out with the old session, but only
+with elements packed before the restart, and the peer drops it as stale.
 
 Special cases
 ^^^^^^^^^^^^^
@@ -279,12 +314,10 @@ The count clears when the session comes up.
 Peers down
 ^^^^^^^^^^
 
-A peer is given up in a cycle with no ``sess_restart_valid_i``, one peer a cycle, because both reach
-the replay control through one restart port. The lowest peer that has run out of retries is chosen a
-cycle ahead and checked again when it goes, because the 64-way choice in front of the restart port
-was the start of the longest path in tx. In that cycle ``peer_down_valid_o`` pulses, both streams to
-the peer are reset to sequence 0 and their lines freed (as for a session restart), and a fault
-report with ``FaultPeerDown`` follows on the next cycle.
+Giving a peer up is an own restart (see Restarts and stream generations). In its cycle
+``peer_down_valid_o`` pulses, both streams to the peer are reset to sequence 0 and their lines freed,
+and a fault report with ``FaultPeerDown`` follows on the next cycle. A restart command is reported
+as ``FaultSessRestart``, like a session restart from rx.
 
 While a peer is down:
 
@@ -295,8 +328,31 @@ While a peer is down:
 * session probes go to it every one to two retransmit intervals, with or without
   ``peer_wanted_i``, so that its return is seen.
 
-The peer stays down until ``sess_up_i[p]`` rises again. A session restart from rx resets the
-streams in the same way and is reported as ``FaultSessRestart``.
+The peer stays down until ``sess_up_i[p]`` rises again.
+
+Counter events
+^^^^^^^^^^^^^^
+
+``count_o`` carries one registered pulse of each kind a cycle, with its peer, for the counters in
+the CSR.
+
+.. list-table:: Counter events
+   :header-rows: 1
+
+   * - Field
+     - Pulses for
+   * - ``rtx_expire``
+     - a retransmit timer of the peer expired (including the expiry that gives it up)
+   * - ``nak_rx``
+     - a received frame from the peer carried NAK in either acknowledgement field
+   * - ``busy_rx``
+     - a received frame from the peer carried BUSY in either acknowledgement field
+   * - ``replay_frame``
+     - a replayed frame to the peer opened
+
+A frame with NAK (or BUSY) in both fields counts once. Timers expire on the shared quarter tick, so
+several peers can expire in one cycle. Their expiries wait in a per-peer flag and are reported one a
+cycle, lowest peer first, long before the next tick.
 
 Replay control ports
 ^^^^^^^^^^^^^^^^^^^^
@@ -337,6 +393,9 @@ numbers for the proofs). Its ports are these.
    * - ``expired_o``
      - out
      - per peer: a stream ran out of retries (level, until the restart)
+   * - ``expiry_o``
+     - out
+     - per peer: a stream's retransmit timer expired (pulse)
    * - ``rp_active_o``, ``rp_stream_o``
      - out
      - the engine holds a locked stream
@@ -362,8 +421,9 @@ Assertions
    * - Module
      - Checks
    * - ``hsk_tx_pack``
-     - nothing else on the output inside a replayed frame, TVALID held inside a frame, beat stable while not accepted, no output overflow, frame at most
-       47 slots, lines written within the reservation, elements packed only into their own stream
+     - nothing else on the output inside a replayed frame or while a control frame is pushed, TVALID
+       held inside a frame, beat stable while not accepted, no output overflow, frame at most 47
+       slots, lines written within the reservation, elements packed only into their own stream
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
@@ -377,7 +437,7 @@ Assertions
    * - ``hsk_tx``
      - one element taken a cycle, responses stable while not accepted, nothing taken with the link
        disabled, runs within a frame, nothing taken for a held stream, a grant never both sent and
-       completed locally, no peer given up in a cycle with a session restart
+       completed locally, no own restart in a cycle with a session restart, own restarts spaced
 
 Results
 ^^^^^^^

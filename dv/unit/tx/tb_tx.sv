@@ -74,6 +74,10 @@ module tb_tx;
   logic [MaxPeers-1:0] sess_up;
   logic ack_sent_valid;
   logic [PeerW-1:0] ack_sent_peer;
+  peer_event_t restart_cmd;
+  peer_event_t abandon_event;
+  stream_gen_t [MaxPeers-1:0] stream_gen;
+  tx_count_t tx_count;
   logic ack_in_valid;
   ack_in_t ack_in;
   logic sess_answer_valid;
@@ -128,6 +132,10 @@ module tb_tx;
       .sess_restart_peer_i(sess_restart_peer),
       .peer_down_valid_o(peer_down_valid),
       .peer_down_peer_o(peer_down_peer),
+      .restart_cmd_i(restart_cmd),
+      .abandon_o(abandon_event),
+      .stream_gen_o(stream_gen),
+      .count_o(tx_count),
       .lerr_valid_o(lerr_valid),
       .lerr_o(lerr),
       .fault_valid_o(fault_valid),
@@ -165,6 +173,9 @@ module tb_tx;
 
   // expected elements per stream (peer * 2 + class)
   slot_q_t expect_q[2*TbPeers][$];
+  // cycle each expected element was taken in; one taken in or before the cycle of its peer's last
+  // restart belongs to the abandoned streams and may be missing from the wire
+  longint expect_at[2*TbPeers][$];
 
   // knobs
   int tready_pct = 70;
@@ -363,6 +374,7 @@ module tb_tx;
           qid_busy[qid] = 0;
         end else begin
           expect_q[2*int'(grant.peer)].push_back(expected_request(qid));
+          expect_at[2*int'(grant.peer)].push_back(cycle);
         end
         if (pending_qids[grant_pick] != qid) fail("shaper model lost its pick");
         pending_qids.delete(grant_pick);
@@ -492,7 +504,10 @@ module tb_tx;
       rsp_valid <= 1'b0;
     end else begin
       if (rsp_valid && rsp_ready) begin
-        if (!down_model[rsp.peer]) expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
+        if (!down_model[rsp.peer]) begin
+          expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
+          expect_at[2*int'(rsp.peer)+1].push_back(cycle);
+        end
         if (rsp.has_data) unit_sent[rsp.unit] = 1;
         rsp_valid <= 1'b0;
       end
@@ -556,9 +571,11 @@ module tb_tx;
     link_state_t state;
     bit up;
     longint at;
+    int due_other;
   } sample_t;
   sample_t samples[$];
   longint restart_at[TbPeers];
+  longint command_return[TbPeers];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -572,6 +589,13 @@ module tb_tx;
         sample.state = state_table[ack_sent_peer];
         sample.up = sess_up[ack_sent_peer];
         sample.at = cycle;
+        // an acknowledgement counts as due from the second cycle it is pending
+        sample.due_other = -1;
+        for (int p = 0; p < TbPeers; p++) begin
+          if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 2 &&
+              cycle - restart_at[p] > 3)
+            sample.due_other = p;
+        end
         samples.push_back(sample);
         if (link_peer != ack_sent_peer) fail("link_peer differs from ack_sent_peer");
       end
@@ -623,11 +647,31 @@ module tb_tx;
         fault_expect.push_back(f);
         fault_expect_at.push_back(cycle);
       end
-      if (peer_down_valid) begin
+      if (peer_down_valid && command_left[peer_down_peer] != 0) begin
+        // restart command carried out: streams abandoned, the session waits for the new echo
+        fault_t f;
+        int p;
+        p = int'(peer_down_peer);
+        command_left[p]--;
+        if (own_restart_at[p] >= 0 && cycle - own_restart_at[p] < own_restart_gap_min)
+          own_restart_gap_min = int'(cycle - own_restart_at[p]);
+        own_restart_at[p] = cycle;
+        restart_at[p] = cycle;
+        flush_acks(p);
+        abandon(p, 0);
+        f = '0;
+        f.code = FaultSessRestart;
+        f.peer = peer_down_peer;
+        fault_expect.push_back(f);
+        fault_expect_at.push_back(cycle);
+        sess_up[p] <= 1'b0;
+        command_return[p] = cycle + 50;
+      end else if (peer_down_valid) begin
         fault_t f;
         int p;
         p = int'(peer_down_peer);
         if (p >= TbPeers || down_model[p]) fail("peer given up twice or out of range");
+        own_restart_at[p] = cycle;
         restart_at[p] = cycle;
         flush_acks(p);
         abandon(p, 1);
@@ -645,12 +689,19 @@ module tb_tx;
         sess_up[p] <= 1'b0;
       end
       for (int p = 0; p < TbPeers; p++) begin
-        if (down_clear[p]) begin
-          // what was granted or taken before the DUT saw the peer down is dropped in the DUT
-          down_clear[p] <= 1'b0;
-          for (int c = 0; c < 2; c++) begin
-            foreach (expect_q[2*p+c][i]) release_element(2 * p + c, expect_q[2*p+c][i]);
-            expect_q[2*p+c].delete();
+        if (command_return[p] >= 0 && cycle >= command_return[p]) begin
+          sess_up[p] <= 1'b1;
+          command_return[p] = -1;
+        end
+      end
+      for (int p = 0; p < TbPeers; p++) begin
+        if (down_clear[p]) down_clear[p] <= 1'b0;
+        // Elements of abandoned streams that did not make it into a frame by now never will.
+        for (int c = 0; c < 2; c++) begin
+          while (expect_at[2*p+c].size() != 0 && expect_at[2*p+c][0] <= restart_at[p] &&
+                 cycle > restart_at[p] + 200) begin
+            release_element(2 * p + c, expect_q[2*p+c].pop_front());
+            void'(expect_at[2*p+c].pop_front());
           end
         end
         if (sess_up[p] && !up_seen[p]) down_model[p] <= 1'b0;
@@ -688,6 +739,73 @@ module tb_tx;
       refuse_next[s] = 0;
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter events, abandonments, stream generations and the restart command
+  // ---------------------------------------------------------------------------
+
+  int naks_in = 0;
+  int busys_in = 0;
+  int nak_events = 0;
+  int busy_events = 0;
+  int expiry_events[TbPeers];
+  longint replay_events = 0;
+  stream_gen_t gen_model[TbPeers];
+  int abandon_expect[$];
+  longint abandon_expect_at[$];
+  int abandons_seen = 0;
+  // restart commands written and not yet carried out, and the last own restart of each peer
+  int command_left[TbPeers];
+  longint own_restart_at[TbPeers];
+  int own_restart_gap_min = 1 << 30;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gen_model = '{default: '0};
+      abandon_expect.delete();
+      abandon_expect_at.delete();
+    end else begin
+      if (ack_in_valid && int'(ack_in.peer) < TbPeers) begin
+        naks_in += int'(ack_in.req_kind == AckNak || ack_in.rsp_kind == AckNak);
+        busys_in += int'(ack_in.req_kind == AckBusy || ack_in.rsp_kind == AckBusy);
+      end
+      nak_events += int'(tx_count.nak_rx.valid);
+      busy_events += int'(tx_count.busy_rx.valid);
+      if (tx_count.rtx_expire.valid) expiry_events[tx_count.rtx_expire.peer]++;
+      replay_events += int'(tx_count.replay_frame.valid);
+
+      // every restart, from rx or the transmitter's own, is an abandonment on the next cycle
+      if (sess_restart_valid || peer_down_valid) begin
+        abandon_expect.push_back(sess_restart_valid ? int'(sess_restart_peer) :
+                                 int'(peer_down_peer));
+        abandon_expect_at.push_back(cycle);
+      end
+      if (abandon_event.valid) begin
+        if (abandon_expect.size() == 0 || abandon_expect_at[0] != cycle - 1 ||
+            abandon_expect[0] != int'(abandon_event.peer)) begin
+          fail($sformatf("abandonment of peer %0d not one cycle after its restart",
+                         abandon_event.peer));
+        end else begin
+          void'(abandon_expect.pop_front());
+          void'(abandon_expect_at.pop_front());
+          gen_model[abandon_event.peer] = gen_model[abandon_event.peer] + 1'b1;
+          abandons_seen++;
+        end
+      end else if (abandon_expect.size() != 0 && abandon_expect_at[0] < cycle - 1) begin
+        fail("abandonment event missing");
+        abandon_expect.delete();
+        abandon_expect_at.delete();
+      end
+      for (int p = 0; p < TbPeers; p++) begin
+        if (stream_gen[p] !== gen_model[p]) begin
+          fail($sformatf("peer %0d stream generation %0d, expected %0d", p, stream_gen[p],
+                         gen_model[p]));
+          gen_model[p] = stream_gen[p];
+        end
+      end
+      if (restart_cmd.valid) command_left[restart_cmd.peer]++;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Acknowledgements returned by the far end
@@ -849,6 +967,10 @@ module tb_tx;
       return;
     end
     if (!sample.up) fail($sformatf("sequenced frame to peer %0d without session", peer));
+    if (sample.due_other >= 0) begin
+      fail($sformatf("data frame to peer %0d opened while an acknowledgement to peer %0d was due",
+                     peer, sample.due_other));
+    end
     stream = 2 * peer + cls;
     seq = int'(link.seq);
     if (seq >= SeqMod) fail("sequence number beyond its width");
@@ -865,7 +987,7 @@ module tb_tx;
     if (sample.at <= restart_at[peer]) begin
       if (old_tx_next[stream] >= 0 && seq == old_tx_next[stream]) begin
         old_tx_next[stream] = (old_tx_next[stream] + 1) % SeqMod;
-        void'(take_elements(stream));
+        void'(take_elements(stream, 1));
       end
       return;
     end
@@ -877,7 +999,7 @@ module tb_tx;
       entry.seq = seq;
       entry.slots = frame_slots[1:$];
       entry.accepted = 0;
-      if (!take_elements(stream)) return;
+      if (!take_elements(stream, 0)) return;
       history[stream].push_back(entry);
       found = history[stream].size() - 1;
       tx_next[stream] = (tx_next[stream] + 1) % SeqMod;
@@ -975,16 +1097,24 @@ module tb_tx;
     end
   endtask
 
-  function automatic bit take_elements(input int stream);
+  function automatic bit take_elements(input int stream, input bit old_session);
     int index;
     index = 1;
     while (index < frame_slots.size()) begin
       slot_q_t want;
+      // An element of the abandoned streams is skipped if it was not packed before the restart:
+      // never in a frame of the new session, and possibly in a frame still built in the old one.
+      while (expect_q[stream].size() != 0 && expect_at[stream][0] <= restart_at[stream/2] &&
+             (!old_session || frame_slots[index] !== expect_q[stream][0][0])) begin
+        release_element(stream, expect_q[stream].pop_front());
+        void'(expect_at[stream].pop_front());
+      end
       if (expect_q[stream].size() == 0) begin
         fail($sformatf("unexpected element in stream %0d", stream));
         return 0;
       end
       want = expect_q[stream].pop_front();
+      void'(expect_at[stream].pop_front());
       elements_seen++;
       foreach (want[i]) begin
         if (index + i >= frame_slots.size()) begin
@@ -1086,6 +1216,8 @@ module tb_tx;
       state_table[p].peer_sess_valid = 1'b1;
       restart_at[p] = -1;
       last_ctrl_at[p] = -1;
+      own_restart_at[p] = -1;
+      command_return[p] = -1;
     end
     foreach (nak_at[s]) begin
       nak_at[s] = -1;
@@ -1099,6 +1231,7 @@ module tb_tx;
     rsp_valid = 1'b0;
     ack_in_valid = 1'b0;
     ack_pending = '0;
+    restart_cmd = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("trace=%d", trace_stream)) trace_stream = -1;
     void'($urandom(seed));
@@ -1236,6 +1369,7 @@ module tb_tx;
     rst_n = 1'b0;
     wait_cycles(3);
     foreach (expect_q[s]) expect_q[s].delete();
+    foreach (expect_at[s]) expect_at[s].delete();
     pending_qids.delete();
     foreach (qid_busy[q]) qid_busy[q] = 0;
     foreach (unit_busy[u]) unit_busy[u] = 0;
@@ -1445,6 +1579,53 @@ module tb_tx;
     end
 
     $display("MEASURE tx_ack_pending_to_slot0_max=%0d", ack_delay_max);
+
+    // restart command: two writes for one peer in mid-traffic; the second waits until an
+    // interval has passed since the first, and traffic resumes in the new session
+    begin
+      longint t0;
+      tready_pct = 70;
+      grant_pct = 70;
+      rsp_pct = 40;
+      traffic_on = 1;
+      wait_cycles(2 * Interval);
+      @(negedge clk);
+      restart_cmd = '{valid: 1'b1, peer: PeerW'(1)};
+      @(negedge clk);
+      restart_cmd = '0;
+      wait_cycles(20);
+      restart_cmd = '{valid: 1'b1, peer: PeerW'(1)};
+      @(negedge clk);
+      restart_cmd = '0;
+      t0 = cycle;
+      while (command_left[1] != 0 && cycle < t0 + 4 * Interval) @(negedge clk);
+      $display("MEASURE tx_restart_command_gap_min=%0d interval=%0d", own_restart_gap_min,
+               Interval);
+      if (command_left[1] != 0) fail("restart command not carried out");
+      if (own_restart_gap_min <= Interval) fail("restart count advanced twice within an interval");
+      wait_cycles(500);
+      drain();
+      if (history[2].size() == 0 && history[3].size() == 0)
+        fail("no traffic to peer 1 after the restart command");
+      wait_cycles(200);
+      check_lines_returned();
+    end
+
+    // counter events against what the far end sent and what the wire shows
+    $display("MEASURE tx_count_naks=%0d busys=%0d replays=%0d abandons=%0d", nak_events,
+             busy_events, replay_events, abandons_seen);
+    if (nak_events != naks_in) fail($sformatf("%0d NAK events for %0d NAKs", nak_events, naks_in));
+    if (busy_events != busys_in) begin
+      fail($sformatf("%0d BUSY events for %0d BUSYs", busy_events, busys_in));
+    end
+    if (replay_events < replays) begin
+      fail($sformatf("%0d replay events for %0d replayed frames", replay_events, replays));
+    end
+    if (expiry_events[1] == 0) fail("no retransmit-timer expiry counted for peer 1");
+    if (expiry_events[2] < int'(cfg.retry_limit) + 1) begin
+      fail("expiries of the unreachable peer not counted");
+    end
+    if (abandons_seen == 0) fail("no abandonment events");
 
     // acknowledgement control frame at idle: pending raised to TVALID of its frame
     begin
