@@ -64,6 +64,7 @@ module hsk_target_rd
     input  logic                                          r_valid_i,
     input  hbm_r_t                                        r_i,
     output logic                                          r_ready_o,
+    output logic                                          r_stray_o,
     // response data buffer, tx side
     input  logic     [SlotsPerBlock-1:0]                  rsb_rd_valid_i,
     input  logic     [SlotsPerBlock-1:0][   RspUnitW-1:0] rsb_rd_unit_i,
@@ -174,7 +175,9 @@ module hsk_target_rd
       head_i.elem.first_byte[ByteIdxW-1-:2], head_i.elem.last_byte[ByteIdxW-1-:2]
   );
   assign query_mark_o = head_i.mark;
-  assign blocked = !from_park && ((query_match_i & ~hazard_free_i) != '0);
+  // A write answered in this cycle still blocks, and the read parks for one cycle. Masking it here
+  // would put the write side's B and atomic completion picks in front of every read issue.
+  assign blocked = !from_park && (query_match_i != '0);
 
   assign ar_free = !ar_valid_q || ar_ready_i;
 
@@ -306,6 +309,7 @@ module hsk_target_rd
   assign r_write = r_head_valid && r_known && ((rsb_rd_valid_i & r_lanes) == '0) &&
       (!(r_head.last && r_is_read) || !done_valid_q || done_ready_i);
   assign r_head_pop = r_write || (r_head_valid && !r_known);
+  assign r_stray_o = r_head_valid && !r_known;
 
   // The completion of a read is registered before it goes to the response manager.
   always_ff @(posedge clk_i or negedge rst_ni) begin
