@@ -56,10 +56,7 @@ module hsk_top
   // link counter events and the restart command
   tx_count_t tx_count;
   rx_count_t rx_count;
-  // verilator lint_off UNUSEDSIGNAL
-  // tx has no restart command input yet
   peer_event_t peer_restart;
-  // verilator lint_on UNUSEDSIGNAL
 
   // send-stream generations and abandonments
   stream_gen_t [MaxPeers-1:0] stream_gen;
@@ -182,14 +179,8 @@ module hsk_top
   assign link_restart_valid = sess_restart_valid || peer_down_valid;
   assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;
 
-  // tx and rx report no counter events yet, so their counters read zero.
-  assign tx_count = '0;
+  // rx reports no counter events yet, so its counters read zero.
   assign rx_count = '0;
-
-  // tx does not publish its stream generations yet. With every generation at zero no request is
-  // taken for an old stream, and the abandonment sweep in complete ends nothing.
-  assign stream_gen = '0;
-  assign abandon = '{valid: link_restart_valid, peer: link_restart_peer};
 
   always_comb begin
     fab_rsp_o = complete_fab_rsp;
@@ -335,10 +326,10 @@ module hsk_top
       .sess_restart_peer_i(sess_restart_peer),
       .peer_down_valid_o(peer_down_valid),
       .peer_down_peer_o(peer_down_peer),
-      .restart_cmd_i('0),
-      .abandon_o(),
-      .stream_gen_o(),
-      .count_o(),
+      .restart_cmd_i(peer_restart),
+      .abandon_o(abandon),
+      .stream_gen_o(stream_gen),
+      .count_o(tx_count),
       .lerr_valid_o(tx_lerr_valid),
       .lerr_o(tx_lerr),
       .fault_valid_o(tx_fault_valid),

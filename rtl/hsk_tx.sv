@@ -179,6 +179,8 @@ module hsk_tx
 
   // fetch and packer
   logic fetch_room;
+  logic void_valid;
+  logic [QidW-1:0] void_qid;
   logic stage_valid;
   logic [PeerW-1:0] stage_peer;
   fclass_e stage_class;
@@ -191,6 +193,7 @@ module hsk_tx
   logic elem_first;
   logic [3:0] elem_slots;
   logic [1:0] elem_rsv;
+  logic elem_void;
   logic [StreamGenW-1:0] elem_gen;
   logic elem_skip;
   logic [ElemSlots-1:0][SlotW-1:0] elem_data;
@@ -304,10 +307,11 @@ module hsk_tx
       rsp_i.peer, 1'b1
   )] && avail[1] >= LineCountW'(rsp_rsv);
 
-  // grants to a peer that is down complete here
+  // Grants to a peer that is down complete here. They wait in a cycle in which the fetch reports a
+  // grant of an old stream generation, because both use the one local error port.
   assign take_lerr = running_q && grant_valid_i && cfg_i.link_en && peer_in_range(
       grant_i.peer
-  ) && down_q[PeerIdxW'(grant_i.peer)];
+  ) && down_q[PeerIdxW'(grant_i.peer)] && !void_valid;
 
   // -------------------------------------------------------------------------
   // Runs and class arbitration
@@ -571,9 +575,9 @@ module hsk_tx
       fault_valid_q <= 1'b0;
       fault_q <= '0;
     end else begin
-      lerr_valid_q <= take_lerr;
-      if (take_lerr) begin
-        lerr_q.qid <= grant_i.qid;
+      lerr_valid_q <= take_lerr || void_valid;
+      if (take_lerr || void_valid) begin
+        lerr_q.qid <= void_valid ? void_qid : grant_i.qid;
         lerr_q.status <= RespSlvErr;
       end
       fault_valid_q <= restart_valid;
@@ -648,7 +652,7 @@ module hsk_tx
   // -------------------------------------------------------------------------
 
   // An element taken before its peer's last abandonment is never sent.
-  assign elem_skip = elem_gen != gen_q[PeerIdxW'(elem_peer)];
+  assign elem_skip = elem_void || elem_gen != gen_q[PeerIdxW'(elem_peer)];
 
   hsk_tx_fetch #(
       .Depth(FetchDepth)
@@ -666,6 +670,8 @@ module hsk_tx
       .take_rsp_i     (rsp_i),
       .room_o         (fetch_room),
       .inflight_o     (inflight),
+      .void_valid_o   (void_valid),
+      .void_qid_o     (void_qid),
       .stage_valid_o  (stage_valid),
       .stage_peer_o   (stage_peer),
       .stage_class_o  (stage_class),
@@ -689,6 +695,7 @@ module hsk_tx
       .elem_first_o   (elem_first),
       .elem_slots_o   (elem_slots),
       .elem_rsv_o     (elem_rsv),
+      .elem_void_o    (elem_void),
       .elem_gen_o     (elem_gen),
       .elem_data_o    (elem_data)
   );
@@ -867,6 +874,9 @@ module hsk_tx
       rsp_i.peer, 1'b1
   )]))
   else $error("hsk_tx: element taken for a stream waiting for its replay");
+  a_one_lerr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_lerr && void_valid))
+  else $error("hsk_tx: two local errors in one cycle");
   a_run_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       run_active_q |-> int'(run_slots_q) <= int'(MaxRunSlots))

@@ -25,6 +25,9 @@ module hsk_tx_fetch
     input  rsp_desc_t                                   take_rsp_i,
     output logic                                        room_o,
     output logic      [    InflightW-1:0]               inflight_o,
+    // grant of an old stream generation, completed locally
+    output logic                                        void_valid_o,
+    output logic      [         QidW-1:0]               void_qid_o,
     // oldest element not yet queued
     output logic                                        stage_valid_o,
     output logic      [        PeerW-1:0]               stage_peer_o,
@@ -52,6 +55,7 @@ module hsk_tx_fetch
     output logic                                        elem_first_o,
     output logic      [              3:0]               elem_slots_o,
     output logic      [              1:0]               elem_rsv_o,
+    output logic                                        elem_void_o,
     output logic      [   StreamGenW-1:0]               elem_gen_o,
     output logic      [    ElemSlots-1:0][   SlotW-1:0] elem_data_o
 );
@@ -62,6 +66,7 @@ module hsk_tx_fetch
     logic first;
     logic [3:0] slots;
     logic [1:0] rsv;
+    logic void_grant;
     logic [StreamGenW-1:0] gen;
   } elem_info_t;
 
@@ -75,6 +80,7 @@ module hsk_tx_fetch
   logic [3:0] s1_slots_q;
   logic [1:0] s1_rsv_q;
   logic [StreamGenW-1:0] s1_gen_q;
+  logic [QidW-1:0] s1_qid_q;
   rsp_desc_t s1_rsp_q;
 
   // stage 2: data on the input, captured into the queue
@@ -84,7 +90,9 @@ module hsk_tx_fetch
   logic [PeerW-1:0] s2_peer_q;
   logic [3:0] s2_slots_q;
   logic [1:0] s2_rsv_q;
+  logic s2_void_q;
   logic [StreamGenW-1:0] s2_gen_q;
+  logic [QidW-1:0] s2_qid_q;
   logic [SlotW-1:0] s2_header_q;
   logic s2_write_q;
   logic s2_rsp_data_q;
@@ -119,6 +127,7 @@ module hsk_tx_fetch
       s1_slots_q <= '0;
       s1_rsv_q   <= '0;
       s1_gen_q   <= '0;
+      s1_qid_q   <= '0;
       s1_rsp_q   <= '0;
     end else begin
       s1_valid_q <= take_valid_i;
@@ -129,6 +138,7 @@ module hsk_tx_fetch
         s1_slots_q <= take_slots_i;
         s1_rsv_q   <= take_rsv_i;
         s1_gen_q   <= take_gen_i;
+        s1_qid_q   <= take_qid_i;
         s1_rsp_q   <= take_rsp_i;
       end
     end
@@ -142,6 +152,7 @@ module hsk_tx_fetch
   elem_hdr_t header;
   logic [15:0] header_crc;
   logic s1_write;
+  logic s1_void;
   logic s1_rsp_data;
   logic [SlotIdxW-1:0] first_slot;
   logic [SlotIdxW-1:0] last_slot;
@@ -151,6 +162,11 @@ module hsk_tx_fetch
 
   assign s1_write = s1_valid_q && s1_class_q == ClassReq && desc_rd_i.kind != ReqRead;
   assign s1_rsp_data = s1_valid_q && s1_class_q == ClassRsp && s1_rsp_q.has_data;
+
+  // A request stamped with an older generation than the one its grant was taken in was accepted
+  // before its peer's last abandonment. It becomes an element with no slots, so that its lines go
+  // back through the packer, and is completed with SLVERR here.
+  assign s1_void = s1_valid_q && s1_class_q == ClassReq && desc_rd_i.stream_gen != s1_gen_q;
   assign first_byte = (s1_class_q == ClassReq) ? desc_rd_i.first_byte : s1_rsp_q.first_byte;
   assign last_byte = (s1_class_q == ClassReq) ? desc_rd_i.last_byte : s1_rsp_q.last_byte;
   assign first_slot = first_byte[ByteIdxW-1-:SlotIdxW];
@@ -189,10 +205,7 @@ module hsk_tx_fetch
     header_body.last_byte  = last_byte;
   end
 
-  hsk_tx_crc16 u_header_crc (
-      .slot_i(SlotW'(header_body)),
-      .crc_o (header_crc)
-  );
+  assign header_crc = crc16_tree(SlotW'(header_body));
 
   always_comb begin
     header = header_body;
@@ -221,7 +234,9 @@ module hsk_tx_fetch
       s2_peer_q <= '0;
       s2_slots_q <= '0;
       s2_rsv_q <= '0;
+      s2_void_q <= 1'b0;
       s2_gen_q <= '0;
+      s2_qid_q <= '0;
       s2_header_q <= '0;
       s2_write_q <= 1'b0;
       s2_rsp_data_q <= 1'b0;
@@ -235,7 +250,9 @@ module hsk_tx_fetch
         s2_peer_q <= s1_peer_q;
         s2_slots_q <= s1_slots_q;
         s2_rsv_q <= s1_rsv_q;
+        s2_void_q <= s1_void;
         s2_gen_q <= s1_gen_q;
+        s2_qid_q <= s1_qid_q;
         s2_header_q <= SlotW'(header);
         s2_write_q <= s1_write;
         s2_rsp_data_q <= s1_rsp_data;
@@ -264,6 +281,7 @@ module hsk_tx_fetch
     s2_info.first = s2_first_q;
     s2_info.slots = s2_slots_q;
     s2_info.rsv = s2_rsv_q;
+    s2_info.void_grant = s2_void_q;
     s2_info.gen = s2_gen_q;
     s2_data = '0;
     s2_data[0] = s2_header_q;
@@ -278,6 +296,9 @@ module hsk_tx_fetch
       end
     end
   end
+
+  assign void_valid_o = s2_valid_q && s2_void_q;
+  assign void_qid_o = s2_qid_q;
 
   // The unit is released the cycle after its only read.
   assign rsp_release_valid_o = s2_valid_q && s2_rsp_data_q;
@@ -323,6 +344,7 @@ module hsk_tx_fetch
   assign elem_first_o = head.first;
   assign elem_slots_o = head.slots;
   assign elem_rsv_o = head.rsv;
+  assign elem_void_o = head.void_grant;
   assign elem_gen_o = head.gen;
 
   // oldest element still in the pipeline

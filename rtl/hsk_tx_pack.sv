@@ -99,7 +99,7 @@ module hsk_tx_pack
   endfunction
 
   localparam logic [SlotW-1:0] StateMask = state_bits();
-  localparam logic [15:0] ZeroCrc = crc16_slot('0);
+  localparam logic [15:0] ZeroCrc = crc16_tree('0);
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
@@ -255,15 +255,8 @@ module hsk_tx_pack
   // Slot 0 then stands in for held lane 0 right at the output and hold muxes.
   logic [15:0] crc_state;
 
-  hsk_tx_crc16 u_crc_fixed (
-      .slot_i(slot0_raw & ~StateMask),
-      .crc_o (crc_fixed)
-  );
-
-  hsk_tx_crc16 u_crc_state (
-      .slot_i(slot0_raw_q & StateMask),
-      .crc_o (crc_state)
-  );
+  assign crc_fixed = crc16_tree(slot0_raw & ~StateMask);
+  assign crc_state = crc16_tree(slot0_raw_q & StateMask);
 
   assign slot0_built = {crc_fixed_q ^ crc_state ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
 

@@ -1,4 +1,3 @@
-rtl/hsk_tx_crc16.sv
 rtl/hsk_tx_fetch.sv
 rtl/hsk_tx_pack.sv
 rtl/hsk_tx_replay.sv

@@ -53,9 +53,7 @@ we sample ``link_state_i`` for that peer and the stream's sequence number, and `
 pulses. The link state comes back combinationally through rx, so slot 0 is registered together
 with the CRC of all its other fields, and the link state's share of the CRC is added in the next
 cycle (the CRC is linear, so the shares combine by XOR). Every CRC-16 in tx, here and in the
-element header, is built as one XOR tree per bit (``hsk_tx_crc16``), whose bit sets are taken from
-the serial definition at elaboration. The serial form gave a chain of about 25 XOR gates, which did
-not fit in the cycle behind the peer choice. Slot 0 is the first slot of a hold register
+element header, is the package function ``crc16_tree``, one XOR tree per bit, which rx uses too. Slot 0 is the first slot of a hold register
 of up to four slots. Each cycle, up to four slots of the head element join the
 held slots. A full beat is pushed to the two-entry output queue only once a later slot of the frame
 exists, because until then the held slots may still have to become the last beat.
@@ -218,6 +216,13 @@ Every abandonment advances ``stream_gen_o[p]`` (eight bits) and pulses ``abandon
 cycle after the restart. Ingress stamps each request with the generation of its peer at acceptance.
 A grant taken in the cycle of ``abandon_o`` or later already sees the new generation. The event
 therefore covers exactly the grants taken before it, which complete ends with SLVERR.
+
+A grant whose request was accepted before its peer's last abandonment is not sent. The fetch compares
+the stamp in the descriptor (``desc_rd_i.stream_gen``) with the generation of the grant cycle, which
+is the same compare that complete makes on the grant. On a mismatch the element keeps its place in
+the pipeline with no slots, so its lines go back through the packer, and ``lerr_o`` reports its qid
+with SLVERR three cycles after the grant. A grant to a peer that is down waits one cycle when it
+would complete in the same cycle, because both use the one local error port.
 
 Each element carries the generation of its peer at the cycle it was taken. When it reaches the
 packer before its first slot is packed, an element whose generation is no longer current is

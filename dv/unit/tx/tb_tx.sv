@@ -197,6 +197,8 @@ module tb_tx;
   int busy_pm = 0;
   bit auto_return = 0;
   bit unreachable[TbPeers];
+  // first frame lost to an unreachable peer, where its retransmit timers start
+  longint first_lost_at[TbPeers];
   bit lose_next[2*TbPeers];
   bit refuse_next[2*TbPeers];
 
@@ -334,6 +336,8 @@ module tb_tx;
       end
       wdb_version[qid] = grant_version++;
     end
+    // ingress stamps the peer's stream generation at acceptance
+    d.stream_gen = stream_gen[d.peer];
     table_q[qid]  = d;
     qid_busy[qid] = 1;
     pending_qids.push_back(qid);
@@ -372,6 +376,12 @@ module tb_tx;
           lerr_expect.push_back(qid);
           lerr_expect_at.push_back(cycle);
           qid_busy[qid] = 0;
+        end else if (table_q[qid].stream_gen != stream_gen[grant.peer]) begin
+          // accepted before the peer's last abandonment: completed locally, never sent
+          lerr_expect.push_back(qid);
+          lerr_expect_at.push_back(cycle + 2);
+          qid_busy[qid] = 0;
+          voids_expected++;
         end else begin
           expect_q[2*int'(grant.peer)].push_back(expected_request(qid));
           expect_at[2*int'(grant.peer)].push_back(cycle);
@@ -410,28 +420,26 @@ module tb_tx;
   fault_t fault_expect[$];
   longint fault_expect_at[$];
   int lerrs_seen = 0;
+  int voids_expected = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (lerr_valid) begin
-        if (lerr_expect.size() == 0) begin
-          fail("local error for a grant that was sent");
+        // local errors for peers down and for old generations can pass each other
+        int found;
+        found = -1;
+        foreach (lerr_expect[i]) if (found < 0 && lerr_expect[i] == int'(lerr.qid)) found = i;
+        if (found < 0) begin
+          fail($sformatf("local error for qid %0d, which was sent or never granted", lerr.qid));
         end else begin
-          int qid;
-          qid = lerr_expect.pop_front();
-          void'(lerr_expect_at.pop_front());
-          if (int'(lerr.qid) != qid || lerr.status != RespSlvErr) begin
-            fail($sformatf(
-                 "local error qid %0d status %0d, expected qid %0d SLVERR",
-                 lerr.qid,
-                 lerr.status,
-                 qid
-                 ));
-          end
+          if (lerr.status != RespSlvErr) fail("local error status is not SLVERR");
+          lerr_expect.delete(found);
+          lerr_expect_at.delete(found);
           lerrs_seen++;
         end
-      end else if (lerr_expect.size() != 0 && lerr_expect_at[0] < cycle) begin
-        fail("grant to a peer that is down not completed next cycle");
+      end
+      if (lerr_expect.size() != 0 && lerr_expect_at[0] < cycle - 1) begin
+        fail("local completion later than expected");
         lerr_expect.delete();
         lerr_expect_at.delete();
       end
@@ -562,6 +570,7 @@ module tb_tx;
   longint pending_since[TbPeers];
   int ack_delay_max = 0;
   int pend_once = -1;
+  int force_restart = -1;
   int trace_stream = -1;
 
   assign link_state = (int'(link_peer) < TbPeers) ? state_table[link_peer] : '0;
@@ -630,7 +639,11 @@ module tb_tx;
       sess_answer_valid  <= answers_on && $urandom_range(0, 9) == 0;
       sess_answer_peer   <= $urandom_range(0, TbPeers - 1);
       sess_restart_valid <= 1'b0;
-      if (restarts_on && $urandom_range(0, 1999) == 0) begin
+      if (force_restart >= 0) begin
+        sess_restart_valid <= 1'b1;
+        sess_restart_peer  <= force_restart;
+        force_restart = -1;
+      end else if (restarts_on && $urandom_range(0, 1999) == 0) begin
         int p;
         p = $urandom_range(0, TbPeers - 1);
         sess_restart_valid <= 1'b1;
@@ -1057,6 +1070,7 @@ module tb_tx;
     int kind;
     int peer;
     peer = stream / 2;
+    if (unreachable[peer] && first_lost_at[peer] < 0) first_lost_at[peer] = cycle;
     if (unreachable[peer] || lose_next[stream] || $urandom_range(0, 999) < loss_pm) begin
       lose_next[stream] = 0;
       lost_frames++;
@@ -1218,6 +1232,7 @@ module tb_tx;
       last_ctrl_at[p] = -1;
       own_restart_at[p] = -1;
       command_return[p] = -1;
+      first_lost_at[p] = -1;
     end
     foreach (nak_at[s]) begin
       nak_at[s] = -1;
@@ -1527,7 +1542,7 @@ module tb_tx;
       traffic_on = 1;
       t0 = cycle;
       while (!down_model[2] && cycle < t0 + 20 * Interval) @(negedge clk);
-      took = int'(down_at[2] - t0);
+      took = int'(down_at[2] - ((first_lost_at[2] >= 0) ? first_lost_at[2] : t0));
       $display("MEASURE tx_unreachable_to_down=%0d retry_limit=%0d interval=%0d", took,
                cfg.retry_limit, Interval);
       if (!down_model[2]) fail("unreachable peer not given up");
@@ -1609,6 +1624,33 @@ module tb_tx;
         fail("no traffic to peer 1 after the restart command");
       wait_cycles(200);
       check_lines_returned();
+    end
+
+    // requests accepted before a session restart of their peer and granted after it are completed
+    // with SLVERR and never sent
+    begin
+      int voids0;
+      int lerrs0;
+      voids0 = voids_expected;
+      lerrs0 = lerrs_seen;
+      grant_pct = 0;
+      only_peer = 3;
+      for (int i = 0; i < 8; i++) new_request();
+      @(negedge clk);
+      force_restart = 3;
+      wait_cycles(20);
+      grant_pct = 100;
+      while (pending_qids.size() != 0) @(negedge clk);
+      wait_cycles(20);
+      $display("MEASURE tx_old_generation_lerrs=%0d", lerrs_seen - lerrs0);
+      if (voids_expected - voids0 != 8 || lerrs_seen - lerrs0 != 8) begin
+        fail("grants of an old stream generation not completed locally");
+      end
+      for (int i = 0; i < 8; i++) new_request();
+      wait_cycles(200);
+      only_peer = -1;
+      drain();
+      if (history[6].size() == 0) fail("no request sent to peer 3 after its restart");
     end
 
     // counter events against what the far end sent and what the wire shows
