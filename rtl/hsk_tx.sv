@@ -210,6 +210,9 @@ module hsk_tx
   logic [1:0] rsp_rsv;
   logic cont_req;
   logic cont_rsp;
+  logic req_seen_q;
+  logic rsp_seen_q;
+  logic run_gap;
   logic pick_rsp_side;
   logic take_req;
   logic take_rsp;
@@ -322,16 +325,37 @@ module hsk_tx
   assign cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_ok &&
       rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots);
 
+  // A run waits out one cycle in which its side offers nothing, when that side offered an element
+  // for the run's peer in the cycle before. The shaper can miss a cycle between two grants, and
+  // taking a response then would end the request frame after one element.
+  assign run_gap = run_active_q &&
+      ((run_class_q == ClassReq && !grant_valid_i && req_seen_q) ||
+       (run_class_q == ClassRsp && !rsp_valid_i && rsp_seen_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_seen_q <= 1'b0;
+      rsp_seen_q <= 1'b0;
+    end else begin
+      req_seen_q <= grant_valid_i && grant_i.peer == run_peer_q;
+      rsp_seen_q <= rsp_valid_i && rsp_i.peer == run_peer_q;
+    end
+  end
+
   // The response side wins a run boundary unless requests are behind in the deficit.
   assign pick_rsp_side = rsp_ok && (!req_ok || deficit_q >= 0);
 
   always_comb begin
     take_req = 1'b0;
     take_rsp = 1'b0;
-    if (cont_req) take_req = 1'b1;
-    else if (cont_rsp) take_rsp = 1'b1;
-    else if (pick_rsp_side) take_rsp = 1'b1;
-    else if (req_ok) take_req = 1'b1;
+    if (cont_req) begin
+      take_req = 1'b1;
+    end else if (cont_rsp) begin
+      take_rsp = 1'b1;
+    end else if (!run_gap) begin
+      if (pick_rsp_side) take_rsp = 1'b1;
+      else if (req_ok) take_req = 1'b1;
+    end
   end
 
   assign take_first = !(cont_req || cont_rsp);

@@ -100,7 +100,7 @@ module hsk_tx_pack
 
   localparam logic [SlotW-1:0] StateMask = state_bits();
   localparam logic [15:0] ZeroCrc = crc16_tree('0);
-  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   // frame state

@@ -107,8 +107,11 @@ module hsk_tx_replay
 
   // walker
   logic [StreamW-1:0] walk_stream_q;
+  logic walk_loaded_q;
   logic walk_valid;
-  logic [LineW-1:0] walk_line;
+  logic [LineW-1:0] walk_line_q;
+  logic [NumStreams-1:0] walk_lowest;
+  logic [LineW-1:0] walk_head;
   logic walk_empties;
   logic walk_eof;
   logic walk_rsp;
@@ -277,29 +280,44 @@ module hsk_tx_replay
   // from the walker's flop a cycle late, which keeps the shifter out of the loop. Any returnable
   // stream is a correct pick, so the late mask only shifts the order.
   always_comb begin
-    logic [NumStreams-1:0] lowest;
-    lowest = after_onehot(returnable_any, walk_upper_q);
+    walk_lowest = after_onehot(returnable_any, walk_upper_q);
     walk_pick = '0;
+    walk_head = '0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      if (lowest[stream]) walk_pick = walk_pick | StreamW'(stream);
+      if (walk_lowest[stream]) begin
+        walk_pick = walk_pick | StreamW'(stream);
+        walk_head = walk_head | head_q[stream];
+      end
     end
   end
 
-  assign walk_valid = returnable_any[walk_stream_q];
-  assign walk_line = head_q[walk_stream_q];
-  assign walk_empties = walk_line == tail_q[walk_stream_q];
+  // The line to return sits in a flop that follows the head of the walked stream, so the chain
+  // lookup starts from a register and not from a 128-way select of the heads. It is loaded from
+  // the pick, and then follows the next pointer of each line returned.
+  assign walk_valid = walk_loaded_q && returnable_any[walk_stream_q];
+  assign walk_empties = walk_line_q == tail_q[walk_stream_q];
   assign walk_eof = look_eof_i;
   assign walk_rsp = walk_stream_q[0];
-  assign look_line_o = walk_line;
+  assign look_line_o = walk_line_q;
   assign free_valid_o = walk_valid;
-  assign free_line_o = walk_line;
+  assign free_line_o = walk_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_stream_q <= '0;
+      walk_loaded_q <= 1'b0;
+      walk_line_q   <= '0;
       walk_upper_q  <= {NumStreams{1'b1}} << 1;
     end else begin
-      if (!walk_valid) walk_stream_q <= walk_pick;
+      if (!walk_valid) begin
+        walk_stream_q <= walk_pick;
+        walk_loaded_q <= walk_lowest != '0;
+        walk_line_q   <= walk_head;
+      end else if (beat_valid_i && beat_stream == walk_stream_q && !append_to_chain) begin
+        walk_line_q <= alloc_line_i;
+      end else begin
+        walk_line_q <= look_next_i;
+      end
       walk_upper_q <= ({NumStreams{1'b1}} << walk_stream_q) << 1;
     end
   end
@@ -604,6 +622,10 @@ module hsk_tx_replay
   a_walk_chained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_valid |-> chained_q[walk_stream_q])
   else $error("hsk_tx_replay: walker on an empty chain");
+  a_walk_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_valid |-> walk_line_q == head_q[walk_stream_q])
+  else $error("hsk_tx_replay: walker line is not the head of its stream");
   a_beat_in_build :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> building_q)
   else $error("hsk_tx_replay: beat outside the frame being built");

@@ -55,7 +55,7 @@ with the CRC of all its other fields, and the link state's share of the CRC is a
 cycle (the CRC is linear, so the shares combine by XOR). Every CRC-16 in tx, here and in the
 element header, is the package function ``crc16_tree``, one XOR tree per bit, which rx uses too. Slot 0 is the first slot of a hold register
 of up to four slots. Each cycle, up to four slots of the head element join the
-held slots. A full beat is pushed to the two-entry output queue only once a later slot of the frame
+held slots. A full beat is pushed to the four-entry output queue only once a later slot of the frame
 exists, because until then the held slots may still have to become the last beat.
 
 The frame ends (the held slots are pushed with TLAST) in these cases:
@@ -69,6 +69,12 @@ The third rule is what keeps TVALID high inside every frame. We never wait for a
 not yet fetched. If the MAC drains the output faster than elements arrive, the frame simply ends
 early, and the rest of the run goes into the next frame. The MAC can drop TREADY at any time, and
 the output queue holds the beat.
+
+The output queue is four beats deep so that the packer can run ahead of the MAC. A 256-byte write
+takes the packer three cycles for its 2.5 beats, and the MAC takes beats in bursts when its credit
+allows. With two entries the queue ran dry in such bursts while the next write was already queued,
+and the third rule then ended request frames after one or two writes. With four, a run of 256-byte
+writes leaves four to a frame (41 of 47 slots) when the replay lines and the window allow it.
 
 At idle a read reaches the wire four cycles after its grant. The grant is taken in cycle 0. In cycle
 1 the header is built and the frame opens from the element in stage one. Slot 0 is completed in
@@ -92,8 +98,11 @@ Runs and class arbitration
 A run is a sequence of elements for one stream (peer and class) that the front end takes while the
 shaper or the target keeps offering elements for the same peer. A run is at most 46 element slots,
 so it always fits in one frame with slot 0. A run ends when the offered element is for another
-peer, does not fit, or when a control frame is taken. A cycle with nothing on offer does not end the
-run, so a late grant can still join a frame that is on the wire.
+peer or does not fit. A cycle with nothing on offer does not end the run, so a late grant can still
+join a frame that is on the wire. A cycle in which only the other side offers, right after the run's
+own side offered an element for the run's peer, does not end it either: the other side waits that one
+cycle. The shaper can miss a cycle between two grants, and without this a response taken in that
+cycle would end the request frame after one write.
 
 At a run boundary a deficit counter splits the link between requests and the response side
 (responses and control frames). It counts slots, plus two slots for each run to cover slot 0, FCS,
@@ -246,8 +255,8 @@ Reset
 
 The unit has one reset. It empties the element queue, the output and the replay buffer, returns
 every stream to sequence 0 and every line to the free list, clears every replay mark, timer, retry
-count and down peer, and marks every peer blocked. A frame
-on the wire is cut. Nothing is taken while ``rst_ni`` is low or in the first cycle after it, so a
+count, down peer and waiting restart, sets every stream generation to 0, and marks every peer
+blocked. A frame on the wire is cut. Nothing is taken while ``rst_ni`` is low or in the first cycle after it, so a
 grant or response offered then is taken one cycle later.
 
 Go-back-N replay
@@ -451,28 +460,41 @@ The unit testbench (``dv/unit/tx/tb_tx.sv``) models the shaper, ingress, target,
 switch with a go-back-N receiver behind it that loses frames and acknowledgements, refuses frames
 BUSY and can stop answering. It checks every frame against the receiver's own model: new frames
 carry the granted elements in order, a replayed frame matches its original beyond slot 0, every
-frame is delivered once, lines all return, grants to a peer that is down end in SLVERR, and every
-restart and give-up is reported. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the
-sequence space many times with lost acknowledgements. Figures below are from four seeds of the
-default build (four peers, 64 lines), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` = 200 and
-``RETRY_LIMIT`` = 4.
+frame is delivered once, lines all return, grants to a peer that is down or of an old stream
+generation end in SLVERR, and every restart and give-up is reported. It also checks that no data
+frame opens while an acknowledgement to another peer is due, that every restart is followed by an
+abandonment event and a new generation on the next cycle, that elements taken before a restart are
+never sent in the new session, that restart commands for one peer are more than an interval apart,
+and the counter events against the NAKs and BUSYs that the far end sent and the replays seen on the
+wire. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence space many times with
+lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines. Figures below are from the four
+tests of ``dv/unit/tx/tests.list`` (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
+200 and ``RETRY_LIMIT`` = 4.
 
 .. list-table:: Measured
    :header-rows: 1
 
    * - Case
      - Result
-   * - NAK delivered to the replayed frame's slot 0
+   * - grant handshake to TVALID at idle
      - 4 cycles
-   * - BUSY delivered to the replayed frame's slot 0
-     - 209 to 259 cycles (backoff 200 to 250, plus the frame in progress)
-   * - every acknowledgement lost to the first timer replay
-     - 317 to 371 cycles (interval 300)
-   * - peer stops answering to peer given up
-     - 1,872 to 1,938 cycles (five expiries of 300 to 375 cycles)
-   * - requests wait for a peer without session to peer given up
-     - 2,143 to 2,404 cycles (five probes one to two intervals apart)
    * - ``ack_pending_i`` to TVALID of the control frame at idle
-     - 13 cycles
+     - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 19 to 40 cycles
+     - 9 to 12 cycles
+   * - NAK delivered to the replayed frame's slot 0
+     - 4 to 6 cycles
+   * - BUSY delivered to the replayed frame's slot 0
+     - 210 to 253 cycles (backoff 200 to 250, plus the frame in progress)
+   * - every acknowledgement lost to the first timer replay
+     - 316 to 390 cycles (interval 300)
+   * - first frame lost to an unreachable peer to peer given up
+     - 1,827 to 1,875 cycles (five expiries of 300 to 375 cycles, each after its replay)
+   * - requests wait for a peer without session to peer given up
+     - 2,219 to 2,302 cycles (five probes one to two intervals apart)
+   * - two restart commands 20 cycles apart, restart to restart
+     - 549 cycles (interval 300)
+   * - requests of an old generation granted after a restart
+     - 8 of 8 completed with SLVERR, none sent
+   * - request share with both classes backlogged
+     - 50 to 54%

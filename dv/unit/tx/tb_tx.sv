@@ -190,6 +190,7 @@ module tb_tx;
   bit bogus_on = 0;
   int ack_max = 200;
   int only_peer = -1;
+  bit full_writes = 0;
 
   // switch and far end: losses per mille, refusals, unreachable peers
   int loss_pm = 0;
@@ -306,7 +307,7 @@ module tb_tx;
     req_desc_t d;
     int kind;
     int tries;
-    kind = $urandom_range(0, 9);
+    kind = full_writes ? 5 : $urandom_range(0, 9);
     d = '0;
     d.kind = (kind < 5) ? ReqRead : (kind < 9) ? ReqWrite : ReqAtomic;
     tries = 0;
@@ -319,8 +320,8 @@ module tb_tx;
     d.part = $urandom;
     d.peer = (only_peer >= 0) ? only_peer : $urandom_range(0, TbPeers - 1);
     d.block = {$urandom, $urandom};
-    d.first_byte = $urandom;
-    d.last_byte = d.first_byte + $urandom_range(0, 255 - d.first_byte);
+    d.first_byte = full_writes ? 8'd0 : 8'($urandom);
+    d.last_byte = full_writes ? 8'd255 : d.first_byte + $urandom_range(0, 255 - d.first_byte);
     if (d.kind == ReqAtomic) d.last_byte = d.first_byte + $urandom_range(0, 7 - d.first_byte[2:0]);
     d.atop  = (d.kind == ReqAtomic) ? AtopSwap : 6'd0;
     d.asize = $urandom;
@@ -1340,6 +1341,38 @@ module tb_tx;
                100 * 32 * (slots_seen[0] - slots0) / (cycle - start_cycle));
       only_peer = -1;
       rsp_pct   = 40;
+      drain();
+    end
+
+    // 256-byte writes for one peer, granted back to back with the MAC at 200 Gb/s: a request frame
+    // keeps taking them while they fit, four (41 slots) a frame. Prompt acknowledgements keep the
+    // replay lines free; with 3-bit sequence numbers the window of four frames limits the frames
+    // instead.
+    begin
+      longint frames0;
+      longint slots0;
+      int per_frame_x100;
+      drain();
+      frames0 = frames_seen[0];
+      slots0 = slots_seen[0];
+      only_peer = 1;
+      full_writes = 1;
+      grant_pct = 100;
+      rsp_pct = 0;
+      tready_pct = 59;
+      ack_max = 30;
+      traffic_on = 1;
+      wait_cycles(3000);
+      traffic_on = 0;
+      per_frame_x100 = int'(100 * (slots_seen[0] - slots0) / (frames_seen[0] - frames0));
+      $display("MEASURE tx_full_write_slots_per_frame_x100=%0d", per_frame_x100);
+      if (TbSeqW > 3 && per_frame_x100 < 3600) begin
+        fail("request frames of 256-byte writes hold fewer than 3.5 writes");
+      end
+      ack_max = 200;
+      full_writes = 0;
+      only_peer = -1;
+      rsp_pct = 40;
       drain();
     end
 
