@@ -88,8 +88,12 @@ module hsk_tx
   localparam int unsigned FrameOverheadSlots = 2;
   localparam int signed DeficitLimit = 64;
   localparam int unsigned DeficitW = 8;
-  // interval ticks since a peer's last session frame or restart
+  // interval ticks since a peer's last session frame
   localparam logic [1:0] AgeReady = 2'd2;
+  // Sixteenth-interval ticks since a peer's last own restart. Seventeen ticks span more than one
+  // interval and at most 17/16 of it.
+  localparam int unsigned SpacingTicks = 17;
+  localparam int unsigned SpacingW = $clog2(SpacingTicks + 1);
 
   // -------------------------------------------------------------------------
   // Declarations
@@ -132,7 +136,9 @@ module hsk_tx
   // timers
   logic [TimerW-1:0] rtx_quarter_q;
   logic [TimerW-1:0] backoff_quarter_q;
+  logic [TimerW-1:0] spacing_count_q;
   logic rtx_tick;
+  logic spacing_tick;
   logic backoff_tick;
 
   // restarts, peers down and stream generations
@@ -144,7 +150,7 @@ module hsk_tx
   logic [NumPeers-1:0] probes_out_q;
   logic [NumPeers-1:0] down_want;
   logic [NumPeers-1:0] command_q;
-  logic [NumPeers-1:0][1:0] spacing_q;
+  logic [NumPeers-1:0][SpacingW-1:0] spacing_q;
   logic [NumPeers-1:0] restart_want;
   logic restart_cand_valid_q;
   logic [PeerIdxW-1:0] restart_cand_q;
@@ -412,15 +418,18 @@ module hsk_tx
   // quarter-interval ticks for the stream timers and the BUSY backoff
   assign rtx_tick = rtx_quarter_q >= (cfg_i.rtx_timeout >> 2);
   assign backoff_tick = backoff_quarter_q >= (cfg_i.busy_backoff >> 2);
+  assign spacing_tick = spacing_count_q >= (cfg_i.rtx_timeout >> 4);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rtx_quarter_q <= '0;
       backoff_quarter_q <= '0;
+      spacing_count_q <= '0;
       interval_q <= '0;
     end else begin
       rtx_quarter_q <= rtx_tick ? '0 : rtx_quarter_q + 1'b1;
       backoff_quarter_q <= backoff_tick ? '0 : backoff_quarter_q + 1'b1;
+      spacing_count_q <= spacing_tick ? '0 : spacing_count_q + 1'b1;
       interval_q <= tick ? '0 : interval_q + 1'b1;
     end
   end
@@ -506,8 +515,8 @@ module hsk_tx
   // -------------------------------------------------------------------------
 
   // Our own restarts (a peer given up, or the restart command) advance the restart count that rx
-  // keeps for the peer, at most once in two interval ticks, so more than one interval apart. A
-  // request waits in its flag until then. One restart goes a cycle, never in a cycle with a
+  // keeps for the peer, at most once per interval. A request that comes sooner waits in its flag
+  // until the peer's spacing count is full. One restart goes a cycle, never in a cycle with a
   // session restart from rx, because both reach the replay control through its one restart port.
   // The peer is chosen a cycle ahead and checked again when it goes, so the 64-way choice stays off
   // the restart path.
@@ -517,18 +526,19 @@ module hsk_tx
     logic fired;
     assign fired = own_restart && restart_cand_q == PeerIdxW'(peer);
     assign restart_want[peer] = (down_want[peer] || command_q[peer]) &&
-        spacing_q[peer] == AgeReady;
+        spacing_q[peer] == SpacingW'(SpacingTicks);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         command_q[peer] <= 1'b0;
-        spacing_q[peer] <= AgeReady;
+        spacing_q[peer] <= SpacingW'(SpacingTicks);
       end else begin
         if (restart_cmd_i.valid && restart_cmd_i.peer == PeerW'(peer)) command_q[peer] <= 1'b1;
         else if (fired) command_q[peer] <= 1'b0;
 
         if (fired) spacing_q[peer] <= '0;
-        else if (tick && spacing_q[peer] != AgeReady) spacing_q[peer] <= spacing_q[peer] + 1'b1;
+        else if (spacing_tick && spacing_q[peer] != SpacingW'(SpacingTicks))
+          spacing_q[peer] <= spacing_q[peer] + 1'b1;
       end
     end
   end
@@ -889,7 +899,7 @@ module hsk_tx
   else $error("hsk_tx: own restart in a cycle with a session restart");
   a_restart_spaced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      own_restart |-> spacing_q[restart_cand_q] == AgeReady)
+      own_restart |-> spacing_q[restart_cand_q] == SpacingW'(SpacingTicks))
   else $error("hsk_tx: restart count advanced twice within an interval");
   a_no_take_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && hold[stream_of(

@@ -211,9 +211,12 @@ We abandon the streams with peer p in three cases: rx records a newer session fr
 ``PEER_RESTART`` (``restart_cmd_i``). The last two are our own restarts. They reach rx on
 ``peer_down_valid_o``, which advances our restart count for p and resets the receive streams from p.
 
-Our own restarts of one peer are spaced by at least one ``RTX_TIMEOUT`` interval. Each peer keeps a
-two-bit count of interval ticks since its last own restart, and a restart that is wanted earlier
-waits in a flag until the count has seen two ticks. One own restart goes a cycle. The peer is chosen
+Our own restarts of one peer are spaced by more than one ``RTX_TIMEOUT`` interval. A free-running
+counter ticks every ``RTX_TIMEOUT / 16`` + 1 cycles (rounded down before the add), and each peer
+counts these ticks from its last own restart, up to 17. A restart goes once the count is full. For
+example, with ``RTX_TIMEOUT`` = 1,024 the tick comes every 65 cycles, so a restart goes 1,041 to 1,105
+cycles after the previous one: commands 1,100 cycles apart take effect at most five cycles late, and
+commands 341 cycles apart advance the restart count every 1,041 to 1,105 cycles. One own restart goes a cycle. The peer is chosen
 a cycle ahead (lowest index first) and checked again when it goes, and it never goes in a cycle with
 ``sess_restart_valid_i``, because both share the replay control's restart port.
 
@@ -493,7 +496,7 @@ tests of ``dv/unit/tx/tests.list`` (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - requests wait for a peer without session to peer given up
      - 2,219 to 2,302 cycles (five probes one to two intervals apart)
    * - two restart commands 20 cycles apart, restart to restart
-     - 549 cycles (interval 300)
+     - 316 to 319 cycles (interval 300, spacing tick every 19 cycles)
    * - requests of an old generation granted after a restart
      - 8 of 8 completed with SLVERR, none sent
    * - request share with both classes backlogged
