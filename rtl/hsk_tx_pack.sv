@@ -545,18 +545,43 @@ module hsk_tx_pack
   // Output
   // -------------------------------------------------------------------------
 
+  // The queue is split by lanes so that no array goes over the size that synthesis builds from
+  // registers. All parts move together.
+  axis_t out_in;
+  logic [SlotsPerBeat-1:0] lane_push_ready;
+  logic [SlotsPerBeat-1:0] lane_pop_valid;
+
+  assign out_in = rp_push ? rp_beat : out_beat;
+
+  for (genvar lane = 0; lane < SlotsPerBeat; lane++) begin : gen_out_lane
+    hsk_fifo #(
+        .data_t(logic [SlotW+SlotBytes-1:0]),
+        .Depth (OutDepth)
+    ) u_out_lane (
+        .clk_i,
+        .rst_ni,
+        .push_valid_i(push || rp_push),
+        .push_ready_o(lane_push_ready[lane]),
+        .push_data_i ({out_in.keep[lane*SlotBytes+:SlotBytes], out_in.data[lane*SlotW+:SlotW]}),
+        .pop_valid_o (lane_pop_valid[lane]),
+        .pop_ready_i (mac_tx_rsp_i.tready),
+        .pop_data_o  ({out_head.keep[lane*SlotBytes+:SlotBytes], out_head.data[lane*SlotW+:SlotW]}),
+        .count_o     ()
+    );
+  end
+
   hsk_fifo #(
-      .data_t(axis_t),
+      .data_t(logic [1:0]),
       .Depth (OutDepth)
-  ) u_out (
+  ) u_out_last (
       .clk_i,
       .rst_ni,
       .push_valid_i(push || rp_push),
       .push_ready_o(out_push_ready),
-      .push_data_i (rp_push ? rp_beat : out_beat),
+      .push_data_i ({out_in.last, out_in.user}),
       .pop_valid_o (out_valid),
       .pop_ready_i (mac_tx_rsp_i.tready),
-      .pop_data_o  (out_head),
+      .pop_data_o  ({out_head.last, out_head.user}),
       .count_o     (out_count)
   );
 
@@ -581,6 +606,10 @@ module hsk_tx_pack
   a_replay_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rp_push |-> out_push_ready)
   else $error("hsk_tx_pack: replayed beat without room");
+  a_out_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_pop_valid == {SlotsPerBeat{out_valid}} && lane_push_ready == {SlotsPerBeat{out_push_ready}})
+  else $error("hsk_tx_pack: output queue lanes out of step");
   a_tvalid_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wire_in_frame_q |-> out_valid)
   else $error("hsk_tx_pack: TVALID dropped inside a frame");
