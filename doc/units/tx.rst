@@ -32,7 +32,7 @@ The unit has four parts:
 Fetch pipeline
 ^^^^^^^^^^^^^^
 
-The front end takes at most one element a cycle, a grant, a response or a control frame. The
+The front end takes at most one element a cycle, a grant or a response. The
 shaper's grant comes from flops, so the front end decides early in the cycle. A grant reads its
 descriptor in the accept cycle. In the next cycle we build the element header and its CRC-16 from
 the descriptor and read the mask and the touched data slots from the write-data buffer, all macros
@@ -48,7 +48,8 @@ those queued are fewer than four, so the queue can never overflow and the fetch 
 Packing and frame ends
 ^^^^^^^^^^^^^^^^^^^^^^
 
-A frame opens when the packer is idle and an element is queued or on its way. In the opening cycle
+A frame opens when the packer is idle and an element is queued or on its way (control frames are
+the exception, see Sessions and control frames). In the opening cycle
 we sample ``link_state_i`` for that peer and the stream's sequence number, and ``ack_sent_valid_o``
 pulses. The link state comes back combinationally through rx, so slot 0 is registered together
 with the CRC of all its other fields, and the link state's share of the CRC is added in the next
@@ -135,7 +136,10 @@ the number of ended unacknowledged frames. A walker returns the lines of returna
 a cycle, round robin over streams. Since at most one line is written a cycle, this keeps up. The
 mask of streams after the last one walked is taken from the walker's stream register a cycle late,
 which keeps the 128-bit shifter out of the walker's loop. Any stream with lines to return is a
-correct choice, so the late mask only changes the order. The walked line's end-of-frame flag comes
+correct choice, so the late mask only changes the order. The line being returned sits in a register
+that is loaded with the picked stream's head (a one-hot select in the pick cycle) and then follows
+the next pointer of each line returned, so the chain lookup starts from a flop and not from a
+128-way select of the heads. The walked line's end-of-frame flag comes
 through two table lookups, so a frame whose last line has gone is taken off its stream's count of
 returnable frames a cycle later, and the count reads one less until then.
 
