@@ -87,6 +87,8 @@ module hsk_tx
   // slot 0, FCS, preamble and gap, counted in slots
   localparam int unsigned FrameOverheadSlots = 2;
   localparam int signed DeficitLimit = 64;
+  // a side that is ahead by a full frame and its overhead gives way within its run
+  localparam int signed RunAhead = int'(MaxFrameSlots) + int'(FrameOverheadSlots);
   localparam int unsigned DeficitW = 8;
   // interval ticks since a peer's last session frame
   localparam logic [1:0] AgeReady = 2'd2;
@@ -326,10 +328,15 @@ module hsk_tx
   // Runs and class arbitration
   // -------------------------------------------------------------------------
 
+  // A run also ends when its side is a frame ahead in the deficit and the other side waits, so that
+  // a long run of small elements, which the packer may cut into several frames, cannot keep the
+  // other side off the link.
   assign cont_req = run_active_q && run_class_q == ClassReq && req_ok &&
-      grant_i.peer == run_peer_q && 6'(run_slots_q) + 6'(grant_slots) <= 6'(MaxRunSlots);
+      grant_i.peer == run_peer_q && 6'(run_slots_q) + 6'(grant_slots) <= 6'(MaxRunSlots) &&
+      !(rsp_ok && deficit_q >= DeficitW'(RunAhead));
   assign cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_ok &&
-      rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots);
+      rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots) &&
+      !(req_ok && deficit_q <= -DeficitW'(RunAhead));
 
   // A run waits out one cycle in which its side offers nothing, when that side offered an element
   // for the run's peer in the cycle before. The shaper can miss a cycle between two grants, and

@@ -112,6 +112,11 @@ counter is zero or above, and requests win while it is negative. The counter sat
 minus 64 slots, so a long stretch of one class alone buys the other class at most about one frame of
 catch-up.
 
+A run also ends early when its side is ahead by a whole frame and its overhead (49 slots) while the
+other side has an element on offer. Without this a run of 46 small reads, which the packer may cut
+into several frames because the MAC drains faster than one read a cycle arrives, would hold
+responses off the link for all of them.
+
 Control frames never pass through the element queue. The packer opens them itself at a frame
 boundary (see Sessions and control frames), and each one counts as three slots for the response side.
 
