@@ -34,7 +34,9 @@ Testbench
        lanes, and that an atomic carries its operand's AWSIZE and address, as AXI5 requires.
        Unwritten bytes read as a fixed function of node and address. Every write and atomic it
        executes is reported to the reference model, which counts executions (see below). A test
-       can make the next reads or writes it accepts answer after a set number of cycles.
+       can make the next reads or writes it accepts answer after a set number of cycles. With
+       ``+hbm_stray_rate`` it puts stray answers on idle response channels: R beats with a write
+       ID and Bs with a read ID, which can match nothing the block has issued.
    * - MAC transmit
      - Paces TREADY at 200 Gb/s (75 bytes a cycle) and charges 24 bytes of FCS, preamble and gap
        per frame. It pads short frames to 60 bytes with zeros and hands whole frames to the
@@ -135,14 +137,43 @@ queue means that a write was skipped or reordered, and no match means that it ex
 never sent. A B of OKAY for a write that has not executed exactly once is an error, so every write
 and atomic executes exactly once whatever the link did to its frames.
 
-Some requests may legally end with SLVERR where the model predicts OKAY: requests to or from a
-node in reset, until its sessions are up again, and requests that meet a guard commit before
+Some requests may legally end with SLVERR where the model predicts OKAY: requests caught by the
+abandonment of a session (below), and requests that meet a guard commit before
 ``GUARD_COMMIT.BUSY`` clears. For these the model accepts OKAY or SLVERR, does not require them to
-execute, and leaves the bytes they would write unchecked from then on. Tests that set a short
+execute, and leaves the bytes they would write out of the running comparison. A later write of the
+same initiator that must succeed settles those bytes again, because the earlier one either ran
+before it or never runs. Tests that set a short
 end-to-end deadline tell the model, which then also accepts SLVERR for a request whose first
 response beat comes a deadline or more after its acceptance, because it may have waited behind a
 slow one. A read burst that begins OKAY must stay OKAY. Atomics that two initiators
 race on shared words are also left out of the byte comparison and checked by the test instead.
+
+Abandoned sessions
+~~~~~~~~~~~~~~~~~~
+
+A reset of a node, a restart command, or a path cut that will make a node mark its peer down
+starts an abandonment of the pair's sessions. The test tells the model, which numbers the sessions
+of each direction of a pair. Requests open at that moment belong to the old session. Requests
+accepted while the abandonment is under way may fall on either side of it, because the model
+cannot see the instant at which each node abandons its streams. A reset node is the exception,
+since its own older requests are gone and all its new ones belong to the new session. The pair
+settles when the wire shows both nodes echoing each other's current session, that session differs
+from the one before, and every restart that the test asked for has shown up as a new restart count
+on the wire. Requests accepted after that must succeed. The checks are:
+
+- For one initiator and target, the writes and atomics that execute are a first part of those of
+  the old session followed by those of the new one. A write that executes after an older write of
+  its own session was dropped is an error.
+- A request of the old session still open 1,024 cycles (the specification's bound) plus 256 cycles
+  of response ordering after the pair settled is an error, and so is a request caught by the
+  abandonment that ends with SLVERR after that time. The worst time from settling to the end of an
+  old request is printed as ``MEASURE ..._abandoned_end_worst_cycles``.
+- At the end, for every byte left out of the running comparison, the model replays the initiator's
+  writes in acceptance order, applying only those that executed, and compares HBM with the result.
+  Bytes that an atomic or a racing request touched are left out.
+
+The wire monitor also counts every advance of each node's restart count per peer. A test can set
+the minimum spacing of advances, and two advances seen closer than that are an error.
 
 Every HBM access is checked as it is accepted. Its AxUSER names the source peer and partition, and
 the whole access must lie inside a relocated guard window of that partition that permits its kind.
@@ -172,8 +203,11 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - End to end path, sessions up (SESS_UP) both ways.
    * - csr
      - Register reset values, refused writes to read-only and unmapped addresses, refused read of
-       FAULT_POP, a PSTRB write, then the smoke traffic.
-     - Register map.
+       FAULT_POP, a PSTRB write, the ACL staging registers written and read back, and a DECERR
+       with ``IRQ_ENABLE`` off and then on, then the smoke traffic.
+     - Register map. ``irq_o`` stays low while ``IRQ_ENABLE`` is 0, goes high with
+       ``IRQ_ENABLE[0]`` set and a fault logged, and falls once the log is drained and
+       ``IRQ_STATUS.FAULT`` is cleared.
    * - sizes
      - Node 0 to node 1: for every size from 1 to 128 bytes, INCR bursts (one beat, two beats, up to
        the block end, unaligned start), WRAP of every legal length and unaligned FIXED, each
@@ -237,7 +271,9 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Node 2 is reset for 40 cycles under random traffic among all nodes, then configured with
        a new incarnation while the others carry on. 200 more requests follow.
      - Requests caught by the reset end with OKAY or SLVERR, exactly once. Sessions come up
-       again with no software at the peers, and requests after that succeed.
+       again with no software at the peers, and requests after that succeed. Recovery is
+       promised only for a pair with a request waiting, so the reset node and each peer send
+       each other a read before the sessions are polled.
    * - reset_mid_rw, guard_revoke_rw
      - reset_mid and guard_revoke with reads and writes only (``+atomic_pct=0``).
      - The same checks, kept apart from the atomic path.
@@ -319,10 +355,18 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Nodes 0 and 1 send each other reads, then writes, of 32, 64, 224 and 256 bytes, both
        ways at once, from 16 partitions held at 16 reads or 8 writes each (every tag of both
        pools), with every fabric and HBM handshake ready and no loss in the switch. Each size
-       has 1,500 cycles of warm-up and a 4,000-cycle window.
+       has 1,000 cycles of warm-up and a 2,500-cycle window (``throughput_long`` in
+       ``dv/tests/long.list``: 1,500 and 10,000).
      - At least 90% of the rate the wire allows (below) at each node for every size, and no
        retransmit-timer expiry. The link counters and the frames on the wire are printed for
-       each size.
+       each size, and a replay or NAK counter that reads zero after the wire showed one fails
+       the test.
+   * - write_packing
+     - Node 0 writes 256 bytes to node 1 from 16 partitions at 8 writes each, and node 1 sends
+       only write responses, with every handshake ready. 1,500 cycles of warm-up and a
+       4,000-cycle window.
+     - At least 90% of 57.5 bytes a cycle (four writes in every request frame) and at least 3.6
+       writes in a request frame on average.
    * - rx_line_rate, rx_line_rate_256
      - Nodes 1 and 2 read 32 (or 256) bytes from node 0 and node 0 reads as much from both, 16
        partitions at 16 reads each on every node, every handshake ready, no loss in the switch,
@@ -354,14 +398,14 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - The lost reads end with SLVERR or OKAY, and the 600 later requests complete, which
        needs every read tag back.
    * - peer_never_up
-     - Node 2 is cut off from node 0 from the start. Node 0 (retransmit interval 400, retry
+     - Node 2 is cut off from node 0 from the start. Node 0 (retransmit interval 1,024, retry
        limit 3) sends it 10 reads and 10 writes while node 0 and node 1 carry traffic. The
        path then returns (SR-03).
      - Each of the 20 ends with SLVERR, a peer-down entry names node 2, the session comes up
        once the path is back, and later requests succeed.
    * - busy_not_down
      - Node 1's HBM answers every read after 1,500 cycles while node 2 keeps 256 small reads
-       open at node 1. Node 0 (retransmit interval 600, retry limit 2) sends 12 rounds of 32
+       open at node 1. Node 0 (retransmit interval 1,024, retry limit 2) sends 12 rounds of 32
        reads of 32 bytes (SR-04).
      - Node 1 refuses node 0 with BUSY, node 0 never marks node 1 down, and every read ends
        OKAY.
@@ -375,10 +419,11 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        Node 0 advances its restart count for node 1 each round, so it wraps.
      - One peer-down per round, the session up again and the requests successful every round.
    * - restart_burst
-     - A request frame with a write from node 0 to node 1 is held in the switch. Node 0 and
-       node 1 are cut apart until node 0 has marked node 1 down seven times, then joined, and
-       the held frame is released once the session is up.
-     - Exactly 7 peer-downs, and the held write never executes.
+     - A request frame with a write from node 0 to node 1 is held in the switch. Node 0 gets
+       seven ``PEER_RESTART`` commands for node 1, one every 1,100 cycles with ``RTX_TIMEOUT`` at
+       1,024, and the held frame is released once the session is up.
+     - Exactly 7 advances of the restart count, and the held write never executes after its
+       release.
    * - stale_ack
      - Copies of node 1's control frames to node 0 arrive 300 cycles late, four at a time,
        during 400 requests from node 0 (mostly writes) and 100 from node 1.
@@ -397,12 +442,64 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        of all frames, so streams replay while acknowledgements fall due.
      - Every frame taken, or received again, is answered in a frame to its source that starts
        after its last beat and no later than the first frame the receiver starts more than
-       16 cycles after that beat. Gap frames are left out, since a gap is NAKed once only.
+       16 cycles after that beat. Gap frames are left out, since a gap is NAKed once only. The
+       acknowledgement a node sends one peer never goes back, replayed frames included.
    * - seq_wrap_lost_ack
      - link_faults built with 3-bit sequence numbers (``+define+HSK_TB_SEQW=3``), half of all
        control frames and 1% of all frames dropped.
      - Sequence wrap with lost acknowledgements: every request answered once, every write
        executed once.
+   * - node_reset_alone, node_reset_traffic, node_reset_first
+     - Each node in turn is reset and rejoins with a new incarnation: with no other traffic,
+       under traffic among all nodes (60% writes, 5% atomics), or under traffic with every input
+       forced during reset and a transfer on every port in the first cycle after it (with stray
+       HBM answers). Right after ``LINK_EN`` one read waits each way between the reset node and
+       each peer.
+     - Abandonment checks (above). Both sides of every pair with the reset node in session within
+       4 x ``RTX_TIMEOUT`` of ``LINK_EN`` (``MEASURE <mode>_node<n>_peer<p>_session_cycles``).
+       In node_reset_first: DECERR for the first-cycle requests, two fault-log entries, ``ID``
+       read with no wait state, and ``HBM_STRAY`` equal to the stray answers taken.
+   * - hbm_stray
+     - 20,000 cycles of traffic among all nodes while every HBM model puts stray answers on idle
+       response channels (2% of idle cycles).
+     - Every request answered as predicted, no assertion, and ``HBM_STRAY`` at each node equal to
+       the stray R beats and Bs it took.
+   * - peer_restart
+     - Traffic among all nodes with ``RTX_TIMEOUT`` at 1,024. Node 0 writes ``PEER_RESTART`` for
+       node 1, later node 1 for node 0, then four restart commands 150 cycles apart from both
+       sides. Then 90 requests between nodes 0 and 1.
+     - Abandonment checks. Node 2's traffic is undisturbed (it must succeed). The pair settles
+       within 4 x ``RTX_TIMEOUT`` of each command, the restart count advances at most once per
+       interval and at least three times each way, and traffic between nodes 0 and 1 resumes.
+   * - restart_alias_a, restart_alias_b
+     - A request frame with a write from node 0 to node 1 is held in the switch. Restart commands
+       come every 341 cycles, with ``RTX_TIMEOUT`` at its smallest allowed value of 1,024, at node
+       0 for node 1 (``_a``: the frame's own session grows old) or at node 1 for node 0 (``_b``: the
+       session it echoes grows old), until shortly before the hold time (``+hold``, 60,000
+       cycles here). Once the pair has settled the frame is released.
+     - The held write never executes, the restart count advances at most once per interval, and
+       traffic resumes.
+   * - restart_alias_a_long, restart_alias_b_long
+     - The same with a hold of 1,040,000 cycles, close to the frame lifetime of 2\ :sup:`20`
+       cycles, so that the restart count advances about 1,000 times (``dv/tests/long.list``).
+     - As above, at the bound the specification states.
+   * - refused_source
+     - Node 1 keeps 256 reads of 32 bytes open at node 2 from 32 partitions, and node 2's HBM
+       answers reads after 1,500 cycles. Node 0 (``RTX_TIMEOUT`` 1,024, ``RETRY_LIMIT`` 2) sends
+       ten rounds of 32 reads of 32 bytes to node 2, a frame each.
+     - Every frame of node 0 that node 2 refuses is acknowledged as taken within 5/4 x
+       ``BUSY_BACKOFF`` + 2D + 128 cycles (plus 40 cycles for the acknowledgement) of the point
+       where node 2 has sent 32 answers since node 0's claim began and their acknowledgements can
+       have returned. D is the switch latency plus 48 cycles. Node 0 never marks node 2 down, and
+       every read ends OKAY.
+   * - tag_cap_flood
+     - Node 0 caps partition 20 at 64 read and 16 write tags and partition 21 at 16 and 8.
+       Partition 20 keeps 64 reads open at node 1, whose HBM answers them after 4,000 cycles,
+       while partition 21 sends 200 reads to node 2. Then partition 20 is offered one read and
+       one write over its caps while it holds all its tags.
+     - Partition 21's reads are accepted within 200 cycles of being offered and answered within
+       1,600. The reads and writes over the cap are accepted only after a tag of their own pool
+       has come back.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -517,6 +614,12 @@ described in ``tools/``.
    * - ``+hbm_stray``
      - off
      - stray HBM responses in the first cycle after reset
+   * - ``+hbm_stray_rate``
+     - 0
+     - stray HBM answers on idle response channels, per mille of cycles
+   * - ``+hold``
+     - 60000
+     - cycles a restart aliasing test holds its frame in the switch
 
 Results
 -------
@@ -595,14 +698,26 @@ units were still being fixed. Tests not in the table below have not been run yet
        in both.
    * - throughput
      - fails
-     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.26 and 0.27
-       against 24.1, 64-byte reads 1.6 and 2.7 against 36.1, 224-byte reads 4.7 and 3.6
-       against 55.9, 256-byte reads 3.5 and 6.3 against 57.8, 32-byte writes 3.5 and 3.3
-       against 18.0, 64-byte writes 2.1 and 7.3 against 28.9, 224-byte writes 42.3 and 42.2
-       against 50.5 (84%), 256-byte writes 45.1 and 45.0 against 52.3 (86%). For reads and
-       small writes most frames on the wire are go-back-N replays after frames that rx dropped
-       for its own space. Large writes run without replays, but a request frame holds only 1.4
-       to 1.6 writes. The link counters answered PSLVERR on this tree.
+     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.30 and 0.30
+       against 24.1, 64-byte reads 7.8 and 3.9 against 36.1, 224-byte reads 3.0 and 3.4
+       against 55.9, 256-byte reads 2.2 and 9.6 against 57.8, 32-byte writes 2.8 and 1.7
+       against 18.0, 64-byte writes 3.3 and 7.4 against 28.9, 224-byte writes 42.3 and 42.2
+       against 50.5 (84%), 256-byte writes 45.1 and 45.4 against 52.3 (86 and 87%). For reads
+       and small writes most frames on the wire are go-back-N replays after frames that rx
+       dropped for its own space. Large writes run without replays, but a request frame holds
+       only 1.4 to 1.6 writes. Every link counter read zero although the wire showed NAKs,
+       BUSYs and replays, because tx and rx do not feed the counters yet.
+   * - shaping_long, shaping_all_long, shaping_two_node_long
+     - fail
+     - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
+       bytes a cycle against 3.75 to 22, the 64 partitions of shaping_all_long 6 to 17% of their
+       rates and those of shaping_two_node_long 4 to 31%. The burst bound held in all three.
+       In shaping_all_long four requests from node 0 to node 2 ended with SLVERR at the
+       65,536-cycle deadline on a loss-free switch.
+   * - write_packing
+     - fails
+     - 54.5 bytes a cycle against 57.5 (95%), but request frames carried 2.58 writes on average
+       against 4.
    * - rx_line_rate, rx_line_rate_256
      - fail
      - 23 and 56 frames carried a NAK, and 1,250 and 2,517 response frames were replayed, on a
@@ -615,12 +730,18 @@ units were still being fixed. Tests not in the table below have not been run yet
    * - latency
      - fails
      - AR to the first TX beat 9 cycles and RX header beat to ARVALID 7. Good FCS to AWVALID
-       takes 6 cycles for a write whose header came in an earlier beat and 8 for one whose
-       header is in the last beat, against 4.
+       takes 5 cycles for a write whose header came in an earlier beat and 6 for one whose
+       header is in the last beat, against 4 (6 and 8 before the target's early write decision
+       was merged).
    * - ack_sent_cycle
      - fails
      - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
-       first frame due to carry the acknowledgement, up to 32 cycles after their last beat.
+       first frame due to carry the acknowledgement, the latest 43 and 54 cycles after their last
+       beat. No acknowledgement went back.
+   * - reset_edges, reset_hbm_stray
+     - pass
+     - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
+       and 2,028 cycles after each node's reset in reset_edges.
    * - e2e_late_read
      - fails
      - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
@@ -651,10 +772,75 @@ Known issues found by these tests:
 #. A read that is being returned when its deadline passes can end with SLVERR beats after
    OKAY beats, and a read that HBM answers late makes other requests of its source time out.
 
+Session tests
+~~~~~~~~~~~~~
+
+The node reset, restart, stray answer, refused-source and tag-cap tests were run once each on
+their seeds against main, where ``PEER_RESTART`` and ``HBM_STRAY`` exist but the send side of the
+abandonment rule and of the restart command has not landed yet. node_reset_traffic, peer_restart
+and the short restart aliasing tests were also run against the RTL of the transmit branch that
+adds them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - node_reset_alone
+     - pass
+     - Each pair with the reset node was in session 66 to 2,662 cycles after ``LINK_EN``,
+       against 8,192 (4 x ``RTX_TIMEOUT``).
+   * - node_reset_traffic, node_reset_first
+     - fail on main
+     - Sessions were back 1,326 to 3,012 cycles after ``LINK_EN``. Requests of the abandoned
+       sessions were still open 1,280 cycles after their pair settled and ended at their
+       20,000-cycle deadline, up to 19,216 cycles after settling, against 1,024. The replay of
+       the open bytes found them right (1,110 bytes at node 0). The first-cycle checks passed.
+       With the transmit branch, node_reset_traffic passes: sessions back 126 to 232 cycles
+       after ``LINK_EN``, and the last old request ended 22 cycles after its pair settled.
+   * - hbm_stray
+     - pass
+     - 842, 791 and 827 stray answers taken at the three nodes, each counted in ``HBM_STRAY``,
+       with no assertion and no effect on about 2,000 requests.
+   * - peer_restart
+     - fail on main
+     - The restart count never advances after a ``PEER_RESTART`` write. With the transmit
+       branch it passes: each restart count advanced 3 times (at least 5,126 cycles apart on the
+       wire), the pair settled 1,904 to 3,440 cycles after each command, and the last old request
+       ended 41 cycles after its pair settled.
+   * - refused_source
+     - pass
+     - Node 2 refused 11 frames of node 0. Each was taken before node 2 had sent 32 answers
+       since node 0's claim began, at worst 1,900 cycles after its first refusal. No peer-down
+       entry.
+   * - tag_cap_flood
+     - fails
+     - Reads and writes over partition 20's caps wait for a tag of their pool (3 cycles after
+       the first came back). A partition 20 read offered within its cap holds the AR channel for
+       2,404 cycles, so partition 21 waits as long.
+   * - csr, csr_rinit
+     - pass
+     - ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, ACL staging registers read back.
+   * - reset_edges
+     - fails on main
+     - Requests caught by the resets end at their deadline. The pair of nodes 1 and 2 came back
+       only 40,108 cycles after node 1's reset, but a trace of every frame between them shows
+       that neither sent anything until the test's next traffic, after which the pair was up in
+       57 cycles. Nothing waited between them, so the specification sets no bound there, and
+       this is not a fault of the design.
+
+With the new reference model, two_node, link_mix, guard_revoke_rw, e2e_late_read,
+peer_reset_old_responses and lost_session_answer still pass. reset_mid_rw now fails on main
+because its requests to the reset node end at their deadline, which the abandonment rule no
+longer allows.
+
 Not yet covered
 ---------------
 
 The protocol model's cases have no direct hook into a single cycle of the design, so
 back_to_back, ack_sent_cycle and busy_behind_gap create the conditions with load and check the
-outcome on the wire. The restart command of the model's cases has no register, so the restart
-tests use peer-downs and resets to advance the restart count.
+outcome on the wire. The long restart aliasing runs (``restart_alias_a_long`` and
+``restart_alias_b_long``) have not been run, because ``PEER_RESTART`` does not yet advance the
+restart count.

@@ -312,6 +312,37 @@
     if (err !== 1'b0) env.error("node1 BUSY_BACKOFF strobed write refused");
     check_reg(1, RegBusyBackoff, 32'h0012_CD56, "BUSY_BACKOFF after a PSTRB=0010 write");
     apb_write(1, RegBusyBackoff, 32'd256);
+
+    for (int n = 0; n < NumNodes; n++) begin
+      check_reg(n, RegIrqStatus, 32'h0, "IRQ_STATUS");
+      check_reg(n, RegIrqEnable, 32'h0, "IRQ_ENABLE");
+    end
+    check_acl_staging(2);
+    check_irq(0);
+  endtask
+
+  task automatic expect_irq(int node, logic level, string when);
+    repeat (2) @(posedge clk);
+    if (irq[node] !== level) env.error($sformatf("node%0d irq_o=%b %s", node, irq[node], when));
+  endtask
+
+  // irq_o follows IRQ_STATUS.FAULT only while IRQ_ENABLE[0] is set
+  task automatic check_irq(int node);
+    tb_txn t;
+    expect_irq(node, 1'b0, "after reset");
+    t = make_txn(node, KindRead, 48'h0000_0000_5000, 1, 2, 6, 0, BurstIncr);
+    issue(t);
+    wait_idle();
+    check_reg(node, RegIrqStatus, 32'h1, "IRQ_STATUS after a DECERR");
+    expect_irq(node, 1'b0, "with a fault logged and IRQ_ENABLE 0");
+    apb_write(node, RegIrqEnable, 32'h1);
+    expect_irq(node, 1'b1, "with a fault logged and IRQ_ENABLE 1");
+    apb_write(node, RegFaultPop, 32'h0);
+    apb_write(node, RegIrqStatus, 32'h1);
+    expect_irq(node, 1'b0, "after the log was drained and FAULT cleared");
+    check_reg(node, RegIrqStatus, 32'h0, "IRQ_STATUS after the log was drained and FAULT cleared");
+    apb_write(node, RegIrqEnable, 32'h0);
+    env.decerr_log[node].delete();
   endtask
 
   // the fault log holds the oldest DECERRs in order and counts the rest as overflow
@@ -500,6 +531,7 @@
   `include "hsk_tb_tests_access.svh"
   `include "hsk_tb_tests_targets.svh"
   `include "hsk_tb_tests_review.svh"
+  `include "hsk_tb_tests_sessions.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -571,11 +603,13 @@
       "atomic_race": test_atomic_race();
       "acl_deny": test_acl_deny();
       "tag_cap": test_tag_cap();
+      "tag_cap_flood": test_tag_cap_flood();
       "slow_partition": test_slow_partition();
       "shaping": test_shaping();
       "loaded_latency": test_loaded_latency();
       "throughput": test_throughput();
       "rx_line_rate": test_rx_line_rate();
+      "write_packing": test_write_packing();
       "e2e_late_read": test_e2e_late_read();
       "e2e_write_wlast": test_e2e_write_wlast();
       "peer_reset_old_responses": test_peer_reset_old_responses();
@@ -589,6 +623,14 @@
       "busy_behind_gap": test_busy_behind_gap();
       "back_to_back": test_back_to_back();
       "ack_sent_cycle": test_ack_sent_cycle();
+      "node_reset_alone": test_node_reset("alone");
+      "node_reset_traffic": test_node_reset("traffic");
+      "node_reset_first": test_node_reset("first");
+      "hbm_stray": test_hbm_stray();
+      "peer_restart": test_peer_restart();
+      "restart_alias_a": test_restart_alias(0);
+      "restart_alias_b": test_restart_alias(1);
+      "refused_source": test_refused_source();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
