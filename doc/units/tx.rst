@@ -493,20 +493,23 @@ tests of ``dv/unit/tx/tests.list`` (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``ack_pending_i`` to TVALID of the control frame at idle
      - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 9 to 12 cycles
+     - 10 to 16 cycles
    * - NAK delivered to the replayed frame's slot 0
      - 4 to 6 cycles
    * - BUSY delivered to the replayed frame's slot 0
-     - 210 to 253 cycles (backoff 200 to 250, plus the frame in progress)
+     - 210 to 255 cycles (backoff 200 to 250, plus the frame in progress)
    * - every acknowledgement lost to the first timer replay
-     - 316 to 390 cycles (interval 300)
+     - 315 to 380 cycles (interval 300)
    * - first frame lost to an unreachable peer to peer given up
-     - 1,827 to 1,875 cycles (five expiries of 300 to 375 cycles, each after its replay)
+     - 1,826 to 1,897 cycles (five expiries of 300 to 375 cycles, each after its replay)
    * - requests wait for a peer without session to peer given up
-     - 2,219 to 2,302 cycles (five probes one to two intervals apart)
+     - 2,203 to 2,347 cycles (five probes one to two intervals apart)
    * - two restart commands 20 cycles apart, restart to restart
-     - 316 to 319 cycles (interval 300, spacing tick every 19 cycles)
+     - 318 to 322 cycles (interval 300, spacing tick every 19 cycles)
    * - requests of an old generation granted after a restart
      - 8 of 8 completed with SLVERR, none sent
+   * - 256-byte writes for one peer, MAC ready 59% of cycles, slots a frame
+     - 40.7 to 40.9 (four writes; 14.8 with 3-bit sequence numbers, where the window of four frames
+       limits)
    * - request share with both classes backlogged
-     - 50 to 54%
+     - 49 to 53%
