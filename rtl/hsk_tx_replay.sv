@@ -54,6 +54,7 @@ module hsk_tx_replay
     input  logic    [    RetryW-1:0]             retry_limit_i,
     output logic    [NumStreams-1:0]             hold_o,
     output logic    [  NumPeers-1:0]             expired_o,
+    output logic    [  NumPeers-1:0]             expiry_o,
     // replay frames to the packer
     output logic                                 rp_active_o,
     output logic    [   StreamW-1:0]             rp_stream_o,
@@ -106,8 +107,11 @@ module hsk_tx_replay
 
   // walker
   logic [StreamW-1:0] walk_stream_q;
+  logic walk_loaded_q;
   logic walk_valid;
-  logic [LineW-1:0] walk_line;
+  logic [LineW-1:0] walk_line_q;
+  logic [NumStreams-1:0] walk_lowest;
+  logic [LineW-1:0] walk_head;
   logic walk_empties;
   logic walk_eof;
   logic walk_rsp;
@@ -130,6 +134,7 @@ module hsk_tx_replay
   logic [AgeW-1:0] backoff_age_q[NumStreams];
   logic [RetryW-1:0] tries_q[NumStreams];
   logic [NumStreams-1:0] expired_q;
+  logic [NumStreams-1:0] expiry;
   logic [1:0] ack_nak;
   logic [1:0] ack_busy;
   logic [NumStreams-1:0] restarting;
@@ -275,29 +280,44 @@ module hsk_tx_replay
   // from the walker's flop a cycle late, which keeps the shifter out of the loop. Any returnable
   // stream is a correct pick, so the late mask only shifts the order.
   always_comb begin
-    logic [NumStreams-1:0] lowest;
-    lowest = after_onehot(returnable_any, walk_upper_q);
+    walk_lowest = after_onehot(returnable_any, walk_upper_q);
     walk_pick = '0;
+    walk_head = '0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      if (lowest[stream]) walk_pick = walk_pick | StreamW'(stream);
+      if (walk_lowest[stream]) begin
+        walk_pick = walk_pick | StreamW'(stream);
+        walk_head = walk_head | head_q[stream];
+      end
     end
   end
 
-  assign walk_valid = returnable_any[walk_stream_q];
-  assign walk_line = head_q[walk_stream_q];
-  assign walk_empties = walk_line == tail_q[walk_stream_q];
+  // The line to return sits in a flop that follows the head of the walked stream, so the chain
+  // lookup starts from a register and not from a 128-way select of the heads. It is loaded from
+  // the pick, and then follows the next pointer of each line returned.
+  assign walk_valid = walk_loaded_q && returnable_any[walk_stream_q];
+  assign walk_empties = walk_line_q == tail_q[walk_stream_q];
   assign walk_eof = look_eof_i;
   assign walk_rsp = walk_stream_q[0];
-  assign look_line_o = walk_line;
+  assign look_line_o = walk_line_q;
   assign free_valid_o = walk_valid;
-  assign free_line_o = walk_line;
+  assign free_line_o = walk_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_stream_q <= '0;
+      walk_loaded_q <= 1'b0;
+      walk_line_q   <= '0;
       walk_upper_q  <= {NumStreams{1'b1}} << 1;
     end else begin
-      if (!walk_valid) walk_stream_q <= walk_pick;
+      if (!walk_valid) begin
+        walk_stream_q <= walk_pick;
+        walk_loaded_q <= walk_lowest != '0;
+        walk_line_q   <= walk_head;
+      end else if (beat_valid_i && beat_stream == walk_stream_q && !append_to_chain) begin
+        walk_line_q <= alloc_line_i;
+      end else begin
+        walk_line_q <= look_next_i;
+      end
       walk_upper_q <= ({NumStreams{1'b1}} << walk_stream_q) << 1;
     end
   end
@@ -395,7 +415,6 @@ module hsk_tx_replay
     logic nak;
     logic busy;
     logic progress;
-    logic expiry;
     logic backoff_over;
     logic replay_over;
     logic timing;
@@ -405,7 +424,7 @@ module hsk_tx_replay
     assign progress = busy || (ack_hit[stream%2] && ack_stream[stream%2] == StreamW'(stream));
     assign replay_over = rp_done && rp_stream_q == StreamW'(stream);
     assign timing = ended_any[stream] && !want_q[stream] && !backoff_q[stream] && !locked[stream];
-    assign expiry = timing && rtx_tick_i && age_q[stream] == AgeW'(ExpiryTicks - 1);
+    assign expiry[stream] = timing && rtx_tick_i && age_q[stream] == AgeW'(ExpiryTicks - 1);
     assign backoff_over = backoff_q[stream] && backoff_tick_i &&
         backoff_age_q[stream] == AgeW'(ExpiryTicks - 1);
 
@@ -427,7 +446,7 @@ module hsk_tx_replay
       end else begin
         // replay requests
         if (busy) want_q[stream] <= 1'b0;
-        else if (nak || backoff_over || (expiry && tries_q[stream] != retry_limit_i))
+        else if (nak || backoff_over || (expiry[stream] && tries_q[stream] != retry_limit_i))
           want_q[stream] <= 1'b1;
         else if (rp_load && rp_sel_q == StreamW'(stream)) want_q[stream] <= 1'b0;
         else if (!ended_any[stream]) want_q[stream] <= 1'b0;
@@ -444,20 +463,21 @@ module hsk_tx_replay
 
         // retransmit timer
         if (progress || replay_over || !timing) age_q[stream] <= '0;
-        else if (expiry) age_q[stream] <= '0;
+        else if (expiry[stream]) age_q[stream] <= '0;
         else if (rtx_tick_i) age_q[stream] <= age_q[stream] + 1'b1;
 
         // expiries without progress
         if (progress) tries_q[stream] <= '0;
-        else if (expiry && tries_q[stream] != retry_limit_i)
+        else if (expiry[stream] && tries_q[stream] != retry_limit_i)
           tries_q[stream] <= tries_q[stream] + 1'b1;
-        if (expiry && tries_q[stream] == retry_limit_i) expired_q[stream] <= 1'b1;
+        if (expiry[stream] && tries_q[stream] == retry_limit_i) expired_q[stream] <= 1'b1;
       end
     end
   end
 
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_expired
     assign expired_o[peer] = expired_q[2*peer] || expired_q[2*peer+1];
+    assign expiry_o[peer]  = expiry[2*peer] || expiry[2*peer+1];
   end
 
   for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_hold
@@ -602,6 +622,10 @@ module hsk_tx_replay
   a_walk_chained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_valid |-> chained_q[walk_stream_q])
   else $error("hsk_tx_replay: walker on an empty chain");
+  a_walk_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_valid |-> walk_line_q == head_q[walk_stream_q])
+  else $error("hsk_tx_replay: walker line is not the head of its stream");
   a_beat_in_build :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> building_q)
   else $error("hsk_tx_replay: beat outside the frame being built");
