@@ -334,44 +334,70 @@ every net is routed, the router reports no DRC violation, no path group has nega
 slack at ``WC`` or ``BC``, and the routed netlist is proved equal to the unit's RTL. The check stops
 at the first failure, so a unit that fails timing gets no equivalence run from ``make pnr``.
 
-The flow has been run on the guard only. It meets everything except timing on the ports. Every
-failing path starts at an input port, nearly all at ``commit_i`` (the staged rows from the CSR).
+The flow has been run on the guard and the CSR. The CSR passes every check. The guard meets
+everything except timing on its ports, and every failing path of the guard starts at an input port,
+nearly all at ``commit_i`` (the staged rows from the CSR).
 
-.. list-table:: Guard layout, measured by ``make pnr`` (``PNR_UNITS=hsk_guard``, 4 cores)
+.. list-table:: Unit layouts, measured by ``make pnr PNR_UNITS=<unit>`` on 4 cores
    :header-rows: 1
 
    * - Measure
-     - Value
+     - ``hsk_guard``
+     - ``hsk_csr``
    * - Cells after synthesis
-     - 12,322, of which 2,323 registers
+     - 12,322
+     - 41,943
+   * - Registers
+     - 2,323
+     - 10,089
    * - Macros
      - 12 of 64x256
+     - none
    * - Worst slack after synthesis (ps)
-     - -26, ``g_port[0].s1_copy_q`` to ``g_port[0].s2_moved_q``
-   * - Core area and utilization
-     - 21,842 um2 of cells and macros, 43%
+     - -26
+     - 362
+   * - Area of cells and macros (um2)
+     - 21,842
+     - 7,796
+   * - Utilization of the core
+     - 43%
+     - 45%
    * - Clock tree at ``WC``
-     - 127 buffers, latency 159 to 344 ps, skew 184 ps
+     - latency 159 to 344 ps, skew 184 ps
+     - latency 212 to 216 ps, skew 5 ps
    * - Hold buffers inserted
-     - 9,663 (4,394 after the clock tree, 5,269 after global route)
+     - 9,663
+     - 4,259
    * - Every net routed
+     - yes
      - yes
    * - Router DRC violations
      - 0
+     - 0
    * - Setup slack at ``WC`` (ps)
      - -35.7 (fails)
+     - 231.0
    * - Hold slack at ``WC`` (ps)
      - -175.0 (fails)
+     - 72.4
    * - Setup slack at ``BC`` (ps)
      - 461.9
+     - 398.7
    * - Hold slack at ``BC`` (ps)
      - -113.8 (fails)
-   * - Recovery and removal of ``rst_ni``
-     - met at both corners (141.4 and 59.8 ps of removal slack)
+     - 25.1
+   * - Removal slack of ``rst_ni`` at ``WC`` and ``BC`` (ps)
+     - 141.4 and 59.8
+     - 167.3 and 62.9
    * - Routed netlist equal to the RTL
-     - proved (registers free, macros compared at their pins)
+     - proved
+     - proved
    * - Run time
-     - 3 minutes for synthesis, layout and the report check
+     - 3 minutes
+     - 5 minutes
+
+The equivalence proofs take the registers as free (not paired one to one) and compare the macros
+at their pins. The run times cover synthesis, layout, the report check and, for the CSR, the proof.
 
 The -26 ps after synthesis is a 32-bit ripple add inside the guard, which the layout repair closed.
 Inside the unit every register-to-register path meets setup and hold at both corners.
@@ -394,10 +420,10 @@ tree, which we do not have yet.
 
 Not run yet:
 
-* the layout of the other seven units, because the guard does not pass yet and the flow was tried
-  on it first;
+* the layout of ingress, shaper, tx, rx, target and complete, which are 99,000 to 218,000 cells
+  each at full size and were not started in the time we had;
 * the gate-level checks of the synthesized full block (one top-level test, and every control output
   known after reset from an unknown start), which have no make target yet.
 
-The equivalence figure above was run by hand with the same script that ``make pnr`` calls, because
+The guard's equivalence proof was run by hand with the same script that ``make pnr`` calls, because
 ``make pnr`` stops at the timing failure before it.
