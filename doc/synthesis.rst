@@ -322,4 +322,108 @@ Not covered here
 ----------------
 
 Synthesis times setup at the slow corner only. Hold, the fast corner, the clock tree and the reset
-tree are timed by the layout flow, which reads ``syn/hsk_top.sdc`` without the reset false path.
+tree are timed by the layout flow, which reads ``syn/layout/hsk_layout.sdc`` (section Layout below).
+
+Layout
+------
+
+``make pnr`` lays out the block unit by unit at full size, from one flow configuration and one SDC
+(``syn/layout/``, described in ``syn/README.rst``). Each unit is synthesized alone with its RAM
+macros, placed and routed on ASAP7 with both corners loaded, and then checked. A unit passes when
+every net is routed, the router reports no DRC violation, no path group has negative setup or hold
+slack at ``WC`` or ``BC``, and the routed netlist is proved equal to the unit's RTL. The check stops
+at the first failure, so a unit that fails timing gets no equivalence run from ``make pnr``.
+
+The flow has been run on the guard and the CSR. The CSR passes every check. The guard meets
+everything except timing on its ports, and every failing path of the guard starts at an input port,
+nearly all at ``commit_i`` (the staged rows from the CSR).
+
+.. list-table:: Unit layouts, measured by ``make pnr PNR_UNITS=<unit>`` on 4 cores
+   :header-rows: 1
+
+   * - Measure
+     - ``hsk_guard``
+     - ``hsk_csr``
+   * - Cells after synthesis
+     - 12,322
+     - 41,943
+   * - Registers
+     - 2,323
+     - 10,089
+   * - Macros
+     - 12 of 64x256
+     - none
+   * - Worst slack after synthesis (ps)
+     - -26
+     - 362
+   * - Area of cells and macros (um2)
+     - 21,842
+     - 7,796
+   * - Utilization of the core
+     - 43%
+     - 45%
+   * - Clock tree at ``WC``
+     - latency 159 to 344 ps, skew 184 ps
+     - latency 212 to 216 ps, skew 5 ps
+   * - Hold buffers inserted
+     - 9,663
+     - 4,259
+   * - Every net routed
+     - yes
+     - yes
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Setup slack at ``WC`` (ps)
+     - -35.7 (fails)
+     - 231.0
+   * - Hold slack at ``WC`` (ps)
+     - -175.0 (fails)
+     - 72.4
+   * - Setup slack at ``BC`` (ps)
+     - 461.9
+     - 398.7
+   * - Hold slack at ``BC`` (ps)
+     - -113.8 (fails)
+     - 25.1
+   * - Removal slack of ``rst_ni`` at ``WC`` and ``BC`` (ps)
+     - 141.4 and 59.8
+     - 167.3 and 62.9
+   * - Routed netlist equal to the RTL
+     - proved
+     - proved
+   * - Run time
+     - 3 minutes
+     - 5 minutes
+
+The equivalence proofs take the registers as free (not paired one to one) and compare the macros
+at their pins. The run times cover synthesis, layout, the report check and, for the CSR, the proof.
+
+The -26 ps after synthesis is a 32-bit ripple add inside the guard, which the layout repair closed.
+Inside the unit every register-to-register path meets setup and hold at both corners.
+
+The ports do not. ``hsk_layout.sdc`` puts a minimum input delay of 0 ps on every input, counted
+from the ideal clock edge, while the capturing flops see the clock 159 to 344 ps later at ``WC``.
+Every hold violation is such a path: 51 endpoints at ``WC``, all in ``u_commit_fifo`` from
+``commit_i``, and 379 at ``BC``, of which 19 are lookup registers fed by ``req_i``. The 23 setup
+violations at ``WC`` also start at ``commit_i`` and end in ``u_commit_fifo``. The hold
+repair pads them with buffers, but ``commit_i`` also feeds the offset subtract in front of the same
+flops, which already takes about 1,600 ps after the 1,200 ps input delay. The padding therefore
+pushes that path past the clock, so setup fails at ``WC`` on the same endpoints. A first run with
+the 50 ps uncertainty on hold as well failed the same way by more (-44 ps setup, -360 ps hold at
+``WC``, -231 ps hold at ``BC``).
+
+Two fixes are open. In the RTL, registering ``commit_i`` before the subtract removes the long path
+that the padding lands on. In the constraints, port delays could be counted from the clock at the
+partner's flops, which sit on the same tree, but that needs the insertion delay of the top-level
+tree, which we do not have yet.
+
+Not run yet:
+
+* the layout of ingress, shaper, tx, rx, target and complete, which are 99,000 to 218,000 cells
+  each at full size and were not started in the time we had;
+* the gate-level checks of the synthesized full block (one top-level test, and every control output
+  known after reset from an unknown start), which have no make target yet.
+
+The guard's equivalence proof was run by hand with the same script that ``make pnr`` calls, because
+``make pnr`` stops at the timing failure before it.

@@ -15,6 +15,7 @@ module hsk_rx_stream #(
     input  logic                                            check_rsp_i,
     input  logic               [    SeqW-1:0]               check_seq_i,
     output logic                                            check_take_o,
+    output logic                                            check_newer_o,
     // frame end, index 0 for requests and 1 for responses
     input  logic               [         1:0]               end_valid_i,
     input  logic               [         1:0][PeerIdxW-1:0] end_peer_i,
@@ -31,7 +32,10 @@ module hsk_rx_stream #(
     output logic               [    SeqW-1:0]               ack_rsp_seq_o,
     output logic               [NumPeers-1:0]               pending_o,
     input  logic                                            ack_sent_valid_i,
-    input  logic               [PeerIdxW-1:0]               ack_sent_peer_i
+    input  logic               [PeerIdxW-1:0]               ack_sent_peer_i,
+    // a NAK or BUSY went out with what tx has just sampled
+    output logic                                            sent_nak_o,
+    output logic                                            sent_busy_o
 );
 
   import hsk_pkg::*;
@@ -134,13 +138,26 @@ module hsk_rx_stream #(
     end
   end
 
+  logic [SeqW-1:0] check_offset;
+
+  assign check_offset = check_seq_i - (reset_i[check_peer_i] ? '0 : check_expected);
   assign check_take_o = reset_i[check_peer_i] ? (check_seq_i == '0) : (check_seq_i == check_expected);
+  assign check_newer_o = !check_take_o && !check_offset[SeqW-1];
+
+  always_comb begin
+    sent_nak_o  = 1'b0;
+    sent_busy_o = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (stream_q[ack_sent_peer_i][c].kind == AckNak) sent_nak_o = ack_sent_valid_i;
+      if (stream_q[ack_sent_peer_i][c].kind == AckBusy) sent_busy_o = ack_sent_valid_i;
+    end
+  end
 
   // acknowledgement fields
   assign ack_req_kind_o = stream_q[ack_peer_i][0].kind;
-  assign ack_req_seq_o = stream_q[ack_peer_i][0].expected;
+  assign ack_req_seq_o  = stream_q[ack_peer_i][0].expected;
   assign ack_rsp_kind_o = stream_q[ack_peer_i][1].kind;
-  assign ack_rsp_seq_o = stream_q[ack_peer_i][1].expected;
+  assign ack_rsp_seq_o  = stream_q[ack_peer_i][1].expected;
 
   always_comb begin
     for (int p = 0; p < NumPeers; p++) begin
