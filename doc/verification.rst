@@ -1001,7 +1001,7 @@ or ``waived`` with the reason. ``make mutants`` fails when a row survives that i
 when a row could not be applied or run, or when more than two rows are waived.
 
 The table has 30 rows, 15 of them in control logic. Rows 1 to 36 come from two earlier draws,
-of which eight rows left (six lines gone, two not building). Rows 37 and 38 were drawn from the
+of which ten rows left (eight lines gone, two not building). Rows 37 to 40 were drawn from the
 present RTL with the same script to bring the table back to 30. The state of every row:
 
 .. list-table::
@@ -1010,7 +1010,7 @@ present RTL with the same script to bring the table back to 30. The state of eve
 
    * - Rows
      - State
-   * - 3, 5, 7, 8, 9, 11, 13, 16, 19, 20, 22, 24, 25, 26, 29, 32, 33, 34, 36
+   * - 3, 5, 7, 8, 9, 11, 13, 16, 19, 22, 24, 25, 26, 29, 32, 33, 36
      - Killed by their own tests in the first run of the table, on the RTL of that time. Not run
        again since.
    * - 15
@@ -1026,16 +1026,16 @@ present RTL with the same script to bring the table back to 30. The state of eve
        state, check ``irq_o`` against ``IRQ_STATUS`` and ``IRQ_ENABLE``, and read back the ACL
        staging registers.
    * - 17
-     - Open. It only closes every frame after the beat on the wire, so all elements still leave.
-       A packing check in the tx unit test (frames must average at least 36 slots) kills it
-       with ``tx_small_1`` on the branch that adds the check.
+     - Killed by ``tx_small_1``, now that the tx unit test checks packing (request frames must
+       average at least 36 slots). The fault only closed every frame after the beat on the wire,
+       so all elements still left and the older test passed.
    * - 10, 31
      - Waived. Each drops the reset of a data register (a response unit's last lane, a tag's
        size) that is written at allocation and read only for an allocated unit or tag. Both
        survive their tests from random start state (``target_rinit``, ``complete_random_rinit``).
        No equivalence proof was run.
-   * - 37
-     - Killed by ``rx_all_1``.
+   * - 37, 39, 40
+     - Killed by ``rx_all_1``, ``guard`` and ``complete_random_1``.
    * - 38
      - Survived ``multi``, which never enables a bucket, and is killed by ``slow_partition``
        (the cycle watchdog ends it), which is now its test.
