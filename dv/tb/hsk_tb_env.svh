@@ -691,7 +691,8 @@ class tb_env;
   // restart command at a for b, or a cut path that will make a mark b down. Both directions
   // of the pair are affected, because b abandons its streams when it records a's new session.
   function void pair_trigger(int a, int b, bit fresh);
-    restart_asked[a][b] = cycle;
+    // a reset takes effect at once; a restart may wait for the spacing of its restart count
+    restart_asked[a][b] = fresh ? 0 : cycle;
     if (!pair_open[a][b] && !pair_open[b][a]) begin
       trig_src[a][b] = sess_src[a][b];
       trig_src[b][a] = sess_src[b][a];
@@ -720,6 +721,13 @@ class tb_env;
     due_cycle.push_back(cycle + AbandonEndCycles + abandon_slack);
   endfunction
 
+  // A restart asked for takes effect within an interval of the last advance; we allow two, plus
+  // time for the new session to show on the wire, before we take it as done.
+  function bit restart_due(int a, int b);
+    longint unsigned hold = 2 * longint'(advance_spacing[a] != 0 ? advance_spacing[a] : 2048) + 256;
+    return restart_asked[a][b] != 0 && cycle < restart_asked[a][b] + hold;
+  endfunction
+
   // both nodes echo each other's current session, which differs from the one before the
   // trigger, and no restart asked for is still to come
   function void try_settle(int a, int b);
@@ -728,8 +736,7 @@ class tb_env;
     if (!sess_echo_valid[a][b] || !sess_echo_valid[b][a]) return;
     if (sess_echo[a][b] != sess_src[b][a] || sess_echo[b][a] != sess_src[a][b]) return;
     if (sess_src[a][b] == trig_src[a][b] && sess_src[b][a] == trig_src[b][a]) return;
-    if (restart_asked[a][b] >= sess_change_cycle[a][b]) return;
-    if (restart_asked[b][a] >= sess_change_cycle[b][a]) return;
+    if (restart_due(a, b) || restart_due(b, a)) return;
     note($sformatf("node%0d and node%0d echo each other's new sessions", a, b));
     settle(a, b);
     settle(b, a);
