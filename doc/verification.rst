@@ -465,7 +465,8 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        come every 341 cycles, with ``RTX_TIMEOUT`` at its smallest allowed value of 1,024, at node
        0 for node 1 (``_a``: the frame's own session grows old) or at node 1 for node 0 (``_b``: the
        session it echoes grows old), until shortly before the hold time (``+hold``, 60,000
-       cycles here). Once the pair has settled the frame is released.
+       cycles here). Then a read waits each way until the pair has settled, and the frame is
+       released.
      - The held write never executes, the restart count advances at most once per interval, and
        traffic resumes.
    * - restart_alias_a_long, restart_alias_b_long

@@ -1159,6 +1159,23 @@ class tb_env;
     end
   endfunction
 
+  // the logged writes and atomics that touch one HBM byte, for a wrong byte's report
+  function void explain_byte(int n, longint unsigned addr);
+    int key;
+    if (!wr_log[n].first(key)) return;
+    do begin
+      for (int i = 0; i < wr_log[n][key].size(); i++) begin
+        tb_txn t = wr_log[n][key][i];
+        bit hit = t.exec_bytes.exists(addr);
+        foreach (t.byte_hbm[k]) if (t.byte_hbm[k] == addr) hit = 1;
+        if (!hit) continue;
+        note($sformatf("  %s accepted at %0d: executed %0d, response %0d%s%s", t.describe(),
+                       t.accept_cycle, t.exec_count, t.seen_resp, t.may_fail ? ", may fail" : "",
+                       t.at_risk ? ", caught by an abandonment" : ""));
+      end
+    end while (wr_log[n].next(key));
+  endfunction
+
   function void final_check();
     replay_check();
     for (int n = 0; n < NumNodes; n++) begin
@@ -1169,6 +1186,7 @@ class tb_env;
       if (ref_mem[n].first(addr)) begin
         do begin
           if (!loose[n].exists(addr) && hbm_read(n, addr) != ref_mem[n][addr]) begin
+            if (wrong < 2) explain_byte(n, addr);
             if (wrong < 4) begin
               error($sformatf(
                     "node%0d HBM byte %010h is %02h, expected %02h",

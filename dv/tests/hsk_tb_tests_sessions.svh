@@ -355,8 +355,15 @@
       if (commands % 256 == 0) env.note($sformatf("%0d restart commands", commands));
       wait_cycles(RtxSmallest / 3);
     end
+    // the session must come back only for a pair with a request waiting, so keep one each way
     settled = env.count_settled[0][1];
-    wait_settled(0, 1, settled, 8 * RtxSmallest + 4000);
+    stop_at = env.cycle + 8 * RtxSmallest + 4000;
+    while (env.count_settled[0][1] <= settled && env.cycle < stop_at) begin
+      issue(make_txn(0, KindRead, fab_addr(1, 'h80), 2, 9, 6, 0, BurstIncr));
+      issue(make_txn(1, KindRead, fab_addr(0, 'h80), 2, 9, 6, 0, BurstIncr));
+      wait_cycles(500);
+    end
+    wait_settled(0, 1, settled, 16);
     $display("MEASURE restart_alias_commands=%0d advances=%0d min_gap=%0d spacing=%0d", commands,
              env.count_advances[restarter][peer], env.advance_min_gap[restarter][peer], RtxSmallest);
 
