@@ -482,10 +482,11 @@ class tb_env;
     return t.may_fail || t.abandoned || t.exec_bytes.size() == 0;
   endfunction
 
-  function bit exec_matches(tb_txn t, logic [5:0] atop, longint unsigned addr,
+  function bit exec_matches(tb_txn t, logic [5:0] atop, longint unsigned addr, int size,
                             byte unsigned bytes[longint unsigned], logic [DataW-1:0] beat);
     if (t.kind == KindAtomic) begin
-      if (atop != t.atop || (addr >> 7) != (t.exec_addr >> 7)) return 0;
+      // an atomic leaves at the relocated block plus its first byte, with its own AWSIZE
+      if (atop != t.atop || addr != t.exec_addr || size != t.size) return 0;
       foreach (t.exec_bytes[a]) begin
         if (beat[(a%LineBytes)*8+:8] != t.exec_bytes[a]) return 0;
       end
@@ -501,7 +502,7 @@ class tb_env;
   // one write or atomic executed by an HBM model: it must be the oldest one of its initiator
   // still due, and no write may execute twice
   function void on_hbm_exec(int node, logic [HbmUserW-1:0] user, logic [5:0] atop,
-                            longint unsigned addr, byte unsigned bytes[longint unsigned],
+                            longint unsigned addr, int size, byte unsigned bytes[longint unsigned],
                             logic [DataW-1:0] beat);
     int key = int'(user);
     int found = -1;
@@ -509,7 +510,7 @@ class tb_env;
     if (atop == 0 && bytes.size() == 0) return;
     if (exec_q[node].exists(key)) begin
       for (int i = 0; i < exec_q[node][key].size(); i++) begin
-        if (exec_matches(exec_q[node][key][i], atop, addr, bytes, beat)) begin
+        if (exec_matches(exec_q[node][key][i], atop, addr, size, bytes, beat)) begin
           found = i;
           break;
         end
@@ -517,8 +518,9 @@ class tb_env;
     end
     if (found < 0) begin
       error($sformatf(
-            "node%0d HBM %s at %010h from peer %0d partition %0d matches no write due: executed twice or never sent",
-            node, atop != 0 ? "atomic" : "write", addr, user[HbmUserW-1:PartW], user[PartW-1:0]));
+            "node%0d HBM %s (atop %02h, size %0d) at %010h from peer %0d partition %0d matches no write due: executed twice or never sent",
+            node, atop != 0 ? "atomic" : "write", atop, size, addr, user[HbmUserW-1:PartW],
+            user[PartW-1:0]));
       return;
     end
     for (int i = 0; i < found; i++) begin

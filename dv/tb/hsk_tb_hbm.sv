@@ -101,7 +101,7 @@ module hsk_tb_hbm
       byte unsigned result[];
       int size = int'(aw.size);
       longint unsigned addr = longint'(aw.addr);
-      env.on_hbm_exec(Node, aw.user, aw.atop, longint'(aw.addr), none, w.data);
+      env.on_hbm_exec(Node, aw.user, aw.atop, longint'(aw.addr), int'(aw.size), none, w.data);
       if (aw.len != 0) env.error($sformatf("node%0d HBM atomic with AWLEN=%0d", Node, aw.len));
       if (!w.last) env.error($sformatf("node%0d HBM atomic W beat without WLAST", Node));
 
@@ -156,7 +156,7 @@ module hsk_tb_hbm
           if (w.strb[(first+k)%LineBytes]) written[first+k] = w.data[((first+k)%LineBytes)*8+:8];
         end
       end
-      env.on_hbm_exec(Node, aw.user, 6'd0, longint'(aw.addr), written, '0);
+      env.on_hbm_exec(Node, aw.user, 6'd0, longint'(aw.addr), int'(aw.size), written, '0);
       for (int b = 0; b <= int'(aw.len); b++) begin
         hbm_w_t w = w_q.pop_front();
         longint unsigned first;
