@@ -132,8 +132,8 @@ a request still open at the end, so every request gets exactly one response.
 Every write and atomic that the model predicts OKAY joins a queue of its initiator (source peer
 and partition) at its target, in acceptance order, with the bytes it must leave at HBM. When the
 HBM model executes a write, it must match the oldest entry of its initiator that is still due, on
-address, strobes and data (on opcode, line and operands for an atomic). A match further down the
-queue means that a write was skipped or reordered, and no match means that it executed twice or was
+address, strobes and data (on opcode, address, AWSIZE and operands for an atomic). A match
+further down the queue means that a write was skipped or reordered, and no match means that it executed twice or was
 never sent. A B of OKAY for a write that has not executed exactly once is an error, so every write
 and atomic executes exactly once whatever the link did to its frames.
 
@@ -782,6 +782,19 @@ adds them.
        branch it passes: each restart count advanced 3 times (at least 5,126 cycles apart on the
        wire), the pair settled 1,904 to 3,440 cycles after each command, and the last old request
        ended 41 cycles after its pair settled.
+   * - restart_alias_a, restart_alias_b, restart_burst
+     - fail on main
+     - As peer_restart on main. With the transmit branch both aliasing tests pass: with a
+       command every 341 cycles the restart count advanced 29 times in 59,196 cycles of hold,
+       never twice within 2,050 cycles, and the released frame was dropped. restart_burst fails
+       there: seven commands 1,100 cycles apart advanced the count only 5 times, so a deferred
+       restart waits about two intervals instead of one.
+   * - node_reset_first with the transmit branch
+     - fails
+     - Abandonment and recovery pass (sessions back within 266 cycles, old requests ended by 369
+       cycles after settling), but two HBM bytes written by a node 1 write and then a node 1
+       AtomicLoad end with a value that neither leaves, although each executed once, in order.
+       The same seed on main shows no memory fault.
    * - refused_source
      - pass
      - Node 2 refused 11 frames of node 0. Each was taken before node 2 had sent 32 answers
