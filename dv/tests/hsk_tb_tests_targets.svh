@@ -1,4 +1,4 @@
-// Test programs for the shaping, loaded latency and throughput targets
+// Test programs for the latency, shaping and throughput targets and the causes of lost rate
 
   localparam int GrantToWireSlack = 32;
   localparam int LoadedLatencyTarget = 1600;
@@ -550,7 +550,8 @@
   // what the wire showed between two nodes in a window: frames one node sent by class, their mean
   // stream bytes and replays, and the NAK and BUSY fields in the frames the peer sent back
   function automatic string frame_mix(int node, int peer, longint unsigned from,
-                                      longint unsigned stop_at);
+                                      longint unsigned stop_at, output int replayed,
+                                      output int naks_back);
     int count[3] = '{0, 0, 0};
     longint unsigned bytes[3] = '{0, 0, 0};
     int replays[2] = '{0, 0};
@@ -573,6 +574,8 @@
       naks += int'(f.req_ack_kind == AckNak) + int'(f.rsp_ack_kind == AckNak);
       busys += int'(f.req_ack_kind == AckBusy) + int'(f.rsp_ack_kind == AckBusy);
     end
+    replayed = replays[0] + replays[1];
+    naks_back = naks;
     return $sformatf(
         "req_frames=%0d mean_bytes=%0d replayed=%0d rsp_frames=%0d mean_bytes=%0d replayed=%0d ctrl_frames=%0d, peer frames with NAK=%0d BUSY=%0d",
         count[0], count[0] ? bytes[0] / count[0] : 0, replays[0], count[1],
@@ -586,8 +589,8 @@
     localparam int ReadsPerPart = 16;
     localparam int WritesPerPart = 8;
     int sizes[4] = '{32, 64, 224, 256};
-    int warmup = 1500;
-    int window = 4000;
+    int warmup = 1000;
+    int window = 2500;
     void'($value$plusargs("tput_warmup=%d", warmup));
     void'($value$plusargs("tput_window=%d", window));
     sparse_strobes = 0;
@@ -640,6 +643,8 @@
           longint unsigned moved = 0;
           real rate;
           int counts[6];
+          int replayed;
+          int naks_back;
           for (int i = 0; i < sent[node].size(); i++) begin
             if (sent[node][i].done_cycle >= from && sent[node][i].done_cycle < stop_at) begin
               moved += longint'(sizes[s]);
@@ -648,8 +653,19 @@
           rate = real'(moved) / real'(window);
           $display("MEASURE throughput_%s_node%0d_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f floor=%.2f",
                    name, node, rate, expected, rate / expected, ThroughputFloor);
-          $display("FRAMES %s node%0d %s", name, node, frame_mix(node, 1 - node, from, stop_at));
+          $display("FRAMES %s node%0d %s", name, node,
+                   frame_mix(node, 1 - node, from, stop_at, replayed, naks_back));
           read_link_counters(node, 1 - node, name, counts);
+
+          // the counters cover the whole phase, the wire figures only the window
+          if (replayed > 0 && counts[3] == 0) begin
+            env.error($sformatf("%s node%0d: CNT_REPLAY reads 0 after %0d frames were replayed on the wire",
+                                name, node, replayed), 1);
+          end
+          if (naks_back > 0 && counts[1] == 0) begin
+            env.error($sformatf("%s node%0d: CNT_NAK_RX reads 0 after %0d frames with a NAK came back",
+                                name, node, naks_back), 1);
+          end
           if (rate < ThroughputFloor * expected) begin
             env.error($sformatf("%s node%0d moved %.2f bytes a cycle, below %.0f%% of %.2f", name,
                                 node, rate, 100.0 * ThroughputFloor, expected), 1);
@@ -751,4 +767,71 @@
     for (int n = 0; n < NumNodes; n++) begin
       for (int part = 0; part < Parts; part++) env.part_rd_cap[n][part] = -1;
     end
+  endtask
+
+  // Node 0 writes 256 bytes to node 1 from 16 partitions at 8 writes each (every write tag) and
+  // node 1 sends nothing but write responses, so node 0's link carries only request frames. While
+  // writes wait, each frame must be filled to four writes (40 of its 46 element slots), which
+  // gives 57.5 bytes a cycle. Fails below 90% of that rate or of four writes a frame.
+  task automatic test_write_packing();
+    localparam int Parts = 16;
+    localparam int WritesPerPart = 8;
+    localparam int WritesPerFrame = (MaxFrameSlots - 1) / 10;
+    int warmup = 1500;
+    int window = 4000;
+    tb_txn live[Parts][$];
+    tb_txn sent[$];
+    longint unsigned from;
+    longint unsigned stop_at;
+    longint unsigned moved = 0;
+    int frames = 0;
+    int writes = 0;
+    int last_seq = -1;
+    real expected = LinkBytesPerCycle * 256.0 / frame_share(10);
+    real rate;
+    real fill;
+    void'($value$plusargs("tput_warmup=%d", warmup));
+    void'($value$plusargs("tput_window=%d", window));
+    sparse_strobes = 0;
+    bring_up(0, 1);
+    for (int part = 0; part < Parts; part++) env.part_wr_cap[0][part] = WritesPerPart;
+    env.wire_req[0].delete();
+    env.wire_log_on = 1;
+    from = env.cycle + longint'(warmup);
+    stop_at = from + longint'(window);
+    while (env.cycle < stop_at) begin
+      for (int part = 0; part < Parts; part++) begin
+        if (count_live(live[part], 0) < WritesPerPart) begin
+          tb_txn t = sized_txn(0, 1, KindWrite, 256, part, part);
+          live[part].push_back(t);
+          sent.push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    env.wire_log_on = 0;
+    wait_idle();
+
+    foreach (sent[i]) if (sent[i].done_cycle >= from && sent[i].done_cycle < stop_at) moved += 256;
+    for (int k = 0; k < env.wire_req[0].size(); k++) begin
+      tb_wire_elem e = env.wire_req[0][k];
+      if (e.dst != 1 || e.cycle < from || e.cycle >= stop_at) continue;
+      if (e.seq != last_seq) frames++;
+      last_seq = e.seq;
+      writes++;
+    end
+    rate = real'(moved) / real'(window);
+    fill = frames ? real'(writes) / real'(frames) : 0.0;
+    $display("MEASURE write_packing_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f writes_per_frame=%.2f of %0d (%0d frames)",
+             rate, expected, rate / expected, fill, WritesPerFrame, frames);
+    if (rate < ThroughputFloor * expected) begin
+      env.error($sformatf("node0 wrote %.2f bytes a cycle, below %.0f%% of %.2f", rate,
+                          100.0 * ThroughputFloor, expected), 1);
+    end
+    if (fill < ThroughputFloor * real'(WritesPerFrame)) begin
+      env.error($sformatf("request frames held %.2f writes on average while writes waited, against %0d",
+                          fill, WritesPerFrame), 1);
+    end
+    for (int part = 0; part < Parts; part++) env.part_wr_cap[0][part] = -1;
   endtask
