@@ -148,6 +148,7 @@ module hsk_tb_fab_bfm
         automatic tb_txn t = env.aw_q[Node][0];
         if (id_free_for(t) && within_caps(t)) begin
           aw_txn = env.aw_q[Node].pop_front();
+          aw_txn.present_cycle = env.cycle;
           env.presented[Node]++;
           fab_req_o.aw <= make_aw(aw_txn);
           fab_req_o.aw_valid <= 1'b1;
@@ -160,6 +161,7 @@ module hsk_tb_fab_bfm
         automatic tb_txn t = env.ar_q[Node][0];
         if (id_free_for(t) && within_caps(t)) begin
           ar_txn = env.ar_q[Node].pop_front();
+          ar_txn.present_cycle = env.cycle;
           env.presented[Node]++;
           fab_req_o.ar <= make_ar(ar_txn);
           fab_req_o.ar_valid <= 1'b1;

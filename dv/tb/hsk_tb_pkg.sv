@@ -115,6 +115,7 @@ package hsk_tb_pkg;
     longint unsigned byte_hbm[int];
 
     // progress
+    longint unsigned present_cycle;
     longint unsigned accept_cycle;
     int w_beats_sent;
     bit w_done;

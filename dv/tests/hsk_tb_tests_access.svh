@@ -538,6 +538,7 @@
     tb_txn over_rd;
     tb_txn over_wr;
     longint unsigned worst_wait = 0;
+    longint unsigned worst_queue = 0;
     longint unsigned worst_done = 0;
     longint unsigned over_back[2];
     bit flooding = 1;
@@ -567,11 +568,13 @@
           longint unsigned issued = env.cycle;
           issue(t);
           while (t.accept_cycle == 0) @(posedge clk);
-          if (t.accept_cycle - issued > 200) begin
-            env.note($sformatf("partition 21 read #%0d offered at %0d, accepted at %0d", t.serial,
-                               issued, t.accept_cycle));
+          // the design's wait only: from ARVALID, not from joining the master's queue
+          if (t.accept_cycle - t.present_cycle > 200) begin
+            env.note($sformatf("partition 21 read #%0d queued at %0d, ARVALID at %0d, accepted at %0d",
+                               t.serial, issued, t.present_cycle, t.accept_cycle));
           end
-          if (t.accept_cycle - issued > worst_wait) worst_wait = t.accept_cycle - issued;
+          if (t.accept_cycle - t.present_cycle > worst_wait) worst_wait = t.accept_cycle - t.present_cycle;
+          if (t.accept_cycle - issued > worst_queue) worst_queue = t.accept_cycle - issued;
           fork
             begin
               while (t.done_cycle == 0) @(posedge clk);
@@ -585,8 +588,8 @@
     join
     wait_idle();
     env.hbm_slow_rd[1] = 0;
-    $display("MEASURE tag_cap_flood_other_accept_wait_worst=%0d done_worst=%0d", worst_wait,
-             worst_done);
+    $display("MEASURE tag_cap_flood_other_arvalid_to_accept_worst=%0d queue_to_accept_worst=%0d done_worst=%0d",
+             worst_wait, worst_queue, worst_done);
     if (worst_wait > 200 || worst_done > OtherDoneLimit) begin
       env.error($sformatf("partition 21 waited %0d cycles for acceptance and %0d for its answer beside a flooding partition",
                           worst_wait, worst_done), 1);
