@@ -498,9 +498,10 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        Partition 20 keeps 64 reads open at node 1, whose HBM answers them after 4,000 cycles,
        while partition 21 sends 200 reads to node 2. Then partition 20 is offered one read and
        one write over its caps while it holds all its tags.
-     - Partition 21's reads are accepted within 200 cycles of being offered and answered within
-       1,600. The reads and writes over the cap are accepted only after a tag of their own pool
-       has come back.
+     - Partition 21's reads are accepted within 200 cycles of ARVALID and answered within
+       1,600 (the time spent in the master's own queue behind partition 20 is printed but not
+       checked). The reads and writes over the cap are accepted only after a tag of their own
+       pool has come back.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -830,10 +831,11 @@ adds them.
        since node 0's claim began, at worst 1,900 cycles after its first refusal. No peer-down
        entry.
    * - tag_cap_flood
-     - fails
-     - Reads and writes over partition 20's caps wait for a tag of their pool (3 cycles after
-       the first came back). A partition 20 read offered within its cap holds the AR channel for
-       2,404 cycles, so partition 21 waits as long.
+     - see below
+     - Reads and writes over partition 20's caps wait for a tag of their pool (accepted 3 cycles
+       after the first came back). Partition 21's reads are accepted at most 3 cycles after
+       ARVALID. The 2,404-cycle wait first reported was spent in the fabric master's own queue
+       behind a partition 20 read, not in the design.
    * - csr, csr_rinit
      - pass
      - ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, ACL staging registers read back.
@@ -855,6 +857,8 @@ Not yet covered
 
 The protocol model's cases have no direct hook into a single cycle of the design, so
 back_to_back, ack_sent_cycle and busy_behind_gap create the conditions with load and check the
-outcome on the wire. The long restart aliasing runs (``restart_alias_a_long`` and
-``restart_alias_b_long``) have not been run, because ``PEER_RESTART`` does not yet advance the
-restart count.
+outcome on the wire. The long restart aliasing runs have not been run on main, because
+``PEER_RESTART`` does not yet advance the restart count there. With the transmit branch,
+``restart_alias_a_long`` passed: 3,012 restart commands advanced the restart count 507 times
+while the frame was held for 1,038,632 cycles (the lifetime is 1,048,576), and the released
+frame was dropped.

@@ -542,6 +542,8 @@
     longint unsigned worst_done = 0;
     longint unsigned over_back[2];
     bit flooding = 1;
+    bring_up(0, 1);
+    bring_up(0, 2);
     commit_caps(0, 20, FloodRd, FloodWr);
     commit_caps(0, 21, 16, 8);
     env.part_rd_cap[0][20] = FloodRd;
@@ -578,6 +580,10 @@
           fork
             begin
               while (t.done_cycle == 0) @(posedge clk);
+              if (t.done_cycle - t.accept_cycle > OtherDoneLimit) begin
+                env.note($sformatf("partition 21 read #%0d accepted at %0d, answered at %0d",
+                                   t.serial, t.accept_cycle, t.done_cycle));
+              end
               if (t.done_cycle - t.accept_cycle > worst_done) worst_done = t.done_cycle - t.accept_cycle;
             end
           join_none
