@@ -816,7 +816,9 @@ adds them.
      - fail on main
      - As peer_restart on main. With the transmit branch both aliasing tests pass: with a
        command every 341 cycles the restart count advanced 29 times in 59,196 cycles of hold,
-       never twice within 2,050 cycles, and the released frame was dropped. restart_burst fails
+       never twice within 2,050 cycles, and the released frame was dropped. ``restart_alias_b_long`` was started with the transmit branch and stopped
+after 83,000 cycles, because at about 12,000 cycles a minute it would not have finished in the
+time available. restart_burst fails
        there: seven commands 1,100 cycles apart advanced the count only 5 times, so a deferred
        restart waits about two intervals instead of one.
    * - node_reset_first with the transmit branch
@@ -835,7 +837,9 @@ adds them.
      - Reads and writes over partition 20's caps wait for a tag of their pool (accepted 3 cycles
        after the first came back). Partition 21's reads are accepted at most 3 cycles after
        ARVALID. The 2,404-cycle wait first reported was spent in the fabric master's own queue
-       behind a partition 20 read, not in the design.
+       behind a partition 20 read, not in the design. The test fails because 16 of partition 21's
+       reads took up to 2,423 cycles to be answered: node 0 discarded response frames of node 2
+       on a loss-free link (3 response NAKs), the receive fault listed under throughput.
    * - csr, csr_rinit
      - pass
      - ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, ACL staging registers read back.

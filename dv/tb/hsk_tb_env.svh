@@ -145,6 +145,7 @@ class tb_env;
   int count_replayed[NumNodes];
   int count_busy_sent[NumNodes][NumNodes];
   int count_nak_sent[NumNodes][NumNodes];
+  int count_rsp_nak_sent[NumNodes][NumNodes];
   int count_ctrl_sent[NumNodes][NumNodes];
   tb_wire_frame wire_frames[NumNodes][$];
   // every frame a node's MAC RX delivered while logging is on, with its first and last beat
@@ -1058,6 +1059,7 @@ class tb_env;
     track_session(node, dst, link);
     if (link.req_ack_kind == AckBusy) count_busy_sent[node][dst]++;
     if (link.req_ack_kind == AckNak) count_nak_sent[node][dst]++;
+    if (link.rsp_ack_kind == AckNak) count_rsp_nak_sent[node][dst]++;
     if (link.fclass == ClassCtrl) count_ctrl_sent[node][dst]++;
     if (wire_log_on) begin
       tb_wire_frame seen = new();

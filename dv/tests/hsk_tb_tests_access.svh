@@ -594,8 +594,8 @@
     join
     wait_idle();
     env.hbm_slow_rd[1] = 0;
-    $display("MEASURE tag_cap_flood_other_arvalid_to_accept_worst=%0d queue_to_accept_worst=%0d done_worst=%0d",
-             worst_wait, worst_queue, worst_done);
+    $display("MEASURE tag_cap_flood_other_arvalid_to_accept_worst=%0d queue_to_accept_worst=%0d done_worst=%0d response_naks_node0_to_node2=%0d",
+             worst_wait, worst_queue, worst_done, env.count_rsp_nak_sent[0][2]);
     if (worst_wait > 200 || worst_done > OtherDoneLimit) begin
       env.error($sformatf("partition 21 waited %0d cycles for acceptance and %0d for its answer beside a flooding partition",
                           worst_wait, worst_done), 1);
