@@ -816,9 +816,7 @@ adds them.
      - fail on main
      - As peer_restart on main. With the transmit branch both aliasing tests pass: with a
        command every 341 cycles the restart count advanced 29 times in 59,196 cycles of hold,
-       never twice within 2,050 cycles, and the released frame was dropped. ``restart_alias_b_long`` was started with the transmit branch and stopped
-after 83,000 cycles, because at about 12,000 cycles a minute it would not have finished in the
-time available. restart_burst fails
+       never twice within 2,050 cycles, and the released frame was dropped. restart_burst fails
        there: seven commands 1,100 cycles apart advanced the count only 5 times, so a deferred
        restart waits about two intervals instead of one.
    * - node_reset_first with the transmit branch
@@ -865,4 +863,6 @@ outcome on the wire. The long restart aliasing runs have not been run on main, b
 ``PEER_RESTART`` does not yet advance the restart count there. With the transmit branch,
 ``restart_alias_a_long`` passed: 3,012 restart commands advanced the restart count 507 times
 while the frame was held for 1,038,632 cycles (the lifetime is 1,048,576), and the released
-frame was dropped.
+frame was dropped. ``restart_alias_b_long`` was started with the transmit branch and stopped
+after 83,000 cycles, because at about 12,000 cycles a minute it would not have finished in the
+time available.
