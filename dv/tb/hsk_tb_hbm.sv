@@ -30,6 +30,7 @@ module hsk_tb_hbm
   int lat_max = 40;
   int stray_rate = 0;
   bit trace = 0;
+  longint unsigned watch_addr = '1;
 
   hbm_aw_t aw_q[$];
   hbm_w_t w_q[$];
@@ -51,6 +52,7 @@ module hsk_tb_hbm
     void'($value$plusargs("hbm_lat_min=%d", lat_min));
     void'($value$plusargs("hbm_lat_max=%d", lat_max));
     void'($value$plusargs("hbm_stray_rate=%d", stray_rate));
+    void'($value$plusargs("hbm_watch=%h", watch_addr));
     trace = $test$plusargs("trace");
     hbm_rsp_o = '0;
   end
@@ -134,7 +136,13 @@ module hsk_tb_hbm
       old = new[count];
       for (int k = 0; k < count; k++) old[k] = env.hbm_read(Node, first + k);
       atomic_compute(aw.atop, size, first, w.data, old, result);
-      for (int k = 0; k < count; k++) env.hbm_mem[Node][first+k] = result[k];
+      for (int k = 0; k < count; k++) begin
+        if (first + k == watch_addr) begin
+          env.note($sformatf("node%0d HBM atomic %02h user=%03h at %010h size %0d: byte %010h %02h -> %02h",
+                             Node, aw.atop, aw.user, aw.addr, aw.size, first + k, old[k], result[k]));
+        end
+        env.hbm_mem[Node][first+k] = result[k];
+      end
       if (atop_returns_data(aw.atop)) begin
         hbm_job r = new();
         r.id = aw.id;
@@ -172,6 +180,11 @@ module hsk_tb_hbm
         end
         for (int k = 0; k < count; k++) begin
           int lane = int'((first + k) % LineBytes);
+          if (w.strb[lane] && first + k == watch_addr) begin
+            env.note($sformatf("node%0d HBM write user=%03h at %010h: byte %010h %02h -> %02h", Node,
+                               aw.user, aw.addr, first + k, env.hbm_read(Node, first + k),
+                               w.data[lane*8+:8]));
+          end
           if (w.strb[lane]) env.hbm_mem[Node][first+k] = w.data[lane*8+:8];
         end
       end
