@@ -791,9 +791,11 @@ adds them.
      - Result
      - Notes
    * - node_reset_alone
-     - pass
-     - Each pair with the reset node was in session 66 to 2,662 cycles after ``LINK_EN``,
-       against 8,192 (4 x ``RTX_TIMEOUT``).
+     - fail on main
+     - Each pair with the reset node was in session 66 to 2,632 cycles after ``LINK_EN``,
+       against 8,192 (4 x ``RTX_TIMEOUT``). The read that a peer sends right after ``LINK_EN``
+       still goes out in the old session and ends at its 20,000-cycle deadline instead of within
+       1,024 cycles of the abandonment.
    * - node_reset_traffic, node_reset_first
      - fail on main
      - Sessions were back 1,326 to 3,012 cycles after ``LINK_EN``. Requests of the abandoned
@@ -827,9 +829,16 @@ adds them.
        The same seed on main shows no memory fault.
    * - refused_source
      - pass
-     - Node 2 refused 11 frames of node 0. Each was taken before node 2 had sent 32 answers
-       since node 0's claim began, at worst 1,900 cycles after its first refusal. No peer-down
-       entry.
+     - Node 2 refused 15 frames of node 0. Each was taken at most 379 cycles after node 2 had
+       sent 32 answers since node 0's claim began (bound 616), and at worst 1,950 cycles after
+       its first refusal. No peer-down entry.
+   * - busy_not_down, peer_never_up
+     - pass
+     - Run again with ``RTX_TIMEOUT`` at 1,024.
+   * - restart_count_wrap
+     - fails on main
+     - Reads caught by each peer-down end at their 6,000-cycle deadline, up to 1,509 cycles
+       after the pair settled, instead of within 1,024 cycles of the abandonment.
    * - tag_cap_flood
      - see below
      - Reads and writes over partition 20's caps wait for a tag of their pool (accepted 3 cycles
