@@ -142,7 +142,8 @@ abandonment of a session (below), and requests that meet a guard commit before
 ``GUARD_COMMIT.BUSY`` clears. For these the model accepts OKAY or SLVERR, does not require them to
 execute, and leaves the bytes they would write out of the running comparison. A later write of the
 same initiator that must succeed settles those bytes again, because the earlier one either ran
-before it or never runs. Tests that set a short
+before it or never runs. An atomic that meets such a byte cannot be predicted either, so its
+result and the old value it returns are left open as well. Tests that set a short
 end-to-end deadline tell the model, which then also accepts SLVERR for a request whose first
 response beat comes a deadline or more after its acceptance, because it may have waited behind a
 slow one. A read burst that begins OKAY must stay OKAY. Atomics that two initiators
@@ -622,6 +623,12 @@ described in ``tools/``.
    * - ``+hold``
      - 60000
      - cycles a restart aliasing test holds its frame in the switch
+   * - ``+sess_trace``
+     - off
+     - print every change of the sessions that one node sends another
+   * - ``+hbm_watch=ADDR``
+     - off
+     - print every write and atomic that changes one HBM byte (hexadecimal address)
 
 Results
 -------

@@ -401,12 +401,16 @@ class tb_env;
         old = new[count];
         for (int k = 0; k < count; k++) old[k] = ref_read(t.target, hbm_of(t, first + k));
         atomic_compute(t.atop, t.size, first, t.wdata[0], old, result);
+        // An atomic that meets an open byte cannot be predicted: its result and returned old
+        // value are left open too.
+        for (int k = 0; k < count; k++) if (loose[t.target].exists(hbm_of(t, first + k))) t.race = 1;
         for (int k = 0; k < count; k++) begin
           longint unsigned hbm = hbm_of(t, first + k);
           ref_mem[t.target][hbm] = result[k];
           add_alternatives(t, hbm, result[k]);
           t.exp_byte[int'((first+k)%LineBytes)] = old[k];
           t.byte_hbm[int'((first+k)%LineBytes)] = hbm;
+          if (t.race) loose[t.target][hbm] = 1;
         end
       end
       if (t.may_fail) foreach (t.exec_bytes[addr]) loose[t.target][addr] = 1;
