@@ -829,11 +829,11 @@ adds them.
        there: seven commands 1,100 cycles apart advanced the count only 5 times, so a deferred
        restart waits about two intervals instead of one.
    * - node_reset_first with the transmit branch
-     - fails
-     - Abandonment and recovery pass (sessions back within 266 cycles, old requests ended by 369
-       cycles after settling), but two HBM bytes written by a node 1 write and then a node 1
-       AtomicLoad end with a value that neither leaves, although each executed once, in order.
-       The same seed on main shows no memory fault.
+     - pass
+     - Sessions back within 272 cycles of ``LINK_EN``, old requests ended by 369 cycles after
+       their pair settled, two stray answers counted at each node. A first run flagged two HBM
+       bytes; a watch on them showed a fault of the reference model (an atomic predicted from a
+       byte that a dropped write had left open), now fixed.
    * - refused_source
      - pass
      - Node 2 refused 15 frames of node 0. Each was taken at most 379 cycles after node 2 had
