@@ -127,12 +127,13 @@ losses, duplicates and BUSY, and they bound the network delay by one interval; t
 requests behind the messages, and so the abandonment rule's SLVERR and its 1,024-cycle
 bound, are not modelled at all.
 
-The model does not find the fault in which a peer's session stays down for tens of
-thousands of cycles after a node reset. ``recover`` passes even with ``RECOVER_T`` = 1: with
-nothing lost, the protocol as specified is back in session within two intervals in every
-case it explores. The fault therefore lies in how the RTL paces its requests, answers or
-timers, which the model abstracts into ticks, and it is left to the node reset tests of the
-top-level testbench.
+The model finds no way for a pair to stay out of session after a node reset while a
+message waits. ``recover`` passes even with ``RECOVER_T`` = 1: with nothing lost, the protocol
+as specified is back in session within two intervals in every case it explores. The top-level
+case in which a pair stayed down for about 40,000 cycles after a reset was a pair with nothing
+waiting either way, which the specification does not bound; a trace of its frames showed
+neither node sending anything until the test's next request. The node reset tests now put a
+request in each direction before they time the recovery.
 
 Receive pipeline
 ----------------
