@@ -802,7 +802,7 @@ adds them.
      - Each pair with the reset node was in session 66 to 2,632 cycles after ``LINK_EN``,
        against 8,192 (4 x ``RTX_TIMEOUT``). The read that a peer sends right after ``LINK_EN``
        still goes out in the old session and ends at its 20,000-cycle deadline instead of within
-       1,024 cycles of the abandonment.
+       1,024 cycles of the abandonment. Passes with the transmit branch.
    * - node_reset_traffic, node_reset_first
      - fail on main
      - Sessions were back 1,326 to 3,012 cycles after ``LINK_EN``. Requests of the abandoned
@@ -845,7 +845,8 @@ adds them.
    * - restart_count_wrap
      - fails on main
      - Reads caught by each peer-down end at their 6,000-cycle deadline, up to 1,509 cycles
-       after the pair settled, instead of within 1,024 cycles of the abandonment.
+       after the pair settled, instead of within 1,024 cycles of the abandonment. Passes with the
+       transmit branch.
    * - tag_cap_flood
      - see below
      - Reads and writes over partition 20's caps wait for a tag of their pool (accepted 3 cycles
