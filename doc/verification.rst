@@ -784,11 +784,10 @@ Known issues found by these tests:
 Session tests
 ~~~~~~~~~~~~~
 
-The node reset, restart, stray answer, refused-source and tag-cap tests were run once each on
-their seeds against main, where ``PEER_RESTART`` and ``HBM_STRAY`` exist but the send side of the
-abandonment rule and of the restart command has not landed yet. node_reset_traffic, peer_restart
-and the short restart aliasing tests were also run against the RTL of the transmit branch that
-adds them.
+The node reset, restart, stray answer, refused-source and tag-cap tests were first run against
+main before the transmit side of the abandonment rule and of ``PEER_RESTART`` had landed, then
+against the transmit branch, and the reset and restart tests again on main once it had landed.
+The figures below are from that last run unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -798,42 +797,36 @@ adds them.
      - Result
      - Notes
    * - node_reset_alone
-     - fail on main
-     - Each pair with the reset node was in session 66 to 2,632 cycles after ``LINK_EN``,
-       against 8,192 (4 x ``RTX_TIMEOUT``). The read that a peer sends right after ``LINK_EN``
-       still goes out in the old session and ends at its 20,000-cycle deadline instead of within
-       1,024 cycles of the abandonment. Passes with the transmit branch.
+     - pass
+     - Each pair with the reset node was in session 2,226 to 3,792 cycles after ``LINK_EN``,
+       against 8,192 (4 x ``RTX_TIMEOUT``). Before the transmit side landed, the read that a
+       peer sends right after ``LINK_EN`` went out in the old session and ended at its
+       20,000-cycle deadline.
    * - node_reset_traffic, node_reset_first
-     - fail on main
-     - Sessions were back 1,326 to 3,012 cycles after ``LINK_EN``. Requests of the abandoned
-       sessions were still open 1,280 cycles after their pair settled and ended at their
-       20,000-cycle deadline, up to 19,216 cycles after settling, against 1,024. The replay of
-       the open bytes found them right (1,110 bytes at node 0). The first-cycle checks passed.
-       With the transmit branch, node_reset_traffic passes: sessions back 126 to 232 cycles
-       after ``LINK_EN``, and the last old request ended 22 cycles after its pair settled.
+     - pass
+     - Sessions back 86 to 212 cycles after ``LINK_EN``. The last request of an abandoned
+       session ended at most 379 cycles after its pair settled, against 1,024 (before the
+       transmit side landed they ended at their deadline, up to 19,216 cycles after). Two stray
+       answers taken and counted at each node in node_reset_first. A first run with the transmit
+       branch flagged two HBM bytes; a watch on them showed a fault of the reference model (an
+       atomic predicted from a byte that a dropped write had left open), now fixed.
+   * - reset_mid_rw, restart_count_wrap
+     - pass
+     - Both failed while requests caught by an abandonment ended at their deadline.
    * - hbm_stray
      - pass
      - 842, 791 and 827 stray answers taken at the three nodes, each counted in ``HBM_STRAY``,
        with no assertion and no effect on about 2,000 requests.
    * - peer_restart
-     - fail on main
-     - The restart count never advances after a ``PEER_RESTART`` write. With the transmit
-       branch it passes: each restart count advanced 3 times (at least 5,126 cycles apart on the
-       wire), the pair settled 1,904 to 3,440 cycles after each command, and the last old request
-       ended 41 cycles after its pair settled.
-   * - restart_alias_a, restart_alias_b, restart_burst
-     - fail on main
-     - As peer_restart on main. With the transmit branch both aliasing tests pass: with a
-       command every 341 cycles the restart count advanced 29 times in 59,196 cycles of hold,
-       never twice within 2,050 cycles, and the released frame was dropped. restart_burst fails
-       there: seven commands 1,100 cycles apart advanced the count only 5 times, so a deferred
-       restart waits about two intervals instead of one.
-   * - node_reset_first with the transmit branch
      - pass
-     - Sessions back within 272 cycles of ``LINK_EN``, old requests ended by 369 cycles after
-       their pair settled, two stray answers counted at each node. A first run flagged two HBM
-       bytes; a watch on them showed a fault of the reference model (an atomic predicted from a
-       byte that a dropped write had left open), now fixed.
+     - Each restart count advanced 3 times, the pair settled 2,320 to 2,864 cycles after each
+       command, and the last old request ended 36 cycles after its pair settled.
+   * - restart_alias_a, restart_alias_b, restart_burst
+     - pass
+     - With a command every 341 cycles the restart count advanced 52 times in 58,576 cycles of
+       hold, and the released frame was dropped. Seven commands 1,100 cycles apart advanced the
+       count 7 times (the transmit branch first gave 5, waiting two intervals for a deferred
+       restart).
    * - refused_source
      - pass
      - Node 2 refused 15 frames of node 0. Each was taken at most 379 cycles after node 2 had
@@ -842,43 +835,33 @@ adds them.
    * - busy_not_down, peer_never_up
      - pass
      - Run again with ``RTX_TIMEOUT`` at 1,024.
-   * - restart_count_wrap
-     - fails on main
-     - Reads caught by each peer-down end at their 6,000-cycle deadline, up to 1,509 cycles
-       after the pair settled, instead of within 1,024 cycles of the abandonment. Passes with the
-       transmit branch.
    * - tag_cap_flood
-     - see below
+     - fails
      - Reads and writes over partition 20's caps wait for a tag of their pool (accepted 3 cycles
-       after the first came back). Partition 21's reads are accepted at most 3 cycles after
-       ARVALID. The 2,404-cycle wait first reported was spent in the fabric master's own queue
-       behind a partition 20 read, not in the design. The test fails because 16 of partition 21's
-       reads took up to 2,423 cycles to be answered: node 0 discarded response frames of node 2
-       on a loss-free link (3 response NAKs), the receive fault listed under throughput.
+       after the first came back), and partition 21's reads are accepted at most 3 cycles after
+       ARVALID. The test fails because 16 of partition 21's reads took up to 2,423 cycles to be
+       answered: node 0 discarded response frames of node 2 on a loss-free link (3 response
+       NAKs), the receive fault listed under throughput.
    * - csr, csr_rinit
      - pass
      - ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, ACL staging registers read back.
-   * - reset_edges
-     - fails on main
-     - Requests caught by the resets end at their deadline. The pair of nodes 1 and 2 came back
-       only 40,108 cycles after node 1's reset, but a trace of every frame between them shows
-       that neither sent anything until the test's next traffic, after which the pair was up in
-       57 cycles. Nothing waited between them, so the specification sets no bound there, and
-       this is not a fault of the design.
+   * - reset_edges (before the reset tests were changed)
+     - failed
+     - The pair of nodes 1 and 2 came back only 40,108 cycles after node 1's reset, but a trace
+       of every frame between them shows that neither sent anything until the test's next
+       traffic, after which the pair was up in 57 cycles. Nothing waited between them, so the
+       specification sets no bound there, and this was not a fault of the design.
 
 With the new reference model, two_node, link_mix, guard_revoke_rw, e2e_late_read,
-peer_reset_old_responses and lost_session_answer still pass. reset_mid_rw now fails on main
-because its requests to the reset node end at their deadline, which the abandonment rule no
-longer allows.
+peer_reset_old_responses, lost_session_answer, atomics and atomic_order still pass.
 
 Not yet covered
 ---------------
 
 The protocol model's cases have no direct hook into a single cycle of the design, so
 back_to_back, ack_sent_cycle and busy_behind_gap create the conditions with load and check the
-outcome on the wire. The long restart aliasing runs have not been run on main, because
-``PEER_RESTART`` does not yet advance the restart count there. With the transmit branch,
-``restart_alias_a_long`` passed: 3,012 restart commands advanced the restart count 507 times
+outcome on the wire. The long restart aliasing runs have not been run on main. With the
+transmit branch, ``restart_alias_a_long`` passed: 3,012 restart commands advanced the restart count 507 times
 while the frame was held for 1,038,632 cycles (the lifetime is 1,048,576), and the released
 frame was dropped. ``restart_alias_b_long`` was started with the transmit branch and stopped
 after 83,000 cycles, because at about 12,000 cycles a minute it would not have finished in the
