@@ -810,7 +810,7 @@ The figures below are from that last run unless the row says otherwise.
        answers taken and counted at each node in node_reset_first. A first run with the transmit
        branch flagged two HBM bytes; a watch on them showed a fault of the reference model (an
        atomic predicted from a byte that a dropped write had left open), now fixed.
-   * - reset_mid_rw, restart_count_wrap
+   * - reset_mid, reset_mid_rw, reset_edges, reset_hbm_stray, restart_count_wrap
      - pass
      - Both failed while requests caught by an abandonment ended at their deadline.
    * - hbm_stray
