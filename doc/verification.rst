@@ -828,10 +828,13 @@ The figures below are from that last run unless the row says otherwise.
        count 7 times (the transmit branch first gave 5, waiting two intervals for a deferred
        restart).
    * - refused_source
-     - pass
-     - Node 2 refused 15 frames of node 0. Each was taken at most 379 cycles after node 2 had
-       sent 32 answers since node 0's claim began (bound 616), and at worst 1,950 cycles after
-       its first refusal. No peer-down entry.
+     - fails on main
+     - Before the receive and transmit branches landed, node 2 refused 15 frames of node 0, each
+       taken at most 379 cycles after node 2 had sent 32 answers since node 0's claim began
+       (bound 616). On main now a frame is taken up to 1,500 cycles after those answers: it also
+       needs one of the 16 frame slots, which are freed only when HBM has answered every read of
+       a frame, which node 1's frames keep taking, and which the test's bound does not model. No
+       peer-down entry in either run.
    * - busy_not_down, peer_never_up
      - pass
      - Run again with ``RTX_TIMEOUT`` at 1,024.
