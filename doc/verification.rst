@@ -132,8 +132,8 @@ a request still open at the end, so every request gets exactly one response.
 Every write and atomic that the model predicts OKAY joins a queue of its initiator (source peer
 and partition) at its target, in acceptance order, with the bytes it must leave at HBM. When the
 HBM model executes a write, it must match the oldest entry of its initiator that is still due, on
-address, strobes and data (on opcode, line and operands for an atomic). A match further down the
-queue means that a write was skipped or reordered, and no match means that it executed twice or was
+address, strobes and data (on opcode, address, AWSIZE and operands for an atomic). A match
+further down the queue means that a write was skipped or reordered, and no match means that it executed twice or was
 never sent. A B of OKAY for a write that has not executed exactly once is an error, so every write
 and atomic executes exactly once whatever the link did to its frames.
 
@@ -142,7 +142,8 @@ abandonment of a session (below), and requests that meet a guard commit before
 ``GUARD_COMMIT.BUSY`` clears. For these the model accepts OKAY or SLVERR, does not require them to
 execute, and leaves the bytes they would write out of the running comparison. A later write of the
 same initiator that must succeed settles those bytes again, because the earlier one either ran
-before it or never runs. Tests that set a short
+before it or never runs. An atomic that meets such a byte cannot be predicted either, so its
+result and the old value it returns are left open as well. Tests that set a short
 end-to-end deadline tell the model, which then also accepts SLVERR for a request whose first
 response beat comes a deadline or more after its acceptance, because it may have waited behind a
 slow one. A read burst that begins OKAY must stay OKAY. Atomics that two initiators
@@ -476,7 +477,8 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        come every 341 cycles, with ``RTX_TIMEOUT`` at its smallest allowed value of 1,024, at node
        0 for node 1 (``_a``: the frame's own session grows old) or at node 1 for node 0 (``_b``: the
        session it echoes grows old), until shortly before the hold time (``+hold``, 60,000
-       cycles here). Once the pair has settled the frame is released.
+       cycles here). Then a read waits each way until the pair has settled, and the frame is
+       released.
      - The held write never executes, the restart count advances at most once per interval, and
        traffic resumes.
    * - restart_alias_a_long, restart_alias_b_long
@@ -497,9 +499,10 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        Partition 20 keeps 64 reads open at node 1, whose HBM answers them after 4,000 cycles,
        while partition 21 sends 200 reads to node 2. Then partition 20 is offered one read and
        one write over its caps while it holds all its tags.
-     - Partition 21's reads are accepted within 200 cycles of being offered and answered within
-       1,600. The reads and writes over the cap are accepted only after a tag of their own pool
-       has come back.
+     - Partition 21's reads are accepted within 200 cycles of ARVALID and answered within
+       1,600 (the time spent in the master's own queue behind partition 20 is printed but not
+       checked). The reads and writes over the cap are accepted only after a tag of their own
+       pool has come back.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -620,6 +623,12 @@ described in ``tools/``.
    * - ``+hold``
      - 60000
      - cycles a restart aliasing test holds its frame in the switch
+   * - ``+sess_trace``
+     - off
+     - print every change of the sessions that one node sends another
+   * - ``+hbm_watch=ADDR``
+     - off
+     - print every write and atomic that changes one HBM byte (hexadecimal address)
 
 Results
 -------
@@ -775,11 +784,10 @@ Known issues found by these tests:
 Session tests
 ~~~~~~~~~~~~~
 
-The node reset, restart, stray answer, refused-source and tag-cap tests were run once each on
-their seeds against main, where ``PEER_RESTART`` and ``HBM_STRAY`` exist but the send side of the
-abandonment rule and of the restart command has not landed yet. node_reset_traffic, peer_restart
-and the short restart aliasing tests were also run against the RTL of the transmit branch that
-adds them.
+The node reset, restart, stray answer, refused-source and tag-cap tests were first run against
+main before the transmit side of the abandonment rule and of ``PEER_RESTART`` had landed, then
+against the transmit branch, and the reset and restart tests again on main once it had landed.
+The figures below are from that last run unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -790,60 +798,77 @@ adds them.
      - Notes
    * - node_reset_alone
      - pass
-     - Each pair with the reset node was in session 66 to 2,662 cycles after ``LINK_EN``,
-       against 8,192 (4 x ``RTX_TIMEOUT``).
+     - Each pair with the reset node was in session 2,226 to 3,792 cycles after ``LINK_EN``,
+       against 8,192 (4 x ``RTX_TIMEOUT``). Before the transmit side landed, the read that a
+       peer sends right after ``LINK_EN`` went out in the old session and ended at its
+       20,000-cycle deadline.
    * - node_reset_traffic, node_reset_first
-     - fail on main
-     - Sessions were back 1,326 to 3,012 cycles after ``LINK_EN``. Requests of the abandoned
-       sessions were still open 1,280 cycles after their pair settled and ended at their
-       20,000-cycle deadline, up to 19,216 cycles after settling, against 1,024. The replay of
-       the open bytes found them right (1,110 bytes at node 0). The first-cycle checks passed.
-       With the transmit branch, node_reset_traffic passes: sessions back 126 to 232 cycles
-       after ``LINK_EN``, and the last old request ended 22 cycles after its pair settled.
+     - pass
+     - Sessions back 86 to 212 cycles after ``LINK_EN``. The last request of an abandoned
+       session ended at most 379 cycles after its pair settled, against 1,024 (before the
+       transmit side landed they ended at their deadline, up to 19,216 cycles after). Two stray
+       answers taken and counted at each node in node_reset_first. A first run with the transmit
+       branch flagged two HBM bytes; a watch on them showed a fault of the reference model (an
+       atomic predicted from a byte that a dropped write had left open), now fixed.
+   * - reset_mid, reset_mid_rw, reset_edges, reset_hbm_stray, restart_count_wrap
+     - pass
+     - Both failed while requests caught by an abandonment ended at their deadline.
    * - hbm_stray
      - pass
      - 842, 791 and 827 stray answers taken at the three nodes, each counted in ``HBM_STRAY``,
        with no assertion and no effect on about 2,000 requests.
    * - peer_restart
-     - fail on main
-     - The restart count never advances after a ``PEER_RESTART`` write. With the transmit
-       branch it passes: each restart count advanced 3 times (at least 5,126 cycles apart on the
-       wire), the pair settled 1,904 to 3,440 cycles after each command, and the last old request
-       ended 41 cycles after its pair settled.
-   * - refused_source
      - pass
-     - Node 2 refused 11 frames of node 0. Each was taken before node 2 had sent 32 answers
-       since node 0's claim began, at worst 1,900 cycles after its first refusal. No peer-down
-       entry.
+     - Each restart count advanced 3 times, the pair settled 2,320 to 2,864 cycles after each
+       command, and the last old request ended 36 cycles after its pair settled.
+   * - restart_alias_a, restart_alias_b, restart_burst
+     - pass
+     - With a command every 341 cycles the restart count advanced 52 times in 58,576 cycles of
+       hold, and the released frame was dropped. Seven commands 1,100 cycles apart advanced the
+       count 7 times (the transmit branch first gave 5, waiting two intervals for a deferred
+       restart).
+   * - refused_source
+     - fails on main
+     - Before the receive and transmit branches landed, node 2 refused 15 frames of node 0, each
+       taken at most 379 cycles after node 2 had sent 32 answers since node 0's claim began
+       (bound 616). On main now a frame is taken up to 1,500 cycles after those answers: it also
+       needs one of the 16 frame slots, which are freed only when HBM has answered every read of
+       a frame, which node 1's frames keep taking, and which the test's bound does not model. No
+       peer-down entry in either run.
+   * - busy_not_down, peer_never_up
+     - pass
+     - Run again with ``RTX_TIMEOUT`` at 1,024.
    * - tag_cap_flood
      - fails
-     - Reads and writes over partition 20's caps wait for a tag of their pool (3 cycles after
-       the first came back). A partition 20 read offered within its cap holds the AR channel for
-       2,404 cycles, so partition 21 waits as long.
+     - Reads and writes over partition 20's caps wait for a tag of their pool (accepted 3 cycles
+       after the first came back), and partition 21's reads are accepted at most 3 cycles after
+       ARVALID. The test fails because 16 of partition 21's reads took up to 2,423 cycles to be
+       answered: node 0 discarded response frames of node 2 on a loss-free link (3 response
+       NAKs), the receive fault listed under throughput.
    * - csr, csr_rinit
      - pass
      - ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, ACL staging registers read back.
-   * - reset_edges
-     - fails on main
-     - Requests caught by the resets end at their deadline. The pair of nodes 1 and 2 came back
-       only 40,108 cycles after node 1's reset, but a trace of every frame between them shows
-       that neither sent anything until the test's next traffic, after which the pair was up in
-       57 cycles. Nothing waited between them, so the specification sets no bound there, and
-       this is not a fault of the design.
+   * - reset_edges (before the reset tests were changed)
+     - failed
+     - The pair of nodes 1 and 2 came back only 40,108 cycles after node 1's reset, but a trace
+       of every frame between them shows that neither sent anything until the test's next
+       traffic, after which the pair was up in 57 cycles. Nothing waited between them, so the
+       specification sets no bound there, and this was not a fault of the design.
 
 With the new reference model, two_node, link_mix, guard_revoke_rw, e2e_late_read,
-peer_reset_old_responses and lost_session_answer still pass. reset_mid_rw now fails on main
-because its requests to the reset node end at their deadline, which the abandonment rule no
-longer allows.
+peer_reset_old_responses, lost_session_answer, atomics and atomic_order still pass.
 
 Not yet covered
 ---------------
 
 The protocol model's cases have no direct hook into a single cycle of the design, so
 back_to_back, ack_sent_cycle and busy_behind_gap create the conditions with load and check the
-outcome on the wire. The long restart aliasing runs (``restart_alias_a_long`` and
-``restart_alias_b_long``) have not been run, because ``PEER_RESTART`` does not yet advance the
-restart count.
+outcome on the wire. The long restart aliasing runs have not been run on main. With the
+transmit branch, ``restart_alias_a_long`` passed: 3,012 restart commands advanced the restart count 507 times
+while the frame was held for 1,038,632 cycles (the lifetime is 1,048,576), and the released
+frame was dropped. ``restart_alias_b_long`` was started with the transmit branch and stopped
+after 83,000 cycles, because at about 12,000 cycles a minute it would not have finished in the
+time available.
 
 Cover points
 ------------

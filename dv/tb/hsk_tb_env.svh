@@ -145,6 +145,7 @@ class tb_env;
   int count_replayed[NumNodes];
   int count_busy_sent[NumNodes][NumNodes];
   int count_nak_sent[NumNodes][NumNodes];
+  int count_rsp_nak_sent[NumNodes][NumNodes];
   int count_ctrl_sent[NumNodes][NumNodes];
   tb_wire_frame wire_frames[NumNodes][$];
   // every frame a node's MAC RX delivered while logging is on, with its first and last beat
@@ -400,12 +401,16 @@ class tb_env;
         old = new[count];
         for (int k = 0; k < count; k++) old[k] = ref_read(t.target, hbm_of(t, first + k));
         atomic_compute(t.atop, t.size, first, t.wdata[0], old, result);
+        // An atomic that meets an open byte cannot be predicted: its result and returned old
+        // value are left open too.
+        for (int k = 0; k < count; k++) if (loose[t.target].exists(hbm_of(t, first + k))) t.race = 1;
         for (int k = 0; k < count; k++) begin
           longint unsigned hbm = hbm_of(t, first + k);
           ref_mem[t.target][hbm] = result[k];
           add_alternatives(t, hbm, result[k]);
           t.exp_byte[int'((first+k)%LineBytes)] = old[k];
           t.byte_hbm[int'((first+k)%LineBytes)] = hbm;
+          if (t.race) loose[t.target][hbm] = 1;
         end
       end
       if (t.may_fail) foreach (t.exec_bytes[addr]) loose[t.target][addr] = 1;
@@ -482,10 +487,11 @@ class tb_env;
     return t.may_fail || t.abandoned || t.exec_bytes.size() == 0;
   endfunction
 
-  function bit exec_matches(tb_txn t, logic [5:0] atop, longint unsigned addr,
+  function bit exec_matches(tb_txn t, logic [5:0] atop, longint unsigned addr, int size,
                             byte unsigned bytes[longint unsigned], logic [DataW-1:0] beat);
     if (t.kind == KindAtomic) begin
-      if (atop != t.atop || (addr >> 7) != (t.exec_addr >> 7)) return 0;
+      // an atomic leaves at the relocated block plus its first byte, with its own AWSIZE
+      if (atop != t.atop || addr != t.exec_addr || size != t.size) return 0;
       foreach (t.exec_bytes[a]) begin
         if (beat[(a%LineBytes)*8+:8] != t.exec_bytes[a]) return 0;
       end
@@ -501,7 +507,7 @@ class tb_env;
   // one write or atomic executed by an HBM model: it must be the oldest one of its initiator
   // still due, and no write may execute twice
   function void on_hbm_exec(int node, logic [HbmUserW-1:0] user, logic [5:0] atop,
-                            longint unsigned addr, byte unsigned bytes[longint unsigned],
+                            longint unsigned addr, int size, byte unsigned bytes[longint unsigned],
                             logic [DataW-1:0] beat);
     int key = int'(user);
     int found = -1;
@@ -509,7 +515,7 @@ class tb_env;
     if (atop == 0 && bytes.size() == 0) return;
     if (exec_q[node].exists(key)) begin
       for (int i = 0; i < exec_q[node][key].size(); i++) begin
-        if (exec_matches(exec_q[node][key][i], atop, addr, bytes, beat)) begin
+        if (exec_matches(exec_q[node][key][i], atop, addr, size, bytes, beat)) begin
           found = i;
           break;
         end
@@ -517,8 +523,9 @@ class tb_env;
     end
     if (found < 0) begin
       error($sformatf(
-            "node%0d HBM %s at %010h from peer %0d partition %0d matches no write due: executed twice or never sent",
-            node, atop != 0 ? "atomic" : "write", addr, user[HbmUserW-1:PartW], user[PartW-1:0]));
+            "node%0d HBM %s (atop %02h, size %0d) at %010h from peer %0d partition %0d matches no write due: executed twice or never sent",
+            node, atop != 0 ? "atomic" : "write", atop, size, addr, user[HbmUserW-1:PartW],
+            user[PartW-1:0]));
       return;
     end
     for (int i = 0; i < found; i++) begin
@@ -691,7 +698,8 @@ class tb_env;
   // restart command at a for b, or a cut path that will make a mark b down. Both directions
   // of the pair are affected, because b abandons its streams when it records a's new session.
   function void pair_trigger(int a, int b, bit fresh);
-    restart_asked[a][b] = cycle;
+    // a reset takes effect at once; a restart may wait for the spacing of its restart count
+    restart_asked[a][b] = fresh ? 0 : cycle;
     if (!pair_open[a][b] && !pair_open[b][a]) begin
       trig_src[a][b] = sess_src[a][b];
       trig_src[b][a] = sess_src[b][a];
@@ -720,6 +728,13 @@ class tb_env;
     due_cycle.push_back(cycle + AbandonEndCycles + abandon_slack);
   endfunction
 
+  // A restart asked for takes effect within an interval of the last advance; we allow two, plus
+  // time for the new session to show on the wire, before we take it as done.
+  function bit restart_due(int a, int b);
+    longint unsigned hold = 2 * longint'(advance_spacing[a] != 0 ? advance_spacing[a] : 2048) + 256;
+    return restart_asked[a][b] != 0 && cycle < restart_asked[a][b] + hold;
+  endfunction
+
   // both nodes echo each other's current session, which differs from the one before the
   // trigger, and no restart asked for is still to come
   function void try_settle(int a, int b);
@@ -728,8 +743,7 @@ class tb_env;
     if (!sess_echo_valid[a][b] || !sess_echo_valid[b][a]) return;
     if (sess_echo[a][b] != sess_src[b][a] || sess_echo[b][a] != sess_src[a][b]) return;
     if (sess_src[a][b] == trig_src[a][b] && sess_src[b][a] == trig_src[b][a]) return;
-    if (restart_asked[a][b] >= sess_change_cycle[a][b]) return;
-    if (restart_asked[b][a] >= sess_change_cycle[b][a]) return;
+    if (restart_due(a, b) || restart_due(b, a)) return;
     note($sformatf("node%0d and node%0d echo each other's new sessions", a, b));
     settle(a, b);
     settle(b, a);
@@ -1049,6 +1063,7 @@ class tb_env;
     track_session(node, dst, link);
     if (link.req_ack_kind == AckBusy) count_busy_sent[node][dst]++;
     if (link.req_ack_kind == AckNak) count_nak_sent[node][dst]++;
+    if (link.rsp_ack_kind == AckNak) count_rsp_nak_sent[node][dst]++;
     if (link.fclass == ClassCtrl) count_ctrl_sent[node][dst]++;
     if (wire_log_on) begin
       tb_wire_frame seen = new();
@@ -1152,6 +1167,23 @@ class tb_env;
     end
   endfunction
 
+  // the logged writes and atomics that touch one HBM byte, for a wrong byte's report
+  function void explain_byte(int n, longint unsigned addr);
+    int key;
+    if (!wr_log[n].first(key)) return;
+    do begin
+      for (int i = 0; i < wr_log[n][key].size(); i++) begin
+        tb_txn t = wr_log[n][key][i];
+        bit hit = t.exec_bytes.exists(addr);
+        foreach (t.byte_hbm[k]) if (t.byte_hbm[k] == addr) hit = 1;
+        if (!hit) continue;
+        note($sformatf("  %s accepted at %0d: executed %0d, response %0d%s%s", t.describe(),
+                       t.accept_cycle, t.exec_count, t.seen_resp, t.may_fail ? ", may fail" : "",
+                       t.at_risk ? ", caught by an abandonment" : ""));
+      end
+    end while (wr_log[n].next(key));
+  endfunction
+
   function void final_check();
     replay_check();
     for (int n = 0; n < NumNodes; n++) begin
@@ -1162,6 +1194,7 @@ class tb_env;
       if (ref_mem[n].first(addr)) begin
         do begin
           if (!loose[n].exists(addr) && hbm_read(n, addr) != ref_mem[n][addr]) begin
+            if (wrong < 2) explain_byte(n, addr);
             if (wrong < 4) begin
               error($sformatf(
                     "node%0d HBM byte %010h is %02h, expected %02h",
