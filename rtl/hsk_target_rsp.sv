@@ -103,6 +103,7 @@ module hsk_target_rsp
   logic [NumFnums-1:0][RspEntryW-1:0] fhead_q;
   logic [NumFnums-1:0][RspEntryW-1:0] ftail_q;
   logic [NumFnums-1:0] fnonempty_q;
+  logic [NumFnums-1:0][PeerW-1:0] fpeer_q;
   logic [NumFnums-1:0] splice_pending_q;
   logic [MaxPeers-1:0][RspEntryW-1:0] phead_q;
   logic [MaxPeers-1:0][RspEntryW-1:0] ptail_q;
@@ -249,7 +250,9 @@ module hsk_target_rsp
       end
     end
   end
-  assign splice_peer = peer_q[fhead_q[splice_fnum]];
+  // Every entry of a frame list has the frame's source, which is kept with the list so that the
+  // splice does not have to look it up through the head entry.
+  assign splice_peer = fpeer_q[splice_fnum];
   assign splice_busy_o = fnonempty_q | splice_pending_q |
       ((comp_valid && comp_to_flist) ? (NumFnums'(1) << comp_fnum) : '0);
 
@@ -561,6 +564,7 @@ module hsk_target_rsp
       fhead_q <= '0;
       ftail_q <= '0;
       fnonempty_q <= '0;
+      fpeer_q <= '0;
       splice_pending_q <= '0;
       phead_q <= '0;
       ptail_q <= '0;
@@ -573,7 +577,10 @@ module hsk_target_rsp
       end
       if (fend_valid_q && fnonempty_q[fend_q.fnum]) splice_pending_q[fend_q.fnum] <= 1'b1;
       if (comp_valid && comp_to_flist) begin
-        if (!fnonempty_q[comp_fnum]) fhead_q[comp_fnum] <= comp.entry;
+        if (!fnonempty_q[comp_fnum]) begin
+          fhead_q[comp_fnum] <= comp.entry;
+          fpeer_q[comp_fnum] <= comp_peer_q;
+        end
         ftail_q[comp_fnum] <= comp.entry;
         fnonempty_q[comp_fnum] <= 1'b1;
       end
@@ -702,6 +709,11 @@ module hsk_target_rsp
   a_comp_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) comp_valid |-> used_q[comp.entry])
   else $error("hsk_target_rsp: completion of a free entry");
+
+  a_splice_peer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      splice |-> splice_peer == peer_q[fhead_q[splice_fnum]])
+  else $error("hsk_target_rsp: frame list holds another peer's entry");
 
   a_bank_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_we & ram_rd) == '0);
