@@ -53,6 +53,18 @@ module hsk_top
   logic tx_fault_valid;
   fault_t tx_fault;
 
+  // link counter events and the restart command
+  tx_count_t tx_count;
+  rx_count_t rx_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // tx has no restart command input yet
+  peer_event_t peer_restart;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // send-stream generations and abandonments
+  stream_gen_t [MaxPeers-1:0] stream_gen;
+  peer_event_t abandon;
+
   // shaping settings from the CSR
   hsk_shaper_pkg::acl_commit_t acl_commit;
   hsk_shaper_pkg::bucket_commit_t bucket_commit;
@@ -149,11 +161,10 @@ module hsk_top
   logic fend_valid;
   tgt_fend_t fend;
   tgt_rsv_t rsv;
-  peer_event_t tgt_abandon;
-  // verilator lint_off UNUSEDSIGNAL
-  // claim for rx, counter events for the CSR
-  tgt_claim_t tgt_claim;
   tgt_count_t tgt_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // claim for rx
+  tgt_claim_t tgt_claim;
   // verilator lint_on UNUSEDSIGNAL
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
@@ -170,7 +181,15 @@ module hsk_top
   // marks a peer down in the cycle of a session restart from rx.
   assign link_restart_valid = sess_restart_valid || peer_down_valid;
   assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;
-  assign tgt_abandon = '{valid: link_restart_valid, peer: link_restart_peer};
+
+  // tx and rx report no counter events yet, so their counters read zero.
+  assign tx_count = '0;
+  assign rx_count = '0;
+
+  // tx does not publish its stream generations yet. With every generation at zero no request is
+  // taken for an old stream, and the abandonment sweep in complete ends nothing.
+  assign stream_gen = '0;
+  assign abandon = '{valid: link_restart_valid, peer: link_restart_peer};
 
   always_comb begin
     fab_rsp_o = complete_fab_rsp;
@@ -194,6 +213,10 @@ module hsk_top
       .guard_commit_o(guard_commit),
       .guard_busy_i(guard_busy),
       .sess_up_i(sess_up),
+      .tx_count_i(tx_count),
+      .rx_count_i(rx_count),
+      .tgt_count_i(tgt_count),
+      .restart_o(peer_restart),
       .ingress_fault_valid_i(ingress_fault_valid),
       .ingress_fault_i(ingress_fault),
       .shaper_fault_valid_i(shaper_fault_valid),
@@ -242,7 +265,9 @@ module hsk_top
       .fault_valid_o(ingress_fault_valid),
       .fault_o(ingress_fault),
       .acl_commit_i(acl_commit),
-      .cap_commit_i(cap_commit)
+      .cap_commit_i(cap_commit),
+      .stream_gen_i(stream_gen),
+      .abandon_i(abandon)
   );
 
   hsk_shaper #(
@@ -411,7 +436,7 @@ module hsk_top
       .rsb_rd_data_o(rsb_rd_data),
       .rsp_release_valid_i(rsp_release_valid),
       .rsp_release_unit_i(rsp_release_unit),
-      .abandon_i(tgt_abandon),
+      .abandon_i(abandon),
       .cfg_i(cfg),
       .epoch_busy_o(epoch_busy),
       .guard_fault_valid_o(guard_fault_valid),
@@ -453,6 +478,8 @@ module hsk_top
       .rdb_wr_i(rdb_wr),
       .sess_restart_valid_i(link_restart_valid),
       .sess_restart_peer_i(link_restart_peer),
+      .abandon_i(abandon),
+      .stream_gen_i(stream_gen),
       .fault_valid_o(complete_fault_valid),
       .fault_o(complete_fault)
   );
