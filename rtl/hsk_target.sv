@@ -154,6 +154,8 @@ module hsk_target
   logic wr_remove;
   logic wr_drop_valid;
   logic [FnumW-1:0] wr_drop_fnum;
+  logic wr_drop_valid_q;
+  logic [FnumW-1:0] wr_drop_fnum_q;
   logic wr_drop_entry;
   logic wr_drop_unit;
   logic [2:0] wr_epoch_done_valid;
@@ -237,7 +239,7 @@ module hsk_target
           ElemCountW'(rd_elem_valid_i && (rd_elem_i.fnum == FnumW'(f))) +
           ElemCountW'(wr_elem_valid_i && (wr_elem_i.fnum == FnumW'(f))) -
           ElemCountW'(rd_drop_valid && (rd_drop_fnum == FnumW'(f))) -
-          ElemCountW'(wr_drop_valid && (wr_drop_fnum == FnumW'(f))) -
+          ElemCountW'(wr_drop_valid_q && (wr_drop_fnum_q == FnumW'(f))) -
           ElemCountW'(resolved && (resolved_fnum == FnumW'(f)));
       fnum_state_d[f] = fnum_state_q[f];
       if ((rd_elem_valid_i && (rd_elem_i.fnum == FnumW'(f))) ||
@@ -263,6 +265,18 @@ module hsk_target
       fnum_state_q <= fnum_state_d;
       fnum_count_q <= fnum_count_d;
       for (int f = 0; f < NumFnums; f++) fnum_busy_q[f] <= (fnum_state_d[f] != FnumIdle);
+    end
+  end
+
+  // A dropped write leaves its frame's count a cycle late, which keeps the write pick out of the
+  // frame state. The frame then stays busy for one more cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_drop_valid_q <= 1'b0;
+      wr_drop_fnum_q  <= '0;
+    end else begin
+      wr_drop_valid_q <= wr_drop_valid;
+      wr_drop_fnum_q  <= wr_drop_fnum;
     end
   end
 

@@ -87,7 +87,7 @@ module hsk_target_wr
   localparam int unsigned JobDepth = 4;
   localparam int unsigned WDepth = 3;
   localparam int unsigned BDepth = 2;
-  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned QueueIdxW = $clog2(Depth);
   localparam int unsigned OutstandingW = HazIdxW + 1;
 
   typedef struct packed {
@@ -100,12 +100,17 @@ module hsk_target_wr
   tgt_wr_elem_t [Depth-1:0] q_elem_q;
   logic [Depth-1:0][HazIdxW-1:0] q_hazard_q;
   logic [Depth-1:0][RestartGenW-1:0] q_gen_q;
-  logic [CountW-1:0] count_q;
   logic [Depth-1:0] q_valid;
+  logic [Depth-1:0] q_valid_d;
+  logic [Depth-1:0][Depth-1:0] older_q;
+  logic [Depth-1:0][Depth-1:0] older_src_q;
   logic [Depth-1:0] older_same_src;
+  logic [Depth-1:0] q_pick;
+  logic [QueueIdxW-1:0] free_slot_q;
+  logic free_valid_q;
+  logic [Depth-1:0] push_src_match;
   logic [Depth-1:0] eligible;
   logic sel_valid;
-  logic [$clog2(Depth)-1:0] sel_idx;
 
   // pick among the queue and the push
   logic [Depth-1:0] q_decided;
@@ -251,11 +256,7 @@ module hsk_target_wr
   // decision for a frame counts in its own cycle, so the AW register loads at the next edge.
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      q_valid[k] = (CountW'(k) < count_q);
-      older_same_src[k] = 1'b0;
-      for (int j = 0; j < k; j++) begin
-        if (q_elem_q[j].src == q_elem_q[k].src) older_same_src[k] = 1'b1;
-      end
+      older_same_src[k] = ((older_src_q[k] & q_valid) != '0);
       q_decided[k] = fnum_discard_i[q_elem_q[k].fnum] || fnum_accept_i[q_elem_q[k].fnum];
       q_source_free[k] = fnum_discard_i[q_elem_q[k].fnum] || !q_elem_q[k].guard_ok ||
           q_source_ok[k];
@@ -264,11 +265,10 @@ module hsk_target_wr
   end
 
   always_comb begin
-    push_older_queued = 1'b0;
-    for (int k = 0; k < Depth; k++) begin
-      if (q_valid[k] && (q_elem_q[k].src == push_elem_i.src)) push_older_queued = 1'b1;
-    end
+    for (int k = 0; k < Depth; k++) push_src_match[k] = (q_elem_q[k].src == push_elem_i.src);
   end
+
+  assign push_older_queued = ((push_src_match & q_valid) != '0);
 
   assign push_decided = fnum_discard_i[push_elem_i.fnum] || fnum_accept_i[push_elem_i.fnum];
   assign push_eligible = push_i && !push_older_queued && push_decided &&
@@ -280,23 +280,34 @@ module hsk_target_wr
 
   // Pick
   // The oldest eligible queue entry goes first, and the element pushed in this cycle only when no
-  // queue entry is eligible.
+  // queue entry is eligible. Entries stay in their slots and an age matrix orders them, so a pick
+  // never moves the others.
   always_comb begin
-    sel_valid = 1'b0;
-    sel_idx   = '0;
-    for (int k = Depth - 1; k >= 0; k--) begin
-      if (eligible[k]) begin
-        sel_valid = 1'b1;
-        sel_idx   = ($clog2(Depth))'(k);
+    for (int k = 0; k < Depth; k++) q_pick[k] = eligible[k] && ((eligible & older_q[k]) == '0);
+  end
+
+  assign sel_valid = (eligible != '0);
+
+  always_comb begin
+    pick = '0;
+    pick_hazard = '0;
+    pick_gen = '0;
+    for (int k = 0; k < Depth; k++) begin
+      if (q_pick[k]) begin
+        pick = pick | q_elem_q[k];
+        pick_hazard = pick_hazard | q_hazard_q[k];
+        pick_gen = pick_gen | q_gen_q[k];
       end
+    end
+    if (!sel_valid) begin
+      pick = push_elem_i;
+      pick_hazard = push_hazard_i;
+      pick_gen = push_restart_gen_i;
     end
   end
 
   assign pick_valid = sel_valid || push_eligible;
   assign pick_queued = sel_valid;
-  assign pick = sel_valid ? q_elem_q[sel_idx] : push_elem_i;
-  assign pick_hazard = sel_valid ? q_hazard_q[sel_idx] : push_hazard_i;
-  assign pick_gen = sel_valid ? q_gen_q[sel_idx] : push_restart_gen_i;
 
   // Release
   assign pick_atomic = pick.is_atomic;
@@ -363,27 +374,48 @@ module hsk_target_wr
   assign atomic_unit_o = atomic_unit_q;
   assign atomic_r_wait_o = atomic_out_q & atomic_data_q & ~atomic_r_q;
 
-  // Queue
+  // Queue slots
+  // A pushed element takes the free slot found a cycle ahead. It is younger than every entry held,
+  // and older than none, so its own row of the age matrix is written and its column cleared.
+  always_comb begin
+    q_valid_d = q_valid;
+    if (remove) q_valid_d = q_valid_d & ~q_pick;
+    if (push_i && !bypass) q_valid_d[free_slot_q] = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      q_valid <= '0;
+      older_q <= '0;
+      older_src_q <= '0;
+      free_slot_q <= '0;
+      free_valid_q <= 1'b1;
     end else begin
-      count_q <= count_q + CountW'(push_i && !bypass) - CountW'(remove);
+      q_valid <= q_valid_d;
+      if (push_i && !bypass) begin
+        for (int k = 0; k < Depth; k++) begin
+          older_q[k][free_slot_q] <= 1'b0;
+          older_src_q[k][free_slot_q] <= 1'b0;
+        end
+        older_q[free_slot_q] <= q_valid;
+        older_src_q[free_slot_q] <= q_valid & push_src_match;
+      end
+      free_valid_q <= 1'b0;
+      free_slot_q  <= '0;
+      for (int k = Depth - 1; k >= 0; k--) begin
+        if (!q_valid_d[k]) begin
+          free_valid_q <= 1'b1;
+          free_slot_q  <= QueueIdxW'(k);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Depth; k++) begin
-      if (remove && (k >= int'(sel_idx)) && (k + 1 < Depth)) begin
-        q_elem_q[k] <= q_elem_q[k+1];
-        q_hazard_q[k] <= q_hazard_q[k+1];
-        q_gen_q[k] <= q_gen_q[k+1];
-      end
-    end
     if (push_i && !bypass) begin
-      q_elem_q[count_q-CountW'(remove)] <= push_elem_i;
-      q_hazard_q[count_q-CountW'(remove)] <= push_hazard_i;
-      q_gen_q[count_q-CountW'(remove)] <= push_restart_gen_i;
+      q_elem_q[free_slot_q] <= push_elem_i;
+      q_hazard_q[free_slot_q] <= push_hazard_i;
+      q_gen_q[free_slot_q] <= push_restart_gen_i;
     end
   end
 
@@ -672,9 +704,13 @@ module hsk_target_wr
   ));
 
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_i |-> (count_q < CountW'(Depth)) || remove || bypass)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_valid_q || bypass)
   else $error("hsk_target_wr: write queue overflow");
+
+  a_one_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      q_pick
+  ) && (sel_valid == (q_pick != '0)));
 
   a_source_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
