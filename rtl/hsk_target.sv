@@ -160,6 +160,10 @@ module hsk_target
   logic wr_drop_unit;
   logic [2:0] wr_epoch_done_valid;
   logic [2:0][EpochW-1:0] wr_epoch_done;
+  logic [1:0] rd_epoch_done_valid_q;
+  logic [1:0][EpochW-1:0] rd_epoch_done_q;
+  logic [2:0] wr_epoch_done_valid_q;
+  logic [2:0][EpochW-1:0] wr_epoch_done_q;
 
   // responses
   logic resolved;
@@ -631,6 +635,22 @@ module hsk_target
   end
 
   // Accesses in flight per guard epoch
+  // Answers leave the counts a cycle late, so that the R and B handling stays out of the counters.
+  // An epoch then reads busy for one more cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_epoch_done_valid_q <= '0;
+      rd_epoch_done_q <= '0;
+      wr_epoch_done_valid_q <= '0;
+      wr_epoch_done_q <= '0;
+    end else begin
+      rd_epoch_done_valid_q <= rd_epoch_done_valid;
+      rd_epoch_done_q <= rd_epoch_done;
+      wr_epoch_done_valid_q <= wr_epoch_done_valid;
+      wr_epoch_done_q <= wr_epoch_done;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_count_q <= '0;
@@ -641,10 +661,10 @@ module hsk_target
         if (rd_elem_valid_i && (rd_elem_i.epoch == EpochW'(e))) count = count + 1'b1;
         if (wr_elem_valid_i && (wr_elem_i.epoch == EpochW'(e))) count = count + 1'b1;
         for (int l = 0; l < 2; l++) begin
-          if (rd_epoch_done_valid[l] && (rd_epoch_done[l] == EpochW'(e))) count = count - 1'b1;
+          if (rd_epoch_done_valid_q[l] && (rd_epoch_done_q[l] == EpochW'(e))) count = count - 1'b1;
         end
         for (int l = 0; l < 3; l++) begin
-          if (wr_epoch_done_valid[l] && (wr_epoch_done[l] == EpochW'(e))) count = count - 1'b1;
+          if (wr_epoch_done_valid_q[l] && (wr_epoch_done_q[l] == EpochW'(e))) count = count - 1'b1;
         end
         epoch_count_q[e] <= count;
       end

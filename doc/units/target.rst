@@ -85,7 +85,9 @@ counts as older). At the head, the read is compared against all 64 hazard entrie
 entry blocks it when it has the same source, the same block, a common 64-byte line and a sequence
 number below the mark. A blocked read moves into one of four park slots together with the set of
 entries it waits for. Bits drop out of that set as the entries are answered, and a slot whose set is
-empty goes ahead of the queue head. Later reads pass a parked one. When all four slots are taken, a
+empty goes ahead of the queue head. An entry answered in the very cycle of the compare still blocks,
+so such a read parks for one cycle. Masking it would put the write side's B and atomic picks in
+front of every read issue. Later reads pass a parked one. When all four slots are taken, a
 blocked head waits.
 
 A read that may go takes the next free response unit, which is also its response entry and its HBM
@@ -105,8 +107,9 @@ first error status of its beats, and the last beat posts the completion.
 Writes and atomics
 ^^^^^^^^^^^^^^^^^^
 
-Write elements wait in a 16-entry queue in flops (``Cfg.WrElemDepth``), kept in age order and
-collapsed when an entry leaves. rx decides a frame on ``fdec`` as soon as its last beat is in, which
+Write elements wait in a 16-entry queue in flops (``Cfg.WrElemDepth``). An element stays in the
+slot it was pushed into, and an age matrix (and a second one restricted to the same source) orders
+the slots, so that a pick only clears a valid bit and never moves other entries. rx decides a frame on ``fdec`` as soon as its last beat is in, which
 can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
 frame is decided (the decision cycle counts), that has no older entry of its source queued, and
 whose source is free for it. If no queue entry qualifies, the element pushed in this cycle can be
@@ -137,7 +140,8 @@ order while the other sources pass a blocked one. What the pick needs depends on
 Whether a source is free for a write or an atomic is kept in flops and corrected for a release of
 that source in the last cycle, so an atomic waits a cycle behind a write just released and a write
 a cycle behind an atomic. A dropped or refused element frees its hazard entry one cycle after it
-leaves, so that the read side never waits on the write pick.
+leaves, and a dropped one leaves its frame's count a cycle late, so that neither the read side nor
+the frame state waits on the write pick.
 
 The read class of entries is shared by reads and data-returning atomics. Reads allocate first. An
 atomic that lost a cycle to a read raises a request from a flop, and the next cycle belongs to it.
@@ -182,7 +186,8 @@ A completion is registered and then routed:
 * otherwise it joins the list of its source peer.
 
 When a frame ends, its list is spliced whole onto the peer's list, one frame a cycle, so even a
-frame of 32 early reads costs one cycle. At a discard, every entry of that frame is marked to be
+frame of 32 early reads costs one cycle. Each frame list keeps its source peer, so the splice never
+looks it up through the head entry. At a discard, every entry of that frame is marked to be
 dropped, including reads still waiting for HBM. tx is served from one peer list at a time, for up to
 32 answers before we move round-robin to the next peer with answers. A popped entry reads its
 descriptor in the next cycle and lands in a four-entry output buffer that drives ``rsp_o``. Entries
