@@ -149,6 +149,15 @@ module hsk_target_wr
   logic released_q;
   logic [PeerW-1:0] released_src_q;
   logic released_atomic_q;
+  logic released_data_atomic_q;
+  logic [HazIdxW-1:0] released_hazard_q;
+  logic [RspUnitW-1:0] released_unit_q;
+  logic [SlotIdxW-1:0] released_first_q;
+  logic [SlotIdxW-1:0] released_last_q;
+  logic released2_q;
+  logic [PeerW-1:0] released2_src_q;
+  logic released2_atomic_q;
+  logic [Depth-1:0] q_discard;
 
   // per hazard entry
   logic [HazEntries-1:0][HazIdxW-1:0] hz_next_q;
@@ -216,8 +225,9 @@ module hsk_target_wr
 
   // Source state
   // Whether a source may release a write or an atomic is registered, so the pick does not wait on
-  // the per-source counters. The state does not yet show a release of the last cycle, so after an
-  // atomic its source waits a cycle, and so does an atomic behind a write just released.
+  // the per-source counters. A release updates the source state from a register a cycle later, and
+  // the flops show it one cycle after that, so the pick also checks the releases of the last two
+  // cycles: after an atomic its source waits, and so does an atomic behind a write just released.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ok_q <= '1;
@@ -225,6 +235,14 @@ module hsk_target_wr
       released_q <= 1'b0;
       released_src_q <= '0;
       released_atomic_q <= 1'b0;
+      released_data_atomic_q <= 1'b0;
+      released_hazard_q <= '0;
+      released_unit_q <= '0;
+      released_first_q <= '0;
+      released_last_q <= '0;
+      released2_q <= 1'b0;
+      released2_src_q <= '0;
+      released2_atomic_q <= 1'b0;
     end else begin
       for (int s = 0; s < MaxPeers; s++) begin
         write_ok_q[s]  <= !atomic_out_q[s];
@@ -233,6 +251,14 @@ module hsk_target_wr
       released_q <= do_release;
       released_src_q <= pick.src;
       released_atomic_q <= pick_atomic;
+      released_data_atomic_q <= pick_data_atomic;
+      released_hazard_q <= pick_hazard;
+      released_unit_q <= ralloc_unit_i;
+      released_first_q <= pick.first_byte[ByteIdxW-1-:SlotIdxW];
+      released_last_q <= pick.last_byte[ByteIdxW-1-:SlotIdxW];
+      released2_q <= released_q;
+      released2_src_q <= released_src_q;
+      released2_atomic_q <= released_atomic_q;
     end
   end
 
@@ -243,13 +269,15 @@ module hsk_target_wr
     for (int k = 0; k < Depth; k++) begin
       q_source_ok[k] = (q_elem_q[k].is_atomic ? atomic_ok_q[q_elem_q[k].src] :
           write_ok_q[q_elem_q[k].src]) && !(released_q && (released_src_q == q_elem_q[k].src) &&
-          (released_atomic_q || q_elem_q[k].is_atomic));
+          (released_atomic_q || q_elem_q[k].is_atomic)) && !(released2_q &&
+          (released2_src_q == q_elem_q[k].src) && (released2_atomic_q || q_elem_q[k].is_atomic));
     end
   end
 
   assign push_source_ok = (push_elem_i.is_atomic ? atomic_ok_q[push_elem_i.src] :
       write_ok_q[push_elem_i.src]) && !(released_q && (released_src_q == push_elem_i.src) &&
-      (released_atomic_q || push_elem_i.is_atomic));
+      (released_atomic_q || push_elem_i.is_atomic)) && !(released2_q &&
+      (released2_src_q == push_elem_i.src) && (released2_atomic_q || push_elem_i.is_atomic));
 
   // Eligibility
   // Elements from one source leave in order, and those of other sources pass a blocked one. The
@@ -257,7 +285,8 @@ module hsk_target_wr
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
       older_same_src[k] = ((older_src_q[k] & q_valid) != '0);
-      q_decided[k] = fnum_discard_i[q_elem_q[k].fnum] || fnum_accept_i[q_elem_q[k].fnum];
+      q_discard[k] = fnum_discard_i[q_elem_q[k].fnum];
+      q_decided[k] = q_discard[k] || fnum_accept_i[q_elem_q[k].fnum];
       q_source_free[k] = fnum_discard_i[q_elem_q[k].fnum] || !q_elem_q[k].guard_ok ||
           q_source_ok[k];
       eligible[k] = q_valid[k] && !older_same_src[k] && q_decided[k] && q_source_free[k];
@@ -312,7 +341,7 @@ module hsk_target_wr
   // Release
   assign pick_atomic = pick.is_atomic;
   assign pick_data_atomic = pick.is_atomic && (pick.atop[5:4] != AtopStore);
-  assign discard_now = fnum_discard_i[pick.fnum];
+  assign discard_now = sel_valid ? ((q_pick & q_discard) != '0) : fnum_discard_i[push_elem_i.fnum];
   assign accept_now = !discard_now;
   assign alloc_ok = pick_data_atomic ? ralloc_ready_i : walloc_ready_i;
   assign do_drop = pick_valid && discard_now && job_room;
@@ -367,10 +396,10 @@ module hsk_target_wr
   assign drop_entry_o = do_drop && !pick_data_atomic;
   assign drop_unit_o = do_drop && pick_data_atomic;
 
-  assign atomic_alloc_o = do_release && pick_data_atomic;
-  assign atomic_alloc_unit_o = ralloc_unit_i;
-  assign atomic_alloc_first_o = pick.first_byte[ByteIdxW-1-:SlotIdxW];
-  assign atomic_alloc_last_o = pick.last_byte[ByteIdxW-1-:SlotIdxW];
+  assign atomic_alloc_o = released_q && released_data_atomic_q;
+  assign atomic_alloc_unit_o = released_unit_q;
+  assign atomic_alloc_first_o = released_first_q;
+  assign atomic_alloc_last_o = released_last_q;
   assign atomic_unit_o = atomic_unit_q;
   assign atomic_r_wait_o = atomic_out_q & atomic_data_q & ~atomic_r_q;
 
@@ -643,32 +672,32 @@ module hsk_target_wr
         src_head_q[b_src] <= hz_next_q[b_hazard];
       end
 
-      // released write joins its source list
-      if (do_release && !pick_atomic) begin
-        if ((outstanding_q[pick.src] == '0) ||
-            (b_write_done && (b_src == pick.src) && (outstanding_q[pick.src] == OutstandingW'(1)))) begin
-          src_head_q[pick.src] <= pick_hazard;
+      // released write joins its source list, a cycle after its AW was loaded
+      if (released_q && !released_atomic_q) begin
+        if ((outstanding_q[released_src_q] == '0) || (b_write_done && (b_src == released_src_q) &&
+                                                      (outstanding_q[released_src_q] == OutstandingW'(1)))) begin
+          src_head_q[released_src_q] <= released_hazard_q;
         end
-        src_tail_q[pick.src] <= pick_hazard;
+        src_tail_q[released_src_q] <= released_hazard_q;
       end
 
       for (int s = 0; s < MaxPeers; s++) begin
         logic inc;
         logic dec;
-        inc = do_release && !pick_atomic && (pick.src == PeerW'(s));
+        inc = released_q && !released_atomic_q && (released_src_q == PeerW'(s));
         dec = b_write_done && (b_src == PeerW'(s));
         outstanding_q[s] <= outstanding_q[s] + OutstandingW'(inc) - OutstandingW'(dec);
       end
 
       // atomic
-      if (do_release && pick_atomic) begin
-        atomic_out_q[pick.src] <= 1'b1;
-        atomic_data_q[pick.src] <= pick_data_atomic;
-        atomic_b_q[pick.src] <= 1'b0;
-        atomic_r_q[pick.src] <= 1'b0;
-        atomic_status_q[pick.src] <= RespOkay;
-        atomic_hazard_q[pick.src] <= pick_hazard;
-        if (pick_data_atomic) atomic_unit_q[pick.src] <= ralloc_unit_i;
+      if (released_q && released_atomic_q) begin
+        atomic_out_q[released_src_q] <= 1'b1;
+        atomic_data_q[released_src_q] <= released_data_atomic_q;
+        atomic_b_q[released_src_q] <= 1'b0;
+        atomic_r_q[released_src_q] <= 1'b0;
+        atomic_status_q[released_src_q] <= RespOkay;
+        atomic_hazard_q[released_src_q] <= released_hazard_q;
+        if (released_data_atomic_q) atomic_unit_q[released_src_q] <= released_unit_q;
       end
       if (b_atomic_take) begin
         atomic_b_q[b_src] <= 1'b1;
@@ -683,8 +712,8 @@ module hsk_target_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (do_release && !pick_atomic && (outstanding_q[pick.src] != '0)) begin
-      hz_next_q[src_tail_q[pick.src]] <= pick_hazard;
+    if (released_q && !released_atomic_q && (outstanding_q[released_src_q] != '0)) begin
+      hz_next_q[src_tail_q[released_src_q]] <= released_hazard_q;
     end
     if (do_release || do_fail) hz_entry_q[pick_hazard] <= new_entry;
     if (push_i) hz_epoch_q[push_hazard_i] <= push_elem_i.epoch;
