@@ -126,7 +126,6 @@ module hsk_target_wr
   logic bypass;
   tgt_wr_elem_t pick;
   logic [HazIdxW-1:0] pick_hazard;
-  logic [RestartGenW-1:0] pick_gen;
   logic alloc_ok;
   logic ralloc_wait_q;
   logic drop_free_q;
@@ -158,6 +157,8 @@ module hsk_target_wr
   logic [PeerW-1:0] released2_src_q;
   logic released2_atomic_q;
   logic [Depth-1:0] q_discard;
+  logic [Depth-1:0] q_stale;
+  logic pick_stale;
 
   // per hazard entry
   logic [HazEntries-1:0][HazIdxW-1:0] hz_next_q;
@@ -286,6 +287,7 @@ module hsk_target_wr
     for (int k = 0; k < Depth; k++) begin
       older_same_src[k] = ((older_src_q[k] & q_valid) != '0);
       q_discard[k] = fnum_discard_i[q_elem_q[k].fnum];
+      q_stale[k] = (q_gen_q[k] != restart_gen_i[q_elem_q[k].src]);
       q_decided[k] = q_discard[k] || fnum_accept_i[q_elem_q[k].fnum];
       q_source_free[k] = fnum_discard_i[q_elem_q[k].fnum] || !q_elem_q[k].guard_ok ||
           q_source_ok[k];
@@ -320,18 +322,15 @@ module hsk_target_wr
   always_comb begin
     pick = '0;
     pick_hazard = '0;
-    pick_gen = '0;
     for (int k = 0; k < Depth; k++) begin
       if (q_pick[k]) begin
         pick = pick | q_elem_q[k];
         pick_hazard = pick_hazard | q_hazard_q[k];
-        pick_gen = pick_gen | q_gen_q[k];
       end
     end
     if (!sel_valid) begin
       pick = push_elem_i;
       pick_hazard = push_hazard_i;
-      pick_gen = push_restart_gen_i;
     end
   end
 
@@ -342,6 +341,8 @@ module hsk_target_wr
   assign pick_atomic = pick.is_atomic;
   assign pick_data_atomic = pick.is_atomic && (pick.atop[5:4] != AtopStore);
   assign discard_now = sel_valid ? ((q_pick & q_discard) != '0) : fnum_discard_i[push_elem_i.fnum];
+  assign pick_stale = sel_valid ? ((q_pick & q_stale) != '0) :
+      (push_restart_gen_i != restart_gen_i[push_elem_i.src]);
   assign accept_now = !discard_now;
   assign alloc_ok = pick_data_atomic ? ralloc_ready_i : walloc_ready_i;
   assign do_drop = pick_valid && discard_now && job_room;
@@ -384,7 +385,7 @@ module hsk_target_wr
     alloc_o.info.block = pick.block;
     alloc_o.fnum = pick.fnum;
     alloc_o.guard_fail = !pick.guard_ok;
-    alloc_o.stale = (pick_gen != restart_gen_i[pick.src]);
+    alloc_o.stale = pick_stale;
   end
 
   assign fail_valid_o = do_fail;

@@ -137,9 +137,11 @@ order while the other sources pass a blocked one. What the pick needs depends on
      - as a write, and no write outstanding for the source
      - AW with ID {01, source} and AWATOP, later writes of the source wait for its B
 
-Whether a source is free for a write or an atomic is kept in flops and corrected for a release of
-that source in the last cycle, so an atomic waits a cycle behind a write just released and a write
-a cycle behind an atomic. A dropped or refused element frees its hazard entry one cycle after it
+The pick loads AW, pushes the landing job and allocates the response entry. The source's B order
+list and atomic state are updated from a release register a cycle later, and whether a source is
+free for a write or an atomic is kept in flops another cycle on. The pick therefore also checks the
+releases of the last two cycles, so an atomic waits behind a write of its source just released and a
+write behind an atomic. A dropped or refused element frees its hazard entry one cycle after it
 leaves, and a dropped one leaves its frame's count a cycle late, so that neither the read side nor
 the frame state waits on the write pick.
 
