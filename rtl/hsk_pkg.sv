@@ -124,7 +124,7 @@ package hsk_pkg;
       NumRspEntries: RspEntries,
       NumHazardEntries: HazardEntries,
       RdElemDepth: 64,
-      WrElemDepth: 16,
+      WrElemDepth: 32,
       AckDelay: 16
   };
 

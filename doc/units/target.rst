@@ -107,7 +107,9 @@ first error status of its beats, and the last beat posts the completion.
 Writes and atomics
 ^^^^^^^^^^^^^^^^^^
 
-Write elements wait in a 16-entry queue in flops (``Cfg.WrElemDepth``). An element stays in the
+Write elements wait in a 32-entry queue in flops (``Cfg.WrElemDepth``). That is two line-rate
+frames of fifteen 32-byte writes, because one frame's writes still leave one a cycle after its
+decision while the next frame reserves. An element stays in the
 slot it was pushed into, and an age matrix (and a second one restricted to the same source) orders
 the slots, so that a pick only clears a valid bit and never moves other entries. rx decides a frame on ``fdec`` as soon as its last beat is in, which
 can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
@@ -235,7 +237,7 @@ elements can be pushed up to then.
      - a read push
      - the read leaves the queue (issued, refused, parked or dropped)
    * - ``wr_queue``
-     - 16
+     - 32
      - a write or atomic push
      - the element leaves the write queue
 
@@ -328,7 +330,7 @@ Sizes and timing
      - 4 reads
      - flops
    * - write queue
-     - 16 elements and a release register
+     - 32 elements in slots, two 32 x 32 age matrices
      - flops
    * - hazard table
      - 64 entries
@@ -374,7 +376,7 @@ Limits
 ^^^^^^
 
 * Writes of a source that are queued behind its atomic keep their write queue slots until the
-  atomic's B. A burst of atomics mixed with writes from few sources can fill the 16 slots, and the
+  atomic's B. A burst of atomics mixed with writes from few sources can fill the 32 slots, and the
   following request frames are answered BUSY.
 * A guard refusal whose answer is dropped by a session restart is not logged.
 * A read is treated as younger than any write whose sequence number lies less than 32,768 writes
