@@ -145,12 +145,13 @@ module hsk_top
   logic rsp_fend_accept;
   rdb_wr_t [SlotsPerBlock-1:0] rdb_wr;
 
-  // rx to guard
-  logic guard_req_valid;
-  guard_req_t guard_req;
-  logic guard_rsp_valid;
-  guard_rsp_t guard_rsp;
+  // rx to guard, port 0 for reads and port 1 for writes
+  logic [1:0] guard_req_valid;
+  guard_req_t [1:0] guard_req;
+  logic [1:0] guard_rsp_valid;
+  guard_rsp_t [1:0] guard_rsp;
   logic frame_boundary;
+  logic guard_hold;
   logic [2**EpochW-1:0] epoch_busy;
 
   // rx to target
@@ -160,12 +161,12 @@ module hsk_top
   tgt_wr_elem_t wr_elem;
   logic fend_valid;
   tgt_fend_t fend;
+  logic fdec_valid;
+  tgt_fend_t fdec;
+  tgt_refusal_t rx_refusal;
   tgt_rsv_t rsv;
   tgt_count_t tgt_count;
-  // verilator lint_off UNUSEDSIGNAL
-  // claim for rx
   tgt_claim_t tgt_claim;
-  // verilator lint_on UNUSEDSIGNAL
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
   logic land_rd_ready;
@@ -182,9 +183,8 @@ module hsk_top
   assign link_restart_valid = sess_restart_valid || peer_down_valid;
   assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;
 
-  // tx and rx report no counter events yet, so their counters read zero.
+  // tx reports no counter events yet, so its counters read zero.
   assign tx_count = '0;
-  assign rx_count = '0;
 
   // tx does not publish its stream generations yet. With every generation at zero no request is
   // taken for an old stream, and the abandonment sweep in complete ends nothing.
@@ -375,6 +375,7 @@ module hsk_top
       .guard_req_o(guard_req),
       .guard_rsp_valid_i(guard_rsp_valid),
       .guard_rsp_i(guard_rsp),
+      .guard_hold_i(guard_hold),
       .frame_boundary_o(frame_boundary),
       .rd_elem_valid_o(rd_elem_valid),
       .rd_elem_o(rd_elem),
@@ -382,11 +383,16 @@ module hsk_top
       .wr_elem_o(wr_elem),
       .fend_valid_o(fend_valid),
       .fend_o(fend),
+      .fdec_valid_o(fdec_valid),
+      .fdec_o(fdec),
       .rsv_i(rsv),
+      .claim_i(tgt_claim),
+      .refusal_o(rx_refusal),
       .land_rd_valid_i(land_rd_valid),
       .land_rd_line_i(land_rd_line),
       .land_rd_ready_o(land_rd_ready),
-      .land_rd_data_o(land_rd_data)
+      .land_rd_data_o(land_rd_data),
+      .count_o(rx_count)
   );
 
   hsk_guard #(
@@ -399,6 +405,7 @@ module hsk_top
       .rsp_valid_o(guard_rsp_valid),
       .rsp_o(guard_rsp),
       .frame_boundary_i(frame_boundary),
+      .hold_o(guard_hold),
       .commit_i(guard_commit),
       .busy_o(guard_busy),
       .epoch_busy_i(epoch_busy)
@@ -417,13 +424,13 @@ module hsk_top
       .rd_elem_i(rd_elem),
       .wr_elem_valid_i(wr_elem_valid),
       .wr_elem_i(wr_elem),
-      .fdec_valid_i(fend_valid),
-      .fdec_i(fend),
+      .fdec_valid_i(fdec_valid),
+      .fdec_i(fdec),
       .fend_valid_i(fend_valid),
       .fend_i(fend),
       .rsv_o(rsv),
       .claim_o(tgt_claim),
-      .refusal_i('0),
+      .refusal_i(rx_refusal),
       .land_rd_valid_o(land_rd_valid),
       .land_rd_line_o(land_rd_line),
       .land_rd_ready_i(land_rd_ready),
