@@ -109,10 +109,10 @@ Writes and atomics
 
 Write elements wait in a 32-entry queue in flops (``Cfg.WrElemDepth``). That is two line-rate
 frames of fifteen 32-byte writes, because one frame's writes still leave one a cycle after its
-decision while the next frame reserves. An element stays in the
-slot it was pushed into, and an age matrix (and a second one restricted to the same source) orders
-the slots, so that a pick only clears a valid bit and never moves other entries. rx decides a frame on ``fdec`` as soon as its last beat is in, which
-can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
+decision while the next frame reserves. An element stays in the slot it was pushed into, and an age
+matrix (and a second one restricted to the same source) orders the slots, so that a pick only
+clears a valid bit and never moves other entries. rx decides a frame on ``fdec`` as soon as its last
+beat is in, which can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
 frame is decided (the decision cycle counts), that has no older entry of its source queued, and
 whose source is free for it. If no queue entry qualifies, the element pushed in this cycle can be
 picked under the same rules, without entering the queue. The pick acts in the same cycle, so a
