@@ -365,12 +365,17 @@ With HBM and tx never stalling, the target keeps up with rx. In ``target_rate_re
 AR a cycle) is that of the testbench's frames. In ``target_rate_writes`` the writes reach 0.60 AW a
 cycle, again the rate at which they arrive.
 
-Synthesis of the unit alone at the slow corner, with its RAMs as black boxes and 600 ps of input
-and output delay on every port, gives about 110,000 cells (26,500 of them flops). Its layout
-estimate meets the 3.0 ns clock by about 25 ps, without the RAMs' own access times. Several stages
-are there for timing alone: completions are registered twice on their way into the lists, a pop
-reads its descriptor a cycle later, the write pick and its release are a cycle apart, and whether a
-source may release a write or an atomic is kept in flops.
+At the top level, ``make test`` (``latency``) measures good FCS to AWVALID at 4 cycles, both for a
+write whose header came two beats before the last and for one whose header is in the last beat.
+
+In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
+has about 141,000 cells and 33,600 um2, 30 % of it in flops, and its worst path meets the 3.0 ns
+clock by 16 ps. That path runs from rx's push through the write pick's bypass to the next free
+write slot. Several stages are there for timing alone: completions are registered twice on their
+way into the lists, a pop reads its descriptor a cycle later, a frame list keeps its peer, a queued
+write's discard and stale marks are worked out per slot, the source state is updated from a release
+register, dropped writes leave the hazard table and the frame count a cycle late, answers leave the
+epoch counts a cycle late, and whether a source may release a write or an atomic is kept in flops.
 
 Limits
 ^^^^^^
@@ -378,7 +383,9 @@ Limits
 * Writes of a source that are queued behind its atomic keep their write queue slots until the
   atomic's B. A burst of atomics mixed with writes from few sources can fill the 32 slots, and the
   following request frames are answered BUSY.
-* A guard refusal whose answer is dropped by a session restart is not logged.
+* A guard refusal whose answer is dropped by an abandonment is not logged.
+* The claim holds the target's counts but not frame numbers, which only HBM answers free, so a
+  claimant can still be refused while all 16 are busy.
 * A read is treated as younger than any write whose sequence number lies less than 32,768 writes
   before its mark, so a write must not stay outstanding while 32,768 later writes are pushed. Should
   that happen, a read only waits longer than needed.
