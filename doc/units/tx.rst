@@ -7,7 +7,9 @@ descriptors and write data read from ingress. Response elements come from the ta
 data read from the response data buffer. Every request and response frame is written to the replay
 buffer beat by beat as it leaves, and stays there until the peer acknowledges it. Frames that the
 peer asks for again, or that time out, are replayed go-back-N from there. Control frames (slot 0
-only) carry acknowledgements and session state when no other frame to that peer is due.
+only) carry acknowledgements and session state when no other frame to that peer is due. The unit
+also owns the send side of sessions: it spaces our own restarts, abandons the streams with a peer and
+keeps the per-peer stream generation that tells old requests from new ones.
 
 The unit has four parts:
 
@@ -17,7 +19,8 @@ The unit has four parts:
    * - Module
      - Job
    * - ``hsk_tx``
-     - front end: what to fetch next, runs, class arbitration, control-frame timers, blocked peers
+     - front end: what to fetch next, runs, class arbitration, control frames due, restarts,
+       abandonment and stream generations, counter events, blocked peers
    * - ``hsk_tx_fetch``
      - three-stage fetch of descriptors and data into a four-entry element queue
    * - ``hsk_tx_pack``
@@ -29,7 +32,7 @@ The unit has four parts:
 Fetch pipeline
 ^^^^^^^^^^^^^^
 
-The front end takes at most one element a cycle, a grant, a response or a control frame. The
+The front end takes at most one element a cycle, a grant or a response. The
 shaper's grant comes from flops, so the front end decides early in the cycle. A grant reads its
 descriptor in the accept cycle. In the next cycle we build the element header and its CRC-16 from
 the descriptor and read the mask and the touched data slots from the write-data buffer, all macros
@@ -45,16 +48,15 @@ those queued are fewer than four, so the queue can never overflow and the fetch 
 Packing and frame ends
 ^^^^^^^^^^^^^^^^^^^^^^
 
-A frame opens when the packer is idle and an element is queued or on its way. In the opening cycle
+A frame opens when the packer is idle and an element is queued or on its way (control frames are
+the exception, see Sessions and control frames). In the opening cycle
 we sample ``link_state_i`` for that peer and the stream's sequence number, and ``ack_sent_valid_o``
 pulses. The link state comes back combinationally through rx, so slot 0 is registered together
 with the CRC of all its other fields, and the link state's share of the CRC is added in the next
 cycle (the CRC is linear, so the shares combine by XOR). Every CRC-16 in tx, here and in the
-element header, is built as one XOR tree per bit (``hsk_tx_crc16``), whose bit sets are taken from
-the serial definition at elaboration. The serial form gave a chain of about 25 XOR gates, which did
-not fit in the cycle behind the peer choice. Slot 0 is the first slot of a hold register
+element header, is the package function ``crc16_tree``, one XOR tree per bit, which rx uses too. Slot 0 is the first slot of a hold register
 of up to four slots. Each cycle, up to four slots of the head element join the
-held slots. A full beat is pushed to the two-entry output queue only once a later slot of the frame
+held slots. A full beat is pushed to the four-entry output queue only once a later slot of the frame
 exists, because until then the held slots may still have to become the last beat.
 
 The frame ends (the held slots are pushed with TLAST) in these cases:
@@ -62,13 +64,18 @@ The frame ends (the held slots are pushed with TLAST) in these cases:
 * the next element starts a new run (another peer or class, or the run is full);
 * the frame is not yet on the wire and nothing more is queued or being fetched for it;
 * the frame is on the wire and the beat now leaving the output queue is its last one, so TVALID
-  would drop next cycle;
-* the element is a control frame.
+  would drop next cycle.
 
 The third rule is what keeps TVALID high inside every frame. We never wait for an element that is
 not yet fetched. If the MAC drains the output faster than elements arrive, the frame simply ends
 early, and the rest of the run goes into the next frame. The MAC can drop TREADY at any time, and
 the output queue holds the beat.
+
+The output queue is four beats deep so that the packer can run ahead of the MAC. A 256-byte write
+takes the packer three cycles for its 2.5 beats, and the MAC takes beats in bursts when its credit
+allows. With two entries the queue ran dry in such bursts while the next write was already queued,
+and the third rule then ended request frames after one or two writes. With four, a run of 256-byte
+writes leaves four to a frame (41 of 47 slots) when the replay lines and the window allow it.
 
 At idle a read reaches the wire four cycles after its grant. The grant is taken in cycle 0. In cycle
 1 the header is built and the frame opens from the element in stage one. Slot 0 is completed in
@@ -92,8 +99,11 @@ Runs and class arbitration
 A run is a sequence of elements for one stream (peer and class) that the front end takes while the
 shaper or the target keeps offering elements for the same peer. A run is at most 46 element slots,
 so it always fits in one frame with slot 0. A run ends when the offered element is for another
-peer, does not fit, or when a control frame is taken. A cycle with nothing on offer does not end the
-run, so a late grant can still join a frame that is on the wire.
+peer or does not fit. A cycle with nothing on offer does not end the run, so a late grant can still
+join a frame that is on the wire. A cycle in which only the other side offers, right after the run's
+own side offered an element for the run's peer, does not end it either: the other side waits that one
+cycle. The shaper can miss a cycle between two grants, and without this a response taken in that
+cycle would end the request frame after one write.
 
 At a run boundary a deficit counter splits the link between requests and the response side
 (responses and control frames). It counts slots, plus two slots for each run to cover slot 0, FCS,
@@ -102,8 +112,13 @@ counter is zero or above, and requests win while it is negative. The counter sat
 minus 64 slots, so a long stretch of one class alone buys the other class at most about one frame of
 catch-up.
 
-A control frame, when one is due, is taken ahead of everything else, even in the middle of a run.
-Control frames are short and rare, and this keeps the acknowledgement delay bounded.
+A run also ends early when its side is ahead by a whole frame and its overhead (49 slots) while the
+other side has an element on offer. Without this a run of 46 small reads, which the packer may cut
+into several frames because the MAC drains faster than one read a cycle arrives, would hold
+responses off the link for all of them.
+
+Control frames never pass through the element queue. The packer opens them itself at a frame
+boundary (see Sessions and control frames), and each one counts as three slots for the response side.
 
 Replay buffer
 ^^^^^^^^^^^^^
@@ -126,7 +141,10 @@ the number of ended unacknowledged frames. A walker returns the lines of returna
 a cycle, round robin over streams. Since at most one line is written a cycle, this keeps up. The
 mask of streams after the last one walked is taken from the walker's stream register a cycle late,
 which keeps the 128-bit shifter out of the walker's loop. Any stream with lines to return is a
-correct choice, so the late mask only changes the order. The walked line's end-of-frame flag comes
+correct choice, so the late mask only changes the order. The line being returned sits in a register
+that is loaded with the picked stream's head (a one-hot select in the pick cycle) and then follows
+the next pointer of each line returned, so the chain lookup starts from a flop and not from a
+128-way select of the heads. The walked line's end-of-frame flag comes
 through two table lookups, so a frame whose last line has gone is taken off its stream's count of
 returnable frames a cycle later, and the count reads one less until then.
 
@@ -162,33 +180,76 @@ shaper so one cycle later. ``peer_blocked_o[p]`` is also set while the request s
 window, while the request class has fewer than three lines available, and while the link is
 disabled.
 
-Control frames are raised per peer for three reasons:
+A control frame is due for peer p for three reasons:
 
 .. list-table:: Control frames
    :header-rows: 1
 
    * - Reason
-     - Raised when
+     - Due when
+   * - acknowledgement
+     - ``ack_pending_i[p]`` is set
    * - session probe
      - not ``sess_up_i[p]``, and ``peer_wanted_i[p]`` or p is down
    * - session answer
      - ``sess_answer_valid_i`` named p
-   * - acknowledgement
-     - ``ack_pending_i[p]`` has been set for 7 cycles with no frame to p
 
-Probes and answers share one rate limit per peer. A free-running interval counter ticks every
-``RTX_TIMEOUT`` cycles, and a peer may send a session frame only after two ticks since its last
-control frame, so two of them are always more than one interval and at most two intervals apart. The
-acknowledgement frame is raised nine cycles before the 16-cycle ack delay. At idle it reaches TVALID
-six cycles after it is raised (13 cycles after ``ack_pending_i`` rises), which leaves three cycles
-for rx between the frame end and ``ack_pending_i``. Under load a control frame still waits for the
-frame on the wire and at most one replayed frame, so the delay from ``ack_pending_i`` to slot 0
-grows with the MAC's backpressure (see Results). While a control frame to p is in the pipeline no
-other is raised for p.
+Any frame to p serves all three, because every slot 0 carries the current acknowledgements and
+sessions. Probes and answers share one rate limit per peer. A free-running interval counter ticks
+every ``RTX_TIMEOUT`` cycles, and a peer may get a session frame only after two ticks since its last
+frame, so two of them are always more than one interval and at most two intervals apart.
 
-A session restart for p resets both streams to p to sequence 0. Frames already ended become
-returnable at once. A frame still being built carries the old session, so it is returned as soon as
-it ends. No frame to p opens in the cycle of the restart.
+The front end picks one due peer a cycle, round robin, into a register, leaving out a peer whose
+slot 0 is built in that cycle. It also registers whether that peer is the only one due. An
+acknowledgement is therefore due at the packer from the second cycle after ``ack_pending_i`` rises.
+At every frame boundary the packer opens the control frame before any new or replayed data frame,
+with one exception: when the picked peer is the only one due and the data frame that would open is
+for that same peer, the data frame goes and carries the acknowledgement. A control frame takes two
+packer cycles, one to build slot 0 and one to push it as a one-slot last beat.
+
+For example, with frames to peer 3 waiting and an acknowledgement pending for peer 5, the frame on
+the wire ends, a control frame to peer 5 goes next, and the frame to peer 3 follows it. If the
+acknowledgement were for peer 3, the frame to peer 3 would carry it and no control frame would be
+sent. At idle a control frame reaches TVALID four cycles after ``ack_pending_i`` rises.
+
+Restarts and stream generations
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We abandon the streams with peer p in three cases: rx records a newer session from p
+(``sess_restart_valid_i``), we give p up (see Peers down), or software writes p into
+``PEER_RESTART`` (``restart_cmd_i``). The last two are our own restarts. They reach rx on
+``peer_down_valid_o``, which advances our restart count for p and resets the receive streams from p.
+
+Our own restarts of one peer are spaced by more than one ``RTX_TIMEOUT`` interval. A free-running
+counter ticks every ``RTX_TIMEOUT / 16`` + 1 cycles (rounded down before the add), and each peer
+counts these ticks from its last own restart, up to 17. A restart goes once the count is full. For
+example, with ``RTX_TIMEOUT`` = 1,024 the tick comes every 65 cycles, so a restart goes 1,041 to 1,105
+cycles after the previous one: commands 1,100 cycles apart take effect at most five cycles late, and
+commands 341 cycles apart advance the restart count every 1,041 to 1,105 cycles. One own restart goes a cycle. The peer is chosen
+a cycle ahead (lowest index first) and checked again when it goes, and it never goes in a cycle with
+``sess_restart_valid_i``, because both share the replay control's restart port.
+
+A restart resets both streams to p to sequence 0. Frames already ended become returnable at once. A
+frame still being built carries the old session, so it is returned as soon as it ends. No frame to
+p opens in the cycle of the restart.
+
+Every abandonment advances ``stream_gen_o[p]`` (eight bits) and pulses ``abandon_o`` for p, both one
+cycle after the restart. Ingress stamps each request with the generation of its peer at acceptance.
+A grant taken in the cycle of ``abandon_o`` or later already sees the new generation. The event
+therefore covers exactly the grants taken before it, which complete ends with SLVERR.
+
+A grant whose request was accepted before its peer's last abandonment is not sent. The fetch compares
+the stamp in the descriptor (``desc_rd_i.stream_gen``) with the generation of the grant cycle, which
+is the same compare that complete makes on the grant. On a mismatch the element keeps its place in
+the pipeline with no slots, so its lines go back through the packer, and ``lerr_o`` reports its qid
+with SLVERR three cycles after the grant. A grant to a peer that is down waits one cycle when it
+would complete in the same cycle, because both use the one local error port.
+
+Each element carries the generation of its peer at the cycle it was taken. When it reaches the
+packer before its first slot is packed, an element whose generation is no longer current is
+skipped. It packs no slots and its replay lines go back at the frame end, or at once if no frame is
+open. A frame already open for p at the restart may still go out with the old session, but only
+with elements packed before the restart, and the peer drops it as stale.
 
 Special cases
 ^^^^^^^^^^^^^
@@ -206,8 +267,8 @@ Reset
 
 The unit has one reset. It empties the element queue, the output and the replay buffer, returns
 every stream to sequence 0 and every line to the free list, clears every replay mark, timer, retry
-count and down peer, and marks every peer blocked. A frame
-on the wire is cut. Nothing is taken while ``rst_ni`` is low or in the first cycle after it, so a
+count, down peer and waiting restart, sets every stream generation to 0, and marks every peer
+blocked. A frame on the wire is cut. Nothing is taken while ``rst_ni`` is low or in the first cycle after it, so a
 grant or response offered then is taken one cycle later.
 
 Go-back-N replay
@@ -279,12 +340,10 @@ The count clears when the session comes up.
 Peers down
 ^^^^^^^^^^
 
-A peer is given up in a cycle with no ``sess_restart_valid_i``, one peer a cycle, because both reach
-the replay control through one restart port. The lowest peer that has run out of retries is chosen a
-cycle ahead and checked again when it goes, because the 64-way choice in front of the restart port
-was the start of the longest path in tx. In that cycle ``peer_down_valid_o`` pulses, both streams to
-the peer are reset to sequence 0 and their lines freed (as for a session restart), and a fault
-report with ``FaultPeerDown`` follows on the next cycle.
+Giving a peer up is an own restart (see Restarts and stream generations). In its cycle
+``peer_down_valid_o`` pulses, both streams to the peer are reset to sequence 0 and their lines freed,
+and a fault report with ``FaultPeerDown`` follows on the next cycle. A restart command is reported
+as ``FaultSessRestart``, like a session restart from rx.
 
 While a peer is down:
 
@@ -295,8 +354,31 @@ While a peer is down:
 * session probes go to it every one to two retransmit intervals, with or without
   ``peer_wanted_i``, so that its return is seen.
 
-The peer stays down until ``sess_up_i[p]`` rises again. A session restart from rx resets the
-streams in the same way and is reported as ``FaultSessRestart``.
+The peer stays down until ``sess_up_i[p]`` rises again.
+
+Counter events
+^^^^^^^^^^^^^^
+
+``count_o`` carries one registered pulse of each kind a cycle, with its peer, for the counters in
+the CSR.
+
+.. list-table:: Counter events
+   :header-rows: 1
+
+   * - Field
+     - Pulses for
+   * - ``rtx_expire``
+     - a retransmit timer of the peer expired (including the expiry that gives it up)
+   * - ``nak_rx``
+     - a received frame from the peer carried NAK in either acknowledgement field
+   * - ``busy_rx``
+     - a received frame from the peer carried BUSY in either acknowledgement field
+   * - ``replay_frame``
+     - a replayed frame to the peer opened
+
+A frame with NAK (or BUSY) in both fields counts once. Timers expire on the shared quarter tick, so
+several peers can expire in one cycle. Their expiries wait in a per-peer flag and are reported one a
+cycle, lowest peer first, long before the next tick.
 
 Replay control ports
 ^^^^^^^^^^^^^^^^^^^^
@@ -337,6 +419,9 @@ numbers for the proofs). Its ports are these.
    * - ``expired_o``
      - out
      - per peer: a stream ran out of retries (level, until the restart)
+   * - ``expiry_o``
+     - out
+     - per peer: a stream's retransmit timer expired (pulse)
    * - ``rp_active_o``, ``rp_stream_o``
      - out
      - the engine holds a locked stream
@@ -362,8 +447,9 @@ Assertions
    * - Module
      - Checks
    * - ``hsk_tx_pack``
-     - nothing else on the output inside a replayed frame, TVALID held inside a frame, beat stable while not accepted, no output overflow, frame at most
-       47 slots, lines written within the reservation, elements packed only into their own stream
+     - nothing else on the output inside a replayed frame or while a control frame is pushed, TVALID
+       held inside a frame, beat stable while not accepted, no output overflow, frame at most 47
+       slots, lines written within the reservation, elements packed only into their own stream
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
@@ -377,7 +463,7 @@ Assertions
    * - ``hsk_tx``
      - one element taken a cycle, responses stable while not accepted, nothing taken with the link
        disabled, runs within a frame, nothing taken for a held stream, a grant never both sent and
-       completed locally, no peer given up in a cycle with a session restart
+       completed locally, no own restart in a cycle with a session restart, own restarts spaced
 
 Results
 ^^^^^^^
@@ -386,28 +472,44 @@ The unit testbench (``dv/unit/tx/tb_tx.sv``) models the shaper, ingress, target,
 switch with a go-back-N receiver behind it that loses frames and acknowledgements, refuses frames
 BUSY and can stop answering. It checks every frame against the receiver's own model: new frames
 carry the granted elements in order, a replayed frame matches its original beyond slot 0, every
-frame is delivered once, lines all return, grants to a peer that is down end in SLVERR, and every
-restart and give-up is reported. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the
-sequence space many times with lost acknowledgements. Figures below are from four seeds of the
-default build (four peers, 64 lines), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` = 200 and
-``RETRY_LIMIT`` = 4.
+frame is delivered once, lines all return, grants to a peer that is down or of an old stream
+generation end in SLVERR, and every restart and give-up is reported. It also checks that no data
+frame opens while an acknowledgement to another peer is due, that every restart is followed by an
+abandonment event and a new generation on the next cycle, that elements taken before a restart are
+never sent in the new session, that restart commands for one peer are more than an interval apart,
+and the counter events against the NAKs and BUSYs that the far end sent and the replays seen on the
+wire. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence space many times with
+lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines. Figures below are from the four
+tests of ``dv/unit/tx/tests.list`` (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
+200 and ``RETRY_LIMIT`` = 4.
 
 .. list-table:: Measured
    :header-rows: 1
 
    * - Case
      - Result
-   * - NAK delivered to the replayed frame's slot 0
+   * - grant handshake to TVALID at idle
      - 4 cycles
-   * - BUSY delivered to the replayed frame's slot 0
-     - 209 to 259 cycles (backoff 200 to 250, plus the frame in progress)
-   * - every acknowledgement lost to the first timer replay
-     - 317 to 371 cycles (interval 300)
-   * - peer stops answering to peer given up
-     - 1,872 to 1,938 cycles (five expiries of 300 to 375 cycles)
-   * - requests wait for a peer without session to peer given up
-     - 2,143 to 2,404 cycles (five probes one to two intervals apart)
    * - ``ack_pending_i`` to TVALID of the control frame at idle
-     - 13 cycles
+     - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 19 to 40 cycles
+     - 10 to 16 cycles
+   * - NAK delivered to the replayed frame's slot 0
+     - 4 to 6 cycles
+   * - BUSY delivered to the replayed frame's slot 0
+     - 210 to 255 cycles (backoff 200 to 250, plus the frame in progress)
+   * - every acknowledgement lost to the first timer replay
+     - 315 to 380 cycles (interval 300)
+   * - first frame lost to an unreachable peer to peer given up
+     - 1,826 to 1,897 cycles (five expiries of 300 to 375 cycles, each after its replay)
+   * - requests wait for a peer without session to peer given up
+     - 2,203 to 2,347 cycles (five probes one to two intervals apart)
+   * - two restart commands 20 cycles apart, restart to restart
+     - 318 to 322 cycles (interval 300, spacing tick every 19 cycles)
+   * - requests of an old generation granted after a restart
+     - 8 of 8 completed with SLVERR, none sent
+   * - 256-byte writes for one peer, MAC ready 59% of cycles, slots a frame
+     - 40.7 to 40.9 (four writes; 14.8 with 3-bit sequence numbers, where the window of four frames
+       limits)
+   * - request share with both classes backlogged
+     - 49 to 53%
