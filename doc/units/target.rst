@@ -369,9 +369,9 @@ At the top level, ``make test`` (``latency``) measures good FCS to AWVALID at 4 
 write whose header came two beats before the last and for one whose header is in the last beat.
 
 In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
-has about 141,000 cells and 33,600 um2, 30 % of it in flops, and its worst path meets the 3.0 ns
-clock by 16 ps. That path runs from rx's push through the write pick's bypass to the next free
-write slot. Several stages are there for timing alone: completions are registered twice on their
+has about 147,000 cells and 34,700 um2, and its worst path meets the 3.0 ns clock by 74 ps. That
+path runs from the write side's atomic completion pick through the hazard table's frees to its next
+free entry. Several stages are there for timing alone: completions are registered twice on their
 way into the lists, a pop reads its descriptor a cycle later, a frame list keeps its peer, a queued
 write's discard and stale marks are worked out per slot, the source state is updated from a release
 register, dropped writes leave the hazard table and the frame count a cycle late, answers leave the
