@@ -154,10 +154,16 @@ module hsk_target
   logic wr_remove;
   logic wr_drop_valid;
   logic [FnumW-1:0] wr_drop_fnum;
+  logic wr_drop_valid_q;
+  logic [FnumW-1:0] wr_drop_fnum_q;
   logic wr_drop_entry;
   logic wr_drop_unit;
   logic [2:0] wr_epoch_done_valid;
   logic [2:0][EpochW-1:0] wr_epoch_done;
+  logic [1:0] rd_epoch_done_valid_q;
+  logic [1:0][EpochW-1:0] rd_epoch_done_q;
+  logic [2:0] wr_epoch_done_valid_q;
+  logic [2:0][EpochW-1:0] wr_epoch_done_q;
 
   // responses
   logic resolved;
@@ -237,7 +243,7 @@ module hsk_target
           ElemCountW'(rd_elem_valid_i && (rd_elem_i.fnum == FnumW'(f))) +
           ElemCountW'(wr_elem_valid_i && (wr_elem_i.fnum == FnumW'(f))) -
           ElemCountW'(rd_drop_valid && (rd_drop_fnum == FnumW'(f))) -
-          ElemCountW'(wr_drop_valid && (wr_drop_fnum == FnumW'(f))) -
+          ElemCountW'(wr_drop_valid_q && (wr_drop_fnum_q == FnumW'(f))) -
           ElemCountW'(resolved && (resolved_fnum == FnumW'(f)));
       fnum_state_d[f] = fnum_state_q[f];
       if ((rd_elem_valid_i && (rd_elem_i.fnum == FnumW'(f))) ||
@@ -263,6 +269,18 @@ module hsk_target
       fnum_state_q <= fnum_state_d;
       fnum_count_q <= fnum_count_d;
       for (int f = 0; f < NumFnums; f++) fnum_busy_q[f] <= (fnum_state_d[f] != FnumIdle);
+    end
+  end
+
+  // A dropped write leaves its frame's count a cycle late, which keeps the write pick out of the
+  // frame state. The frame then stays busy for one more cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_drop_valid_q <= 1'b0;
+      wr_drop_fnum_q  <= '0;
+    end else begin
+      wr_drop_valid_q <= wr_drop_valid;
+      wr_drop_fnum_q  <= wr_drop_fnum;
     end
   end
 
@@ -617,6 +635,22 @@ module hsk_target
   end
 
   // Accesses in flight per guard epoch
+  // Answers leave the counts a cycle late, so that the R and B handling stays out of the counters.
+  // An epoch then reads busy for one more cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_epoch_done_valid_q <= '0;
+      rd_epoch_done_q <= '0;
+      wr_epoch_done_valid_q <= '0;
+      wr_epoch_done_q <= '0;
+    end else begin
+      rd_epoch_done_valid_q <= rd_epoch_done_valid;
+      rd_epoch_done_q <= rd_epoch_done;
+      wr_epoch_done_valid_q <= wr_epoch_done_valid;
+      wr_epoch_done_q <= wr_epoch_done;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_count_q <= '0;
@@ -627,10 +661,10 @@ module hsk_target
         if (rd_elem_valid_i && (rd_elem_i.epoch == EpochW'(e))) count = count + 1'b1;
         if (wr_elem_valid_i && (wr_elem_i.epoch == EpochW'(e))) count = count + 1'b1;
         for (int l = 0; l < 2; l++) begin
-          if (rd_epoch_done_valid[l] && (rd_epoch_done[l] == EpochW'(e))) count = count - 1'b1;
+          if (rd_epoch_done_valid_q[l] && (rd_epoch_done_q[l] == EpochW'(e))) count = count - 1'b1;
         end
         for (int l = 0; l < 3; l++) begin
-          if (wr_epoch_done_valid[l] && (wr_epoch_done[l] == EpochW'(e))) count = count - 1'b1;
+          if (wr_epoch_done_valid_q[l] && (wr_epoch_done_q[l] == EpochW'(e))) count = count - 1'b1;
         end
         epoch_count_q[e] <= count;
       end

@@ -87,7 +87,7 @@ module hsk_target_wr
   localparam int unsigned JobDepth = 4;
   localparam int unsigned WDepth = 3;
   localparam int unsigned BDepth = 2;
-  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned QueueIdxW = $clog2(Depth);
   localparam int unsigned OutstandingW = HazIdxW + 1;
 
   typedef struct packed {
@@ -100,12 +100,17 @@ module hsk_target_wr
   tgt_wr_elem_t [Depth-1:0] q_elem_q;
   logic [Depth-1:0][HazIdxW-1:0] q_hazard_q;
   logic [Depth-1:0][RestartGenW-1:0] q_gen_q;
-  logic [CountW-1:0] count_q;
   logic [Depth-1:0] q_valid;
+  logic [Depth-1:0] q_valid_d;
+  logic [Depth-1:0][Depth-1:0] older_q;
+  logic [Depth-1:0][Depth-1:0] older_src_q;
   logic [Depth-1:0] older_same_src;
+  logic [Depth-1:0] q_pick;
+  logic [QueueIdxW-1:0] free_slot_q;
+  logic free_valid_q;
+  logic [Depth-1:0] push_src_match;
   logic [Depth-1:0] eligible;
   logic sel_valid;
-  logic [$clog2(Depth)-1:0] sel_idx;
 
   // pick among the queue and the push
   logic [Depth-1:0] q_decided;
@@ -121,7 +126,6 @@ module hsk_target_wr
   logic bypass;
   tgt_wr_elem_t pick;
   logic [HazIdxW-1:0] pick_hazard;
-  logic [RestartGenW-1:0] pick_gen;
   logic alloc_ok;
   logic ralloc_wait_q;
   logic drop_free_q;
@@ -144,6 +148,17 @@ module hsk_target_wr
   logic released_q;
   logic [PeerW-1:0] released_src_q;
   logic released_atomic_q;
+  logic released_data_atomic_q;
+  logic [HazIdxW-1:0] released_hazard_q;
+  logic [RspUnitW-1:0] released_unit_q;
+  logic [SlotIdxW-1:0] released_first_q;
+  logic [SlotIdxW-1:0] released_last_q;
+  logic released2_q;
+  logic [PeerW-1:0] released2_src_q;
+  logic released2_atomic_q;
+  logic [Depth-1:0] q_discard;
+  logic [Depth-1:0] q_stale;
+  logic pick_stale;
 
   // per hazard entry
   logic [HazEntries-1:0][HazIdxW-1:0] hz_next_q;
@@ -211,8 +226,9 @@ module hsk_target_wr
 
   // Source state
   // Whether a source may release a write or an atomic is registered, so the pick does not wait on
-  // the per-source counters. The state does not yet show a release of the last cycle, so after an
-  // atomic its source waits a cycle, and so does an atomic behind a write just released.
+  // the per-source counters. A release updates the source state from a register a cycle later, and
+  // the flops show it one cycle after that, so the pick also checks the releases of the last two
+  // cycles: after an atomic its source waits, and so does an atomic behind a write just released.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ok_q <= '1;
@@ -220,6 +236,14 @@ module hsk_target_wr
       released_q <= 1'b0;
       released_src_q <= '0;
       released_atomic_q <= 1'b0;
+      released_data_atomic_q <= 1'b0;
+      released_hazard_q <= '0;
+      released_unit_q <= '0;
+      released_first_q <= '0;
+      released_last_q <= '0;
+      released2_q <= 1'b0;
+      released2_src_q <= '0;
+      released2_atomic_q <= 1'b0;
     end else begin
       for (int s = 0; s < MaxPeers; s++) begin
         write_ok_q[s]  <= !atomic_out_q[s];
@@ -228,6 +252,14 @@ module hsk_target_wr
       released_q <= do_release;
       released_src_q <= pick.src;
       released_atomic_q <= pick_atomic;
+      released_data_atomic_q <= pick_data_atomic;
+      released_hazard_q <= pick_hazard;
+      released_unit_q <= ralloc_unit_i;
+      released_first_q <= pick.first_byte[ByteIdxW-1-:SlotIdxW];
+      released_last_q <= pick.last_byte[ByteIdxW-1-:SlotIdxW];
+      released2_q <= released_q;
+      released2_src_q <= released_src_q;
+      released2_atomic_q <= released_atomic_q;
     end
   end
 
@@ -238,25 +270,25 @@ module hsk_target_wr
     for (int k = 0; k < Depth; k++) begin
       q_source_ok[k] = (q_elem_q[k].is_atomic ? atomic_ok_q[q_elem_q[k].src] :
           write_ok_q[q_elem_q[k].src]) && !(released_q && (released_src_q == q_elem_q[k].src) &&
-          (released_atomic_q || q_elem_q[k].is_atomic));
+          (released_atomic_q || q_elem_q[k].is_atomic)) && !(released2_q &&
+          (released2_src_q == q_elem_q[k].src) && (released2_atomic_q || q_elem_q[k].is_atomic));
     end
   end
 
   assign push_source_ok = (push_elem_i.is_atomic ? atomic_ok_q[push_elem_i.src] :
       write_ok_q[push_elem_i.src]) && !(released_q && (released_src_q == push_elem_i.src) &&
-      (released_atomic_q || push_elem_i.is_atomic));
+      (released_atomic_q || push_elem_i.is_atomic)) && !(released2_q &&
+      (released2_src_q == push_elem_i.src) && (released2_atomic_q || push_elem_i.is_atomic));
 
   // Eligibility
   // Elements from one source leave in order, and those of other sources pass a blocked one. The
   // decision for a frame counts in its own cycle, so the AW register loads at the next edge.
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      q_valid[k] = (CountW'(k) < count_q);
-      older_same_src[k] = 1'b0;
-      for (int j = 0; j < k; j++) begin
-        if (q_elem_q[j].src == q_elem_q[k].src) older_same_src[k] = 1'b1;
-      end
-      q_decided[k] = fnum_discard_i[q_elem_q[k].fnum] || fnum_accept_i[q_elem_q[k].fnum];
+      older_same_src[k] = ((older_src_q[k] & q_valid) != '0);
+      q_discard[k] = fnum_discard_i[q_elem_q[k].fnum];
+      q_stale[k] = (q_gen_q[k] != restart_gen_i[q_elem_q[k].src]);
+      q_decided[k] = q_discard[k] || fnum_accept_i[q_elem_q[k].fnum];
       q_source_free[k] = fnum_discard_i[q_elem_q[k].fnum] || !q_elem_q[k].guard_ok ||
           q_source_ok[k];
       eligible[k] = q_valid[k] && !older_same_src[k] && q_decided[k] && q_source_free[k];
@@ -264,11 +296,10 @@ module hsk_target_wr
   end
 
   always_comb begin
-    push_older_queued = 1'b0;
-    for (int k = 0; k < Depth; k++) begin
-      if (q_valid[k] && (q_elem_q[k].src == push_elem_i.src)) push_older_queued = 1'b1;
-    end
+    for (int k = 0; k < Depth; k++) push_src_match[k] = (q_elem_q[k].src == push_elem_i.src);
   end
+
+  assign push_older_queued = ((push_src_match & q_valid) != '0);
 
   assign push_decided = fnum_discard_i[push_elem_i.fnum] || fnum_accept_i[push_elem_i.fnum];
   assign push_eligible = push_i && !push_older_queued && push_decided &&
@@ -280,28 +311,38 @@ module hsk_target_wr
 
   // Pick
   // The oldest eligible queue entry goes first, and the element pushed in this cycle only when no
-  // queue entry is eligible.
+  // queue entry is eligible. Entries stay in their slots and an age matrix orders them, so a pick
+  // never moves the others.
   always_comb begin
-    sel_valid = 1'b0;
-    sel_idx   = '0;
-    for (int k = Depth - 1; k >= 0; k--) begin
-      if (eligible[k]) begin
-        sel_valid = 1'b1;
-        sel_idx   = ($clog2(Depth))'(k);
+    for (int k = 0; k < Depth; k++) q_pick[k] = eligible[k] && ((eligible & older_q[k]) == '0);
+  end
+
+  assign sel_valid = (eligible != '0);
+
+  always_comb begin
+    pick = '0;
+    pick_hazard = '0;
+    for (int k = 0; k < Depth; k++) begin
+      if (q_pick[k]) begin
+        pick = pick | q_elem_q[k];
+        pick_hazard = pick_hazard | q_hazard_q[k];
       end
+    end
+    if (!sel_valid) begin
+      pick = push_elem_i;
+      pick_hazard = push_hazard_i;
     end
   end
 
   assign pick_valid = sel_valid || push_eligible;
   assign pick_queued = sel_valid;
-  assign pick = sel_valid ? q_elem_q[sel_idx] : push_elem_i;
-  assign pick_hazard = sel_valid ? q_hazard_q[sel_idx] : push_hazard_i;
-  assign pick_gen = sel_valid ? q_gen_q[sel_idx] : push_restart_gen_i;
 
   // Release
   assign pick_atomic = pick.is_atomic;
   assign pick_data_atomic = pick.is_atomic && (pick.atop[5:4] != AtopStore);
-  assign discard_now = fnum_discard_i[pick.fnum];
+  assign discard_now = sel_valid ? ((q_pick & q_discard) != '0) : fnum_discard_i[push_elem_i.fnum];
+  assign pick_stale = sel_valid ? ((q_pick & q_stale) != '0) :
+      (push_restart_gen_i != restart_gen_i[push_elem_i.src]);
   assign accept_now = !discard_now;
   assign alloc_ok = pick_data_atomic ? ralloc_ready_i : walloc_ready_i;
   assign do_drop = pick_valid && discard_now && job_room;
@@ -344,7 +385,7 @@ module hsk_target_wr
     alloc_o.info.block = pick.block;
     alloc_o.fnum = pick.fnum;
     alloc_o.guard_fail = !pick.guard_ok;
-    alloc_o.stale = (pick_gen != restart_gen_i[pick.src]);
+    alloc_o.stale = pick_stale;
   end
 
   assign fail_valid_o = do_fail;
@@ -356,34 +397,55 @@ module hsk_target_wr
   assign drop_entry_o = do_drop && !pick_data_atomic;
   assign drop_unit_o = do_drop && pick_data_atomic;
 
-  assign atomic_alloc_o = do_release && pick_data_atomic;
-  assign atomic_alloc_unit_o = ralloc_unit_i;
-  assign atomic_alloc_first_o = pick.first_byte[ByteIdxW-1-:SlotIdxW];
-  assign atomic_alloc_last_o = pick.last_byte[ByteIdxW-1-:SlotIdxW];
+  assign atomic_alloc_o = released_q && released_data_atomic_q;
+  assign atomic_alloc_unit_o = released_unit_q;
+  assign atomic_alloc_first_o = released_first_q;
+  assign atomic_alloc_last_o = released_last_q;
   assign atomic_unit_o = atomic_unit_q;
   assign atomic_r_wait_o = atomic_out_q & atomic_data_q & ~atomic_r_q;
 
-  // Queue
+  // Queue slots
+  // A pushed element takes the free slot found a cycle ahead. It is younger than every entry held,
+  // and older than none, so its own row of the age matrix is written and its column cleared.
+  always_comb begin
+    q_valid_d = q_valid;
+    if (remove) q_valid_d = q_valid_d & ~q_pick;
+    if (push_i && !bypass) q_valid_d[free_slot_q] = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      q_valid <= '0;
+      older_q <= '0;
+      older_src_q <= '0;
+      free_slot_q <= '0;
+      free_valid_q <= 1'b1;
     end else begin
-      count_q <= count_q + CountW'(push_i && !bypass) - CountW'(remove);
+      q_valid <= q_valid_d;
+      if (push_i && !bypass) begin
+        for (int k = 0; k < Depth; k++) begin
+          older_q[k][free_slot_q] <= 1'b0;
+          older_src_q[k][free_slot_q] <= 1'b0;
+        end
+        older_q[free_slot_q] <= q_valid;
+        older_src_q[free_slot_q] <= q_valid & push_src_match;
+      end
+      free_valid_q <= 1'b0;
+      free_slot_q  <= '0;
+      for (int k = Depth - 1; k >= 0; k--) begin
+        if (!q_valid_d[k]) begin
+          free_valid_q <= 1'b1;
+          free_slot_q  <= QueueIdxW'(k);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Depth; k++) begin
-      if (remove && (k >= int'(sel_idx)) && (k + 1 < Depth)) begin
-        q_elem_q[k] <= q_elem_q[k+1];
-        q_hazard_q[k] <= q_hazard_q[k+1];
-        q_gen_q[k] <= q_gen_q[k+1];
-      end
-    end
     if (push_i && !bypass) begin
-      q_elem_q[count_q-CountW'(remove)] <= push_elem_i;
-      q_hazard_q[count_q-CountW'(remove)] <= push_hazard_i;
-      q_gen_q[count_q-CountW'(remove)] <= push_restart_gen_i;
+      q_elem_q[free_slot_q] <= push_elem_i;
+      q_hazard_q[free_slot_q] <= push_hazard_i;
+      q_gen_q[free_slot_q] <= push_restart_gen_i;
     end
   end
 
@@ -611,32 +673,32 @@ module hsk_target_wr
         src_head_q[b_src] <= hz_next_q[b_hazard];
       end
 
-      // released write joins its source list
-      if (do_release && !pick_atomic) begin
-        if ((outstanding_q[pick.src] == '0) ||
-            (b_write_done && (b_src == pick.src) && (outstanding_q[pick.src] == OutstandingW'(1)))) begin
-          src_head_q[pick.src] <= pick_hazard;
+      // released write joins its source list, a cycle after its AW was loaded
+      if (released_q && !released_atomic_q) begin
+        if ((outstanding_q[released_src_q] == '0) || (b_write_done && (b_src == released_src_q) &&
+                                                      (outstanding_q[released_src_q] == OutstandingW'(1)))) begin
+          src_head_q[released_src_q] <= released_hazard_q;
         end
-        src_tail_q[pick.src] <= pick_hazard;
+        src_tail_q[released_src_q] <= released_hazard_q;
       end
 
       for (int s = 0; s < MaxPeers; s++) begin
         logic inc;
         logic dec;
-        inc = do_release && !pick_atomic && (pick.src == PeerW'(s));
+        inc = released_q && !released_atomic_q && (released_src_q == PeerW'(s));
         dec = b_write_done && (b_src == PeerW'(s));
         outstanding_q[s] <= outstanding_q[s] + OutstandingW'(inc) - OutstandingW'(dec);
       end
 
       // atomic
-      if (do_release && pick_atomic) begin
-        atomic_out_q[pick.src] <= 1'b1;
-        atomic_data_q[pick.src] <= pick_data_atomic;
-        atomic_b_q[pick.src] <= 1'b0;
-        atomic_r_q[pick.src] <= 1'b0;
-        atomic_status_q[pick.src] <= RespOkay;
-        atomic_hazard_q[pick.src] <= pick_hazard;
-        if (pick_data_atomic) atomic_unit_q[pick.src] <= ralloc_unit_i;
+      if (released_q && released_atomic_q) begin
+        atomic_out_q[released_src_q] <= 1'b1;
+        atomic_data_q[released_src_q] <= released_data_atomic_q;
+        atomic_b_q[released_src_q] <= 1'b0;
+        atomic_r_q[released_src_q] <= 1'b0;
+        atomic_status_q[released_src_q] <= RespOkay;
+        atomic_hazard_q[released_src_q] <= released_hazard_q;
+        if (released_data_atomic_q) atomic_unit_q[released_src_q] <= released_unit_q;
       end
       if (b_atomic_take) begin
         atomic_b_q[b_src] <= 1'b1;
@@ -651,8 +713,8 @@ module hsk_target_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (do_release && !pick_atomic && (outstanding_q[pick.src] != '0)) begin
-      hz_next_q[src_tail_q[pick.src]] <= pick_hazard;
+    if (released_q && !released_atomic_q && (outstanding_q[released_src_q] != '0)) begin
+      hz_next_q[src_tail_q[released_src_q]] <= released_hazard_q;
     end
     if (do_release || do_fail) hz_entry_q[pick_hazard] <= new_entry;
     if (push_i) hz_epoch_q[push_hazard_i] <= push_elem_i.epoch;
@@ -672,9 +734,13 @@ module hsk_target_wr
   ));
 
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_i |-> (count_q < CountW'(Depth)) || remove || bypass)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_valid_q || bypass)
   else $error("hsk_target_wr: write queue overflow");
+
+  a_one_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      q_pick
+  ) && (sel_valid == (q_pick != '0)));
 
   a_source_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -85,7 +85,9 @@ counts as older). At the head, the read is compared against all 64 hazard entrie
 entry blocks it when it has the same source, the same block, a common 64-byte line and a sequence
 number below the mark. A blocked read moves into one of four park slots together with the set of
 entries it waits for. Bits drop out of that set as the entries are answered, and a slot whose set is
-empty goes ahead of the queue head. Later reads pass a parked one. When all four slots are taken, a
+empty goes ahead of the queue head. An entry answered in the very cycle of the compare still blocks,
+so such a read parks for one cycle. Masking it would put the write side's B and atomic picks in
+front of every read issue. Later reads pass a parked one. When all four slots are taken, a
 blocked head waits.
 
 A read that may go takes the next free response unit, which is also its response entry and its HBM
@@ -105,9 +107,12 @@ first error status of its beats, and the last beat posts the completion.
 Writes and atomics
 ^^^^^^^^^^^^^^^^^^
 
-Write elements wait in a 16-entry queue in flops (``Cfg.WrElemDepth``), kept in age order and
-collapsed when an entry leaves. rx decides a frame on ``fdec`` as soon as its last beat is in, which
-can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
+Write elements wait in a 32-entry queue in flops (``Cfg.WrElemDepth``). That is two line-rate
+frames of fifteen 32-byte writes, because one frame's writes still leave one a cycle after its
+decision while the next frame reserves. An element stays in the slot it was pushed into, and an age
+matrix (and a second one restricted to the same source) orders the slots, so that a pick only
+clears a valid bit and never moves other entries. rx decides a frame on ``fdec`` as soon as its last
+beat is in, which can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
 frame is decided (the decision cycle counts), that has no older entry of its source queued, and
 whose source is free for it. If no queue entry qualifies, the element pushed in this cycle can be
 picked under the same rules, without entering the queue. The pick acts in the same cycle, so a
@@ -134,10 +139,13 @@ order while the other sources pass a blocked one. What the pick needs depends on
      - as a write, and no write outstanding for the source
      - AW with ID {01, source} and AWATOP, later writes of the source wait for its B
 
-Whether a source is free for a write or an atomic is kept in flops and corrected for a release of
-that source in the last cycle, so an atomic waits a cycle behind a write just released and a write
-a cycle behind an atomic. A dropped or refused element frees its hazard entry one cycle after it
-leaves, so that the read side never waits on the write pick.
+The pick loads AW, pushes the landing job and allocates the response entry. The source's B order
+list and atomic state are updated from a release register a cycle later, and whether a source is
+free for a write or an atomic is kept in flops another cycle on. The pick therefore also checks the
+releases of the last two cycles, so an atomic waits behind a write of its source just released and a
+write behind an atomic. A dropped or refused element frees its hazard entry one cycle after it
+leaves, and a dropped one leaves its frame's count a cycle late, so that neither the read side nor
+the frame state waits on the write pick.
 
 The read class of entries is shared by reads and data-returning atomics. Reads allocate first. An
 atomic that lost a cycle to a read raises a request from a flop, and the next cycle belongs to it.
@@ -182,7 +190,8 @@ A completion is registered and then routed:
 * otherwise it joins the list of its source peer.
 
 When a frame ends, its list is spliced whole onto the peer's list, one frame a cycle, so even a
-frame of 32 early reads costs one cycle. At a discard, every entry of that frame is marked to be
+frame of 32 early reads costs one cycle. Each frame list keeps its source peer, so the splice never
+looks it up through the head entry. At a discard, every entry of that frame is marked to be
 dropped, including reads still waiting for HBM. tx is served from one peer list at a time, for up to
 32 answers before we move round-robin to the next peer with answers. A popped entry reads its
 descriptor in the next cycle and lands in a four-entry output buffer that drives ``rsp_o``. Entries
@@ -228,7 +237,7 @@ elements can be pushed up to then.
      - a read push
      - the read leaves the queue (issued, refused, parked or dropped)
    * - ``wr_queue``
-     - 16
+     - 32
      - a write or atomic push
      - the element leaves the write queue
 
@@ -321,7 +330,7 @@ Sizes and timing
      - 4 reads
      - flops
    * - write queue
-     - 16 elements and a release register
+     - 32 elements in slots, two 32 x 32 age matrices
      - flops
    * - hazard table
      - 64 entries
@@ -356,20 +365,27 @@ With HBM and tx never stalling, the target keeps up with rx. In ``target_rate_re
 AR a cycle) is that of the testbench's frames. In ``target_rate_writes`` the writes reach 0.60 AW a
 cycle, again the rate at which they arrive.
 
-Synthesis of the unit alone at the slow corner, with its RAMs as black boxes and 600 ps of input
-and output delay on every port, gives about 110,000 cells (26,500 of them flops). Its layout
-estimate meets the 3.0 ns clock by about 25 ps, without the RAMs' own access times. Several stages
-are there for timing alone: completions are registered twice on their way into the lists, a pop
-reads its descriptor a cycle later, the write pick and its release are a cycle apart, and whether a
-source may release a write or an atomic is kept in flops.
+At the top level, ``make test`` (``latency``) measures good FCS to AWVALID at 4 cycles, both for a
+write whose header came two beats before the last and for one whose header is in the last beat.
+
+In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
+has about 147,000 cells and 34,700 um2, and its worst path meets the 3.0 ns clock by 74 ps. That
+path runs from the write side's atomic completion pick through the hazard table's frees to its next
+free entry. Several stages are there for timing alone: completions are registered twice on their
+way into the lists, a pop reads its descriptor a cycle later, a frame list keeps its peer, a queued
+write's discard and stale marks are worked out per slot, the source state is updated from a release
+register, dropped writes leave the hazard table and the frame count a cycle late, answers leave the
+epoch counts a cycle late, and whether a source may release a write or an atomic is kept in flops.
 
 Limits
 ^^^^^^
 
 * Writes of a source that are queued behind its atomic keep their write queue slots until the
-  atomic's B. A burst of atomics mixed with writes from few sources can fill the 16 slots, and the
+  atomic's B. A burst of atomics mixed with writes from few sources can fill the 32 slots, and the
   following request frames are answered BUSY.
-* A guard refusal whose answer is dropped by a session restart is not logged.
+* A guard refusal whose answer is dropped by an abandonment is not logged.
+* The claim holds the target's counts but not frame numbers, which only HBM answers free, so a
+  claimant can still be refused while all 16 are busy.
 * A read is treated as younger than any write whose sequence number lies less than 32,768 writes
   before its mark, so a write must not stay outstanding while 32,768 later writes are pushed. Should
   that happen, a read only waits longer than needed.
