@@ -119,7 +119,10 @@ module hsk_ingress
   logic [NumLanes-1:0] pending_q;
   logic [MaxPeers-1:0] issue_abandoned_q;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // the lane adders read the remote page difference, so the selected request leaves it unread
   lookup_t cur;
+  // verilator lint_on UNUSEDSIGNAL
   logic cur_write;
   logic cur_mapped;
   logic cur_allowed;
@@ -129,6 +132,7 @@ module hsk_ingress
   stream_gen_t cur_stamp;
   logic [1:0] cur_status;
   logic [SlotIdxW:0] cur_slots;
+  logic [NumLanes-1:0][HbmAddrW-ByteIdxW-1:0] lane_block;
   logic [HbmAddrW-ByteIdxW-1:0] cur_block;
   logic issue;
   logic [NumLanes-1:0] pending_next;
@@ -312,9 +316,16 @@ module hsk_ingress
   assign cur_sent = cur_mapped && cur_allowed;
   assign cur_status = !cur_mapped ? cur.status : cur_allowed ? RespOkay : RespSlvErr;
   assign cur_slots = data_slots(cur.first_byte, cur.last_byte);
-  assign cur_block = {
-    RemotePageW'(cur.addr[HbmAddrW-1:WinShift] + cur.delta), cur.addr[WinShift-1:ByteIdxW]
-  };
+  // Each lane adds its own remote page, so the lane select comes after the adders and not ahead
+  // of them.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_block
+    assign lane_block[lane] = {
+      RemotePageW'(lookup_q[lane].addr[HbmAddrW-1:WinShift] + lookup_q[lane].delta),
+      lookup_q[lane].addr[WinShift-1:ByteIdxW]
+    };
+  end
+
+  assign cur_block = cur_write ? lane_block[WriteLane] : lane_block[ReadLane];
 
   assign need_wtag = cur_write;
   assign need_rtag = cur.returns_data;
