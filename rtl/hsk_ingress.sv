@@ -119,10 +119,7 @@ module hsk_ingress
   logic [NumLanes-1:0] pending_q;
   logic [MaxPeers-1:0] issue_abandoned_q;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // the lane adders read the remote page difference, so the selected request leaves it unread
   lookup_t cur;
-  // verilator lint_on UNUSEDSIGNAL
   logic cur_write;
   logic cur_mapped;
   logic cur_allowed;
@@ -132,7 +129,6 @@ module hsk_ingress
   stream_gen_t cur_stamp;
   logic [1:0] cur_status;
   logic [SlotIdxW:0] cur_slots;
-  logic [NumLanes-1:0][HbmAddrW-ByteIdxW-1:0] lane_block;
   logic [HbmAddrW-ByteIdxW-1:0] cur_block;
   logic issue;
   logic [NumLanes-1:0] pending_next;
@@ -316,16 +312,9 @@ module hsk_ingress
   assign cur_sent = cur_mapped && cur_allowed;
   assign cur_status = !cur_mapped ? cur.status : cur_allowed ? RespOkay : RespSlvErr;
   assign cur_slots = data_slots(cur.first_byte, cur.last_byte);
-  // Each lane adds its own remote page, so the lane select comes after the adders and not ahead
-  // of them.
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_block
-    assign lane_block[lane] = {
-      RemotePageW'(lookup_q[lane].addr[HbmAddrW-1:WinShift] + lookup_q[lane].delta),
-      lookup_q[lane].addr[WinShift-1:ByteIdxW]
-    };
-  end
-
-  assign cur_block = cur_write ? lane_block[WriteLane] : lane_block[ReadLane];
+  assign cur_block = {
+    RemotePageW'(cur.addr[HbmAddrW-1:WinShift] + cur.delta), cur.addr[WinShift-1:ByteIdxW]
+  };
 
   assign need_wtag = cur_write;
   assign need_rtag = cur.returns_data;
@@ -441,12 +430,30 @@ module hsk_ingress
     };
   end
 
+  // The table write is registered, which keeps the remote block adder away from the RAM inputs.
+  // tx reads an entry only after its grant, which comes after the write.
+  logic table_wr_q;
+  logic [QidW-1:0] table_qid_q;
+  req_desc_t table_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) table_wr_q <= 1'b0;
+    else table_wr_q <= issue && cur_mapped;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && cur_mapped) begin
+      table_qid_q  <= cur_write ? qid_of_wtag(wtag) : qid_of_rtag(rtag);
+      table_desc_q <= desc;
+    end
+  end
+
   hsk_ingress_req_table u_req_table (
       .clk_i,
       .rst_ni,
-      .wr_valid_i(issue && cur_mapped),
-      .wr_qid_i  (cur_write ? qid_of_wtag(wtag) : qid_of_rtag(rtag)),
-      .wr_desc_i (desc),
+      .wr_valid_i(table_wr_q),
+      .wr_qid_i  (table_qid_q),
+      .wr_desc_i (table_desc_q),
       .rd_valid_i(desc_rd_valid_i),
       .rd_qid_i  (desc_rd_qid_i),
       .rd_desc_o (desc_rd_o)
