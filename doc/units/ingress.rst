@@ -29,7 +29,7 @@ channels is kept without any sequence numbers. A read at idle goes through it li
      - window compare and lowest-index select, burst check, registered per lane
    * - 2
      - issue
-     - tags taken, remote block added up, request table written, allocation registered
+     - tags taken, remote block added up, request table write and allocation registered
    * - 3
      - shaper queue
      - ``enq_valid_o`` and the allocation pulse to complete
@@ -218,16 +218,19 @@ still in the accept queue can see either row.
 Request table
 ^^^^^^^^^^^^^
 
-The table holds a ``req_desc_t`` per qid, written in the issue stage and read by tx on
-``desc_rd_*``. At one request a cycle tx reads an entry every cycle while we write another, which a
+The table holds a ``req_desc_t`` per qid, written from a register loaded in the issue stage and
+read by tx on ``desc_rd_*``. At one request a cycle tx reads an entry every cycle while we write another, which a
 one-port RAM cannot do. Each of the two tables (128 write qids, 256 read qids) is therefore kept in
 two banks. A write goes to bank 0 unless tx reads bank 0 of the same table in that cycle, and a bank
 bit per qid (in flops) tells the read side which bank holds the entry. Writes are never refused, and
 tx reads always complete on the next cycle.
 
-An entry is written at the clock edge before ``enq_valid_o`` rises, so it is valid from the enqueue
-until the tag is reused. Tx must not read a qid in the cycle it is written, which it cannot do
-anyway, because it only reads granted requests.
+The write is registered because the remote block comes out of a 28-bit adder late in the issue
+cycle, and the RAM inputs of four banks are a heavy load behind it. An entry is therefore written
+at the clock edge that ends the first cycle of ``enq_valid_o``, so it is valid from the cycle after
+the enqueue until the tag is reused. Tx must not read a qid in the cycle it is written, which it
+cannot do anyway, because the shaper grants a request a cycle after the enqueue at the earliest and
+tx only reads granted requests.
 
 W path and write-data buffer
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
