@@ -148,6 +148,7 @@ module hsk_complete
   logic [TimerW-1:0] epoch_cycles;
   logic [TimerW-1:0] epoch_count_q;
   logic [EpochCountW-1:0] epoch_q;
+  logic grant_is_wr;
   logic grant_wr;
   logic [WrTagW-1:0] grant_wtag;
   logic grant_rd;
@@ -604,10 +605,12 @@ module hsk_complete
   end
 
   // A data-returning atomic is granted by its write tag, and its read tag runs the same deadline.
+  // The handshake comes late from tx, so it only enables what the grant's fields select.
   assign grant_wtag = WrTagW'(grant_i.qid);
-  assign grant_wr = grant_fire_i && (grant_i.qid < QidW'(MaxWrTags));
-  assign grant_rd = grant_fire_i && (grant_wr ? wr_atomic_q[grant_wtag] : 1'b1);
-  assign grant_rtag = grant_wr ? wr_rtag_q[grant_wtag] : RdTagW'(grant_i.qid - QidW'(MaxWrTags));
+  assign grant_is_wr = (grant_i.qid < QidW'(MaxWrTags));
+  assign grant_wr = grant_fire_i && grant_is_wr;
+  assign grant_rd = grant_fire_i && (grant_is_wr ? wr_atomic_q[grant_wtag] : 1'b1);
+  assign grant_rtag = grant_is_wr ? wr_rtag_q[grant_wtag] : RdTagW'(grant_i.qid - QidW'(MaxWrTags));
 
   assign rd_late = rsp_hdr_valid_i && ((rsp_hdr_i.kind == ElemRdRsp) || (rsp_hdr_i.kind == ElemAtRsp));
   assign wr_late = rsp_hdr_valid_i && ((rsp_hdr_i.kind == ElemWrRsp) || (rsp_hdr_i.kind == ElemAtRsp));
@@ -709,7 +712,7 @@ module hsk_complete
 
   // A tag counts as sent when tx took its grant in the stream it was stamped for. One granted
   // from an old stream is ended by tx itself, so the sweep leaves it alone.
-  assign grant_in_stream = grant_wr ? (wr_stream_q[grant_wtag] == stream_gen_i[grant_i.peer]) :
+  assign grant_in_stream = grant_is_wr ? (wr_stream_q[grant_wtag] == stream_gen_i[grant_i.peer]) :
       (rd_stream_q[grant_rtag] == stream_gen_i[grant_i.peer]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
