@@ -175,7 +175,7 @@ module hsk_top
   // verilator lint_on UNUSEDSIGNAL
   fab_rsp_t complete_fab_rsp;
 
-  // Abandoned streams, whichever side gave them up, end the responses held for that peer. tx never
+  // A session restart from either side clears complete's stale generations for that peer. tx never
   // marks a peer down in the cycle of a session restart from rx.
   assign link_restart_valid = sess_restart_valid || peer_down_valid;
   assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;

@@ -12,6 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/hsk_pkg.sv"
 
 // The FIFO range assertion compares against Depth, which is the full count range for power-of-two depths.
 lint_off -rule CMPCONST -file "*/hsk_fifo.sv"
-
-// The stream generation in the request descriptor is carried to tx before tx compares it at the grant.
-lint_off -rule UNUSEDSIGNAL -file "*/hsk_tx_fetch.sv" -match "*desc_rd_i*"
