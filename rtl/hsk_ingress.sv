@@ -430,12 +430,30 @@ module hsk_ingress
     };
   end
 
+  // The table write is registered, which keeps the remote block adder away from the RAM inputs.
+  // tx reads an entry only after its grant, which comes after the write.
+  logic table_wr_q;
+  logic [QidW-1:0] table_qid_q;
+  req_desc_t table_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) table_wr_q <= 1'b0;
+    else table_wr_q <= issue && cur_mapped;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && cur_mapped) begin
+      table_qid_q  <= cur_write ? qid_of_wtag(wtag) : qid_of_rtag(rtag);
+      table_desc_q <= desc;
+    end
+  end
+
   hsk_ingress_req_table u_req_table (
       .clk_i,
       .rst_ni,
-      .wr_valid_i(issue && cur_mapped),
-      .wr_qid_i  (cur_write ? qid_of_wtag(wtag) : qid_of_rtag(rtag)),
-      .wr_desc_i (desc),
+      .wr_valid_i(table_wr_q),
+      .wr_qid_i  (table_qid_q),
+      .wr_desc_i (table_desc_q),
       .rd_valid_i(desc_rd_valid_i),
       .rd_qid_i  (desc_rd_qid_i),
       .rd_desc_o (desc_rd_o)
