@@ -63,6 +63,18 @@
   localparam int ShapeQuantum = 640;
   localparam real ShapeTolerancePct = 1.0;
 
+  // a random span of one block in full-width beats, one or two of them, so that the fabric's W
+  // and R channels carry far more than any shaped rate
+  function automatic void wide_shape(longint unsigned hot, output longint unsigned offset,
+                                     output int size, output int len, output logic [1:0] burst);
+    longint unsigned block = ($urandom_range(int'(hot / BlockBytes) - 1, 0)) * BlockBytes;
+    longint unsigned start = $urandom_range(BlockBytes - 1, 0);
+    size = 7;
+    burst = BurstIncr;
+    len = (start < LineBytes) ? $urandom_range(1, 0) : 0;
+    offset = block + start;
+  endfunction
+
   // a shaped partition of one node, sending to one peer or to either other node (peer -1), at tag
   // caps that keep its shaper queue from running dry
   class shape_flow;
@@ -130,7 +142,7 @@
         if (target < 0) begin
           do target = $urandom_range(NumNodes - 1, 0); while (target == flow.node);
         end
-        random_shape(hot_bytes, offset, size, len, burst);
+        wide_shape(hot_bytes, offset, size, len, burst);
         t = make_txn(flow.node, kind, fab_addr(target, offset), flow.part,
                      4 * (i % 64) + $urandom_range(1, 0), size, len, burst);
         flow.live.push_back(t);
