@@ -292,8 +292,9 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Node 0 partitions 1 to 8 with buckets of 3.75, 4.5, 5.25, 6, 8, 10.5, 15 and 22 bytes a
        cycle (75 in all, the link rate) and a 4 KiB burst, each kept at 32 reads and 16 writes
        to nodes 1 and 2 (both tag pools between them), with every fabric handshake ready.
-       Requests cover a random span of one block in one or two full-width beats, so that the
-       fabric's W and R channels are never the limit. 10,000 cycles of warm-up, then a
+       Requests cover a random span of one block of a 64 KiB area in one or two full-width
+       beats, so that the fabric's W and R channels are never the limit and reads seldom wait
+       for writes of their own partition. 10,000 cycles of warm-up, then a
        40,000-cycle window.
      - Shaping accuracy and the burst bound (below). Each partition's mean wait from
        acceptance to the wire and from the wire to its response are printed too, to tell a

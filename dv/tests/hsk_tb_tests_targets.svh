@@ -63,6 +63,10 @@
   localparam int ShapeQuantum = 640;
   localparam real ShapeTolerancePct = 1.0;
 
+  // Reads of a partition seldom meet its own writes in this area, so they rarely wait for a B
+  // and the tags keep every flow backlogged.
+  localparam longint unsigned ShapeArea = 65536;
+
   // a random span of one block in full-width beats, one or two of them, so that the fabric's W
   // and R channels carry far more than any shaped rate
   function automatic void wide_shape(longint unsigned hot, output longint unsigned offset,
@@ -142,7 +146,7 @@
         if (target < 0) begin
           do target = $urandom_range(NumNodes - 1, 0); while (target == flow.node);
         end
-        wide_shape(hot_bytes, offset, size, len, burst);
+        wide_shape(ShapeArea, offset, size, len, burst);
         t = make_txn(flow.node, kind, fab_addr(target, offset), flow.part,
                      4 * (i % 64) + $urandom_range(1, 0), size, len, burst);
         flow.live.push_back(t);
