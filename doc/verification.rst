@@ -370,6 +370,11 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        4,000-cycle window.
      - At least 90% of 57.5 bytes a cycle (four writes in every request frame) and at least 3.6
        writes in a request frame on average.
+   * - one_way_reads, one_way_reads_256
+     - Node 0 reads 32 (or 256) bytes from node 1 with every read tag, and node 1 sends
+       nothing else. Every handshake ready, 1,000 cycles of warm-up and a 2,500-cycle window.
+     - At least 90% of 32 bytes a cycle (one read a cycle at the fabric) or of 64.2 bytes a
+       cycle (full response frames of 256-byte reads). BUSY refusals are printed.
    * - rx_line_rate, rx_line_rate_256
      - Nodes 1 and 2 read 32 (or 256) bytes from node 0 and node 0 reads as much from both, 16
        partitions at 16 reads each on every node, every handshake ready, no loss in the switch,

@@ -851,3 +851,68 @@
     end
     for (int part = 0; part < Parts; part++) env.part_wr_cap[0][part] = -1;
   endtask
+
+  // Node 0 reads from node 1 with every read tag while node 1 sends nothing else, so node 1's
+  // target serves reads at the full rate of one direction: 32-byte reads at one a cycle (the
+  // fabric's limit, 32 bytes a cycle) and 256-byte reads at the rate of full response frames
+  // (64.2 bytes a cycle). Fails below 90%; refusals are printed, since each one costs a backoff.
+  task automatic test_one_way_reads();
+    localparam int Parts = 16;
+    localparam int ReadsPerPart = 16;
+    int bytes = 32;
+    int warmup = 1000;
+    int window = 2500;
+    tb_txn live[Parts][$];
+    tb_txn sent[$];
+    longint unsigned from;
+    longint unsigned stop_at;
+    longint unsigned moved = 0;
+    int touched;
+    real expected;
+    real rate;
+    int busys = 0;
+    int counts[6];
+    void'($value$plusargs("load_bytes=%d", bytes));
+    void'($value$plusargs("tput_warmup=%d", warmup));
+    void'($value$plusargs("tput_window=%d", window));
+    touched = (bytes + SlotBytes - 1) / SlotBytes;
+    expected = LinkBytesPerCycle * real'(bytes) / frame_share(1 + touched);
+    if (expected > real'(bytes)) expected = real'(bytes);
+    sparse_strobes = 0;
+    bring_up(0, 1);
+    for (int part = 0; part < Parts; part++) env.part_rd_cap[0][part] = ReadsPerPart;
+    clear_link_counters(1);
+    env.wire_frames[1].delete();
+    env.wire_log_on = 1;
+    from = env.cycle + longint'(warmup);
+    stop_at = from + longint'(window);
+    while (env.cycle < stop_at) begin
+      for (int part = 0; part < Parts; part++) begin
+        if (count_live(live[part], 1) < ReadsPerPart) begin
+          tb_txn t = sized_txn(0, 1, KindRead, bytes, part, part);
+          live[part].push_back(t);
+          sent.push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    env.wire_log_on = 0;
+    wait_idle();
+
+    foreach (sent[i]) begin
+      if (sent[i].done_cycle >= from && sent[i].done_cycle < stop_at) moved += longint'(bytes);
+    end
+    for (int k = 0; k < env.wire_frames[1].size(); k++) begin
+      busys += int'(env.wire_frames[1][k].req_ack_kind == AckBusy);
+    end
+    rate = real'(moved) / real'(window);
+    read_link_counters(1, 0, $sformatf("one_way_reads_%0d", bytes), counts);
+    $display("MEASURE one_way_reads_%0d_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f busy_frames=%0d",
+             bytes, rate, expected, rate / expected, busys);
+    if (rate < ThroughputFloor * expected) begin
+      env.error($sformatf("node0 read %.2f bytes a cycle from node1, below %.0f%% of %.2f", rate,
+                          100.0 * ThroughputFloor, expected), 1);
+    end
+    for (int part = 0; part < Parts; part++) env.part_rd_cap[0][part] = -1;
+  endtask
