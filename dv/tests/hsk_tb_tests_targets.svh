@@ -882,6 +882,7 @@
     bring_up(0, 1);
     for (int part = 0; part < Parts; part++) env.part_rd_cap[0][part] = ReadsPerPart;
     clear_link_counters(1);
+    env.wire_frames[0].delete();
     env.wire_frames[1].delete();
     env.wire_log_on = 1;
     from = env.cycle + longint'(warmup);
@@ -907,6 +908,12 @@
       busys += int'(env.wire_frames[1][k].req_ack_kind == AckBusy);
     end
     rate = real'(moved) / real'(window);
+    for (int node = 0; node < 2; node++) begin
+      int replayed;
+      int naks_back;
+      $display("FRAMES one_way_reads_%0d node%0d %s", bytes, node,
+               frame_mix(node, 1 - node, from, stop_at, replayed, naks_back));
+    end
     read_link_counters(1, 0, $sformatf("one_way_reads_%0d", bytes), counts);
     $display("MEASURE one_way_reads_%0d_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f busy_frames=%0d",
              bytes, rate, expected, rate / expected, busys);
