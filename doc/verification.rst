@@ -558,6 +558,10 @@ the first one, divides them by the cycles from the first element to the last, an
 1% of the rate. Measuring between elements keeps the bucket level at either end of the window out
 of the figure, so the short window resolves the rate of the slowest partition to well under 1%.
 A partition whose elements span less than half the window is measured over the whole window.
+The target applies to backlogged partitions only, so the test also tracks, from the acceptance and
+wire cycles, the share of the window in which a partition had a request accepted and not yet on
+the wire. A partition below 99% fails as not backlogged (held by its tags or the fabric) instead
+of being compared with its rate, since its bucket fills while it waits.
 The bound is checked on every interval between two elements of a partition, from the bucket
 commit on: the charge of the elements i to j must not exceed burst + rate x (t\ :sub:`j` -
 t\ :sub:`i` + 32). The tests print the worst excess (negative when the bound holds with room).

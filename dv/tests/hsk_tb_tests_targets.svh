@@ -89,6 +89,7 @@
     int rd_cap;
     int wr_cap;
     tb_txn live[$];
+    tb_txn all[$];
   endclass
 
   function automatic shape_flow new_flow(int node, int part, real rate, int peer, int rd_cap,
@@ -101,6 +102,40 @@
     flow.rd_cap = rd_cap;
     flow.wr_cap = wr_cap;
     return flow;
+  endfunction
+
+  // share of the window in which a flow had a request accepted at the fabric and not yet on the
+  // wire, so that its shaper queue was not empty
+  function automatic real backlog_share(shape_flow flow, tb_wire_elem elems[$],
+                                        longint unsigned from, longint unsigned stop_at);
+    longint unsigned accepted[$];
+    longint unsigned sent[$];
+    int a = 0;
+    int w = 0;
+    int waiting = 0;
+    longint unsigned covered = 0;
+    longint unsigned last = from;
+    foreach (flow.all[i]) if (flow.all[i].accept_cycle != 0) accepted.push_back(flow.all[i].accept_cycle);
+    foreach (elems[i]) sent.push_back(elems[i].cycle);
+    accepted.sort();
+    sent.sort();
+    while (a < accepted.size() || w < sent.size()) begin
+      longint unsigned now;
+      bit take_accept = (w >= sent.size()) || (a < accepted.size() && accepted[a] <= sent[w]);
+      now = take_accept ? accepted[a] : sent[w];
+      if (now > stop_at) now = stop_at;
+      if (now > last && waiting > 0) covered += now - last;
+      if (now > last) last = now;
+      if (take_accept) begin
+        waiting++;
+        a++;
+      end else begin
+        waiting--;
+        w++;
+      end
+    end
+    if (waiting > 0 && stop_at > last) covered += stop_at - last;
+    return real'(covered) / real'(stop_at - from);
   endfunction
 
   // Keeps every flow backlogged with mixed reads and writes, then checks each against its bucket.
@@ -150,6 +185,7 @@
         t = make_txn(flow.node, kind, fab_addr(target, offset), flow.part,
                      4 * (i % 64) + $urandom_range(1, 0), size, len, burst);
         flow.live.push_back(t);
+        flow.all.push_back(t);
         issue(t);
       end
       @(posedge clk);
@@ -168,6 +204,7 @@
       real measured;
       real error_pct;
       real excess;
+      real backlog;
       string label = $sformatf("n%0d_p%0d", flow.node, flow.part);
       for (int k = 0; k < env.wire_req[flow.node].size(); k++) begin
         tb_wire_elem e = env.wire_req[flow.node][k];
@@ -188,9 +225,15 @@
       measured = (last - first < longint'(window / 2)) ? moved / real'(window) :
           between / real'(last - first);
       error_pct = 100.0 * (measured - flow.rate) / flow.rate;
-      $display("MEASURE shaping_%s_rate_error_pct=%.3f target=%.0f (%.4f of %.4f bytes a cycle, %0d elements, %.0f bytes in the window)",
-               label, error_pct, ShapeTolerancePct, measured, flow.rate, in_window, moved);
-      if (error_pct > ShapeTolerancePct || error_pct < -ShapeTolerancePct) begin
+      backlog = backlog_share(flow, elems, from, stop_at);
+      $display("MEASURE shaping_%s_rate_error_pct=%.3f target=%.0f (%.4f of %.4f bytes a cycle, %0d elements, %.0f bytes in the window, backlogged %.1f%%)",
+               label, error_pct, ShapeTolerancePct, measured, flow.rate, in_window, moved,
+               100.0 * backlog);
+      if (backlog < 0.99) begin
+        // a queue that ran dry says nothing about the bucket, but the test did not get its condition
+        env.error($sformatf("shaping %s was backlogged in only %.1f%% of the window (tags or the fabric held it), so its rate %.4f is not judged",
+                            label, 100.0 * backlog, measured), 1);
+      end else if (error_pct > ShapeTolerancePct || error_pct < -ShapeTolerancePct) begin
         env.error($sformatf("shaping %s moved %.4f bytes a cycle against %.4f, %.2f%% off", label,
                             measured, flow.rate, error_pct), 1);
       end
