@@ -328,11 +328,10 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        to nodes 1 and 2 (both tag pools between them), with every fabric handshake ready.
        Requests cover a random span of one block of a 64 KiB area in one or two full-width
        beats, so that the fabric's W and R channels are never the limit and reads seldom wait
-       for writes of their own partition. 10,000 cycles of warm-up, then a
-       40,000-cycle window.
-     - Shaping accuracy and the burst bound (below). Each partition's mean wait from
-       acceptance to the wire and from the wire to its response are printed too, to tell a
-       partition held by its bucket from one held by its tags.
+       for writes of their own partition. 10,000 cycles of warm-up, then a 40,000-cycle
+       window.
+     - Shaping accuracy and the burst bound (below). Each partition's backlog share is printed
+       too, to tell a partition held by its bucket from one held by its tags.
    * - shaping_all
      - All 64 partitions of node 0 at 0.78, 1.04, 1.30 and 1.56 bytes a cycle in turn (75 in
        all), each kept at 4 reads and 2 writes to nodes 1 and 2.
