@@ -541,6 +541,10 @@ is 24.1 bytes a cycle per node.
 These rates need full frames. A frame keeps taking requests (or responses) for its peer while one
 is ready and fits in its 46 element slots, and it never waits for one that is not ready yet. For
 example, with 256-byte writes waiting for one peer, every request frame to it carries four writes.
+When requests and responses both wait for the link, each class gets at least half of its bytes,
+counted over a few frames, and control frames count with responses. For example, a node that
+writes 256 bytes to a peer while the peer reads 256 bytes from it sends request and response
+frames in about equal shares.
 
 Accesses are aligned to their size, and a 224-byte access covers block bytes 32 to 255 (seven
 slots). Partial beats do not lower these rates. A frame of n stream bytes takes n / 128 beats,

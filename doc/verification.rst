@@ -374,6 +374,11 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        nothing else. Every handshake ready, 1,000 cycles of warm-up and a 2,500-cycle window.
      - At least 90% of 32 bytes a cycle (one read a cycle at the fabric) or of 64.2 bytes a
        cycle (full response frames of 256-byte reads). BUSY refusals are printed.
+   * - class_split
+     - Node 0 writes 256 bytes to node 1 with every write tag while node 1 reads 256 bytes from
+       node 0 with every read tag, so node 0's link has more of both classes than it carries.
+       1,500 cycles of warm-up and a 4,000-cycle window.
+     - Requests, and responses with control frames, each take at least 45% of node 0's link.
    * - rx_line_rate, rx_line_rate_256
      - Nodes 1 and 2 read 32 (or 256) bytes from node 0 and node 0 reads as much from both, 16
        partitions at 16 reads each on every node, every handshake ready, no loss in the switch,

@@ -611,6 +611,7 @@
       "rx_line_rate": test_rx_line_rate();
       "write_packing": test_write_packing();
       "one_way_reads": test_one_way_reads();
+      "class_split": test_class_split();
       "e2e_late_read": test_e2e_late_read();
       "e2e_write_wlast": test_e2e_write_wlast();
       "peer_reset_old_responses": test_peer_reset_old_responses();

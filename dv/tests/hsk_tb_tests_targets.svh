@@ -966,3 +966,65 @@
     end
     for (int part = 0; part < Parts; part++) env.part_rd_cap[0][part] = -1;
   endtask
+
+  // Node 0 writes 256 bytes to node 1 while node 1 reads 256 bytes from node 0, each with every
+  // tag of its pool, so node 0's link has request and response frames waiting at once and more of
+  // both than it carries. Each class must get at least 45% of the link in the window.
+  task automatic test_class_split();
+    localparam int Parts = 16;
+    int warmup = 1500;
+    int window = 4000;
+    tb_txn live[2][Parts][$];
+    longint unsigned from;
+    longint unsigned stop_at;
+    longint unsigned wire_time[3] = '{0, 0, 0};
+    real share[3];
+    void'($value$plusargs("tput_warmup=%d", warmup));
+    void'($value$plusargs("tput_window=%d", window));
+    sparse_strobes = 0;
+    bring_up(0, 1);
+    for (int part = 0; part < Parts; part++) begin
+      env.part_wr_cap[0][part] = 8;
+      env.part_rd_cap[1][part] = 16;
+    end
+    env.wire_frames[0].delete();
+    env.wire_log_on = 1;
+    from = env.cycle + longint'(warmup);
+    stop_at = from + longint'(window);
+    while (env.cycle < stop_at) begin
+      for (int part = 0; part < Parts; part++) begin
+        if (count_live(live[0][part], 0) < 8) begin
+          tb_txn t = sized_txn(0, 1, KindWrite, 256, part, part);
+          live[0][part].push_back(t);
+          issue(t);
+        end
+        if (count_live(live[1][part], 1) < 16) begin
+          tb_txn t = sized_txn(1, 0, KindRead, 256, part, part);
+          live[1][part].push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    env.wire_log_on = 0;
+    wait_idle();
+
+    for (int k = 0; k < env.wire_frames[0].size(); k++) begin
+      tb_wire_frame f = env.wire_frames[0][k];
+      int stream = (f.bytes < MinFrameBytes) ? MinFrameBytes : f.bytes;
+      if (f.cycle < from || f.cycle >= stop_at || int'(f.fclass) > 2) continue;
+      wire_time[int'(f.fclass)] += longint'(stream + FrameOverheadBytes);
+    end
+    for (int c = 0; c < 3; c++) share[c] = real'(wire_time[c]) / (LinkBytesPerCycle * real'(window));
+    $display("MEASURE class_split_request_share=%.3f response_share=%.3f control_share=%.3f",
+             share[0], share[1], share[2]);
+    if (share[0] < 0.45) env.error($sformatf("requests got %.0f%% of node 0's link", 100.0 * share[0]), 1);
+    if (share[1] + share[2] < 0.45) begin
+      env.error($sformatf("responses and control frames got %.0f%% of node 0's link",
+                          100.0 * (share[1] + share[2])), 1);
+    end
+    for (int part = 0; part < Parts; part++) begin
+      env.part_wr_cap[0][part] = -1;
+      env.part_rd_cap[1][part] = -1;
+    end
+  endtask
