@@ -755,9 +755,11 @@ units were still being fixed. Tests not in the table below have not been run yet
        first frame due to carry the acknowledgement, the latest 43 and 54 cycles after their last
        beat. No acknowledgement went back.
    * - reset_edges, reset_hbm_stray
-     - pass
+     - fail
      - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
-       and 2,028 cycles after each node's reset in reset_edges.
+       and 2,028 cycles after each node's reset in reset_edges, and both passed. With the
+       abandonment checks of the reference model they fail again: requests caught by the reset
+       end at their end-to-end deadline, not within 1,024 cycles of the abandonment.
    * - e2e_late_read
      - fails
      - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
