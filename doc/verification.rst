@@ -705,24 +705,23 @@ units were still being fixed. Tests not in the table below have not been run yet
        late write ended with SLVERR 2,060 cycles after its grant (2,068 after WLAST).
    * - shaping
      - fails
-     - Every partition moved 0.80 to 1.12 bytes a cycle against rates of 3.75 to 22 (errors of
-       -77 to -95%). The burst bound held (worst excess -124 bytes).
+     - Every partition was held by its tags, not its bucket: backlogged in at most 1.9% of the
+       window, it moved 4 to 19% of its rate. The burst bound held (worst excess -117 bytes).
    * - shaping_all, shaping_two_node
      - fail
-     - All 64 partitions moved 1.5 to 11% of their rates. With two nodes each partition moved
-       0.5 to 1.0 bytes a cycle against 1.9 to 11 (errors of -55 to -93%). The burst bound held
-       in both.
+     - The same cause: backlogged in at most 0.2% and 33% of the window, the partitions moved
+       2 to 14% and 5 to 34% of their rates. The burst bound held in both.
    * - throughput
      - fails
-     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.30 and 0.30
-       against 24.1, 64-byte reads 7.8 and 3.9 against 36.1, 224-byte reads 3.0 and 3.4
-       against 55.9, 256-byte reads 2.2 and 9.6 against 57.8, 32-byte writes 2.8 and 1.7
-       against 18.0, 64-byte writes 3.3 and 7.4 against 28.9, 224-byte writes 42.3 and 42.2
-       against 50.5 (84%), 256-byte writes 45.1 and 45.4 against 52.3 (86 and 87%). For reads
-       and small writes most frames on the wire are go-back-N replays after frames that rx
-       dropped for its own space. Large writes run without replays, but a request frame holds
-       only 1.4 to 1.6 writes. Every link counter read zero although the wire showed NAKs,
-       BUSYs and replays, because tx and rx do not feed the counters yet.
+     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.41 and 0.47
+       against 24.1, 64-byte reads 3.9 and 2.2 against 36.1, 224-byte reads 38.6 and 0.27
+       against 55.9, 256-byte reads 2.5 and 11.8 against 57.8, 32-byte writes 0.15 and 2.9
+       against 18.0, 64-byte writes 7.4 and 5.4 against 28.9, 224-byte writes 41.8 and 42.1
+       against 50.5 (83%), 256-byte writes 45.3 and 44.8 against 52.3 (86%). For reads and
+       small writes most frames on the wire are go-back-N replays after frames that rx dropped
+       for its own space. Large writes run without replays, but a request frame holds only 1.4
+       to 1.6 writes. Every link counter read zero although the wire showed NAKs, BUSYs and
+       replays, because tx and rx do not feed the counters yet.
    * - shaping_long, shaping_all_long, shaping_two_node_long
      - fail
      - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
@@ -740,9 +739,9 @@ units were still being fixed. Tests not in the table below have not been run yet
        loss-free switch.
    * - loaded_latency
      - fails
-     - The 40 reads of the conforming partition reached the wire 890 cycles after their AR on
-       average and 2,314 at worst, against 1,600. Response frames took 41% of node 0's link
-       and the link was 49% busy, so the load did not reach the target's condition either.
+     - The 40 reads of the conforming partition reached the wire 945 cycles after their AR on
+       average and 2,310 at worst, against 1,600. Response frames took 32% of node 0's link
+       and the link was 43% busy, so the load did not reach the target's condition either.
    * - latency
      - fails
      - AR to the first TX beat 9 cycles and RX header beat to ARVALID 7. Good FCS to AWVALID
@@ -751,8 +750,8 @@ units were still being fixed. Tests not in the table below have not been run yet
        was merged).
    * - ack_sent_cycle
      - fails
-     - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
-       first frame due to carry the acknowledgement, the latest 43 and 54 cycles after their last
+     - 94 of 1,202 frames under load and 94 of 1,191 while replays ran were answered after the
+       first frame due to carry the acknowledgement, the latest 42 and 46 cycles after their last
        beat. No acknowledgement went back.
    * - reset_edges, reset_hbm_stray
      - fail
