@@ -2,10 +2,12 @@ hsk_guard
 ~~~~~~~~~
 
 The guard holds each partition's eight windows and tells rx, two cycles after a request, whether an
-access may proceed and where it lands in HBM. The table has two copies, each in its own one-port RAM
-with one row per partition, and a select flop per partition says which copy is active. Software
-writes a whole row into the inactive (shadow) copy, and the partition's select flips at the next
-request frame boundary, so every frame is checked against one table.
+access may proceed and where it lands in HBM. It has two lookup ports, one for rx's read lane and
+one for its write lane, and both can look up in every cycle. The table has two copies (active and
+shadow), and a select flop per partition says which copy is active. Each port has its own one-port
+RAM per copy with one row per partition, so the guard holds four RAMs. Software writes a whole row
+into the shadow copy, and the partition's select flips at the next frame boundary from rx, so every
+frame is checked against one table.
 
 .. list-table:: Ports of hsk_guard
    :header-rows: 1
@@ -13,15 +15,18 @@ request frame boundary, so every frame is checked against one table.
    * - Port
      - Direction
      - Meaning
-   * - ``req_valid_i``, ``req_i``
+   * - ``req_valid_i[p]``, ``req_i[p]``
      - in
-     - lookup: kind, partition, block, first and last byte
-   * - ``rsp_valid_o``, ``rsp_o``
+     - lookup on port p (0 for reads, 1 for writes): kind, partition, block, first and last byte
+   * - ``rsp_valid_o[p]``, ``rsp_o[p]``
      - out
      - result exactly two cycles after the request: ok, HBM block, epoch
    * - ``frame_boundary_i``
      - in
-     - first beat of a request frame, before its first lookup
+     - no lookup of an earlier frame is still to come, so a swap may happen in this cycle
+   * - ``hold_o``
+     - out
+     - from a flop: rx must make no lookup in this cycle, because a row is written
    * - ``commit_i``
      - in
      - a partition's whole staged row from the CSR
@@ -35,7 +40,8 @@ request frame boundary, so every frame is checked against one table.
 Lookup
 ^^^^^^
 
-In the request cycle the active row of the partition is read. In the next cycle all eight windows are
+In the request cycle the partition's row is read from both copies, and which one is active is
+registered. In the next cycle all eight windows are
 compared in parallel and each one's relocated page is added up, and both are registered. In the
 result cycle the lowest hit is picked from those flops. A request never leaves its 256-byte block,
 so it lies in one 4 KiB page, and comparing that page with each window's base and limit (both inclusive)
@@ -54,16 +60,21 @@ refused.
 Commits and swaps
 ^^^^^^^^^^^^^^^^^
 
-A commit enters a two-entry queue and is written into the partition's shadow copy in the next cycle
-in which no lookup uses that RAM and no boundary is signalled. Lookups always win the RAM. Once the
-row is written, the partition waits for a boundary. At a boundary every partition with a written
-row flips its select, and the epoch counter advances by one. A lookup in the boundary cycle already
-uses the new rows and the new epoch, because it belongs to the new frame.
+A commit enters a two-entry queue. While the queue holds a row, the guard raises ``hold_o`` from a
+flop, rx makes no lookup in that cycle, and the row is written into the partition's shadow copy on
+both ports. Each commit therefore costs rx one cycle of lookups on both lanes, and no lookup ever
+waits on the write's arbitration. Once the row is written, the partition waits for a boundary. At a boundary every partition
+with a written row flips its select, and the epoch counter advances by one. A lookup in the boundary
+cycle already uses the new rows and the new epoch, because it belongs to the new frame.
+
+rx raises the boundary only while no request frame is open in its parser and no element of an
+earlier frame waits for a lookup, which includes every idle cycle. A frame whose first beat arrives
+in such a cycle is checked against the new rows, and one that arrives while its predecessor's
+elements still queue is checked against the old rows, and the swap waits for a later boundary.
 
 A commit for a partition that already has a row waiting simply overwrites the shadow copy, and the
-later row is the one swapped in. No row is written in a boundary cycle. If that boundary swaps the
-partition, its next row goes into the copy that has just become the shadow and waits for the
-following boundary.
+later row is the one swapped in. No swap happens in a hold cycle, so a row never lands in a copy
+that becomes active in the same cycle.
 
 Epochs and busy
 ^^^^^^^^^^^^^^^
@@ -84,10 +95,12 @@ Timing
 
 The copy select is repeated in one flop per window, because a single select flop fanning out to
 all eight windows was the worst path, and the pick of the lowest hit sits after the register for the
-same reason. Synthesized alone at the slow corner with its RAMs as black boxes, the guard is about
-7,900 cells. Its layout estimate meets the 3.0 ns clock, but the path from the RAM through the
-compares and adds has little margin and the RAM's own access time is not part of that estimate, so
-it is the first path to watch when the block is timed whole.
+same reason. Lookups read both copies, so the copy select only reaches a flop and the shadow write is decided a
+cycle ahead. The RAM address and enable then depend only on rx's request and the hold flop. A row's
+written flag is read in the second lookup cycle, from the registered partition, and a committed
+row's offsets are worked out as it enters the queue, so the RAM's write data comes from flops. In
+the whole-block synthesis at the slow corner (``make synth``) the guard's worst path meets the
+3.0 ns clock with 336 ps to spare.
 
 Verification
 ^^^^^^^^^^^^
