@@ -703,10 +703,12 @@ units were still being fixed. Tests not in the table below have not been run yet
      - pass
      - The write held 6,002 cycles before WLAST left 8 cycles after WLAST and ended OKAY. The
        late write ended with SLVERR 2,060 cycles after its grant (2,068 after WLAST).
-   * - shaping
-     - fails
-     - Every partition was held by its tags, not its bucket: backlogged in at most 1.9% of the
-       window, it moved 4 to 19% of its rate. The burst bound held (worst excess -117 bytes).
+   * - shaping, shaping_all
+     - pass
+     - With rx's line-rate fix on main every partition was backlogged throughout and the worst
+       rate error was 0.014% in both. Worst burst excess -120 and -18 bytes. Before that fix
+       the partitions were held by their tags (backlogged in at most 2% of the window) and
+       moved 2 to 19% of their rates.
    * - shaping_all, shaping_two_node
      - fail
      - The same cause: backlogged in at most 0.2% and 33% of the window, the partitions moved
@@ -743,11 +745,10 @@ units were still being fixed. Tests not in the table below have not been run yet
        average and 2,310 at worst, against 1,600. Response frames took 32% of node 0's link
        and the link was 43% busy, so the load did not reach the target's condition either.
    * - latency
-     - fails
-     - AR to the first TX beat 9 cycles and RX header beat to ARVALID 7. Good FCS to AWVALID
-       takes 5 cycles for a write whose header came in an earlier beat and 6 for one whose
-       header is in the last beat, against 4 (6 and 8 before the target's early write decision
-       was merged).
+     - passes
+     - AR to the first TX beat 9 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
+       for a write whose header came in an earlier beat and 4 for one whose header is in the
+       last beat. Before rx's frame-end path landed the last two were 5 and 6.
    * - ack_sent_cycle
      - fails
      - 94 of 1,202 frames under load and 94 of 1,191 while replays ran were answered after the
