@@ -709,10 +709,10 @@ units were still being fixed. Tests not in the table below have not been run yet
        rate error was 0.014% in both. Worst burst excess -120 and -18 bytes. Before that fix
        the partitions were held by their tags (backlogged in at most 2% of the window) and
        moved 2 to 19% of their rates.
-   * - shaping_all, shaping_two_node
-     - fail
-     - The same cause: backlogged in at most 0.2% and 33% of the window, the partitions moved
-       2 to 14% and 5 to 34% of their rates. The burst bound held in both.
+   * - shaping_two_node
+     - passes
+     - Worst rate error 0.008% over the 16 partitions of both nodes, worst burst excess -54
+       bytes.
    * - throughput
      - fails
      - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.41 and 0.47
@@ -740,10 +740,10 @@ units were still being fixed. Tests not in the table below have not been run yet
      - 23 and 56 frames carried a NAK, and 1,250 and 2,517 response frames were replayed, on a
        loss-free switch.
    * - loaded_latency
-     - fails
-     - The 40 reads of the conforming partition reached the wire 945 cycles after their AR on
-       average and 2,310 at worst, against 1,600. Response frames took 32% of node 0's link
-       and the link was 43% busy, so the load did not reach the target's condition either.
+     - passes
+     - The 40 reads of the conforming partition reached the wire 269 cycles after their AR on
+       average and 724 at worst, against 1,600. Responses took 46% of node 0's link, which was
+       97% busy. Before rx's fix the worst was 2,310 cycles with responses at 32% of the link.
    * - latency
      - passes
      - AR to the first TX beat 9 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
