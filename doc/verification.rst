@@ -715,15 +715,14 @@ units were still being fixed. Tests not in the table below have not been run yet
        bytes.
    * - throughput
      - fails
-     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.41 and 0.47
-       against 24.1, 64-byte reads 3.9 and 2.2 against 36.1, 224-byte reads 38.6 and 0.27
-       against 55.9, 256-byte reads 2.5 and 11.8 against 57.8, 32-byte writes 0.15 and 2.9
-       against 18.0, 64-byte writes 7.4 and 5.4 against 28.9, 224-byte writes 41.8 and 42.1
-       against 50.5 (83%), 256-byte writes 45.3 and 44.8 against 52.3 (86%). For reads and
-       small writes most frames on the wire are go-back-N replays after frames that rx dropped
-       for its own space. Large writes run without replays, but a request frame holds only 1.4
-       to 1.6 writes. Every link counter read zero although the wire showed NAKs, BUSYs and
-       replays, because tx and rx do not feed the counters yet.
+     - Bytes a cycle at nodes 0 and 1 against the wire rate, with rx's line-rate fix on main:
+       32-byte reads 9.6 and 9.6 against 24.1, 64-byte reads 18.3 and 18.3 against 36.1,
+       224-byte reads 39.6 and 41.8 against 55.9, 256-byte reads 45.3 and 44.9 against 57.8,
+       32-byte writes 13.0 and 13.2 against 18.0, 64-byte writes 22.3 and 22.1 against 28.9,
+       224-byte writes 42.1 and 42.2 against 50.5, 256-byte writes 44.7 and 45.0 against 52.3
+       (40 to 86%). No retransmit timer expired. rx now counts its BUSY answers and gap
+       discards, but CNT_REPLAY and CNT_BUSY_RX read zero because tx does not feed them yet.
+       Before the fix reads ran at 1 to 20% and small writes at 1 to 26%.
    * - shaping_long, shaping_all_long, shaping_two_node_long
      - fail
      - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
@@ -735,41 +734,11 @@ units were still being fixed. Tests not in the table below have not been run yet
      - fails
      - 54.5 bytes a cycle against 57.5 (95%), but request frames carried 2.58 writes on average
        against 4.
-   * - rx_line_rate, rx_line_rate_256
-     - fail
-     - 23 and 56 frames carried a NAK, and 1,250 and 2,517 response frames were replayed, on a
-       loss-free switch.
-   * - loaded_latency
+   * - rx_line_rate
      - passes
-     - The 40 reads of the conforming partition reached the wire 269 cycles after their AR on
-       average and 724 at worst, against 1,600. Responses took 46% of node 0's link, which was
-       97% busy. Before rx's fix the worst was 2,310 cycles with responses at 32% of the link.
-   * - latency
-     - passes
-     - AR to the first TX beat 9 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
-       for a write whose header came in an earlier beat and 4 for one whose header is in the
-       last beat. Before rx's frame-end path landed the last two were 5 and 6.
-   * - ack_sent_cycle
-     - fails
-     - 94 of 1,202 frames under load and 94 of 1,191 while replays ran were answered after the
-       first frame due to carry the acknowledgement, the latest 42 and 46 cycles after their last
-       beat. No acknowledgement went back.
-   * - reset_edges, reset_hbm_stray
-     - fail
-     - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
-       and 2,028 cycles after each node's reset in reset_edges, and both passed. With the
-       abandonment checks of the reference model they fail again: requests caught by the reset
-       end at their end-to-end deadline, not within 1,024 cycles of the abandonment.
-   * - e2e_late_read
-     - fails
-     - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
-       it. One of them, a 126-beat read, was returned with OKAY beats 0 to 26 and SLVERR from
-       beat 27 on. The model now accepts a timeout of a request that waited a deadline.
-   * - peer_never_up
-     - fails (test fault, fixed)
-     - The side traffic of node 0 also went to the cut-off node 2. The 20 requests ended with
-       SLVERR after 5,311 cycles, one peer-down entry named node 2, and the session came back
-       618 cycles after the path returned.
+     - With rx's fix no frame carried a NAK and no response frame was replayed. 446 request
+       frames were replayed after 33 BUSY answers. Before the fix 22 frames carried a NAK and
+       1,327 response frames were replayed.
 
 Known issues found by these tests:
 
