@@ -739,6 +739,37 @@ units were still being fixed. Tests not in the table below have not been run yet
      - With rx's fix no frame carried a NAK and no response frame was replayed. 446 request
        frames were replayed after 33 BUSY answers. Before the fix 22 frames carried a NAK and
        1,327 response frames were replayed.
+   * - loaded_latency
+     - passes
+     - The 40 reads of the conforming partition reached the wire 269 cycles after their AR on
+       average and 724 at worst, against 1,600. Responses took 46% of node 0's link, which was
+       97% busy. Before rx's fix the worst was 2,310 cycles with responses at 32% of the link.
+   * - latency
+     - passes
+     - AR to the first TX beat 9 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
+       for a write whose header came in an earlier beat and 4 for one whose header is in the
+       last beat. Before rx's frame-end path landed the last two were 5 and 6.
+   * - ack_sent_cycle
+     - fails
+     - 4 of 1,198 frames under load and 4 of 1,213 while replays ran were answered after the
+       first frame due to carry the acknowledgement, the latest 20 cycles after their last
+       beat (before rx's fix 188 frames, up to 46 cycles). No acknowledgement went back.
+   * - reset_edges, reset_hbm_stray
+     - fail
+     - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
+       and 2,028 cycles after each node's reset in reset_edges, and both passed. With the
+       abandonment checks of the reference model they fail again: requests caught by the reset
+       end at their end-to-end deadline, not within 1,024 cycles of the abandonment.
+   * - e2e_late_read
+     - fails
+     - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
+       it. One of them, a 126-beat read, was returned with OKAY beats 0 to 26 and SLVERR from
+       beat 27 on. The model now accepts a timeout of a request that waited a deadline.
+   * - peer_never_up
+     - fails (test fault, fixed)
+     - The side traffic of node 0 also went to the cut-off node 2. The 20 requests ended with
+       SLVERR after 5,311 cycles, one peer-down entry named node 2, and the session came back
+       618 cycles after the path returned.
 
 Known issues found by these tests:
 
