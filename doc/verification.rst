@@ -780,11 +780,8 @@ Known issues found by these tests:
    every later write of their source.
 #. Reads of a request frame are not seen at HBM before the frame ends.
 #. Tag caps written through ``TAG_CAP_COMMIT`` do not stop a partition at its cap.
-#. Shaping misses its accuracy target: shaped partitions get about 1 byte a cycle each, because
-   the link does not carry the load.
-#. rx drops frames for its own space on a loss-free link, without NAK for response frames, so
-   reads and small writes run at 1 to 25% of the rate the wire allows.
-#. Under load a conforming partition waits up to 2,314 cycles for the wire, against 1,600.
+#. Throughput stays at 40 to 86% of the rate the wire allows: the target refuses small reads
+   BUSY for response units, and tx closes request frames early.
 #. An acknowledgement can miss the first frame that starts more than 16 cycles after the frame
    it answers.
 #. A read that is being returned when its deadline passes can end with SLVERR beats after
