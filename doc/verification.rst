@@ -732,13 +732,20 @@ units were still being fixed. Tests not in the table below have not been run yet
        65,536-cycle deadline on a loss-free switch.
    * - write_packing
      - fails
-     - 54.5 bytes a cycle against 57.5 (95%), but request frames carried 2.58 writes on average
+     - 54.8 bytes a cycle against 57.5 (95%), but request frames carried 2.53 writes on average
        against 4.
-   * - rx_line_rate
+   * - one_way_reads, one_way_reads_256
+     - fail
+     - 10.0 bytes a cycle against 32 and 45.0 against 64.2, with node 1 answering BUSY in 6
+       and 8 frames (before rx's fix 0.45 and 3.8).
+   * - class_split
      - passes
-     - With rx's fix no frame carried a NAK and no response frame was replayed. 446 request
-       frames were replayed after 33 BUSY answers. Before the fix 22 frames carried a NAK and
-       1,327 response frames were replayed.
+     - Requests took 49.5% of node 0's link, responses 47.9% and control frames 2.2%.
+   * - rx_line_rate, rx_line_rate_256
+     - pass
+     - With rx's fix no frame carried a NAK and no response frame was replayed. 446 and 1,315
+       request frames were replayed after 33 and 28 BUSY answers. Before the fix 22 and 44
+       frames carried a NAK and 1,327 and 2,276 response frames were replayed.
    * - loaded_latency
      - passes
      - The 40 reads of the conforming partition reached the wire 269 cycles after their AR on
