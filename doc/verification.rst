@@ -715,14 +715,14 @@ units were still being fixed. Tests not in the table below have not been run yet
        bytes.
    * - throughput
      - fails
-     - Bytes a cycle at nodes 0 and 1 against the wire rate, with rx's line-rate fix on main:
-       32-byte reads 9.6 and 9.6 against 24.1, 64-byte reads 18.3 and 18.3 against 36.1,
-       224-byte reads 39.6 and 41.8 against 55.9, 256-byte reads 45.3 and 44.9 against 57.8,
-       32-byte writes 13.0 and 13.2 against 18.0, 64-byte writes 22.3 and 22.1 against 28.9,
-       224-byte writes 42.1 and 42.2 against 50.5, 256-byte writes 44.7 and 45.0 against 52.3
-       (40 to 86%). No retransmit timer expired. rx now counts its BUSY answers and gap
-       discards, but CNT_REPLAY and CNT_BUSY_RX read zero because tx does not feed them yet.
-       Before the fix reads ran at 1 to 20% and small writes at 1 to 26%.
+     - Bytes a cycle at nodes 0 and 1 against the wire rate, on main with the rx and tx fixes:
+       32-byte reads 10.0 and 10.0 against 24.1, 64-byte reads 18.6 and 18.3 against 36.1,
+       224-byte reads 41.8 and 41.8 against 55.9, 256-byte reads 46.1 and 42.7 against 57.8,
+       32-byte writes 15.8 and 9.4 against 18.0, 64-byte writes 24.2 and 24.6 against 28.9,
+       224-byte writes 43.6 and 47.3 against 50.5, 256-byte writes 49.4 and 48.8 against 52.3
+       (42 to 94%). No retransmit timer expired, and the link counters agree with the wire:
+       in the 32-byte read phase each node took 4 BUSY answers and replayed 32 frames. Before
+       rx's fix reads ran at 1 to 20% and small writes at 1 to 26%.
    * - shaping_long, shaping_all_long, shaping_two_node_long
      - fail
      - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
@@ -730,17 +730,15 @@ units were still being fixed. Tests not in the table below have not been run yet
        rates and those of shaping_two_node_long 4 to 31%. The burst bound held in all three.
        In shaping_all_long four requests from node 0 to node 2 ended with SLVERR at the
        65,536-cycle deadline on a loss-free switch.
-   * - write_packing
-     - fails
-     - 54.8 bytes a cycle against 57.5 (95%), but request frames carried 2.53 writes on average
-       against 4.
+   * - write_packing, class_split
+     - pass
+     - With tx's fixes request frames carried 3.99 writes on average and node 0 wrote 57.6 bytes
+       a cycle (100% of 57.5). In class_split requests took 49.9% of node 0's link and responses
+       49.4%. Before them a request frame carried 2.53 writes.
    * - one_way_reads, one_way_reads_256
      - fail
-     - 10.0 bytes a cycle against 32 and 45.0 against 64.2, with node 1 answering BUSY in 6
-       and 8 frames (before rx's fix 0.45 and 3.8).
-   * - class_split
-     - passes
-     - Requests took 49.5% of node 0's link, responses 47.9% and control frames 2.2%.
+     - 16.4 bytes a cycle against 32 and 45.4 against 64.2, with node 1 answering BUSY in 3 and
+       8 frames (before rx's fix 0.45 and 3.8).
    * - rx_line_rate, rx_line_rate_256
      - pass
      - With rx's fix no frame carried a NAK and no response frame was replayed. 446 and 1,315
@@ -757,10 +755,10 @@ units were still being fixed. Tests not in the table below have not been run yet
        for a write whose header came in an earlier beat and 4 for one whose header is in the
        last beat. Before rx's frame-end path landed the last two were 5 and 6.
    * - ack_sent_cycle
-     - fails
-     - 4 of 1,198 frames under load and 4 of 1,213 while replays ran were answered after the
-       first frame due to carry the acknowledgement, the latest 20 cycles after their last
-       beat (before rx's fix 188 frames, up to 46 cycles). No acknowledgement went back.
+     - passes
+     - With tx's fixes every one of the 2,367 frames was answered in time, the latest 14 cycles
+       after its last beat under load and 13 while replays ran. No acknowledgement went back.
+       Before them 8 frames were late (up to 20 cycles), and before rx's fix 188 (up to 46).
    * - reset_edges, reset_hbm_stray
      - fail
      - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
@@ -787,10 +785,8 @@ Known issues found by these tests:
    every later write of their source.
 #. Reads of a request frame are not seen at HBM before the frame ends.
 #. Tag caps written through ``TAG_CAP_COMMIT`` do not stop a partition at its cap.
-#. Throughput stays at 40 to 86% of the rate the wire allows: the target refuses small reads
-   BUSY for response units, and tx closes request frames early.
-#. An acknowledgement can miss the first frame that starts more than 16 cycles after the frame
-   it answers.
+#. Throughput stays at 42 to 94% of the rate the wire allows. The target refuses small reads
+   BUSY for response units, and the rest of the loss is not traced yet.
 #. A read that is being returned when its deadline passes can end with SLVERR beats after
    OKAY beats, and a read that HBM answers late makes other requests of its source time out.
 
