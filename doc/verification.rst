@@ -724,7 +724,7 @@ units were still being fixed. Tests not in the table below have not been run yet
        in the 32-byte read phase each node took 4 BUSY answers and replayed 32 frames. Before
        rx's fix reads ran at 1 to 20% and small writes at 1 to 26%.
    * - shaping_long, shaping_all_long, shaping_two_node_long
-     - fail
+     - fail (before rx's fix, not rerun since)
      - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
        bytes a cycle against 3.75 to 22, the 64 partitions of shaping_all_long 6 to 17% of their
        rates and those of shaping_two_node_long 4 to 31%. The burst bound held in all three.
