@@ -326,11 +326,13 @@ lets the links settle for 3,000 cycles, and checks the final memory.
    * - shaping
      - Node 0 partitions 1 to 8 with buckets of 3.75, 4.5, 5.25, 6, 8, 10.5, 15 and 22 bytes a
        cycle (75 in all, the link rate) and a 4 KiB burst, each kept at 32 reads and 16 writes
-       of random form to nodes 1 and 2 (both tag pools between them), with every fabric
-       handshake ready. 10,000 cycles of warm-up, then a 40,000-cycle window.
-     - Shaping accuracy and the burst bound (below). Each partition's mean wait from
-       acceptance to the wire and from the wire to its response are printed too, to tell a
-       partition held by its bucket from one held by its tags.
+       to nodes 1 and 2 (both tag pools between them), with every fabric handshake ready.
+       Requests cover a random span of one block of a 64 KiB area in one or two full-width
+       beats, so that the fabric's W and R channels are never the limit and reads seldom wait
+       for writes of their own partition. 10,000 cycles of warm-up, then a 40,000-cycle
+       window.
+     - Shaping accuracy and the burst bound (below). Each partition's backlog share is printed
+       too, to tell a partition held by its bucket from one held by its tags.
    * - shaping_all
      - All 64 partitions of node 0 at 0.78, 1.04, 1.30 and 1.56 bytes a cycle in turn (75 in
        all), each kept at 4 reads and 2 writes to nodes 1 and 2.
@@ -368,6 +370,16 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        4,000-cycle window.
      - At least 90% of 57.5 bytes a cycle (four writes in every request frame) and at least 3.6
        writes in a request frame on average.
+   * - one_way_reads, one_way_reads_256
+     - Node 0 reads 32 (or 256) bytes from node 1 with every read tag, and node 1 sends
+       nothing else. Every handshake ready, 1,000 cycles of warm-up and a 2,500-cycle window.
+     - At least 90% of 32 bytes a cycle (one read a cycle at the fabric) or of 64.2 bytes a
+       cycle (full response frames of 256-byte reads). BUSY refusals are printed.
+   * - class_split
+     - Node 0 writes 256 bytes to node 1 with every write tag while node 1 reads 256 bytes from
+       node 0 with every read tag, so node 0's link has more of both classes than it carries.
+       1,500 cycles of warm-up and a 4,000-cycle window.
+     - Requests, and responses with control frames, each take at least 45% of node 0's link.
    * - rx_line_rate, rx_line_rate_256
      - Nodes 1 and 2 read 32 (or 256) bytes from node 0 and node 0 reads as much from both, 16
        partitions at 16 reads each on every node, every handshake ready, no loss in the switch,
@@ -553,6 +565,10 @@ the first one, divides them by the cycles from the first element to the last, an
 1% of the rate. Measuring between elements keeps the bucket level at either end of the window out
 of the figure, so the short window resolves the rate of the slowest partition to well under 1%.
 A partition whose elements span less than half the window is measured over the whole window.
+The target applies to backlogged partitions only, so the test also tracks, from the acceptance and
+wire cycles, the share of the window in which a partition had a request accepted and not yet on
+the wire. A partition below 99% fails as not backlogged (held by its tags or the fabric) instead
+of being compared with its rate, since its bucket fills while it waits.
 The bound is checked on every interval between two elements of a partition, from the bucket
 commit on: the charge of the elements i to j must not exceed burst + rate x (t\ :sub:`j` -
 t\ :sub:`i` + 32). The tests print the worst excess (negative when the bound holds with room).
@@ -696,61 +712,68 @@ units were still being fixed. Tests not in the table below have not been run yet
      - pass
      - The write held 6,002 cycles before WLAST left 8 cycles after WLAST and ended OKAY. The
        late write ended with SLVERR 2,060 cycles after its grant (2,068 after WLAST).
-   * - shaping
-     - fails
-     - Every partition moved 0.80 to 1.12 bytes a cycle against rates of 3.75 to 22 (errors of
-       -77 to -95%). The burst bound held (worst excess -124 bytes).
-   * - shaping_all, shaping_two_node
-     - fail
-     - All 64 partitions moved 1.5 to 11% of their rates. With two nodes each partition moved
-       0.5 to 1.0 bytes a cycle against 1.9 to 11 (errors of -55 to -93%). The burst bound held
-       in both.
+   * - shaping, shaping_all
+     - pass
+     - With rx's line-rate fix on main every partition was backlogged throughout and the worst
+       rate error was 0.014% in both. Worst burst excess -120 and -18 bytes. Before that fix
+       the partitions were held by their tags (backlogged in at most 2% of the window) and
+       moved 2 to 19% of their rates.
+   * - shaping_two_node
+     - passes
+     - Worst rate error 0.008% over the 16 partitions of both nodes, worst burst excess -54
+       bytes.
    * - throughput
      - fails
-     - Bytes a cycle at nodes 0 and 1 against the wire rate: 32-byte reads 0.30 and 0.30
-       against 24.1, 64-byte reads 7.8 and 3.9 against 36.1, 224-byte reads 3.0 and 3.4
-       against 55.9, 256-byte reads 2.2 and 9.6 against 57.8, 32-byte writes 2.8 and 1.7
-       against 18.0, 64-byte writes 3.3 and 7.4 against 28.9, 224-byte writes 42.3 and 42.2
-       against 50.5 (84%), 256-byte writes 45.1 and 45.4 against 52.3 (86 and 87%). For reads
-       and small writes most frames on the wire are go-back-N replays after frames that rx
-       dropped for its own space. Large writes run without replays, but a request frame holds
-       only 1.4 to 1.6 writes. Every link counter read zero although the wire showed NAKs,
-       BUSYs and replays, because tx and rx do not feed the counters yet.
+     - Bytes a cycle at nodes 0 and 1 against the wire rate, on main with the rx and tx fixes:
+       32-byte reads 10.0 and 10.0 against 24.1, 64-byte reads 18.6 and 18.3 against 36.1,
+       224-byte reads 41.8 and 41.8 against 55.9, 256-byte reads 46.1 and 42.7 against 57.8,
+       32-byte writes 15.8 and 9.4 against 18.0, 64-byte writes 24.2 and 24.6 against 28.9,
+       224-byte writes 43.6 and 47.3 against 50.5, 256-byte writes 49.4 and 48.8 against 52.3
+       (42 to 94%). No retransmit timer expired, and the link counters agree with the wire:
+       in the 32-byte read phase each node took 4 BUSY answers and replayed 32 frames. Before
+       rx's fix reads ran at 1 to 20% and small writes at 1 to 26%.
    * - shaping_long, shaping_all_long, shaping_two_node_long
-     - fail
+     - fail (before rx's fix, not rerun since)
      - Over the 200,000-cycle window the eight partitions of shaping_long moved 0.94 to 0.99
        bytes a cycle against 3.75 to 22, the 64 partitions of shaping_all_long 6 to 17% of their
        rates and those of shaping_two_node_long 4 to 31%. The burst bound held in all three.
        In shaping_all_long four requests from node 0 to node 2 ended with SLVERR at the
        65,536-cycle deadline on a loss-free switch.
-   * - write_packing
-     - fails
-     - 54.5 bytes a cycle against 57.5 (95%), but request frames carried 2.58 writes on average
-       against 4.
-   * - rx_line_rate, rx_line_rate_256
-     - fail
-     - 23 and 56 frames carried a NAK, and 1,250 and 2,517 response frames were replayed, on a
-       loss-free switch.
-   * - loaded_latency
-     - fails
-     - The 40 reads of the conforming partition reached the wire 890 cycles after their AR on
-       average and 2,314 at worst, against 1,600. Response frames took 41% of node 0's link
-       and the link was 49% busy, so the load did not reach the target's condition either.
-   * - latency
-     - fails
-     - AR to the first TX beat 9 cycles and RX header beat to ARVALID 7. Good FCS to AWVALID
-       takes 5 cycles for a write whose header came in an earlier beat and 6 for one whose
-       header is in the last beat, against 4 (6 and 8 before the target's early write decision
-       was merged).
-   * - ack_sent_cycle
-     - fails
-     - 84 of 1,216 frames under load and 116 of 1,204 while replays ran were answered after the
-       first frame due to carry the acknowledgement, the latest 43 and 54 cycles after their last
-       beat. No acknowledgement went back.
-   * - reset_edges, reset_hbm_stray
+   * - write_packing, class_split
      - pass
+     - With tx's fixes request frames carried 3.99 writes on average and node 0 wrote 57.6 bytes
+       a cycle (100% of 57.5). In class_split requests took 49.9% of node 0's link and responses
+       49.4%. Before them a request frame carried 2.53 writes.
+   * - one_way_reads, one_way_reads_256
+     - fail
+     - 16.4 bytes a cycle against 32 and 45.4 against 64.2, with node 1 answering BUSY in 3 and
+       8 frames (before rx's fix 0.45 and 3.8).
+   * - rx_line_rate, rx_line_rate_256
+     - pass
+     - With rx's fix no frame carried a NAK and no response frame was replayed. 446 and 1,315
+       request frames were replayed after 33 and 28 BUSY answers. Before the fix 22 and 44
+       frames carried a NAK and 1,327 and 2,276 response frames were replayed.
+   * - loaded_latency
+     - passes
+     - The 40 reads of the conforming partition reached the wire 269 cycles after their AR on
+       average and 724 at worst, against 1,600. Responses took 46% of node 0's link, which was
+       97% busy. Before rx's fix the worst was 2,310 cycles with responses at 32% of the link.
+   * - latency
+     - passes
+     - AR to the first TX beat 9 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
+       for a write whose header came in an earlier beat and 4 for one whose header is in the
+       last beat. Before rx's frame-end path landed the last two were 5 and 6.
+   * - ack_sent_cycle
+     - passes
+     - With tx's fixes every one of the 2,367 frames was answered in time, the latest 14 cycles
+       after its last beat under load and 13 while replays ran. No acknowledgement went back.
+       Before them 8 frames were late (up to 20 cycles), and before rx's fix 188 (up to 46).
+   * - reset_edges, reset_hbm_stray
+     - fail
      - With a read each way before the sessions are polled, sessions were up again 1,356, 2,700
-       and 2,028 cycles after each node's reset in reset_edges.
+       and 2,028 cycles after each node's reset in reset_edges, and both passed. With the
+       abandonment checks of the reference model they fail again: requests caught by the reset
+       end at their end-to-end deadline, not within 1,024 cycles of the abandonment.
    * - e2e_late_read
      - fails
      - The late read ended with SLVERR, but 11 other requests of node 0 also timed out behind
@@ -771,13 +794,8 @@ Known issues found by these tests:
    every later write of their source.
 #. Reads of a request frame are not seen at HBM before the frame ends.
 #. Tag caps written through ``TAG_CAP_COMMIT`` do not stop a partition at its cap.
-#. Shaping misses its accuracy target: shaped partitions get about 1 byte a cycle each, because
-   the link does not carry the load.
-#. rx drops frames for its own space on a loss-free link, without NAK for response frames, so
-   reads and small writes run at 1 to 25% of the rate the wire allows.
-#. Under load a conforming partition waits up to 2,314 cycles for the wire, against 1,600.
-#. An acknowledgement can miss the first frame that starts more than 16 cycles after the frame
-   it answers.
+#. Throughput stays at 42 to 94% of the rate the wire allows. The target refuses small reads
+   BUSY for response units, and the rest of the loss is not traced yet.
 #. A read that is being returned when its deadline passes can end with SLVERR beats after
    OKAY beats, and a read that HBM answers late makes other requests of its source time out.
 

@@ -63,6 +63,22 @@
   localparam int ShapeQuantum = 640;
   localparam real ShapeTolerancePct = 1.0;
 
+  // Reads of a partition seldom meet its own writes in this area, so they rarely wait for a B
+  // and the tags keep every flow backlogged.
+  localparam longint unsigned ShapeArea = 65536;
+
+  // a random span of one block in full-width beats, one or two of them, so that the fabric's W
+  // and R channels carry far more than any shaped rate
+  function automatic void wide_shape(longint unsigned hot, output longint unsigned offset,
+                                     output int size, output int len, output logic [1:0] burst);
+    longint unsigned block = ($urandom_range(int'(hot / BlockBytes) - 1, 0)) * BlockBytes;
+    longint unsigned start = $urandom_range(BlockBytes - 1, 0);
+    size = 7;
+    burst = BurstIncr;
+    len = (start < LineBytes) ? $urandom_range(1, 0) : 0;
+    offset = block + start;
+  endfunction
+
   // a shaped partition of one node, sending to one peer or to either other node (peer -1), at tag
   // caps that keep its shaper queue from running dry
   class shape_flow;
@@ -73,6 +89,7 @@
     int rd_cap;
     int wr_cap;
     tb_txn live[$];
+    tb_txn all[$];
   endclass
 
   function automatic shape_flow new_flow(int node, int part, real rate, int peer, int rd_cap,
@@ -85,6 +102,40 @@
     flow.rd_cap = rd_cap;
     flow.wr_cap = wr_cap;
     return flow;
+  endfunction
+
+  // share of the window in which a flow had a request accepted at the fabric and not yet on the
+  // wire, so that its shaper queue was not empty
+  function automatic real backlog_share(shape_flow flow, tb_wire_elem elems[$],
+                                        longint unsigned from, longint unsigned stop_at);
+    longint unsigned accepted[$];
+    longint unsigned sent[$];
+    int a = 0;
+    int w = 0;
+    int waiting = 0;
+    longint unsigned covered = 0;
+    longint unsigned last = from;
+    foreach (flow.all[i]) if (flow.all[i].accept_cycle != 0) accepted.push_back(flow.all[i].accept_cycle);
+    foreach (elems[i]) sent.push_back(elems[i].cycle);
+    accepted.sort();
+    sent.sort();
+    while (a < accepted.size() || w < sent.size()) begin
+      longint unsigned now;
+      bit take_accept = (w >= sent.size()) || (a < accepted.size() && accepted[a] <= sent[w]);
+      now = take_accept ? accepted[a] : sent[w];
+      if (now > stop_at) now = stop_at;
+      if (now > last && waiting > 0) covered += now - last;
+      if (now > last) last = now;
+      if (take_accept) begin
+        waiting++;
+        a++;
+      end else begin
+        waiting--;
+        w++;
+      end
+    end
+    if (waiting > 0 && stop_at > last) covered += stop_at - last;
+    return real'(covered) / real'(stop_at - from);
   endfunction
 
   // Keeps every flow backlogged with mixed reads and writes, then checks each against its bucket.
@@ -130,10 +181,11 @@
         if (target < 0) begin
           do target = $urandom_range(NumNodes - 1, 0); while (target == flow.node);
         end
-        random_shape(hot_bytes, offset, size, len, burst);
+        wide_shape(ShapeArea, offset, size, len, burst);
         t = make_txn(flow.node, kind, fab_addr(target, offset), flow.part,
                      4 * (i % 64) + $urandom_range(1, 0), size, len, burst);
         flow.live.push_back(t);
+        flow.all.push_back(t);
         issue(t);
       end
       @(posedge clk);
@@ -152,6 +204,7 @@
       real measured;
       real error_pct;
       real excess;
+      real backlog;
       string label = $sformatf("n%0d_p%0d", flow.node, flow.part);
       for (int k = 0; k < env.wire_req[flow.node].size(); k++) begin
         tb_wire_elem e = env.wire_req[flow.node][k];
@@ -172,9 +225,15 @@
       measured = (last - first < longint'(window / 2)) ? moved / real'(window) :
           between / real'(last - first);
       error_pct = 100.0 * (measured - flow.rate) / flow.rate;
-      $display("MEASURE shaping_%s_rate_error_pct=%.3f target=%.0f (%.4f of %.4f bytes a cycle, %0d elements, %.0f bytes in the window)",
-               label, error_pct, ShapeTolerancePct, measured, flow.rate, in_window, moved);
-      if (error_pct > ShapeTolerancePct || error_pct < -ShapeTolerancePct) begin
+      backlog = backlog_share(flow, elems, from, stop_at);
+      $display("MEASURE shaping_%s_rate_error_pct=%.3f target=%.0f (%.4f of %.4f bytes a cycle, %0d elements, %.0f bytes in the window, backlogged %.1f%%)",
+               label, error_pct, ShapeTolerancePct, measured, flow.rate, in_window, moved,
+               100.0 * backlog);
+      if (backlog < 0.99) begin
+        // a queue that ran dry says nothing about the bucket, but the test did not get its condition
+        env.error($sformatf("shaping %s was backlogged in only %.1f%% of the window (tags or the fabric held it), so its rate %.4f is not judged",
+                            label, 100.0 * backlog, measured), 1);
+      end else if (error_pct > ShapeTolerancePct || error_pct < -ShapeTolerancePct) begin
         env.error($sformatf("shaping %s moved %.4f bytes a cycle against %.4f, %.2f%% off", label,
                             measured, flow.rate, error_pct), 1);
       end
@@ -834,4 +893,138 @@
                           fill, WritesPerFrame), 1);
     end
     for (int part = 0; part < Parts; part++) env.part_wr_cap[0][part] = -1;
+  endtask
+
+  // Node 0 reads from node 1 with every read tag while node 1 sends nothing else, so node 1's
+  // target serves reads at the full rate of one direction: 32-byte reads at one a cycle (the
+  // fabric's limit, 32 bytes a cycle) and 256-byte reads at the rate of full response frames
+  // (64.2 bytes a cycle). Fails below 90%; refusals are printed, since each one costs a backoff.
+  task automatic test_one_way_reads();
+    localparam int Parts = 16;
+    localparam int ReadsPerPart = 16;
+    int bytes = 32;
+    int warmup = 1000;
+    int window = 2500;
+    tb_txn live[Parts][$];
+    tb_txn sent[$];
+    longint unsigned from;
+    longint unsigned stop_at;
+    longint unsigned moved = 0;
+    int touched;
+    real expected;
+    real rate;
+    int busys = 0;
+    int counts[6];
+    void'($value$plusargs("load_bytes=%d", bytes));
+    void'($value$plusargs("tput_warmup=%d", warmup));
+    void'($value$plusargs("tput_window=%d", window));
+    touched = (bytes + SlotBytes - 1) / SlotBytes;
+    expected = LinkBytesPerCycle * real'(bytes) / frame_share(1 + touched);
+    if (expected > real'(bytes)) expected = real'(bytes);
+    sparse_strobes = 0;
+    bring_up(0, 1);
+    for (int part = 0; part < Parts; part++) env.part_rd_cap[0][part] = ReadsPerPart;
+    clear_link_counters(1);
+    env.wire_frames[0].delete();
+    env.wire_frames[1].delete();
+    env.wire_log_on = 1;
+    from = env.cycle + longint'(warmup);
+    stop_at = from + longint'(window);
+    while (env.cycle < stop_at) begin
+      for (int part = 0; part < Parts; part++) begin
+        if (count_live(live[part], 1) < ReadsPerPart) begin
+          tb_txn t = sized_txn(0, 1, KindRead, bytes, part, part);
+          live[part].push_back(t);
+          sent.push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    env.wire_log_on = 0;
+    wait_idle();
+
+    foreach (sent[i]) begin
+      if (sent[i].done_cycle >= from && sent[i].done_cycle < stop_at) moved += longint'(bytes);
+    end
+    for (int k = 0; k < env.wire_frames[1].size(); k++) begin
+      busys += int'(env.wire_frames[1][k].req_ack_kind == AckBusy);
+    end
+    rate = real'(moved) / real'(window);
+    for (int node = 0; node < 2; node++) begin
+      int replayed;
+      int naks_back;
+      $display("FRAMES one_way_reads_%0d node%0d %s", bytes, node,
+               frame_mix(node, 1 - node, from, stop_at, replayed, naks_back));
+    end
+    read_link_counters(1, 0, $sformatf("one_way_reads_%0d", bytes), counts);
+    $display("MEASURE one_way_reads_%0d_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f busy_frames=%0d",
+             bytes, rate, expected, rate / expected, busys);
+    if (rate < ThroughputFloor * expected) begin
+      env.error($sformatf("node0 read %.2f bytes a cycle from node1, below %.0f%% of %.2f", rate,
+                          100.0 * ThroughputFloor, expected), 1);
+    end
+    for (int part = 0; part < Parts; part++) env.part_rd_cap[0][part] = -1;
+  endtask
+
+  // Node 0 writes 256 bytes to node 1 while node 1 reads 256 bytes from node 0, each with every
+  // tag of its pool, so node 0's link has request and response frames waiting at once and more of
+  // both than it carries. Each class must get at least 45% of the link in the window.
+  task automatic test_class_split();
+    localparam int Parts = 16;
+    int warmup = 1500;
+    int window = 4000;
+    tb_txn live[2][Parts][$];
+    longint unsigned from;
+    longint unsigned stop_at;
+    longint unsigned wire_time[3] = '{0, 0, 0};
+    real share[3];
+    void'($value$plusargs("tput_warmup=%d", warmup));
+    void'($value$plusargs("tput_window=%d", window));
+    sparse_strobes = 0;
+    bring_up(0, 1);
+    for (int part = 0; part < Parts; part++) begin
+      env.part_wr_cap[0][part] = 8;
+      env.part_rd_cap[1][part] = 16;
+    end
+    env.wire_frames[0].delete();
+    env.wire_log_on = 1;
+    from = env.cycle + longint'(warmup);
+    stop_at = from + longint'(window);
+    while (env.cycle < stop_at) begin
+      for (int part = 0; part < Parts; part++) begin
+        if (count_live(live[0][part], 0) < 8) begin
+          tb_txn t = sized_txn(0, 1, KindWrite, 256, part, part);
+          live[0][part].push_back(t);
+          issue(t);
+        end
+        if (count_live(live[1][part], 1) < 16) begin
+          tb_txn t = sized_txn(1, 0, KindRead, 256, part, part);
+          live[1][part].push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    env.wire_log_on = 0;
+    wait_idle();
+
+    for (int k = 0; k < env.wire_frames[0].size(); k++) begin
+      tb_wire_frame f = env.wire_frames[0][k];
+      int stream = (f.bytes < MinFrameBytes) ? MinFrameBytes : f.bytes;
+      if (f.cycle < from || f.cycle >= stop_at || int'(f.fclass) > 2) continue;
+      wire_time[int'(f.fclass)] += longint'(stream + FrameOverheadBytes);
+    end
+    for (int c = 0; c < 3; c++) share[c] = real'(wire_time[c]) / (LinkBytesPerCycle * real'(window));
+    $display("MEASURE class_split_request_share=%.3f response_share=%.3f control_share=%.3f",
+             share[0], share[1], share[2]);
+    if (share[0] < 0.45) env.error($sformatf("requests got %.0f%% of node 0's link", 100.0 * share[0]), 1);
+    if (share[1] + share[2] < 0.45) begin
+      env.error($sformatf("responses and control frames got %.0f%% of node 0's link",
+                          100.0 * (share[1] + share[2])), 1);
+    end
+    for (int part = 0; part < Parts; part++) begin
+      env.part_wr_cap[0][part] = -1;
+      env.part_rd_cap[1][part] = -1;
+    end
   endtask
