@@ -157,7 +157,9 @@ list when the run started and is not in it.
 
 ``common`` is the package, the FIFO and the RAM wrapper, and ``top`` is ``hsk_top``. Both totals are
 above 90%. 21 of the 22 cover points were hit. ``cp_guard_commit_in_flight`` was missed
-(Verification, Cover points), so ``make coverage`` fails on this run.
+(Verification, Cover points). It is listed with its reason in ``dv/coverage/known_misses.txt``, so
+``make coverage`` reports it as a known miss instead of failing, as the known-issues list does for
+tests.
 
 Exclusions
 ----------

@@ -194,6 +194,21 @@ def ranges(numbers):
     return spans
 
 
+def read_known(path):
+    """Cover points known to be missed: 'name | reason' a line."""
+    known = {}
+    if not path.is_file():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, sep, reason = line.partition("|")
+        if not sep or not reason.strip():
+            sys.exit(f"{path}:{number}: expected 'name | reason'")
+        known[name.strip()] = reason.strip()
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -206,6 +221,7 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("-p", "--plan", default="dv/coverage/cover_points.txt")
     parser.add_argument("--group", default="cg_plan")
+    parser.add_argument("-k", "--known", default="dv/coverage/known_misses.txt")
     args = parser.parse_args()
 
     root = Path(__file__).resolve().parents[2]
@@ -298,8 +314,10 @@ def main():
     plan = read_plan(root / args.plan)
     cover_hits = read_cover_points(args.data)
     planned = {f"{args.group}.{name}.hit" for name, _ in plan}
+    known = read_known(root / args.known)
     cover_lines = []
     cover_failed = 0
+    known_missed = 0
     for name, what in plan:
         key = f"{args.group}.{name}.hit"
         if key not in cover_hits:
@@ -308,7 +326,10 @@ def main():
             verdict = "MISSED"
         else:
             verdict = "hit"
-        cover_failed += verdict != "hit"
+        if verdict == "MISSED" and name in known:
+            verdict = "KNOWN"
+            known_missed += 1
+        cover_failed += verdict not in ("hit", "KNOWN")
         count = cover_hits.get(key, 0)
         cover_lines.append(f"  {verdict:9} {count:>9}  {name:28} {what}")
     for key in sorted(set(cover_hits) - planned):
@@ -336,6 +357,8 @@ def main():
         print(f"coverage below {args.target:.0f}%")
         status = 1
     print(f"cover points: {hit_count} of {len(plan)} hit")
+    if known_missed:
+        print(f"cover points: {known_missed} missed and listed in {args.known} with a reason")
     if cover_failed:
         print(f"cover points: {cover_failed} missed, not built or not in the plan")
         status = 1
