@@ -346,7 +346,7 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Shaping accuracy as the requirement states it.
    * - loaded_latency
      - Node 0 partitions 1 to 63 unshaped and kept at 2 writes and 2 reads of 256 bytes each.
-       Nodes 1 and 2 keep 16 partitions each at 4 reads of 256 bytes from node 0, so node 0
+       Nodes 1 and 2 keep 32 partitions each at 4 reads of 256 bytes from node 0, so node 0
        sends responses all the time. Partition 0 of node 0 has a 1 byte a cycle bucket and
        sends one 256-byte read (600 bytes of charge) every 1,000 cycles, 40 in all.
      - ``MEASURE loaded_conforming_worst_cycles``: AR handshake of each partition 0 read to
@@ -745,10 +745,11 @@ units were still being fixed. Tests not in the table below have not been run yet
        request frames were replayed after 33 and 28 BUSY answers. Before the fix 22 and 44
        frames carried a NAK and 1,327 and 2,276 response frames were replayed.
    * - loaded_latency
-     - passes
-     - The 40 reads of the conforming partition reached the wire 269 cycles after their AR on
-       average and 724 at worst, against 1,600. Responses took 46% of node 0's link, which was
-       97% busy. Before rx's fix the worst was 2,310 cycles with responses at 32% of the link.
+     - fails
+     - The 40 reads of the conforming partition reached the wire 262 cycles after their AR on
+       average and 664 at worst, against 1,600, but responses took only 42% of node 0's link
+       (97% busy) with the tx fixes merged, so the load's condition is not met. With rx's fix
+       alone the worst was 724 cycles with responses at 46%, and before it 2,310 at 32%.
    * - latency
      - passes
      - AR to the first TX beat 9 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4

@@ -341,9 +341,9 @@
             issue(t);
           end
         end
-        // nodes 1 and 2 read from node 0 in 16 partitions each
+        // nodes 1 and 2 read from node 0 in 32 partitions each
         for (int node = 1; node < NumNodes; node++) begin
-          for (int part = 0; part < 16; part++) begin
+          for (int part = 0; part < 32; part++) begin
             if (count_live(live[node][part], 1) < 4) begin
               tb_txn t = sized_txn(node, 0, KindRead, 256, part, part);
               live[node][part].push_back(t);
