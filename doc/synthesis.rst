@@ -315,8 +315,72 @@ only in a tx-alone run) gave:
 Every path of the table above now meets the clock. The remaining worst paths end in
 ``u_complete/u_rd_order.head_q`` (-140 to -351 ps from one run to the next), rx's item queue
 (``u_rx/u_items``, -396 ps in one run) and the target's epoch counters (-8 to -32 ps). The slack of
-the same RTL moves by about 150 ps from one whole-block run to the next. ``make synth`` has not been
-run on the final tree.
+the same RTL moves by about 150 ps from one whole-block run to the next.
+
+Current tree
+------------
+
+Since that run the receiver takes three lanes in parallel with a two-port guard, the target releases
+writes from a slot array ordered by age, complete picks the next tag of each ID a cycle ahead as a
+tree, ingress registers its request-table write, and the shaper registers its bucket commit. One
+``make synth`` run of the merged tree gave:
+
+.. list-table:: Whole block, current tree, slow corner, 3,000 ps
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Cells
+     - 1,061,028
+   * - Registers
+     - 212,225
+   * - Area (um2)
+     - 264,646
+   * - Worst slack (ps)
+     - -131
+   * - Total negative slack (ps)
+     - -1,246
+   * - Estimate after layout
+     - met by 2 ps
+   * - Run time
+     - 260 s of CPU, 3.7 GB peak memory
+
+.. list-table:: Worst path ending in each unit, current tree
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Endpoint
+   * - csr
+     - +726
+     - ``u_counters.node_count_q``
+   * - ingress
+     - +169
+     - ``u_caps.rd_open_q`` (from the fabric AxUSER)
+   * - shaper
+     - +198
+     - ``second_q``
+   * - tx
+     - -125
+     - ``ctrl_alone_q`` (from the restart candidate through the control-frame choice)
+   * - rx
+     - +28
+     - ``u_frame.held_q``
+   * - guard
+     - +426
+     - ``g_port[1].s1_copy_q``
+   * - target
+     - -131
+     - ``u_wr.free_slot_q`` (from the write-queue element through the slot choice)
+   * - complete
+     - +58
+     - ``u_rd_order.rr_mask_q``
+   * - outputs
+     - +26
+     - ``fab_rsp_o`` (from the fabric request)
+
+Two paths still miss the clock. In runs of their own branches the target met it by 74 ps and tx by
+8 ps, so both sit within the run-to-run spread and need another stage of margin.
 
 Not covered here
 ----------------
