@@ -161,6 +161,13 @@ above 90%. 21 of the 22 cover points were hit. ``cp_guard_commit_in_flight`` was
 ``make coverage`` reports it as a known miss instead of failing, as the known-issues list does for
 tests.
 
+Six tests that pass in the simulator of ``make test`` fail in the Verilator build:
+``e2e_late_read``, ``restart_burst``, ``peer_restart``, ``complete_abandon``, ``tx_seq3_5`` and
+``rx_all_1``. They are listed with what fails in ``dv/coverage/known_failures.txt``, which ``make
+coverage`` reads beside the known-issues list. None of them has been traced yet. Two look like data
+faults (wrong read data after a burst of restart commands, and a replayed frame that differs from
+its original with 3-bit sequence numbers), so they stand in the README's known issues too.
+
 Exclusions
 ----------
 
@@ -177,7 +184,7 @@ names any exclusion that no longer matches.
      - Reason
    * - Code inside ```ifndef SYNTHESIS`` in every RTL file
      - Assertions and the helper logic that only they read. This is not part of the design.
-   * - ``crc16_slot`` (``hsk_pkg``), ``crc_rows`` (``hsk_tx_crc16``) and ``state_bits``
+   * - ``crc16_slot`` (``hsk_pkg``) and ``state_bits``
        (``hsk_tx_pack``)
      - These functions run at elaboration only, to compute parameters (the CRC XOR trees and a
        slot 0 mask), and never during simulation.

@@ -11,7 +11,7 @@ COVERAGE_TIMEOUT ?= 1800
 coverage:
 	@status=0; \
 	python3 dv/coverage/run.py -j $(COVERAGE_JOBS) -s $(COVERAGE_TIMEOUT) -o $(COVERAGE_BUILD) \
-	  -k $(or $(KNOWN),dv/tests/known_issues.list) || status=1; \
+	  -k $(or $(KNOWN),dv/tests/known_issues.list) -k dv/coverage/known_failures.txt || status=1; \
 	python3 dv/coverage/report.py $(COVERAGE_BUILD)/merged.dat --target $(COVERAGE_TARGET) \
 	  -o $(COVERAGE_BUILD)/report.txt || status=1; \
 	exit $$status

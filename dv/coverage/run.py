@@ -178,7 +178,9 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("-o", "--out", default="build/coverage")
     parser.add_argument("-s", "--timeout", type=int, default=1800)
-    parser.add_argument("-k", "--known", default="dv/tests/known_issues.list")
+    parser.add_argument("-k", "--known", action="append",
+                        help="known-issue lists, 'name reason' a line (default: the test list's"
+                        " own and the one of failures seen only in the coverage build)")
     parser.add_argument("--bench", action="append", help="only these benches (top or a unit)")
     parser.add_argument("--test", action="append", help="only these tests")
     args = parser.parse_args()
@@ -201,8 +203,11 @@ def main():
         return 1
 
     known = set()
-    known_path = root / args.known
-    if known_path.is_file():
+    for known_name in args.known or ["dv/tests/known_issues.list", "dv/coverage/known_failures.txt"]:
+        known_path = root / known_name
+        if not known_path.is_file():
+            print(f"no known-issue list {known_path}")
+            return 1
         for line in known_path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])

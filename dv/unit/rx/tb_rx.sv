@@ -981,10 +981,10 @@ module tb_rx;
   endfunction
 
   // random range within a block
-  task automatic random_range(output int unsigned first, output int unsigned last);
+  function automatic void random_range(output int unsigned first, output int unsigned last);
     first = $urandom_range(0, 255);
     last = $urandom_range(first, 255);
-  endtask
+  endfunction
 
   function automatic int unsigned frame_slot_count(input frame_t f);
     slot_t slots[$];
