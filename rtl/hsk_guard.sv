@@ -71,6 +71,7 @@ module hsk_guard
     stored_row_t row;
   } commit_entry_t;
 
+  guard_commit_t commit_q;
   logic commit_push_ready;
   logic commit_valid;
   logic commit_pop;
@@ -98,6 +99,21 @@ module hsk_guard
     for (int p = 0; p < NumPorts; p++) lookup_copy[p] = active_now[req_i[p].part];
   end
 
+  // Commit register
+  // The staged row is registered before the offset subtract. Port budgets leave the subtract too
+  // little of the cycle once the flow pads the commit inputs for hold at the ports.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= '0;
+    end else begin
+      commit_q.valid <= commit_i.valid;
+      if (commit_i.valid) begin
+        commit_q.part <= commit_i.part;
+        commit_q.row  <= commit_i.row;
+      end
+    end
+  end
+
   // Commit queue
   hsk_fifo #(
       .data_t(commit_entry_t),
@@ -105,7 +121,7 @@ module hsk_guard
   ) u_commit_fifo (
       .clk_i,
       .rst_ni,
-      .push_valid_i(commit_i.valid),
+      .push_valid_i(commit_q.valid),
       .push_ready_o(commit_push_ready),
       .push_data_i (commit_new),
       .pop_valid_o (commit_valid),
@@ -127,21 +143,21 @@ module hsk_guard
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= (commit_count - (($clog2(CommitDepth + 1))'(commit_pop))) != '0 || commit_i.valid;
+      hold_q <= (commit_count - (($clog2(CommitDepth + 1))'(commit_pop))) != '0 || commit_q.valid;
     end
   end
 
   // the offsets are worked out on the way into the queue, off the path to the RAM
   always_comb begin
-    commit_new.part = commit_i.part;
+    commit_new.part = commit_q.part;
     for (int w = 0; w < GuardWindows; w++) begin
-      commit_new.row[w].valid = commit_i.row[w].valid;
-      commit_new.row[w].perm_atomic = commit_i.row[w].perm_atomic;
-      commit_new.row[w].perm_write = commit_i.row[w].perm_write;
-      commit_new.row[w].perm_read = commit_i.row[w].perm_read;
-      commit_new.row[w].base = commit_i.row[w].base;
-      commit_new.row[w].limit = commit_i.row[w].limit;
-      commit_new.row[w].offset = commit_i.row[w].reloc - commit_i.row[w].base;
+      commit_new.row[w].valid = commit_q.row[w].valid;
+      commit_new.row[w].perm_atomic = commit_q.row[w].perm_atomic;
+      commit_new.row[w].perm_write = commit_q.row[w].perm_write;
+      commit_new.row[w].perm_read = commit_q.row[w].perm_read;
+      commit_new.row[w].base = commit_q.row[w].base;
+      commit_new.row[w].limit = commit_q.row[w].limit;
+      commit_new.row[w].offset = commit_q.row[w].reloc - commit_q.row[w].base;
     end
   end
 
@@ -320,12 +336,12 @@ module hsk_guard
     old_epochs_busy[epoch_q] = 1'b0;
   end
 
-  assign busy_o = (commit_count != '0) || (swap_ready_q != '0) || (drain_q != '0) ||
+  assign busy_o = commit_q.valid || (commit_count != '0) || (swap_ready_q != '0) || (drain_q != '0) ||
       (old_epochs_busy != '0);
 
 `ifndef SYNTHESIS
   a_commit_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i.valid |-> commit_push_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q.valid |-> commit_push_ready)
   else $error("hsk_guard: commit queue overflow");
 
   a_part_range :

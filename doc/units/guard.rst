@@ -60,7 +60,8 @@ refused.
 Commits and swaps
 ^^^^^^^^^^^^^^^^^
 
-A commit enters a two-entry queue. While the queue holds a row, the guard raises ``hold_o`` from a
+A commit is registered as it arrives and enters a two-entry queue in the next cycle, with each
+window's offset worked out on the way. While the queue holds a row, the guard raises ``hold_o`` from a
 flop, rx makes no lookup in that cycle, and the row is written into the partition's shadow copy on
 both ports. Each commit therefore costs rx one cycle of lookups on both lanes, and no lookup ever
 waits on the write's arbitration. Once the row is written, the partition waits for a boundary. At a boundary every partition
@@ -80,9 +81,9 @@ Epochs and busy
 ^^^^^^^^^^^^^^^
 
 The epoch is two bits. Each access carries the epoch of its lookup to the target, which counts the
-accesses of each epoch that HBM has not yet answered. ``busy_o`` is high while a commit is queued,
-while a written row waits for its boundary, and while any epoch other than the current one still has
-accesses in flight. It also stays high for 8 cycles after a swap, which covers the elements that rx
+accesses of each epoch that HBM has not yet answered. ``busy_o`` is high while a commit is registered
+or queued (from the cycle after ``commit_i``), while a written row waits for its boundary, and while
+any epoch other than the current one still has accesses in flight. It also stays high for 8 cycles after a swap, which covers the elements that rx
 has looked up but not yet pushed to the target. rx must therefore push every element within 8
 cycles of its lookup.
 
