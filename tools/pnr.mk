@@ -13,17 +13,23 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on PATH"; exit 1; }
-	@rm -rf $(addprefix $(PNR_DIR)/$*/,synth logs objects reports results)
+	@rm -rf $(addprefix $(PNR_DIR)/$*/,synth logs objects reports results eqcheck)
 	@mkdir -p $(PNR_DIR)/$*/synth
+	@date +%s > $(PNR_DIR)/$*/start_time
 
 	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/$*/synth $* $(PNR_SDC) \
 		> $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -30 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 	@grep -q '^#### end' $(PNR_DIR)/$*/synth/synth.log || { echo "pnr: synthesis of $* incomplete"; exit 1; }
 
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) LAYOUT_UNIT=$* \
+		LAYOUT_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$*.v \
 		WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 		> $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
 
-	python3 syn/layout/check_reports.py $(PNR_DIR)/$* $*
-
-	tools/pnr_eqcheck.sh $(PNR_DIR)/$* $*
+	@# The proof runs even when the reports fail, so that every unit gets all of its results
+	@status=0; \
+	python3 syn/layout/check_reports.py $(PNR_DIR)/$* $* || status=1; \
+	tools/pnr_eqcheck.sh $(PNR_DIR)/$* $* && echo "$*: routed netlist proved equal to the RTL" \
+	  || { echo "$*: equivalence FAIL"; status=1; }; \
+	echo "$*: wall time $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start_time) )) s"; \
+	exit $$status
