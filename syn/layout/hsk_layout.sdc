@@ -2,6 +2,7 @@
 
 set period 3000
 set io_max [expr {0.4 * $period}]
+set input_min 200
 
 create_clock -name clk -period $period [get_ports clk_i]
 # Jitter only. Hold compares an edge with itself, so it gets no uncertainty, and skew comes from
@@ -16,9 +17,18 @@ set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set_input_delay -max $io_max -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 
-# No credit for the partner's clock-to-output on inputs. The -20 ps on outputs stands for the
-# partner's flop hold at the fast corner and the skew between the two clock trees.
-set_input_delay -min 0 -clock clk $inputs
+# Minimum input delay
+# Every input of a unit comes from a register of another unit, or from the reset synchronizer, on
+# the same clock tree, so it launches late by that tree's insertion delay. Port delays count from
+# the ideal edge, while the guard's own registers see the clock up to 200 ps (BC) and 350 ps (WC)
+# after it. A minimum of 0 would ask for that much hold padding on every input, and the padding
+# then eats the setup budget of the same paths. We credit 200 ps, the insertion delay assumed for
+# every register of the block at the fast corner, with no clock-to-output time on top. The
+# whole-block layout has to confirm that figure.
+set_input_delay -min $input_min -clock clk $inputs
+
+# The -20 ps on outputs stands for the partner's flop hold at the fast corner and the skew between
+# its leaf and ours. Our own launch is late by our tree, which needs no credit.
 set_output_delay -min -20 -clock clk [all_outputs]
 
 # Port electricals
