@@ -103,6 +103,13 @@ row's offsets are worked out as it enters the queue, so the RAM's write data com
 the whole-block synthesis at the slow corner (``make synth``) the guard's worst path meets the
 3.0 ns clock with 336 ps to spare.
 
+The staged row from the CSR is registered before the offset subtract. Laid out alone, the guard
+gets 1,200 ps of the cycle for the path from the CSR, and the hold padding that the flow puts on
+these inputs at the fast corner adds several hundred picoseconds at the slow one, so the subtract
+behind both did not fit. The register delays a commit by one cycle, which ``busy_o`` covers. The
+guard's layout (``make pnr``) meets setup and hold at both corners, and the figures are in the
+synthesis document, section Layout.
+
 Verification
 ^^^^^^^^^^^^
 
