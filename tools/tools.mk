@@ -13,3 +13,4 @@ TEAM_TOOLS = poppy gatesyn laypnr eqcheck
 
 -include tools/synth.mk
 -include tools/pnr.mk
+-include tools/gate.mk

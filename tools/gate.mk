@@ -1,0 +1,44 @@
+# Gate-level checks on the whole-block netlist of make synth (make gate), outside CI
+
+GATE_NETLIST ?= $(SYNTH_DIR)/hsk_top.v
+GATE_DIR     ?= $(BUILD)/gate
+GATE_TIMEOUT ?= 3600
+# nodes of the top-level testbench that run as the netlist, one bit each
+GATE_NODES   ?= 1
+GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_GROUPS  := AO INVBUF OA SEQ SIMPLE
+
+.PHONY: gate
+gate:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	@for group in $(GATE_GROUPS); do \
+	  ls $(GATE_CELLS)/asap7sc7p5t_$${group}_RVT_TT_*.v > /dev/null 2>&1 \
+	    || { echo "gate: no $$group cell models in $(GATE_CELLS)"; exit 1; }; \
+	done
+	@test -f $(GATE_CELLS)/empty.v || { echo "gate: no $(GATE_CELLS)/empty.v"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+
+	@# The netlist's own modules get a prefix, so that RTL nodes can sit beside it.
+	@modules=$$(sed -n -E 's/^module ([A-Za-z0-9_]+)\(.*/\1/p' $(GATE_NETLIST) | paste -sd '|'); \
+	test -n "$$modules" || { echo "gate: no module in $(GATE_NETLIST)"; exit 1; }; \
+	sed -E "s/^(module |  )($$modules)([ (])/\1gate_\2\3/" $(GATE_NETLIST) > $(GATE_DIR)/hsk_top_netlist.v
+	@grep -q '^module gate_hsk_top(' $(GATE_DIR)/hsk_top_netlist.v \
+	  || { echo "gate: no hsk_top in $(GATE_NETLIST)"; exit 1; }
+	@{ echo "netlist $(GATE_NETLIST) of $$(date -r $(GATE_NETLIST) '+%F %T')"; \
+	  echo "tree $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl || echo ' with RTL changes')"; \
+	} | tee $(GATE_DIR)/netlist.txt
+
+	@# The kit's cell models run without their timing, so the simulation has zero delay.
+	@{ echo -nospecify; echo --timescale 1ns/1ps; \
+	  for file in $(GATE_CELLS)/asap7sc7p5t_*_RVT_TT_*.v $(GATE_CELLS)/empty.v; do echo "-v $$file"; done; \
+	  echo $(GATE_DIR)/hsk_top_netlist.v; } > $(GATE_DIR)/netlist.f
+	@{ cat $(GATE_DIR)/netlist.f; echo -f dv/gate/reset_tb.f; } > $(GATE_DIR)/reset.f
+	@{ cat $(GATE_DIR)/netlist.f; echo +define+HSK_GATE_NODES=$(GATE_NODES); \
+	  echo -f dv/gate/node_tb.f; } > $(GATE_DIR)/node.f
+
+	@status=0; \
+	$(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -o $(GATE_DIR)/reset -f $(GATE_DIR)/reset.f \
+	  -t hsk_gate_reset_tb dv/gate/reset_tests.list || status=1; \
+	$(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -o $(GATE_DIR)/top -f $(GATE_DIR)/node.f \
+	  -t hsk_tb dv/gate/top_tests.list || status=1; \
+	exit $$status
