@@ -1,6 +1,11 @@
 // Top-level testbench: three endpoints joined by the switch model
 `timescale 1ns / 1ps
 
+// The gate-level run defines its own node module, which puts the netlist in place of some nodes.
+`ifndef HSK_TB_NODE
+`define HSK_TB_NODE hsk_top #(.Cfg(TbCfg))
+`endif
+
 module hsk_tb;
   import hsk_pkg::*;
   import hsk_tb_pkg::*;
@@ -85,9 +90,7 @@ module hsk_tb;
       end
     end
 
-    hsk_top #(
-        .Cfg(TbCfg)
-    ) u_dut (
+    `HSK_TB_NODE u_dut (
         .clk_i(clk),
         .rst_ni(rst_n[n]),
         .fab_req_i(fab_req_dut[n]),

@@ -1,0 +1,226 @@
+// Behavioural models of the ASAP7 fakeram7 macros for gate-level simulation
+`timescale 1ns / 1ps
+
+module hsk_gate_fakeram #(
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
+    input  logic             clk,
+    input  logic             ce_in,
+    input  logic             we_in,
+    input  logic [AddrW-1:0] addr_in,
+    input  logic [Width-1:0] wd_in,
+    output logic [Width-1:0] rd_out
+);
+
+  logic [Width-1:0] mem[Depth];
+
+  // A write leaves rd_out alone, as the RAM wrapper's own model does. An access with an unknown
+  // enable or address spoils every word it might have written and the read port, so that it
+  // cannot pass for a clean one further on.
+  always @(posedge clk) begin
+    if (ce_in !== 1'b0) begin
+      if (ce_in === 1'b1 && we_in === 1'b1 && !$isunknown(addr_in)) begin
+        mem[addr_in] <= wd_in;
+      end else if (ce_in === 1'b1 && we_in === 1'b0 && !$isunknown(addr_in)) begin
+        rd_out <= mem[addr_in];
+      end else begin
+        if (we_in !== 1'b0) begin
+          for (int unsigned word = 0; word < Depth; word++) mem[word] <= 'x;
+        end
+        if (we_in !== 1'b1) rd_out <= 'x;
+      end
+    end
+  end
+
+endmodule
+
+module fakeram7_64x21 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [5:0] addr_in,
+    input logic [20:0] wd_in,
+    output logic [20:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(64),
+      .Width(21)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
+
+module fakeram7_64x25 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [5:0] addr_in,
+    input logic [24:0] wd_in,
+    output logic [24:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(64),
+      .Width(25)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
+
+module fakeram7_64x28 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [5:0] addr_in,
+    input logic [27:0] wd_in,
+    output logic [27:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(64),
+      .Width(28)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
+
+module fakeram7_64x256 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [5:0] addr_in,
+    input logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(64),
+      .Width(256)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
+
+module fakeram7_128x64 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [6:0] addr_in,
+    input logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(128),
+      .Width(64)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
+
+module fakeram7_256x32 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(256),
+      .Width(32)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
+
+module fakeram7_256x34 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [33:0] wd_in,
+    output logic [33:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(256),
+      .Width(34)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
+
+module fakeram7_256x256 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(256),
+      .Width(256)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
+
+module fakeram7_2048x39 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [10:0] addr_in,
+    input logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+  hsk_gate_fakeram #(
+      .Depth(2048),
+      .Width(39)
+  ) u_array (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
+endmodule
