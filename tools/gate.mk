@@ -4,7 +4,7 @@ GATE_NETLIST ?= $(SYNTH_DIR)/hsk_top.v
 GATE_DIR     ?= $(BUILD)/gate
 GATE_TIMEOUT ?= 3600
 # nodes of the top-level testbench that run as the netlist, one bit each
-GATE_NODES   ?= 1
+GATE_NODES   ?= 7
 GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_GROUPS  := AO INVBUF OA SEQ SIMPLE
 
