@@ -3,7 +3,7 @@
 
 // The nodes that run as the netlist, one bit each
 `ifndef HSK_GATE_NODES
-`define HSK_GATE_NODES 1
+`define HSK_GATE_NODES 7
 `endif
 
 module hsk_gate_node
