@@ -1083,3 +1083,82 @@ present RTL with the same script to bring the table back to 30. The state of eve
    * - 38
      - Survived ``multi``, which never enables a bucket, and is killed by ``slow_partition``
        (the cycle watchdog ends it), which is now its test.
+
+Gate-level simulation
+---------------------
+
+For a release we also simulate the whole-block netlist that ``make synth`` writes
+(``build/synth/hsk_top.v``). ``make gate`` runs two checks on it, after ``make synth`` and outside
+CI. The simulation has zero delay, because the cell models of the PDK are read without their
+timing, so the setup slack of the netlist does not matter here. The RAM wrappers are mapped to
+fakeram7 macros in the netlist, and these get behavioural models in
+``dv/gate/fakeram7_models.sv``, written from the macros' pin lists. A write leaves the read port
+unchanged, as in the wrapper's own model. An access with an unknown enable or address makes the
+read port unknown, and also every word if it may have been a write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Check
+     - What it runs
+   * - ``reset_from_x``
+     - ``hsk_gate_reset_tb`` with the netlist alone, started from X (four states, no initial
+       values). Reset is unknown for 2 cycles and asserted for 16 with the clock running, with the
+       inputs idle (no valid, every sink ready). From the release on, for 500 cycles, every valid
+       and ready output and ``irq_o`` must be 0 or 1 in every cycle. So must the fields that
+       steer a transfer whenever their valid is high (B, the ID, response and last of R, AW and AR
+       on the HBM port, WLAST, TKEEP and TLAST, PSLVERR). Data, strobes and PRDATA may stay X.
+       The run ends with an APB read of ``ID``, because a netlist that never clocks would also
+       keep its outputs known.
+   * - ``atomics``
+     - The top-level ``atomics`` test on its seed from ``tests.list``, with every node of
+       ``hsk_tb`` running as the netlist. It sends 120 atomics of every opcode, 30 reads and 30
+       writes between all three nodes, so every node starts and serves every access type. We
+       chose it over ``smoke``, which has no atomics.
+
+Nodes are swapped through ``dv/gate/node_tb.f``. It defines the node module of ``hsk_tb`` as
+``hsk_gate_node``, which puts the netlist in place of the RTL for the nodes set in
+``GATE_NODES`` (one bit per node, 7 by default) and the RTL for the rest. The netlist's modules are
+renamed with a ``gate_`` prefix in the build folder so that both can sit in one run. The
+netlist knows only the default configuration, and ``hsk_gate_node`` stops at elaboration if the
+testbench asks for another one (``HSK_TB_SEQW``). The cover points and bound properties stay on
+the RTL nodes. ``make gate`` fails when the netlist or the cell models are missing, when a run
+fails or crashes, and when a run passes ``GATE_TIMEOUT`` (3,600 s).
+
+Results on the netlist of commit ``e4e0ab4`` (1,061,028 cells, of which 212,225 registers,
+worst setup slack -131 ps in ``make synth``). Wall times were taken on the shared 8-core machine
+while it carried a load of 30 to 40 runnable jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 40 18
+
+   * - Check
+     - Result
+     - Notes
+     - Wall time
+   * - ``reset_from_x``
+     - pass
+     - All 14 always-checked outputs were X before reset, none was X in reset or in any of the 500
+       cycles after it, and ``ID`` read back 0x48534B01.
+     - 15 to 45 s
+   * - ``atomics``, all three nodes as the netlist
+     - pass
+     - 9,050 cycles, 180 responses OKAY. Node 0 answered 61 requests and executed 42 writes and
+       atomics and 6 reads at its HBM.
+     - 240 s
+   * - ``atomics``, node 0 as the netlist (``GATE_NODES=1``)
+     - pass
+     - The same cycle count and counts as above.
+     - 156 s
+   * - ``smoke``, node 0 as the netlist
+     - pass
+     - 10,264 cycles. Run by hand with the same file list, not part of ``make gate``.
+     - 70 s
+
+Both tests end on the same cycle with the same counts in the RTL alone (``atomics`` in 65 s and
+``smoke`` in 76 s, run with the test runner on ``dv/tb.f``). All figures above are from
+``make gate`` except the smoke runs. No timed (SDF) simulation was run, and no gate-level run
+started from random values rather than X. The macro models follow the wrapper's read behaviour,
+which the macros' LEF and Liberty files do not describe.
