@@ -1128,7 +1128,8 @@ fails or crashes, and when a run passes ``GATE_TIMEOUT`` (3,600 s).
 
 Results on the netlist of commit ``e4e0ab4`` (1,061,028 cells, of which 212,225 registers,
 worst setup slack -131 ps in ``make synth``). Wall times were taken on the shared 8-core machine
-while it carried a load of 30 to 40 runnable jobs.
+while it carried a load of 30 to 40 runnable jobs. A whole ``make gate`` from an empty build
+folder took 4 min 35 s.
 
 .. list-table::
    :header-rows: 1
@@ -1142,12 +1143,12 @@ while it carried a load of 30 to 40 runnable jobs.
      - pass
      - All 14 always-checked outputs were X before reset, none was X in reset or in any of the 500
        cycles after it, and ``ID`` read back 0x48534B01.
-     - 15 to 45 s
+     - 15 to 55 s
    * - ``atomics``, all three nodes as the netlist
      - pass
      - 9,050 cycles, 180 responses OKAY. Node 0 answered 61 requests and executed 42 writes and
        atomics and 6 reads at its HBM.
-     - 240 s
+     - 216 to 240 s
    * - ``atomics``, node 0 as the netlist (``GATE_NODES=1``)
      - pass
      - The same cycle count and counts as above.
