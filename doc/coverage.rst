@@ -161,12 +161,17 @@ above 90%. 21 of the 22 cover points were hit. ``cp_guard_commit_in_flight`` was
 ``make coverage`` reports it as a known miss instead of failing, as the known-issues list does for
 tests.
 
-Six tests that pass in the simulator of ``make test`` fail in the Verilator build:
-``e2e_late_read``, ``restart_burst``, ``peer_restart``, ``complete_abandon``, ``tx_seq3_5`` and
-``rx_all_1``. They are listed with what fails in ``dv/coverage/known_failures.txt``, which ``make
-coverage`` reads beside the known-issues list. None of them has been traced yet. Two look like data
-faults (wrong read data after a burst of restart commands, and a replayed frame that differs from
-its original with 3-bit sequence numbers), so they stand in the README's known issues too.
+Five tests that pass in the simulator of ``make test`` fail in the Verilator build:
+``e2e_late_read``, ``restart_burst``, ``peer_restart``, ``complete_abandon`` and ``rx_all_1``. They
+are listed with what fails in ``dv/coverage/known_failures.txt``, which ``make coverage`` reads
+beside the known-issues list. None of them has been traced yet. One looks like a data fault (wrong
+read data after a burst of restart commands), so it stands in the README's known issues too.
+
+``tx_seq3_5`` failed there as well, and the cause was in the tx unit testbench, not the RTL. A frame
+whose elements were all skipped after a restart carries slot 0 alone, and Verilator returned that
+slot for the empty slice ``frame_slots[1:$]``. Slot 0 of a replay carries fresh acknowledgements,
+so the replay looked different from its original. The testbench now copies the slots after slot 0
+one by one, and the test passes in both simulators.
 
 Exclusions
 ----------

@@ -939,6 +939,14 @@ module tb_tx;
     end
   end
 
+  // Slots after slot 0. A frame whose elements were all skipped has none, and Verilator returns
+  // slot 0 for the slice [1:$] of a one-slot queue, so we copy them one by one.
+  function automatic slot_q_t frame_body();
+    slot_q_t body;
+    for (int index = 1; index < frame_slots.size(); index++) body.push_back(frame_slots[index]);
+    return body;
+  endfunction
+
   task automatic check_frame();
     eth_hdr_t eth;
     link_hdr_t link;
@@ -1011,7 +1019,7 @@ module tb_tx;
     if (seq == tx_next[stream]) begin
       sent_t entry;
       entry.seq = seq;
-      entry.slots = frame_slots[1:$];
+      entry.slots = frame_body();
       entry.accepted = 0;
       if (!take_elements(stream, 0)) return;
       history[stream].push_back(entry);
@@ -1031,7 +1039,7 @@ module tb_tx;
         fail($sformatf("stream %0d frame %0d is neither new nor a replay", stream, seq));
         return;
       end
-      if (history[stream][found].slots != frame_slots[1:$]) begin
+      if (history[stream][found].slots !== frame_body()) begin
         fail($sformatf("stream %0d replay of frame %0d differs from the original", stream, seq));
       end
       replays++;
