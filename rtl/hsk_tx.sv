@@ -238,6 +238,14 @@ module hsk_tx
   logic [PeerW-1:0] run_peer_q;
   logic [5:0] run_slots_q;
   logic signed [DeficitW-1:0] deficit_q;
+  logic charge_take_q;
+  logic charge_req_q;
+  logic charge_first_q;
+  logic [3:0] charge_slots_q;
+  logic charge_rp_start_q;
+  logic charge_rp_read_q;
+  logic charge_rp_rsp_q;
+  logic charge_ctrl_q;
 
   // control frames
   logic [TimerW-1:0] interval_q;
@@ -396,20 +404,47 @@ module hsk_tx
     end
   end
 
+  // The charges of this cycle reach the deficit a cycle later, which keeps the take decision and
+  // the packer's frame choice off the counter's adder. Arbitration sees each element a cycle late,
+  // and the split over a run of frames stays the same.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_take_q <= 1'b0;
+      charge_req_q <= 1'b0;
+      charge_first_q <= 1'b0;
+      charge_slots_q <= '0;
+      charge_rp_start_q <= 1'b0;
+      charge_rp_read_q <= 1'b0;
+      charge_rp_rsp_q <= 1'b0;
+      charge_ctrl_q <= 1'b0;
+    end else begin
+      charge_take_q <= take_valid;
+      charge_req_q <= take_req;
+      charge_first_q <= take_first;
+      charge_slots_q <= take_slots;
+      charge_rp_start_q <= rp_start;
+      charge_rp_read_q <= rp_read;
+      charge_rp_rsp_q <= rp_stream[0];
+      charge_ctrl_q <= pack_ctrl_start;
+    end
+  end
+
   // byte deficit in slots, positive when requests are ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
-    end else if (take_valid || rp_start || rp_read || pack_ctrl_start) begin
+    end else if (charge_take_q || charge_rp_start_q || charge_rp_read_q || charge_ctrl_q) begin
       int signed cost;
       int signed replay_cost;
       int signed next;
-      cost = take_valid ? int'(take_slots) + (take_first ? int'(FrameOverheadSlots) : 0) : 0;
-      next = take_req ? int'(deficit_q) + cost : int'(deficit_q) - cost;
+      cost = charge_take_q ?
+          int'(charge_slots_q) + (charge_first_q ? int'(FrameOverheadSlots) : 0) : 0;
+      next = charge_req_q ? int'(deficit_q) + cost : int'(deficit_q) - cost;
       // replayed frames count for their class, a whole line at a time
-      replay_cost = (rp_start ? int'(FrameOverheadSlots) : 0) + (rp_read ? int'(SlotsPerBeat) : 0);
-      next = rp_stream[0] ? next - replay_cost : next + replay_cost;
-      if (pack_ctrl_start) next = next - 1 - int'(FrameOverheadSlots);
+      replay_cost = (charge_rp_start_q ? int'(FrameOverheadSlots) : 0) +
+          (charge_rp_read_q ? int'(SlotsPerBeat) : 0);
+      next = charge_rp_rsp_q ? next - replay_cost : next + replay_cost;
+      if (charge_ctrl_q) next = next - 1 - int'(FrameOverheadSlots);
       if (next > DeficitLimit) next = DeficitLimit;
       if (next < -DeficitLimit) next = -DeficitLimit;
       deficit_q <= DeficitW'(next);
@@ -447,8 +482,9 @@ module hsk_tx
 
   // An acknowledgement is due as soon as rx reports it. A session frame may go once the interval
   // has ticked twice since the last frame to that peer, so two of them are always more than one
-  // interval apart. Any frame to the peer serves both, so a peer with a frame opening in this
-  // cycle is left out of the pick.
+  // interval apart. Any frame to the peer serves both. A peer whose frame opens in this cycle
+  // still counts as due here, which keeps the packer's frame choice out of the pick. The pick
+  // registered from it is never used, because no frame opens in the cycle after another opens.
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
     logic sent;
     logic sess_due;
@@ -459,7 +495,7 @@ module hsk_tx
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_q[peer];
     assign sess_due = sess_age_q[peer] == AgeReady &&
         (((peer_wanted_i[peer] || down_q[peer]) && !sess_up_i[peer]) || answer_q[peer]);
-    assign ctrl_due[peer] = cfg_i.link_en && !sent && (ack_pending_i[peer] || sess_due);
+    assign ctrl_due[peer] = cfg_i.link_en && (ack_pending_i[peer] || sess_due);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

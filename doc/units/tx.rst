@@ -108,7 +108,10 @@ cycle would end the request frame after one write.
 At a run boundary a deficit counter splits the link between requests and the response side
 (responses and control frames). It counts slots, plus two slots for each run to cover slot 0, FCS,
 preamble and gap. Requests add and the response side subtracts. The response side wins while the
-counter is zero or above, and requests win while it is negative. The counter saturates at plus and
+counter is zero or above, and requests win while it is negative. Each charge is registered and
+reaches the counter a cycle after its element is taken, so the arbiter decides one element behind.
+That keeps the take decision off the counter's adder and does not change the split over a few
+frames. The counter saturates at plus and
 minus 64 slots, so a long stretch of one class alone buys the other class at most about one frame of
 catch-up.
 
@@ -199,8 +202,11 @@ sessions. Probes and answers share one rate limit per peer. A free-running inter
 every ``RTX_TIMEOUT`` cycles, and a peer may get a session frame only after two ticks since its last
 frame, so two of them are always more than one interval and at most two intervals apart.
 
-The front end picks one due peer a cycle, round robin, into a register, leaving out a peer whose
-slot 0 is built in that cycle. It also registers whether that peer is the only one due. An
+The front end picks one due peer a cycle, round robin, into a register, and also registers whether
+that peer is the only one due. A peer whose slot 0 is built in the picking cycle is still counted
+as due, because rx clears its pending acknowledgement only a cycle later. That pick is never used,
+since no frame of any kind opens in the cycle after one has opened, and leaving the packer's choice
+out of the pick keeps that path within the clock. An
 acknowledgement is therefore due at the packer from the second cycle after ``ack_pending_i`` rises.
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
 with one exception: when the picked peer is the only one due and the data frame that would open is
