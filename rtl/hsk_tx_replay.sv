@@ -92,6 +92,8 @@ module hsk_tx_replay
   // per-stream state
   logic [SeqW-1:0] seq_q[NumStreams];
   logic [FrameCntW-1:0] unacked_q[NumStreams];
+  // oldest unacknowledged frame, always seq_q - unacked_q
+  logic [SeqW-1:0] base_q[NumStreams];
   logic [FrameCntW-1:0] returnable_q[NumStreams];
   logic [LineW-1:0] head_q[NumStreams];
   logic [LineW-1:0] tail_q[NumStreams];
@@ -126,6 +128,7 @@ module hsk_tx_replay
   logic [1:0] ack_hit;
   logic [1:0][StreamW-1:0] ack_stream;
   logic [1:0][FrameCntW-1:0] ack_count;
+  logic [1:0][SeqW-1:0] ack_next;
 
   // go-back-N per stream
   logic [NumStreams-1:0] want_q;
@@ -236,7 +239,7 @@ module hsk_tx_replay
     assign kind = (cls == 0) ? ack_in_i.req_kind : ack_in_i.rsp_kind;
     assign next_expected = (cls == 0) ? SeqW'(ack_in_i.req_seq) : SeqW'(ack_in_i.rsp_seq);
     assign ack_stream[cls] = stream_of(ack_in_i.peer, cls[0]);
-    assign base = seq_q[ack_stream[cls]] - SeqW'(unacked_q[ack_stream[cls]]);
+    assign base = base_q[ack_stream[cls]];
     assign advance = next_expected - base;
     assign ended = unacked_q[ack_stream[cls]] -
         FrameCntW'(building_q && !stale_q && build_stream_q == ack_stream[cls]);
@@ -247,6 +250,7 @@ module hsk_tx_replay
         int'(ack_in_i.peer) < NumPeers && int'(advance) <= int'(ended);
     assign ack_hit[cls] = usable && advance != '0;
     assign ack_count[cls] = FrameCntW'(advance);
+    assign ack_next[cls] = next_expected;
     assign ack_nak[cls] = usable && kind == AckNak && int'(advance) < int'(ended);
     assign ack_busy[cls] = usable && kind == AckBusy && int'(advance) < int'(ended);
   end
@@ -389,7 +393,7 @@ module hsk_tx_replay
         rp_stream_q <= rp_sel_q;
         rp_upper_q <= ({NumStreams{1'b1}} << rp_sel_q) << 1;
         rp_line_q <= head_q[rp_sel_q];
-        rp_seq_q <= seq_q[rp_sel_q] - SeqW'(unacked_q[rp_sel_q]);
+        rp_seq_q <= base_q[rp_sel_q];
         rp_abort_q <= 1'b0;
       end else begin
         if (rp_start_i) rp_in_frame_q <= 1'b1;
@@ -538,6 +542,7 @@ module hsk_tx_replay
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         seq_q[stream] <= '0;
         unacked_q[stream] <= '0;
+        base_q[stream] <= '0;
         returnable_q[stream] <= '0;
         head_q[stream] <= '0;
         tail_q[stream] <= '0;
@@ -552,6 +557,7 @@ module hsk_tx_replay
         logic walks;
         logic appends;
         logic [FrameCntW-1:0] acked;
+        logic [SeqW-1:0] acked_next;
         logic [FrameCntW-1:0] ended;
         logic [FrameCntW-1:0] returned;
 
@@ -563,8 +569,12 @@ module hsk_tx_replay
         walks = walk_valid && walk_stream_q == StreamW'(stream);
         appends = beat_valid_i && beat_stream == StreamW'(stream);
         acked = '0;
+        acked_next = base_q[stream];
         for (int unsigned cls = 0; cls < 2; cls++) begin
-          if (ack_hit[cls] && ack_stream[cls] == StreamW'(stream)) acked = ack_count[cls];
+          if (ack_hit[cls] && ack_stream[cls] == StreamW'(stream)) begin
+            acked = ack_count[cls];
+            acked_next = ack_next[cls];
+          end
         end
         ended = unacked_q[stream] - FrameCntW'(is_build && !stale_q);
 
@@ -574,11 +584,13 @@ module hsk_tx_replay
           // session and is returned when it ends.
           seq_q[stream] <= '0;
           unacked_q[stream] <= '0;
+          base_q[stream] <= '0;
           returned = returnable_q[stream] + ended + FrameCntW'(ends) -
               FrameCntW'(returned_last[stream]);
         end else begin
           if (starts) seq_q[stream] <= seq_q[stream] + 1'b1;
           unacked_q[stream] <= unacked_q[stream] - acked + FrameCntW'(starts);
+          base_q[stream] <= acked_next;
           returned = returnable_q[stream] + acked + FrameCntW'(ends && stale_q) -
               FrameCntW'(returned_last[stream]);
         end
@@ -658,6 +670,12 @@ module hsk_tx_replay
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> int'(unacked_q[start_stream_i]) < int'(MaxFrames))
   else $error("hsk_tx_replay: frame started with the window full");
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_base_check
+    a_base :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        base_q[stream] == seq_q[stream] - SeqW'(unacked_q[stream]))
+    else $error("hsk_tx_replay: oldest frame number out of step with the counts");
+  end
 `endif
 
 endmodule
