@@ -20,8 +20,8 @@ module hsk_tb_cover
     input ack_in_t         ack_in,
     input logic            peer_down_valid,
     input logic            sess_restart_valid,
-    input logic            guard_rsp_valid,
-    input guard_rsp_t      guard_rsp,
+    input logic [1:0]      guard_rsp_valid,
+    input guard_rsp_t [1:0] guard_rsp,
     input guard_commit_t   guard_commit,
     input logic [2**EpochW-1:0] epoch_busy,
     input logic            complete_fault_valid,
@@ -132,7 +132,10 @@ module hsk_tb_cover
     cp_sequence_wrap: coverpoint ack_wrapped {bins hit = {1'b1};}
     cp_peer_down: coverpoint peer_down_valid {bins hit = {1'b1};}
     cp_session_restart: coverpoint sess_restart_valid {bins hit = {1'b1};}
-    cp_guard_refused: coverpoint guard_rsp_valid && !guard_rsp.ok {bins hit = {1'b1};}
+    cp_guard_refused: coverpoint (guard_rsp_valid[0] && !guard_rsp[0].ok) ||
+        (guard_rsp_valid[1] && !guard_rsp[1].ok) {
+      bins hit = {1'b1};
+    }
     cp_guard_commit_in_flight: coverpoint guard_commit.valid && epoch_busy != '0 {
       bins hit = {1'b1};
     }

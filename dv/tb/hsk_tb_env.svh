@@ -325,7 +325,9 @@ class tb_env;
     stamp_epoch(t);
     // while a row is being staged and committed, a request may meet either row
     if (guard_moving[peer][t.part]) begin
-      if (!guard_check_old(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
+      // a window that the new row adds may already be in force; tests keep its relocation
+      if (!guard_check_old(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)
+          && !guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
         t.exp_resp = RespSlvErr;
         return;
       end

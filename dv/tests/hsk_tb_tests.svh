@@ -598,6 +598,7 @@
       "reset_mid": test_reset_mid();
       "reset_edges": test_reset_edges();
       "guard_revoke": test_guard_revoke();
+      "guard_commit_in_flight": test_guard_commit_in_flight();
       "raw_order": test_raw_order();
       "atomic_order": test_atomic_order();
       "atomic_race": test_atomic_race();

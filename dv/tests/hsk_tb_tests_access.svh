@@ -150,6 +150,290 @@
   endtask
 
   // -------------------------------------------------------------------------
+  // Guard commits with accesses in flight
+  // -------------------------------------------------------------------------
+
+  // HBM accesses of one node as seen at its port, answered when their last R beat or B is taken
+  typedef struct {
+    int part;
+    bit is_write;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned issued;
+    longint unsigned answered;
+  } hbm_seen_t;
+
+  hbm_seen_t hbm_seen[$];
+  int hbm_seen_rd[int][$];
+  int hbm_seen_wr[int][$];
+
+  task automatic watch_hbm(int node);
+    forever begin
+      @(posedge clk);
+      if (hbm_req[node].ar_valid && hbm_rsp[node].ar_ready) begin
+        hbm_seen_t s;
+        s.part = int'(hbm_req[node].ar.user[PartW-1:0]);
+        s.is_write = 0;
+        s.lo = longint'(hbm_req[node].ar.addr);
+        s.hi = s.lo + (longint'(hbm_req[node].ar.len) + 1) * LineBytes - 1;
+        s.issued = env.cycle;
+        s.answered = 0;
+        hbm_seen.push_back(s);
+        hbm_seen_rd[int'(hbm_req[node].ar.id)].push_back(hbm_seen.size() - 1);
+      end
+      if (hbm_req[node].aw_valid && hbm_rsp[node].aw_ready) begin
+        hbm_seen_t s;
+        s.part = int'(hbm_req[node].aw.user[PartW-1:0]);
+        s.is_write = 1;
+        s.lo = longint'(hbm_req[node].aw.addr);
+        s.hi = s.lo + (longint'(hbm_req[node].aw.len) + 1) * LineBytes - 1;
+        s.issued = env.cycle;
+        s.answered = 0;
+        hbm_seen.push_back(s);
+        hbm_seen_wr[int'(hbm_req[node].aw.id)].push_back(hbm_seen.size() - 1);
+      end
+      if (hbm_rsp[node].r_valid && hbm_req[node].r_ready && hbm_rsp[node].r.last) begin
+        int id = int'(hbm_rsp[node].r.id);
+        if (hbm_seen_rd.exists(id) && hbm_seen_rd[id].size() != 0) begin
+          hbm_seen[hbm_seen_rd[id].pop_front()].answered = env.cycle;
+        end
+      end
+      if (hbm_rsp[node].b_valid && hbm_req[node].b_ready) begin
+        int id = int'(hbm_rsp[node].b.id);
+        if (hbm_seen_wr.exists(id) && hbm_seen_wr[id].size() != 0) begin
+          hbm_seen[hbm_seen_wr[id].pop_front()].answered = env.cycle;
+        end
+      end
+    end
+  endtask
+
+  function automatic int hbm_open(int part, bit is_write);
+    int count = 0;
+    foreach (hbm_seen[i]) begin
+      if (hbm_seen[i].part == part && hbm_seen[i].is_write == is_write && hbm_seen[i].answered == 0)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // the access lies in a relocated window of the row that permits its kind
+  function automatic bit in_guard_row(int node, int part, bit is_write, longint unsigned lo,
+                                      longint unsigned hi);
+    for (int w = 0; w < GuardWindows; w++) begin
+      guard_win_t win = env.guard_row[node][part][w];
+      longint unsigned win_lo = longint'(win.reloc) << WinShift;
+      longint unsigned win_hi = win_lo + ((longint'(win.limit) - longint'(win.base) + 1) << WinShift) - 1;
+      bit permit = is_write ? win.perm_write : win.perm_read;
+      if (win.valid && permit && lo >= win_lo && hi <= win_hi) return 1;
+    end
+    return 0;
+  endfunction
+
+  // the current row of the target refuses the request
+  function automatic bit guard_refuses(tb_txn t, int target);
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned remote;
+    longint unsigned hbm_lo;
+    int peer;
+    burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
+    if (!env.fab_lookup(t.node, lo, peer, remote) || peer != target) return 0;
+    return !env.guard_check(target, int'(t.part), t.kind, remote, remote + (hi - lo), hbm_lo);
+  endfunction
+
+  // requests to the target in a partition that are open and predicted refused
+  function automatic int open_refused(int target, int part);
+    int count = 0;
+    for (int n = 0; n < NumNodes; n++) begin
+      int id;
+      if (env.exp_r[n].first(id)) begin
+        do for (int i = 0; i < env.exp_r[n][id].size(); i++) begin
+          tb_txn t = env.exp_r[n][id][i];
+          if (t.target == target && t.part == part && t.exp_resp == RespSlvErr) count++;
+        end while (env.exp_r[n].next(id));
+      end
+      if (env.exp_b[n].first(id)) begin
+        do for (int i = 0; i < env.exp_b[n][id].size(); i++) begin
+          tb_txn t = env.exp_b[n][id][i];
+          if (t.target == target && t.part == part && t.exp_resp == RespSlvErr) count++;
+        end while (env.exp_b[n].next(id));
+      end
+    end
+    return count;
+  endfunction
+
+  int commit_cycle[MaxParts];
+  int commit_reads[MaxParts];
+  int commit_writes[MaxParts];
+
+  // Stage a row in window 0 (the rest invalid), wait until the partition has a read open at HBM,
+  // and a write if its row allows writes, then commit it. An empty row has valid = 0.
+  task automatic commit_in_flight(int node, int part, bit valid, logic [39:0] last_byte, bit write);
+    logic [39:0] reloc = 40'(part + 1) * HbmPartStride;
+    longint unsigned start = env.cycle;
+    bit need_write = env.guard_row[node][part][0].perm_write;
+    guard_win_t win;
+    begin_guard_change(node, part);
+    apb_write(node, RegGuardBase, 32'h0);
+    apb_write(node, RegGuardLimit, {4'h0, last_byte[39:12]});
+    apb_write(node, RegGuardReloc, {4'h0, reloc[39:12]});
+    apb_write(node, RegGuardCtrl, {29'h0, write, 1'b1, valid});
+    while (hbm_open(part, 0) == 0 || (need_write && hbm_open(part, 1) == 0)) begin
+      @(posedge clk);
+      if (env.cycle - start > 4000) begin
+        env.error($sformatf("node%0d partition %0d had no access open at HBM to commit under",
+                            node, part), 1);
+        break;
+      end
+    end
+    apb_write(node, RegGuardCommit, 32'(part));
+    commit_cycle[part] = int'(env.cycle);
+    commit_reads[part] = hbm_open(part, 0);
+    commit_writes[part] = hbm_open(part, 1);
+    $display("MEASURE guard_commit_p%0d_open_reads=%0d open_writes=%0d", part, commit_reads[part],
+             commit_writes[part]);
+    win = '0;
+    win.valid = valid;
+    win.perm_read = valid;
+    win.perm_write = valid && write;
+    win.limit = last_byte[39:12];
+    win.reloc = reloc[39:12];
+    env.guard_row[node][part][0] = win;
+    for (int w = 1; w < GuardWindows; w++) env.guard_row[node][part][w] = '0;
+  endtask
+
+  // Poll GUARD_COMMIT until BUSY reads 0. Then no access at HBM that was open at its commit may
+  // still be open, and every access still open must lie in the new row.
+  task automatic wait_commits_done(int node, int parts[$]);
+    logic [ApbDataW-1:0] data;
+    longint unsigned start = env.cycle;
+    longint unsigned done;
+    do begin
+      apb_read(node, RegGuardCommit, data);
+      if (env.cycle - start > BusyPollLimit) begin
+        env.error($sformatf("node%0d GUARD_COMMIT.BUSY still set after %0d cycles", node,
+                            BusyPollLimit), 1);
+        break;
+      end
+    end while (data[0] !== 1'b0);
+    done = env.cycle;
+    if (int'(data[13:8]) != parts[$]) begin
+      env.error($sformatf("node%0d GUARD_COMMIT=%08h, last partition should be %0d", node, data,
+                          parts[$]));
+    end
+
+    // let the port watcher take the handshakes of the read cycle
+    @(posedge clk);
+    foreach (parts[k]) begin
+      int part = parts[k];
+      int early = 0;
+      int outside = 0;
+      foreach (hbm_seen[i]) begin
+        hbm_seen_t s = hbm_seen[i];
+        if (s.part != part || (s.answered != 0 && s.answered <= done)) continue;
+        if (s.issued <= longint'(commit_cycle[part])) early++;
+        else if (!in_guard_row(node, part, s.is_write, s.lo, s.hi)) outside++;
+      end
+      $display("MEASURE guard_commit_p%0d_busy_cycles=%0d", part, done - commit_cycle[part]);
+      if (early != 0 || outside != 0) begin
+        env.error($sformatf(
+                  "node%0d BUSY read 0 with %0d accesses of partition %0d from before its commit and %0d outside its new row still open at HBM",
+                  node, early, part, outside), 1);
+      end
+      env.guard_moving[node][part] = 0;
+    end
+  endtask
+
+  bit commit_traffic_on;
+  bit commit_gate[MaxParts];
+  tb_txn commit_sent[$];
+
+  // Nodes 0 and 1 read and write partitions 4 to 6 of node 2. A gated partition gets no request
+  // that its current row refuses, so that a row that grows never meets an open refusal.
+  task automatic commit_traffic(int parts[$]);
+    int ids[$] = '{0, 1, 2, 3};
+    while (commit_traffic_on) begin
+      int node = $urandom_range(1, 0);
+      tb_txn t = random_txn_to(node, 2, parts, ids);
+      if (commit_gate[int'(t.part)] && guard_refuses(t, 2)) begin
+        @(posedge clk);
+        continue;
+      end
+      commit_sent.push_back(t);
+      issue(t);
+      while (env.aw_q[node].size() + env.ar_q[node].size() > 24) @(posedge clk);
+      if ($urandom_range(3, 0) == 0) @(posedge clk);
+    end
+  endtask
+
+  // Guard rows at node 2 change while reads and writes of the partition are open at its HBM
+  // port: partition 4 shrinks to node 0's range while partition 5 becomes read-only, both grow
+  // back, then partition 6 loses its window. Two commits at a time meet while the first is
+  // still busy.
+  task automatic test_guard_commit_in_flight();
+    int parts[$] = '{4, 5, 6};
+    logic [39:0] span = 40'(NumNodes) * RemoteSourceStride;
+    logic [ApbDataW-1:0] status;
+    int refused = 0;
+    tb_txn sent[$];
+    fork
+      watch_hbm(2);
+    join_none
+    commit_traffic_on = 1;
+    fork
+      commit_traffic(parts);
+      begin
+        wait_cycles(1500);
+        commit_in_flight(2, 4, 1, RemoteSourceStride - 1, 1);
+        commit_in_flight(2, 5, 1, span - 1, 0);
+        wait_commits_done(2, '{4, 5});
+        wait_cycles(1000);
+
+        // no refusal of the rows that grow may be open at their commits
+        commit_gate[4] = 1;
+        commit_gate[5] = 1;
+        while (open_refused(2, 4) + open_refused(2, 5) != 0) @(posedge clk);
+        commit_in_flight(2, 4, 1, span - 1, 1);
+        commit_in_flight(2, 5, 1, span - 1, 1);
+        commit_gate[4] = 0;
+        commit_gate[5] = 0;
+        wait_commits_done(2, '{4, 5});
+        wait_cycles(1000);
+
+        commit_in_flight(2, 6, 0, span - 1, 0);
+        wait_commits_done(2, '{6});
+        wait_cycles(1000);
+        commit_traffic_on = 0;
+      end
+    join
+    wait_idle();
+
+    // the final rows alone decide
+    for (int i = 0; i < 150; i++) begin
+      tb_txn t = random_txn_to(i % 2, 2, parts, '{0, 1, 2, 3});
+      commit_sent.push_back(t);
+      issue(t);
+      sent.push_back(t);
+    end
+    wait_idle();
+    foreach (sent[i]) begin
+      if (sent[i].exp_resp != ((sent[i].part == 6) ? RespSlvErr : RespOkay)) begin
+        env.error($sformatf("%s predicted %0d after the last commit", sent[i].describe(),
+                            sent[i].exp_resp));
+      end
+    end
+
+    // every guard refusal at node 2 left one fault entry there
+    foreach (commit_sent[i]) if (commit_sent[i].seen_resp == RespSlvErr) refused++;
+    apb_read(2, RegFaultStatus, status);
+    $display("MEASURE guard_commit_requests=%0d refusals=%0d fault_entries=%0d overflow=%0d",
+             commit_sent.size(), refused, status[7:0], status[31:16]);
+    if (int'(status[7:0]) + int'(status[31:16]) != refused) begin
+      env.error($sformatf("node2 FAULT_STATUS=%08h after %0d guard refusals", status, refused), 1);
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
   // Ordering
   // -------------------------------------------------------------------------
 
