@@ -597,6 +597,7 @@
       "cut_write": test_cut_write();
       "reset_mid": test_reset_mid();
       "reset_edges": test_reset_edges();
+      "reset_mid_frame": test_reset_mid_frame();
       "guard_revoke": test_guard_revoke();
       "guard_commit_in_flight": test_guard_commit_in_flight();
       "raw_order": test_raw_order();

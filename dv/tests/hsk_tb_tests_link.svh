@@ -2,6 +2,7 @@
 
   localparam logic [ApbAddrW-1:0] RegGuardCommitRd = 16'h180;
   localparam int ResetCycles = 40;
+  localparam logic [ApbDataW-1:0] FirstWriteBackoff = 32'd300;
   localparam int SessionWaitCycles = 40000;
 
   // -------------------------------------------------------------------------
@@ -167,7 +168,7 @@
 
   // reset one node with every input forced active, then offer a transfer on every port in the
   // first cycle after reset; software then configures it with a new incarnation
-  task automatic reset_node(int node, bit edges);
+  task automatic reset_node(int node, bit edges, bit first_write = 0);
     logic [ApbDataW-1:0] data;
     int other = (node + 1) % NumNodes;
     tb_txn first_rd;
@@ -195,7 +196,10 @@
       env.first_hbm[node] = $test$plusargs("hbm_stray");
       apb_req[node] = '0;
       apb_req[node].psel = 1'b1;
-      apb_req[node].paddr = RegId;
+      apb_req[node].paddr = first_write ? RegBusyBackoff : RegId;
+      apb_req[node].pwrite = first_write;
+      apb_req[node].pwdata = FirstWriteBackoff;
+      apb_req[node].pstrb = first_write ? '1 : '0;
     end
     poke[node] = 1'b0;
     rst_n[node] = 1'b1;
@@ -204,14 +208,26 @@
       @(posedge clk);
       #0.1 apb_req[node].penable = 1'b1;
       @(posedge clk);
-      if (apb_rsp[node].pready !== 1'b1 || apb_rsp[node].prdata !== BlockId
-          || apb_rsp[node].pslverr !== 1'b0) begin
+      if (first_write && (apb_rsp[node].pready !== 1'b1 || apb_rsp[node].pslverr !== 1'b0)) begin
+        env.error($sformatf("node%0d APB write of BUSY_BACKOFF in the first cycle after reset: PREADY=%b PSLVERR=%b",
+                            node, apb_rsp[node].pready, apb_rsp[node].pslverr));
+      end
+      if (!first_write && (apb_rsp[node].pready !== 1'b1 || apb_rsp[node].prdata !== BlockId
+          || apb_rsp[node].pslverr !== 1'b0)) begin
         env.error($sformatf("node%0d APB read of ID in the first cycle after reset: PREADY=%b PRDATA=%08h",
                             node, apb_rsp[node].pready, apb_rsp[node].prdata));
       end
       #0.1 apb_req[node] = '0;
       env.first_rx[node] = 0;
       env.first_hbm[node] = 0;
+      if (first_write) begin
+        apb_read(node, RegBusyBackoff, data);
+        if (data !== FirstWriteBackoff) begin
+          env.error($sformatf("node%0d BUSY_BACKOFF reads %08h after its write in the first cycle",
+                              node, data));
+        end
+        apb_write(node, RegBusyBackoff, 32'd256);
+      end
       while (env.open_count[node] != 0 || env.presented[node] != 0) @(posedge clk);
       if (first_rd.exp_resp != RespDecErr || first_wr.exp_resp != RespDecErr) begin
         env.error($sformatf("node%0d first-cycle requests predicted %0d and %0d", node,
@@ -278,6 +294,43 @@
       mixed_traffic(60, parts, ids);
       wait_idle();
       $display("MEASURE node%0d_stray_hbm_responses_taken=%0d", node, env.count_stray_taken[node]);
+    end
+  endtask
+
+  // Each node in turn resets under traffic in a cycle in which it is inside a frame on both MAC
+  // streams, so both frames are cut. In the first cycle after reset the APB transfer is a write.
+  task automatic test_reset_mid_frame();
+    int parts[$] = '{1, 3, 4};
+    int ids[$] = '{0, 1, 2, 3};
+    e2e_timeout = 20000;
+    for (int node = 0; node < NumNodes; node++) begin
+      bit tx_open = 0;
+      bit rx_open = 0;
+      bit w_open = 0;
+      fork
+        mixed_traffic(400, parts, ids);
+        begin
+          longint unsigned start;
+          wait_cycles(600);
+          start = env.cycle;
+          while (!(tx_open && rx_open) && env.outstanding() != 0) begin
+            @(posedge clk);
+            if (mac_tx_req[node].tvalid && mac_tx_rsp[node].tready) tx_open = !mac_tx_req[node].t.last;
+            if (mac_rx_req[node].tvalid && mac_rx_rsp[node].tready) rx_open = !mac_rx_req[node].t.last;
+            if (fab_req[node].w_valid && fab_rsp[node].w_ready) w_open = !fab_req[node].w.last;
+          end
+          if (!(tx_open && rx_open)) begin
+            env.error($sformatf("node%0d was never inside a frame on both MAC streams at once", node), 1);
+          end
+          $display("MEASURE node%0d_reset_inside_frames=%0d after_cycles=%0d w_burst_open=%0d", node,
+                   tx_open && rx_open, env.cycle - start, w_open);
+          reset_node(node, 1, 1);
+        end
+      join
+      wait_idle();
+      env.loss_ok[node] = 0;
+      mixed_traffic(60, parts, ids);
+      wait_idle();
     end
   endtask
 
