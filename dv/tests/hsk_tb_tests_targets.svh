@@ -391,11 +391,14 @@
       if (f.cycle < probe_from || f.cycle >= probe_to || int'(f.fclass) > 2) continue;
       wire_time[int'(f.fclass)] += longint'(stream + FrameOverheadBytes);
     end
-    response_share = real'(wire_time[1]) / (LinkBytesPerCycle * real'(probe_to - probe_from));
-    $display("MEASURE loaded_node0_response_share=%.3f link_busy=%.3f", response_share,
+    // control frames count with responses, as in the class split
+    response_share = real'(wire_time[1] + wire_time[2])
+        / (LinkBytesPerCycle * real'(probe_to - probe_from));
+    $display("MEASURE loaded_node0_response_share=%.3f responses_alone=%.3f link_busy=%.3f",
+             response_share, real'(wire_time[1]) / (LinkBytesPerCycle * real'(probe_to - probe_from)),
              real'(wire_time[0] + wire_time[1] + wire_time[2]) / (LinkBytesPerCycle * real'(probe_to - probe_from)));
     if (response_share < 0.45) begin
-      env.error($sformatf("loaded latency: responses took %.0f%% of node 0's link, not half",
+      env.error($sformatf("loaded latency: responses and control frames took %.0f%% of node 0's link, not half",
                           100.0 * response_share), 1);
     end
     if (worst > LoadedLatencyTarget) begin
