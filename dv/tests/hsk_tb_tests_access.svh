@@ -431,6 +431,16 @@
     if (int'(status[7:0]) + int'(status[31:16]) != refused) begin
       env.error($sformatf("node2 FAULT_STATUS=%08h after %0d guard refusals", status, refused), 1);
     end
+    for (int i = 0; i < int'(status[7:0]); i++) begin
+      logic [ApbDataW-1:0] info;
+      apb_read(2, RegFaultInfo, info);
+      if (info[27:24] != FaultCodeGuard || !(info[13:8] inside {6'd4, 6'd5, 6'd6})
+          || !(info[21:16] inside {6'd0, 6'd1})) begin
+        env.error($sformatf("node2 fault entry %0d INFO=%08h is not a guard refusal of partition 4 to 6 from node 0 or 1",
+                            i, info));
+      end
+      apb_write(2, RegFaultPop, 32'h0);
+    end
   endtask
 
   // -------------------------------------------------------------------------
