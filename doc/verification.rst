@@ -943,13 +943,12 @@ Not yet covered
 
 The protocol model's cases have no direct hook into a single cycle of the design, so
 back_to_back, ack_sent_cycle and busy_behind_gap create the conditions with load and check the
-outcome on the wire. ``restart_alias_a_long`` has been run only with the transmit branch, where it
-passed: 3,012 restart commands advanced the restart count 507 times while the frame was held for
-1,038,632 cycles (the lifetime is 1,048,576), and the released frame was dropped.
-``restart_alias_b_long`` passed on the tree with the receive line-rate fix in 491 s: 3,012
-commands at node 1 advanced its restart count for node 0 939 times, at least 1,770 cycles apart
-(the spacing is 1,024), while the frame was held for 1,038,632 cycles, and the held write
-never executed.
+outcome on the wire. Both long restart aliasing runs pass on the tree with the receive
+line-rate fix. In each, 3,012 restart commands advanced the restart count 939 times while the
+frame was held for about 1,038,000 cycles (the lifetime is 1,048,576), the advances were at least
+2,050 (``_a``) and 1,770 (``_b``) cycles apart against a spacing of 1,024, and the held write never
+executed. They took 255 s and 491 s. With the transmit branch ``restart_alias_a_long`` had
+advanced the count only 507 times.
 
 Cover points
 ------------
@@ -1082,8 +1081,10 @@ are of single targets under that load and say little about a quiet 8-core or 2-c
        calibration of the 12 tests about 5 min
 
 The measurements that need long runs are outside CI in ``make long``, which runs
-``dv/tests/long.list`` (the three 200,000-cycle shaping runs). The figures they give are the ones
-the README credits to ``make long``.
+``dv/tests/long.list`` (the three 200,000-cycle shaping runs, the 10,000-cycle throughput window
+and the two restart aliasing runs at the frame lifetime). The figures they give are the ones the
+README credits to ``make long``, which gives each test two hours. The two aliasing runs and the
+two long shaping runs of the results below took 4 to 13 minutes each.
 
 Mutants
 -------
