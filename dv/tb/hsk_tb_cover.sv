@@ -102,54 +102,90 @@ module hsk_tb_cover
   assign hbm_atomic = hbm_req_o.aw_valid && hbm_rsp_i.aw_ready && hbm_req_o.aw.atop != '0;
   assign atop = hbm_req_o.aw.atop;
 
-  covergroup cg_plan @(posedge clk_i);
-    cp_fabric_slverr: coverpoint fab_response && fab_resp == 2'b10 {bins hit = {1'b1};}
-    cp_fabric_decerr: coverpoint fab_response && fab_resp == 2'b11 {bins hit = {1'b1};}
-    cp_fabric_backpressure: coverpoint fab_req_i.ar_valid && !fab_rsp_o.ar_ready && rst_ni {
-      bins hit = {1'b1};
-    }
-    cp_hbm_backpressure: coverpoint hbm_req_o.ar_valid && !hbm_rsp_i.ar_ready && rst_ni {
-      bins hit = {1'b1};
-    }
-    cp_atomic_store: coverpoint hbm_atomic && atop[5:4] == 2'b01 {bins hit = {1'b1};}
-    cp_atomic_load: coverpoint hbm_atomic && atop[5:4] == 2'b10 {bins hit = {1'b1};}
-    cp_atomic_swap: coverpoint hbm_atomic && atop == 6'b110000 {bins hit = {1'b1};}
-    cp_atomic_compare: coverpoint hbm_atomic && atop == 6'b110001 {bins hit = {1'b1};}
-    cp_rx_bad_frame: coverpoint mac_rx_req_i.tvalid && mac_rx_rsp_o.tready &&
-        mac_rx_req_i.t.last && mac_rx_req_i.t.user {
-      bins hit = {1'b1};
-    }
-    cp_discard_after_read: coverpoint discard_after_read {bins hit = {1'b1};}
-    cp_discard_with_write: coverpoint discard_with_write {bins hit = {1'b1};}
-    cp_nak_received: coverpoint ack_in_valid &&
-        (ack_in.req_kind == AckNak || ack_in.rsp_kind == AckNak) {
-      bins hit = {1'b1};
-    }
-    cp_busy_received: coverpoint ack_in_valid &&
-        (ack_in.req_kind == AckBusy || ack_in.rsp_kind == AckBusy) {
-      bins hit = {1'b1};
-    }
-    cp_sequence_wrap: coverpoint ack_wrapped {bins hit = {1'b1};}
-    cp_peer_down: coverpoint peer_down_valid {bins hit = {1'b1};}
-    cp_session_restart: coverpoint sess_restart_valid {bins hit = {1'b1};}
-    cp_guard_refused: coverpoint (guard_rsp_valid[0] && !guard_rsp[0].ok) ||
-        (guard_rsp_valid[1] && !guard_rsp[1].ok) {
-      bins hit = {1'b1};
-    }
-    cp_guard_commit_in_flight: coverpoint guard_commit.valid && epoch_busy != '0 {
-      bins hit = {1'b1};
-    }
-    cp_acl_denied: coverpoint ingress_fault_valid && ingress_fault.code == FaultAcl {
-      bins hit = {1'b1};
-    }
-    cp_timeout: coverpoint complete_fault_valid && complete_fault.code == FaultTimeout {
-      bins hit = {1'b1};
-    }
-    cp_late_response: coverpoint rsp_hdr_valid && !rsp_hdr_ok {bins hit = {1'b1};}
-    cp_reset_in_traffic: coverpoint reset_in_traffic {bins hit = {1'b1};}
+  typedef struct packed {
+    logic fabric_slverr;
+    logic fabric_decerr;
+    logic fabric_backpressure;
+    logic hbm_backpressure;
+    logic atomic_store;
+    logic atomic_load;
+    logic atomic_swap;
+    logic atomic_compare;
+    logic rx_bad_frame;
+    logic discard_after_read;
+    logic discard_with_write;
+    logic nak_received;
+    logic busy_received;
+    logic sequence_wrap;
+    logic peer_down;
+    logic session_restart;
+    logic guard_refused;
+    logic guard_commit_in_flight;
+    logic acl_denied;
+    logic timeout;
+    logic late_response;
+    logic reset_in_traffic;
+  } plan_hits_t;
+
+  plan_hits_t hits;
+
+  assign hits.fabric_slverr = fab_response && fab_resp == 2'b10;
+  assign hits.fabric_decerr = fab_response && fab_resp == 2'b11;
+  assign hits.fabric_backpressure = fab_req_i.ar_valid && !fab_rsp_o.ar_ready && rst_ni;
+  assign hits.hbm_backpressure = hbm_req_o.ar_valid && !hbm_rsp_i.ar_ready && rst_ni;
+  assign hits.atomic_store = hbm_atomic && atop[5:4] == 2'b01;
+  assign hits.atomic_load = hbm_atomic && atop[5:4] == 2'b10;
+  assign hits.atomic_swap = hbm_atomic && atop == 6'b110000;
+  assign hits.atomic_compare = hbm_atomic && atop == 6'b110001;
+  assign hits.rx_bad_frame = mac_rx_req_i.tvalid && mac_rx_rsp_o.tready && mac_rx_req_i.t.last &&
+      mac_rx_req_i.t.user;
+  assign hits.discard_after_read = discard_after_read;
+  assign hits.discard_with_write = discard_with_write;
+  assign hits.nak_received = ack_in_valid &&
+      (ack_in.req_kind == AckNak || ack_in.rsp_kind == AckNak);
+  assign hits.busy_received = ack_in_valid &&
+      (ack_in.req_kind == AckBusy || ack_in.rsp_kind == AckBusy);
+  assign hits.sequence_wrap = ack_wrapped;
+  assign hits.peer_down = peer_down_valid;
+  assign hits.session_restart = sess_restart_valid;
+  assign hits.guard_refused = (guard_rsp_valid[0] && !guard_rsp[0].ok) ||
+      (guard_rsp_valid[1] && !guard_rsp[1].ok);
+  assign hits.guard_commit_in_flight = guard_commit.valid && epoch_busy != '0;
+  assign hits.acl_denied = ingress_fault_valid && ingress_fault.code == FaultAcl;
+  assign hits.timeout = complete_fault_valid && complete_fault.code == FaultTimeout;
+  assign hits.late_response = rsp_hdr_valid && !rsp_hdr_ok;
+  assign hits.reset_in_traffic = reset_in_traffic;
+
+  // Sampled through arguments: Verilator builds a clocked covergroup of a bound module once, on
+  // the nets of its first instance, so the other nodes' events were never counted.
+  covergroup cg_plan with function sample (plan_hits_t hit);
+    cp_fabric_slverr: coverpoint hit.fabric_slverr {bins hit = {1'b1};}
+    cp_fabric_decerr: coverpoint hit.fabric_decerr {bins hit = {1'b1};}
+    cp_fabric_backpressure: coverpoint hit.fabric_backpressure {bins hit = {1'b1};}
+    cp_hbm_backpressure: coverpoint hit.hbm_backpressure {bins hit = {1'b1};}
+    cp_atomic_store: coverpoint hit.atomic_store {bins hit = {1'b1};}
+    cp_atomic_load: coverpoint hit.atomic_load {bins hit = {1'b1};}
+    cp_atomic_swap: coverpoint hit.atomic_swap {bins hit = {1'b1};}
+    cp_atomic_compare: coverpoint hit.atomic_compare {bins hit = {1'b1};}
+    cp_rx_bad_frame: coverpoint hit.rx_bad_frame {bins hit = {1'b1};}
+    cp_discard_after_read: coverpoint hit.discard_after_read {bins hit = {1'b1};}
+    cp_discard_with_write: coverpoint hit.discard_with_write {bins hit = {1'b1};}
+    cp_nak_received: coverpoint hit.nak_received {bins hit = {1'b1};}
+    cp_busy_received: coverpoint hit.busy_received {bins hit = {1'b1};}
+    cp_sequence_wrap: coverpoint hit.sequence_wrap {bins hit = {1'b1};}
+    cp_peer_down: coverpoint hit.peer_down {bins hit = {1'b1};}
+    cp_session_restart: coverpoint hit.session_restart {bins hit = {1'b1};}
+    cp_guard_refused: coverpoint hit.guard_refused {bins hit = {1'b1};}
+    cp_guard_commit_in_flight: coverpoint hit.guard_commit_in_flight {bins hit = {1'b1};}
+    cp_acl_denied: coverpoint hit.acl_denied {bins hit = {1'b1};}
+    cp_timeout: coverpoint hit.timeout {bins hit = {1'b1};}
+    cp_late_response: coverpoint hit.late_response {bins hit = {1'b1};}
+    cp_reset_in_traffic: coverpoint hit.reset_in_traffic {bins hit = {1'b1};}
   endgroup
 
   cg_plan plan = new();
+
+  always @(posedge clk_i) plan.sample(hits);
 
 endmodule
 
