@@ -29,7 +29,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@# The proof runs even when the reports fail, so that every unit gets all of its results
 	@status=0; \
 	python3 syn/layout/check_reports.py $(PNR_DIR)/$* $* || status=1; \
-	tools/pnr_eqcheck.sh $(PNR_DIR)/$* $* && echo "$*: routed netlist proved equal to the RTL" \
+	tools/pnr_eqcheck.sh $(PNR_DIR)/$* $* $(PNR_CORES) && echo "$*: routed netlist proved equal to the RTL" \
 	  || { echo "$*: equivalence FAIL"; status=1; }; \
 	echo "$*: wall time $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start_time) )) s"; \
 	exit $$status

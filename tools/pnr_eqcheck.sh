@@ -1,10 +1,11 @@
 #!/bin/bash
 # Routed netlist of one unit against its RTL
-# tools/pnr_eqcheck.sh WORK_DIR UNIT (from the repository root, FLOW_HOME set)
+# tools/pnr_eqcheck.sh WORK_DIR UNIT [THREADS] (from the repository root, FLOW_HOME set)
 set -euo pipefail
 
 work=$(realpath "$1")
 unit=$2
+threads=${3:-1}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 check_dir=$work/eqcheck
 
@@ -37,8 +38,11 @@ TMPDIR=/tmp gatesyn ref --top "$unit" $(printf -- '--lib %s ' "${libs[@]}") -D H
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
+  echo "reset: {rst_ni: 0}"
+  echo "reset_cycles: 2"
   echo "hints: ['in/stages']"
-  echo "budget_wall_s: 900"
+  echo "threads: $threads"
+  echo "budget_wall_s: 1800"
   echo "report_json: 'report.json'"
 } > "$check_dir/job.yaml"
 
