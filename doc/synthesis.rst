@@ -395,99 +395,208 @@ Layout
 (``syn/layout/``, described in ``syn/README.rst``). Each unit is synthesized alone with its RAM
 macros, placed and routed on ASAP7 with both corners loaded, and then checked. A unit passes when
 every net is routed, the router reports no DRC violation, no path group has negative setup or hold
-slack at ``WC`` or ``BC``, and the routed netlist is proved equal to the unit's RTL. The check stops
-at the first failure, so a unit that fails timing gets no equivalence run from ``make pnr``.
+slack at ``WC`` or ``BC``, and the routed netlist is proved equal to the unit's RTL. The proof runs
+even when the report check fails, and it starts both designs from two cycles of reset.
 
-The flow has been run on the guard and the CSR. The CSR passes every check. The guard meets
-everything except timing on its ports, and every failing path of the guard starts at an input port,
-nearly all at ``commit_i`` (the staged rows from the CSR).
+Every figure below was measured by ``make pnr PNR_UNITS=<unit> PNR_CORES=3``, one unit at a time
+under ``nice`` on a machine shared with other jobs, with the constraints and RTL of this tree (tx
+with its timing changes, target without them). Slacks are the worst over the register paths, the
+port paths and the asynchronous reset pins. The run time covers synthesis, layout, the report check
+and the proof.
 
-.. list-table:: Unit layouts, measured by ``make pnr PNR_UNITS=<unit>`` on 4 cores
+.. list-table:: Unit layouts at full size, measured by ``make pnr``
    :header-rows: 1
 
    * - Measure
      - ``hsk_guard``
      - ``hsk_csr``
+     - ``hsk_ingress``
+     - ``hsk_shaper``
+     - ``hsk_rx``
+     - ``hsk_tx``
+     - ``hsk_complete``
    * - Cells after synthesis
-     - 12,322
+     - 14,682
      - 41,943
+     - 105,961
+     - 119,050
+     - 196,253
+     - 190,544
+     - 241,773
    * - Registers
-     - 2,323
+     - 3,034
      - 10,089
+     - 22,139
+     - 20,206
+     - 45,287
+     - 34,519
+     - 46,984
    * - Macros
-     - 12 of 64x256
+     - 12
      - none
+     - 49
+     - none
+     - 10
+     - 8
+     - 8
    * - Worst slack after synthesis (ps)
-     - -26
+     - -30
      - 362
-   * - Area of cells and macros (um2)
-     - 21,842
-     - 7,796
+     - -166
+     - -166
+     - -283
+     - -564
+     - -279
    * - Utilization of the core
+     - 41%
      - 43%
      - 45%
-   * - Clock tree at ``WC``
-     - latency 159 to 344 ps, skew 184 ps
-     - latency 212 to 216 ps, skew 5 ps
-   * - Hold buffers inserted
-     - 9,663
-     - 4,259
+     - 43%
+     - 43%
+     - 43%
+     - 42%
+   * - Clock tree at ``WC`` (ps)
+     - latency 197 to 222, skew 26
+     - latency 227 to 236, skew 9
+     - latency 208 to 507, skew 300
+     - latency 265 to 273, skew 8
+     - latency 382 to 396, skew 13
+     - latency 402 to 410, skew 8
+     - latency 487 to 787, skew 300
+   * - Hold buffers
+     - 1,523
+     - 626
+     - 27,611
+     - 1,492
+     - 7,767
+     - 15,319
+     - 109,891
    * - Every net routed
      - yes
      - yes
+     - yes
+     - yes
+     - yes
+     - yes
+     - no (global route stopped)
    * - Router DRC violations
      - 0
      - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - not reached
    * - Setup slack at ``WC`` (ps)
-     - -35.7 (fails)
-     - 231.0
+     - 315.1
+     - 321.2
+     - 31.4
+     - 642.5
+     - 61.5
+     - -193.4 (fails)
+     - not reached
    * - Hold slack at ``WC`` (ps)
-     - -175.0 (fails)
-     - 72.4
+     - 74.8
+     - 77.9
+     - 46.1
+     - 71.0
+     - 71.5
+     - 59.8
+     - not reached
    * - Setup slack at ``BC`` (ps)
-     - 461.9
-     - 398.7
+     - 439.8
+     - 439.0
+     - 282.6
+     - 1236.4
+     - 299.6
+     - 181.6
+     - not reached
    * - Hold slack at ``BC`` (ps)
-     - -113.8 (fails)
-     - 25.1
-   * - Removal slack of ``rst_ni`` at ``WC`` and ``BC`` (ps)
-     - 141.4 and 59.8
-     - 167.3 and 62.9
+     - 17.9
+     - 38.1
+     - 19.8
+     - 34.5
+     - 24.0
+     - 33.8
+     - not reached
    * - Routed netlist equal to the RTL
      - proved
      - proved
+     - proved
+     - proved
+     - not proved
+     - ?
+     - no routed netlist
    * - Run time
-     - 3 minutes
-     - 5 minutes
+     - 4 minutes
+     - 4 minutes
+     - 8 minutes
+     - 10 minutes
+     - 28 minutes
+     - ?
+     - 29 minutes to the stop
 
-The equivalence proofs take the registers as free (not paired one to one) and compare the macros
-at their pins. The run times cover synthesis, layout, the report check and, for the CSR, the proof.
+The proofs take the registers as free (not paired one to one) and compare the macros at their pins.
+The clock tree figures are those that the tree builder reports before timing repair. The hold
+buffers are those inserted after the tree and after global routing.
 
-The -26 ps after synthesis is a 32-bit ripple add inside the guard, which the layout repair closed.
-Inside the unit every register-to-register path meets setup and hold at both corners.
+Guard, CSR, ingress and shaper pass every check. rx passes the layout checks, but its proof gave no
+answer. A first try (900 s, one thread, no reset named) and a second one (1,800 s, one thread, from
+reset) both ran out of time before the search had related the 45,861 registers of the RTL to the
+45,287 of the netlist. A proof with more threads and a longer budget was not run.
 
-The ports do not. ``hsk_layout.sdc`` puts a minimum input delay of 0 ps on every input, counted
-from the ideal clock edge, while the capturing flops see the clock 159 to 344 ps later at ``WC``.
-Every hold violation is such a path: 51 endpoints at ``WC``, all in ``u_commit_fifo`` from
-``commit_i``, and 379 at ``BC``, of which 19 are lookup registers fed by ``req_i``. The 23 setup
-violations at ``WC`` also start at ``commit_i`` and end in ``u_commit_fifo``. The hold
-repair pads them with buffers, but ``commit_i`` also feeds the offset subtract in front of the same
-flops, which already takes about 1,600 ps after the 1,200 ps input delay. The padding therefore
-pushes that path past the clock, so setup fails at ``WC`` on the same endpoints. A first run with
-the 50 ps uncertainty on hold as well failed the same way by more (-44 ps setup, -360 ps hold at
-``WC``, -231 ps hold at ``BC``).
+tx routes clean and meets hold, but misses setup at ``WC`` by 193.4 ps on 16 outputs. Every one of
+them is a combinational path from an input to an output, for example ``sess_restart_valid_i`` to
+``ack_sent_peer_o[0]``, which has 600 ps inside the unit between the two 1,200 ps port budgets and
+takes about 740. The other ends are ``link_peer_o``, ``ack_sent_valid_o``, ``desc_rd_valid_o``,
+``rsp_ready_o`` and ``grant_ready_o``. The fix belongs in tx's RTL, with a register on one side of
+each path. Its proof was still running when this was written.
 
-Two fixes are open. In the RTL, registering ``commit_i`` before the subtract removes the long path
-that the padding lands on. In the constraints, port delays could be counted from the clock at the
-partner's flops, which sit on the same tree, but that needs the insertion delay of the top-level
-tree, which we do not have yet.
+Complete fails and target was not run, as described below.
 
-Not run yet:
+Ports and hold
+^^^^^^^^^^^^^^
 
-* the layout of ingress, shaper, tx, rx, target and complete, which are 99,000 to 218,000 cells
-  each at full size and were not started in the time we had;
-* the gate-level checks of the synthesized full block (one top-level test, and every control output
-  known after reset from an unknown start), which have no make target yet.
+The guard was the first unit through the flow, and it failed on its ports. Its staged rows from the
+CSR (``commit_i``) went through the offset subtract into the commit queue, which took about
+1,600 ps behind the 1,200 ps input delay. With the minimum input delay at 0 ps, every input needed
+hold padding as long as the clock tree (up to 344 ps at ``WC``), and the padding on ``commit_i``
+pushed the same paths past the clock. That run had -35.7 ps of setup slack at ``WC`` and -175.0 and
+-113.8 ps of hold slack at ``WC`` and ``BC``, all on paths from input ports.
 
-The guard's equivalence proof was run by hand with the same script that ``make pnr`` calls, because
-``make pnr`` stops at the timing failure before it.
+We fixed it in two steps. The guard now registers ``commit_i`` before the subtract (see the guard
+document), which leaves those input paths nearly the whole cycle. That alone still failed hold on
+the new register, by 23.8 ps at ``WC`` and 46.4 ps at ``BC``, because the hold repair stopped at the
+flow's limit on buffers (4,445 after the tree and 5,339 after global routing) with most inputs padded
+by a whole tree. The constraints now credit 200 ps of minimum input delay for the clock insertion at
+the driving register, which sits on the same tree (reason in ``syn/README.rst``). With both changes
+the guard passes with 1,523 hold buffers.
+
+Complete
+^^^^^^^^
+
+Complete (241,773 cells, 46,984 registers, 8 macros of 256x256) did not route. Its clock tree
+reached the registers after 487 to 787 ps at ``WC``, with 300 ps of skew and a slew of up to 223 ps at
+a register, so thousands of input paths (200 ps credited) and register paths needed hold padding.
+The repair after the tree stopped at its limit of 58,321 buffers, and the repair after global
+routing added about 51,600 more. It then estimated 8 ps of setup slack and -0.5 ps of hold slack,
+but the rerouting of the crowded die stopped on congestion (up to 147% of the tracks near
+the read-data buffer macros). The run took 29 minutes to that point. There is no routed netlist, so
+there is no DRC count, no corner slack and no proof.
+
+A first run with the 0 ps minimum input delay failed the same way earlier (320 to 651 ps of tree
+latency, 57,834 hold buffers at the limit), and we stopped it during global routing.
+
+The cause is the tree, not a path in the RTL. Ingress, the other unit with many macros, also got
+300 ps of skew but routed, while the units without or with few macros got 8 to 26 ps. A second
+attempt, with a lower core utilization and a wider halo around the macros, was not run in the time
+we had.
+
+Not run
+^^^^^^^
+
+* The layout of target. Its timing changes had not reached this tree, and the current RTL was not
+  laid out.
+* A second layout attempt of complete, as described above.
+* Whole-block layout, which would confirm the 200 ps clock insertion that the unit constraints
+  credit at the inputs.
