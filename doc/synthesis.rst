@@ -524,8 +524,8 @@ and the proof.
      - proved
      - proved
      - proved
-     - not proved
-     - ?
+     - no answer in 1,800 s
+     - proved
      - no routed netlist
    * - Run time
      - 4 minutes
@@ -533,10 +533,12 @@ and the proof.
      - 8 minutes
      - 10 minutes
      - 28 minutes
-     - ?
+     - 15 minutes
      - 29 minutes to the stop
 
 The proofs take the registers as free (not paired one to one) and compare the macros at their pins.
+Guard, CSR, ingress and shaper were proved in their ``make pnr`` runs before the proof named the
+reset, and again from reset with the same script afterwards. Both proofs passed for each.
 The clock tree figures are those that the tree builder reports before timing repair. The hold
 buffers are those inserted after the tree and after global routing.
 
@@ -550,7 +552,7 @@ them is a combinational path from an input to an output, for example ``sess_rest
 ``ack_sent_peer_o[0]``, which has 600 ps inside the unit between the two 1,200 ps port budgets and
 takes about 740. The other ends are ``link_peer_o``, ``ack_sent_valid_o``, ``desc_rd_valid_o``,
 ``rsp_ready_o`` and ``grant_ready_o``. The fix belongs in tx's RTL, with a register on one side of
-each path. Its proof was still running when this was written.
+each path. Its routed netlist is proved equal to the RTL, in 5 minutes on three threads.
 
 Complete fails and target was not run, as described below.
 
@@ -587,16 +589,21 @@ there is no DRC count, no corner slack and no proof.
 A first run with the 0 ps minimum input delay failed the same way earlier (320 to 651 ps of tree
 latency, 57,834 hold buffers at the limit), and we stopped it during global routing.
 
-The cause is the tree, not a path in the RTL. Ingress, the other unit with many macros, also got
-300 ps of skew but routed, while the units without or with few macros got 8 to 26 ps. A second
-attempt, with a lower core utilization and a wider halo around the macros, was not run in the time
-we had.
+A second attempt gave the unit more room (``CORE_UTILIZATION=30`` and ``PLACE_DENSITY=0.50`` on the
+``make pnr`` command line, on two cores, with 32% of the core used). It did not help the tree, which reached the
+registers after 245 to 648 ps with 403 ps of skew, and 23,731 endpoints missed hold after it. The
+repair stopped again at its buffer limit (58,881). We stopped that run at the start of global
+routing, 14 minutes in, because the machine was short of memory and the outcome was already clear.
+
+The cause is the clock tree, not a path in the RTL. Ingress, the other unit with many macros, also
+got 300 ps of skew but routed, while the units with no or few macros got 8 to 26 ps. The next step
+is a tree with a skew limit, or the read-data buffer macros placed by hand, and neither was tried.
 
 Not run
 ^^^^^^^
 
 * The layout of target. Its timing changes had not reached this tree, and the current RTL was not
   laid out.
-* A second layout attempt of complete, as described above.
+* A layout of complete that finishes, as described above.
 * Whole-block layout, which would confirm the 200 ps clock insertion that the unit constraints
   credit at the inputs.
