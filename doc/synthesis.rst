@@ -590,14 +590,15 @@ A first run with the 0 ps minimum input delay failed the same way earlier (320 t
 latency, 57,834 hold buffers at the limit), and we stopped it during global routing.
 
 A second attempt gave the unit more room (``CORE_UTILIZATION=30`` and ``PLACE_DENSITY=0.50`` on the
-``make pnr`` command line, on two cores, with 32% of the core used). It did not help the tree, which reached the
-registers after 245 to 648 ps with 403 ps of skew, and 23,731 endpoints missed hold after it. The
-repair stopped again at its buffer limit (58,881). We stopped that run at the start of global
+``make pnr`` command line, on two cores, with 32% of the core used). It did not help the tree, which
+reached the registers after 245 to 648 ps with 403 ps of skew, and 23,731 endpoints missed hold
+after it. The repair stopped again at its buffer limit (58,881). We stopped that run at the start of global
 routing, 14 minutes in, because the machine was short of memory and the outcome was already clear.
 
-The cause is the clock tree, not a path in the RTL. Ingress, the other unit with many macros, also
-got 300 ps of skew but routed, while the units with no or few macros got 8 to 26 ps. The next step
-is a tree with a skew limit, or the read-data buffer macros placed by hand, and neither was tried.
+The cause is the clock tree, not a path in the RTL. Ingress also got 300 ps of skew but routed,
+while guard, CSR, shaper, rx and tx got 8 to 26 ps, and we have not found what sets the two apart.
+The next step is a tree with a skew limit, or the read-data buffer macros placed by hand, and
+neither was tried.
 
 Not run
 ^^^^^^^
