@@ -156,6 +156,54 @@ The proof leaves out the acknowledgement kinds and the NAK and BUSY flags, the s
 decide which frames reach the stream, and the element pipeline that turns ``check_take_o`` into
 pushes.
 
+Receive stream acknowledgements
+-------------------------------
+
+A second harness runs ``hsk_rx_stream`` at the same size, with every input free, and states what
+the stream tells tx. These properties watch every stream in every cycle, from the stream records
+themselves, which the bind file passes to the property module whole.
+
+.. list-table:: Acknowledgement properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Expected value steps
+     - Every stream's expected value moves by exactly one on an accepted frame end, to zero on a
+       reset of its peer, and not otherwise.
+   * - NAK once per gap
+     - A NAK is raised only by a frame end of that stream that is not taken, once until a frame is
+       taken, and never while a BUSY is held until the refused frame comes again.
+   * - BUSY only while held
+     - The kind is BUSY only while the stream's BUSY hold is set.
+   * - Kind known
+     - The kind is never the unused code.
+   * - Start check sees the same-cycle end
+     - As for the sequence proof, but for the checked peer in every cycle, not only the peer that
+       tx asks about.
+
+.. list-table:: Acknowledgement tasks
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Time
+   * - ``prove``
+     - abc pdr
+     - unbounded
+     - 3 s
+   * - ``cover``
+     - smtbmc, yices
+     - 20 cycles
+     - 2 s
+
+Dropping the NAK-sent flag, raising a NAK while a BUSY is held, and removing the same-cycle bypass
+of the check each fail ``prove`` (planted in a copy of the RTL). The proof does not cover what tx
+does with the acknowledgement once it is sampled, nor the 16-cycle bound on handing it over, which
+the top-level test ``ack_sent_cycle`` measures.
+
 Replay pointers
 ---------------
 
@@ -226,10 +274,10 @@ Per-ID order lists
 ------------------
 
 ``hsk_complete_order`` keeps, per AXI ID, the tags of complete in acceptance order and offers the
-oldest ready one from a register loaded a cycle ahead. The harness drives it with 2 IDs and 3
-tags (4 for the cover task). Appends are free under the rules complete keeps: a tag is appended only while it is in no
-list, the two appends of a cycle name different tags (A counts as older than B), and a listed
-tag's ready bit never falls before the tag is picked. ``pick_ready_i`` is free.
+oldest ready one from a register loaded a cycle ahead. The harness drives it with 2 IDs and 4 tags
+(5 for ``wide``). Appends are free under the rules complete keeps: a tag is appended only while it
+is in no list, the two appends of a cycle name different tags (A counts as older than B), and a
+listed tag's ready bit never falls before the tag is picked. ``pick_ready_i`` is free.
 
 The property module records, from the ports, which tags are listed, the ID of each and which
 listed tag came before which. In simulation it keeps a queue per ID instead, which gives the same
@@ -245,9 +293,10 @@ order and is cheap at 256 tags.
      - An offered pick names a listed, ready tag with the offered ID, and no listed tag of that ID
        is older. A tag leaves only by its pick, so it is never picked twice, and a tag of an ID
        never leaves ahead of an older one.
-   * - Nothing stuck
-     - When an ID's oldest tag is ready in a cycle and is not picked in that cycle, a pick is
-       offered in the next cycle.
+   * - Nothing stuck, full rate
+     - When a tag is ready in a cycle and is the oldest of its ID once that cycle's pick has left,
+       a pick is offered in the next cycle. This includes the successor of the tag being picked,
+       so one ID can be served on consecutive cycles.
 
 .. list-table:: Order list tasks
    :header-rows: 1
@@ -258,23 +307,47 @@ order and is cheap at 256 tags.
      - Depth
      - Time
    * - ``prove``
-     - abc pdr
-     - 3
-     - unbounded
-     - 24 s
+     - k-induction (smtbmc, yices)
+     - 4
+     - unbounded (induction length 6)
+     - 7 s
+   * - ``wide``
+     - k-induction (smtbmc, yices)
+     - 5
+     - unbounded (induction length 4)
+     - 63 s
    * - ``cover``
      - smtbmc, yices
      - 4
      - 12 cycles
      - 1 s
 
-With the pick taken straight from the list heads (the module before its pick was registered for
-timing), PDR proved both properties at 4 tags in 110 s, and ignoring the second append of a cycle
-to the same list failed them in two steps. With the registered pick, PDR at 4 tags had not
-decided after 15 minutes, and a bounded check at 4 tags took over a minute a step from the sixth
-cycle, so the proof now runs at 3 tags. That still lets one list hold three tags, or two lists
-share them, with both appends of a cycle landing on a list whose last tag leaves. Ignoring the
-second append to the same list fails the 3-tag proof at once.
+Both proofs decide by induction because the harness states how the lists stand against the
+property module's record, as induction helpers. Each listed tag has the recorded ID, its link
+names the next younger listed tag of its ID (or it has none and is the youngest), the heads are
+exactly the oldest listed tags, an ID is busy exactly when it has a listed tag and its tail is the
+youngest, and the registered pick is a listed, ready head whose copied link matches the list. The
+order the property module records must also be a strict order within each ID. The helpers are
+assertions like the properties, so they are proved too, not assumed.
+
+Without them, PDR at 4 tags had not decided after 15 minutes, and a bounded check took over a
+minute a step from the sixth cycle. The helpers bring the 4-tag proof to seconds. At 8 tags the
+induction step had not finished after 10 minutes, so ``wide`` stops at 5 tags, which also leaves
+three tag numbers unused and checks that no link or tail ever names one.
+
+Four tags with two IDs are enough for every collision the module has to handle. Both appends of a
+cycle can land on one list while its last tag leaves, with the pick's successor ready, or on two
+lists that share the tags. A list can hold all four tags while the other is empty, so a pick can
+leave with two younger tags behind it. Ignoring the second append to the same list, taking an
+append into a list whose last tag leaves in that cycle as a link behind the old tail, or leaving
+the pick's copied link alone when an append lands behind the pick each fail ``prove`` in its base
+case, within six steps (each planted in a copy of the RTL).
+
+An earlier form of the second property only asked for a pick after a cycle in which an oldest
+ready tag was passed over. It let the module idle one cycle after each pick of an ID with more
+tags waiting. Leaving the pick's successor out of the next pick's candidates passed that form, and
+it also passes ``complete_full_rate`` and ``complete_rate`` in the complete unit testbench (run on
+a copy of the RTL). It fails the present form in ``prove``.
 
 Write hazard table
 ------------------

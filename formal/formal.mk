@@ -6,8 +6,8 @@ FORMAL_BUILD   ?= build/formal
 FORMAL_TIMEOUT ?= 900
 
 FORMAL_TASKS := \
-	hsk_complete_order.prove \
 	hsk_target_hazard.wide \
+	hsk_complete_order.wide \
 	hsk_token_bucket.full \
 	hsk_token_bucket.small \
 	hsk_token_bucket.window \
@@ -22,6 +22,7 @@ FORMAL_TASKS := \
 	hsk_tx_replay_buf.lines4 \
 	hsk_tx_replay_buf.lines8 \
 	hsk_tx_replay_buf.cover \
+	hsk_complete_order.prove \
 	hsk_complete_order.cover \
 	hsk_target_hazard.prove \
 	hsk_target_hazard.cover

@@ -86,4 +86,92 @@ module hsk_complete_order_formal #(
       .pick_id_o   (pick_id)
   );
 
+  // Induction helpers: the lists hold what the property module recorded at the ports. Each listed
+  // tag links to the next younger tag of its ID, the heads are the oldest tags, and the tails and
+  // the registered pick match the lists.
+  logic [NumTags-1:0] listed;
+  logic [NumTags-1:0] oldest;
+  logic [NumTags-1:0] younger_listed;
+
+  assign listed = u_order.u_props.listed_q;
+  assign oldest = u_order.u_props.oldest;
+
+  function automatic logic same_id(input int unsigned t, input int unsigned u);
+    return u_order.u_props.id_q[t] == u_order.u_props.id_q[u];
+  endfunction
+
+  // u came before t
+  function automatic logic older(input int unsigned u, input int unsigned t);
+    return u_order.u_props.before_q[t][u];
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      younger_listed[t] = 1'b0;
+      for (int u = 0; u < NumTags; u++) begin
+        if (listed[u] && u != t && same_id(t, u) && older(t, u)) younger_listed[t] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (listed == listed_q);
+      assert (u_order.head_q == oldest);
+      for (int t = 0; t < NumTags; t++) begin
+        if (listed[t]) begin
+          assert (u_order.id_q[t] == u_order.u_props.id_q[t]);
+          assert (!older(t, t));
+          assert (u_order.has_next_q[t] == younger_listed[t]);
+          for (int u = 0; u < NumTags; u++) begin
+            if (older(u, t)) assert (listed[u]);
+            if (listed[u] && u != t && same_id(t, u)) assert (older(t, u) != older(u, t));
+            for (int w = 0; w < NumTags; w++) begin
+              logic chain;
+              chain = listed[u] && listed[w] && older(w, u) && older(u, t);
+              if (chain && same_id(t, u) && same_id(t, w)) assert (older(w, t));
+            end
+          end
+          if (u_order.has_next_q[t]) begin
+            assert (int'(u_order.next_q[t]) < NumTags);
+            assert (listed[u_order.next_q[t]]);
+            assert (same_id(t, u_order.next_q[t]));
+            assert (older(t, u_order.next_q[t]));
+            for (int w = 0; w < NumTags; w++) begin
+              if (listed[w] && same_id(t, w)) begin
+                assert (!(older(t, w) && older(w, u_order.next_q[t])));
+              end
+            end
+          end
+        end
+      end
+      for (int x = 0; x < NumIds; x++) begin
+        logic any;
+        any = 1'b0;
+        for (int t = 0; t < NumTags; t++) begin
+          if (listed[t] && u_order.u_props.id_q[t] == IdW'(x)) any = 1'b1;
+        end
+        assert (u_order.busy_q[x] == any);
+        if (u_order.busy_q[x]) begin
+          assert (int'(u_order.tail_q[x]) < NumTags);
+          assert (listed[u_order.tail_q[x]]);
+          assert (u_order.u_props.id_q[u_order.tail_q[x]] == IdW'(x));
+          assert (!younger_listed[u_order.tail_q[x]]);
+        end
+      end
+      if (u_order.pick_valid_q) begin
+        assert (int'(u_order.pick_tag_q) < NumTags);
+        assert (listed[u_order.pick_tag_q]);
+        assert (oldest[u_order.pick_tag_q]);
+        assert (kept_ready_q[u_order.pick_tag_q]);
+        assert (u_order.pick_id_q == u_order.u_props.id_q[u_order.pick_tag_q]);
+        assert (u_order.pick_has_next_q == u_order.has_next_q[u_order.pick_tag_q]);
+        if (u_order.pick_has_next_q) begin
+          assert (int'(u_order.pick_next_q) < NumTags);
+          assert (u_order.pick_next_q == u_order.next_q[u_order.pick_tag_q]);
+        end
+      end
+    end
+  end
+
 endmodule

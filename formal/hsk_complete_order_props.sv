@@ -51,10 +51,11 @@ module hsk_complete_order_props #(
     end
   end
 
-  // The oldest listed tag of every ID, the only one that may leave. The prover keeps a matrix of
-  // which listed tag came before which, and simulation keeps a queue per ID, which is the same
-  // order and far cheaper at 256 tags.
+  // The oldest listed tag of every ID, the only one that may leave, and the oldest once this
+  // cycle's pick has left. The prover keeps a matrix of which listed tag came before which, and
+  // simulation keeps a queue per ID, which is the same order and far cheaper at 256 tags.
   logic [NumTags-1:0] oldest;
+  logic [NumTags-1:0] oldest_after;
 
 `ifdef FORMAL
 
@@ -78,8 +79,10 @@ module hsk_complete_order_props #(
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       oldest[t] = listed_q[t];
+      oldest_after[t] = listed_now[t];
       for (int u = 0; u < NumTags; u++) begin
         if (before_q[t][u] && listed_q[u] && id_q[u] == id_q[t]) oldest[t] = 1'b0;
+        if (before_q[t][u] && listed_now[u] && id_q[u] == id_q[t]) oldest_after[t] = 1'b0;
       end
     end
   end
@@ -102,30 +105,31 @@ module hsk_complete_order_props #(
 
   always_comb begin
     oldest = '0;
+    oldest_after = '0;
     for (int x = 0; x < NumIds; x++) begin
       if (order_q[x].size() != 0) oldest[order_q[x][0]] = 1'b1;
+      if (order_q[x].size() != 0 && !(pick_fire && order_q[x][0] == pick_tag_o)) begin
+        oldest_after[order_q[x][0]] = 1'b1;
+      end else if (order_q[x].size() > 1) begin
+        oldest_after[order_q[x][1]] = 1'b1;
+      end
     end
   end
 
 `endif
 
   logic pick_allowed;
-  logic [NumTags-1:0] picked;
   logic offer_due_q;
 
   assign pick_allowed = listed_q[pick_tag_o] && oldest[pick_tag_o] && ready_i[pick_tag_o] &&
       (id_q[pick_tag_o] == pick_id_o);
 
-  // The pick may be a register, so a ready oldest tag that is not taken now must be offered in
-  // the next cycle.
-  always_comb begin
-    picked = '0;
-    if (pick_fire) picked[pick_tag_o] = 1'b1;
-  end
-
+  // The pick may be a register, so a tag that is ready and oldest once this cycle's pick has left
+  // must be offered in the next cycle. That includes the successor of the pick, so one ID can be
+  // served on consecutive cycles.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) offer_due_q <= 1'b0;
-    else offer_due_q <= (oldest & ready_i & ~picked) != '0;
+    else offer_due_q <= (oldest_after & ready_i) != '0;
   end
 
 `ifdef FORMAL

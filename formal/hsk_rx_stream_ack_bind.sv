@@ -1,7 +1,7 @@
-// Binds the stream properties into the stream module
+// Attach the acknowledgement properties to every receive stream block
 bind hsk_rx_stream hsk_rx_stream_ack_props #(
     .NumPeers(NumPeers),
-    .SeqW(SeqW)
+    .SeqW    (SeqW)
 ) u_ack_props (
     .clk_i,
     .rst_ni,
@@ -15,11 +15,5 @@ bind hsk_rx_stream hsk_rx_stream_ack_props #(
     .end_intact_i,
     .end_refused_i,
     .reset_i,
-    .ack_sent_valid_i,
-    .ack_sent_peer_i,
-    .expected_i(expected_view),
-    .kind_i(kind_view),
-    .pending_i(pending_view),
-    .nak_sent_i(nak_sent_view),
-    .busy_hold_i(busy_hold_view)
+    .stream_i(stream_q)
 );

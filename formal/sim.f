@@ -10,3 +10,5 @@ formal/hsk_complete_order_props.sv
 formal/hsk_complete_order_bind.sv
 formal/hsk_target_hazard_props.sv
 formal/hsk_target_hazard_bind.sv
+formal/hsk_rx_stream_ack_props.sv
+formal/hsk_rx_stream_ack_bind.sv
