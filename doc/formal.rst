@@ -482,18 +482,56 @@ Simulation
 ----------
 
 ``formal/sim.f`` lists the property and bind files that run in simulation, and the top-level
-testbench includes it, so every top-level test checks these properties in every instance of the
-three nodes: the token buckets, the receive streams, replay control and its free list, both order
-lists of complete and the hazard table. The properties cost no measurable simulation time (smoke
-takes the same CPU time with and without them). ``smoke``, ``raw_order``, ``link_drop`` and
-``slow_partition`` pass with them in the simulator, and every top-level test of the coverage run
-carries them in Verilator.
+testbench includes it (through ``dv/tb/checks.f``), so every top-level test checks these properties
+as concurrent assertions in every instance of the three nodes. The table gives, per proof, the
+assertions that run in simulation and the properties that exist only in the proof harness.
 
-The bucket's ``ok_o`` check holds only while the charge is known. The shaper leaves the charge of
-an empty partition queue unknown, so in the four-state simulator ``ok_o`` is unknown too and the
-check failed 7,028 times in ``slow_partition`` until it was limited to known charges. The proof
-and Verilator, which are two-state, never see this.
+.. list-table:: Proof properties in simulation
+   :header-rows: 1
+   :widths: 22 40 38
 
-The acknowledgement properties of the receive stream (``hsk_rx_stream_ack_props``) are not bound.
-They are written for the proof harness only, as immediate assertions that assume its two peers,
-and fire at once in the top level.
+   * - Proof
+     - Concurrent assertions in every top-level test
+     - Proof only
+   * - Token bucket
+     - ``a_level_within_burst``, ``a_ok_matches_level``, ``a_take_never_negative``,
+       ``a_level_update``, ``a_window_bound``, ``a_envelope_above_level``
+     - The explicit window of the ``window`` task, which restates ``a_window_bound`` from a start
+       cycle that the solver picks.
+   * - Receive sequence acceptance
+     - ``a_taken_at_expected``, ``a_one_step``, ``a_reset_to_zero``,
+       ``a_duplicate_or_gap_dropped``, ``a_check_sees_end``
+     - No frame accepted twice, which needs the harness's sender numbers. In simulation the
+       testbench fails any write or atomic that executes twice.
+   * - Receive stream acknowledgements
+     - ``a_expected_step``, ``a_nak_once``, ``a_busy_held``, ``a_kind_known``,
+       ``a_check_sees_end``
+     - none
+   * - Replay pointers
+     - ``a_next_matches``, ``a_outstanding_matches``, ``a_within_window``, ``a_building_unacked``
+     - Never cross, acknowledgement frees only received frames, lines returned once and lines
+       freed equal lines allocated. They compare the design with the harness's frame builder and
+       peer models. In simulation the free list's assertions below check that no line is held
+       twice or lost, but not when a line is returned.
+   * - Replay free list
+     - ``a_alloc_not_in_use``, ``a_free_count_matches``
+     - none
+   * - Per-ID order lists
+     - ``a_pick_oldest``, ``a_pick_offered``
+     - none
+   * - Write hazard table
+     - ``a_older_writes_match``, ``a_next_is_free``, ``a_count_matches``
+     - none (the harness's assertions are induction helpers)
+
+The properties cost no measurable simulation time (smoke takes the same CPU time with and without
+them). ``smoke``, ``two_node``, ``link_corrupt`` and ``seq_wrap_lost_ack`` pass with all of them in
+the simulator. Dropping the NAK-sent flag from a copy of ``hsk_rx_stream`` makes ``a_nak_once``
+fail ``link_corrupt``, which shows that the acknowledgement properties are bound and live.
+Every top-level test of the coverage run carries the properties in Verilator.
+
+The acknowledgement properties check the sequence check in every cycle, but rx feeds the check
+from a beat register that holds no reset value and is unknown until the first frame arrives, so in
+simulation ``a_check_sees_end`` skips cycles whose check inputs are unknown. The bucket's ``ok_o`` check holds only while the charge is known. The
+shaper leaves the charge of an empty partition queue unknown, so in the four-state simulator
+``ok_o`` is unknown too and the check failed 7,028 times in ``slow_partition`` until it was
+limited to known charges. The proof and Verilator, which are two-state, never see either case.

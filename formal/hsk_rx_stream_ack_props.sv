@@ -82,7 +82,7 @@ module hsk_rx_stream_ack_props #(
   end
 
 `ifndef FORMAL
-  // rx leaves the check inputs unknown while no frame starts
+  // rx feeds the check from a beat register that is unknown until the first frame
   always_ff @(posedge clk_i) begin
     check_known_q <= !$isunknown({check_peer_i, check_rsp_i, check_seq_i, check_take_o});
   end
