@@ -64,9 +64,9 @@ Sizes and run times
 
 The model is run twice with different constants, because one run with sessions, channel
 faults and sequence wrap together did not finish within five minutes. The times below
-were measured on an 8-core machine shared with simulation jobs (load average 60 to 100),
-so an idle machine is several times faster. ``make model`` gives each verifier two threads
-(``MODEL_THREADS``).
+are from one run of ``make model`` on the shared 8-core machine, with two verifier threads
+each (``MODEL_THREADS``). The whole target took 7 minutes including the C builds, and every
+run stayed under the five-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -80,13 +80,13 @@ so an idle machine is several times faster. ``make model`` gives each verifier t
        from node 0 (the sequence wraps), one loss, one duplication, one BUSY, no
        resets
      - 2,055,448
-     - 177 s
+     - 107 s
    * - ``gbn_sessions``
      - as above with one frame in flight each way, two messages and no duplication or
        BUSY, plus one peer-down and one node reset, 2-bit incarnation and restart
        count
      - 249,196
-     - 40 s
+     - 12 s
 
 With two losses the link run grows to 3,953,786 states (315 s) and finds nothing more.
 
@@ -95,8 +95,7 @@ frame lifetime of two ticks, in which the count can advance three times. ``alias
 frame of node 0 while node 0 restarts up to four times, so the frame's own session grows
 old. ``alias_b`` holds a frame of node 0 while node 1 restarts up to eight times, a full wrap
 of the count, so the session that the frame echoes grows old. ``recover`` resets node 1 while
-both nodes have messages to send, with no frame lost. These were measured on the same
-shared machine with two verifier threads.
+both nodes have messages to send, with no frame lost. The times are from the same run.
 
 .. list-table::
    :header-rows: 1
@@ -112,11 +111,11 @@ shared machine with two verifier threads.
    * - ``alias_b``
      - as above with eight restarts of node 1
      - 13,705
-     - 1 s
+     - under 1 s
    * - ``recover``
      - two messages from node 0 and one from node 1, one reset of node 1
      - 37,968
-     - 9 s
+     - 2 s
 
 What the model leaves out: more than one stream per node pair (the two classes are
 independent streams with the same rules), the retry limit as a count (a peer-down can
@@ -154,7 +153,7 @@ reads of an accepted frame were issued at its header, and that acknowledgement n
 never lost.
 
 With the read stage one cycle ahead of the decision stage, the model passes with 320,016
-states in 139 s on the same shared machine. Longer frames add only time between a header
+states in 186 s in the same run of ``make model``. Longer frames add only time between a header
 and its decision, so they are left out (``LONG_FRAMES`` adds two-beat frames). Sessions,
 the guard lookup and the element work are not modelled here.
 
