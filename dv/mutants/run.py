@@ -83,6 +83,60 @@ def prepare(root, work, row):
     return None
 
 
+def locate(root, row):
+    """The line that holds a row's statement now: its own line, or the one line of the file that
+    matches it. Returns the line number and None, or 0 and why it cannot be placed."""
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return 0, "file gone"
+    with open(path) as source:
+        lines = [" ".join(line.split()) for line in source]
+    old = " ".join(row["old"].split())
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index] == old:
+        return index + 1, None
+    found = [number + 1 for number, line in enumerate(lines) if line == old]
+    if len(found) == 1:
+        return found[0], None
+    return 0, "line gone" if not found else "line ambiguous (%s)" % ", ".join(map(str, found))
+
+
+def check_row(root, build, row):
+    number, reason = locate(root, row)
+    if reason is None:
+        placed = dict(row, line=str(number))
+        work = os.path.join(build, "check_m%02d" % int(row["id"]))
+        reason = prepare(root, work, placed) or (None if builds(work) else "build error")
+        shutil.rmtree(work, ignore_errors=True)
+    return row, number, reason
+
+
+def check_rows(root, build, table, rows, renumber, jobs):
+    """Places every row on the present RTL and checks that its mutant still builds."""
+    moved = {}
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(lambda row: check_row(root, build, row), rows))
+    for row, number, reason in outcomes:
+        if reason is None and number != int(row["line"]):
+            moved[row["id"]] = number
+        state = reason or ("moved to %d" % number if row["id"] in moved else "in place")
+        failed += reason is not None
+        print("%s\t%s:%s\t%s" % (row["id"], row["file"], row["line"], state))
+    if renumber and moved:
+        with open(table) as source:
+            lines = source.readlines()
+        for index, line in enumerate(lines):
+            fields = line.split("\t")
+            if fields[0] in moved:
+                fields[3] = str(moved[fields[0]])
+                lines[index] = "\t".join(fields)
+        with open(table, "w") as source:
+            source.writelines(lines)
+    print("%d rows, %d moved, %d cannot run" % (len(rows), len(moved), failed))
+    return failed == 0
+
+
 def run_test(root, work, test, limit, timeout):
     """Runs one test in the work copy with the cycle watchdog bound into its testbench top.
 
@@ -176,6 +230,10 @@ def main():
     parser.add_argument("--known", default="dv/mutants/known.tsv")
     parser.add_argument("--calibrate", action="store_true",
                         help="set the cycle limits from clean runs of the table's tests")
+    parser.add_argument("--check", action="store_true",
+                        help="only place every row on the present RTL and build its mutant")
+    parser.add_argument("--renumber", action="store_true",
+                        help="with --check, write moved line numbers back to the table")
     parser.add_argument("ids", nargs="*", help="mutant ids, all when none")
     args = parser.parse_args()
 
@@ -188,6 +246,8 @@ def main():
     root = os.path.abspath(args.root)
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
+    if args.check:
+        sys.exit(0 if check_rows(root, build, args.table, rows, args.renumber, args.jobs) else 1)
     if args.calibrate:
         calibrate(root, build, {row["test"] for row in rows}, args.timeout, args.jobs)
         return
