@@ -1036,17 +1036,25 @@ because the runner binds a cycle watchdog (``dv/mutants/hsk_mutant_watchdog.sv``
 testbench. The limits are twice the cycles of a clean run plus 20,000, kept per test in
 ``dv/mutants/cycles.tsv`` and written by ``python3 dv/mutants/run.py --calibrate``, which also
 checks that every test passes on the clean copy. A row that does not build (checked by Verilator
-lint on the copy) or runs into the wall-clock limit of 900 s is not killed. A row's line number
-follows its statement when the RTL moves it. The row leaves the table only when the statement is
-gone or the mutant does not build, and later draws only add rows.
+lint on the copy) or runs into the wall-clock limit of 900 s is not killed.
+
+A row's line number follows its statement when the RTL moves it. ``python3 dv/mutants/run.py
+--check`` finds every row's statement in the present RTL, at its own line or as the one matching
+line of its file, and builds its mutant. ``--renumber`` writes the moved line numbers back to the
+table. The row leaves the table only when the statement is gone or the mutant does not build, and
+later draws only add rows, with ``dv/mutants/draw.py`` and the seed noted in the table.
 
 Survivors are listed in ``dv/mutants/known.tsv``, each as ``open`` with what its test must check,
-or ``waived`` with the reason. ``make mutants`` fails when a row survives that is not listed there,
-when a row could not be applied or run, or when more than two rows are waived.
+``equivalent`` with its proof, or ``waived`` with the reason. ``make mutants`` fails when a row
+survives that is not listed there, when a row could not be applied or run, or when more than two
+rows are waived. An equivalence proof is a miter in ``dv/mutants/equiv/`` that runs the module and
+its mutant copy side by side from reset and proves their outputs equal by induction
+(``python3 dv/mutants/run.py --equiv ID``). Registers that have no reset in either copy power up
+alike, and the mutant's own register powers up at any value.
 
-The table has 30 rows, 15 of them in control logic. Rows 1 to 36 come from two earlier draws,
-of which ten rows left (eight lines gone, two not building). Rows 37 to 40 were drawn from the
-present RTL with the same script to bring the table back to 30. The state of every row:
+The table has 35 rows, 19 of them in control logic. Rows 5, 11, 19, 29 and 31 were once taken out
+as gone, but their statements had only moved, so they are back at their new lines, and rows 41 to
+45, drawn in their place, stay. The state of every row:
 
 .. list-table::
    :header-rows: 1
@@ -1054,9 +1062,11 @@ present RTL with the same script to bring the table back to 30. The state of eve
 
    * - Rows
      - State
-   * - 3, 5, 7, 8, 9, 11, 13, 16, 19, 22, 24, 25, 26, 29, 32, 33, 36
-     - Killed by their own tests in the first run of the table, on the RTL of that time. Not run
-       again since.
+   * - 3, 7, 8, 9, 13, 16, 22, 24, 25, 26, 32, 33, 36
+     - Killed by their own tests in the first run of the table, on the RTL of that time.
+   * - 5, 11, 19, 29
+     - Killed by ``target_random_1`` in the first run and again on the present RTL, after they
+       were put back (5, 11 and 29 by the cycle watchdog).
    * - 15
      - Killed by ``csr`` in the first run and again on the present RTL.
    * - 1
@@ -1083,3 +1093,9 @@ present RTL with the same script to bring the table back to 30. The state of eve
    * - 38
      - Survived ``multi``, which never enables a bucket, and is killed by ``slow_partition``
        (the cycle watchdog ends it), which is now its test.
+   * - 41, 42, 43, 44
+     - Killed by ``csr``, ``rx_all_1``, ``acl_deny`` and ``rx_all_1``.
+   * - 45
+     - Survives ``rx_all_1`` and ``rx_rinit_7``. It drops the reset of the source of a waiting
+       frame end, which is read only through its accept flag, and its miter proves it equal to
+       the RTL.

@@ -137,6 +137,37 @@ def check_rows(root, build, table, rows, renumber, jobs):
     return failed == 0
 
 
+def prove_equivalent(root, build, row, timeout):
+    """Proves a surviving row equal to the RTL with its miter, dv/mutants/equiv/m<id>.sby, on a
+    copy of its module renamed with a _mutant suffix."""
+    script = os.path.join(root, "dv", "mutants", "equiv", "m%s.sby" % row["id"])
+    if not os.path.exists(script):
+        return "no miter %s" % os.path.relpath(script, root)
+    number, reason = locate(root, row)
+    if reason:
+        return reason
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(root, row["file"])) as source:
+        lines = source.readlines()
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    text = re.sub(r"\bmodule\s+%s\b" % module, "module %s_mutant" % module, "".join(lines), count=1)
+    os.makedirs(os.path.join(build, "equiv"), exist_ok=True)
+    with open(os.path.join(build, "equiv", module + "_mutant.sv"), "w") as copy:
+        copy.write(text)
+    # the miter names the copy under the default build folder
+    work = os.path.join(build, "equiv", "m%s" % row["id"])
+    with open(script) as original, open(work + ".sby", "w") as copy:
+        copy.write(original.read().replace("build/mutants/equiv/",
+                                           os.path.join(build, "equiv") + "/"))
+    result = subprocess.run(["timeout", str(timeout), "sby", "-f", "-d", work, work + ".sby"],
+                            cwd=root,
+                            capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
+    with open(work + ".log", "w") as log:
+        log.write(result.stdout + result.stderr)
+    return "proved equivalent" if result.returncode == 0 else "not proved (see %s.log)" % work
+
+
 def run_test(root, work, test, limit, timeout):
     """Runs one test in the work copy with the cycle watchdog bound into its testbench top.
 
@@ -234,6 +265,8 @@ def main():
                         help="only place every row on the present RTL and build its mutant")
     parser.add_argument("--renumber", action="store_true",
                         help="with --check, write moved line numbers back to the table")
+    parser.add_argument("--equiv", action="store_true",
+                        help="prove the selected rows equal to the RTL with their miters")
     parser.add_argument("ids", nargs="*", help="mutant ids, all when none")
     args = parser.parse_args()
 
@@ -246,6 +279,11 @@ def main():
     root = os.path.abspath(args.root)
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
+    if args.equiv:
+        verdicts = [(row["id"], prove_equivalent(root, build, row, args.timeout)) for row in rows]
+        for ident, verdict in verdicts:
+            print("%s\t%s" % (ident, verdict))
+        sys.exit(0 if all(verdict == "proved equivalent" for _, verdict in verdicts) else 1)
     if args.check:
         sys.exit(0 if check_rows(root, build, args.table, rows, args.renumber, args.jobs) else 1)
     if args.calibrate:
