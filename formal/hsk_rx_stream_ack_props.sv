@@ -21,6 +21,7 @@ module hsk_rx_stream_ack_props #(
     input logic [NumPeers-1:0][         1:0][StreamW-1:0] stream_i
 );
 
+  localparam logic [1:0] KindAck = 2'd1;
   localparam logic [1:0] KindNak = 2'd2;
   localparam logic [1:0] KindBusy = 2'd3;
 
