@@ -2,8 +2,9 @@ Formal verification
 ===================
 
 Six parts of the block are proved with SymbiYosys at small sizes: one token bucket of the shaper,
-the sequence acceptance of the receive streams, the replay pointers and the replay free list of the
-transmit streams, the per-ID order lists of complete and the write hazard table of the target.
+the sequence acceptance and acknowledgements of the receive streams, the replay pointers and the
+replay free list of the transmit streams, the per-ID order lists of complete and the write hazard
+table of the target.
 These are the places where simulation most easily misses a corner (a wrap of the sequence space, a
 reset in the same cycle as a frame end, a saturating level, two appends to one list while its last
 tag leaves), and where a small size shows the same behaviour as the real one.
@@ -15,17 +16,18 @@ has each property twice: as an immediate assertion, which is what the prover rea
 concurrent SVA property for simulation. Adding the property and bind files of a module to a test's
 file list checks the properties in every instance during that test. A few properties need the
 harness (frame numbers wider than the wire, the peer's receive count) and exist only in the proof.
+The last section lists them.
 
-The three newer proofs (order lists, hazard table, free list) state their properties at the
-module ports only. The property module keeps its own picture of the module's state from what
-went in and out, so a redesign of the inside for timing does not touch the proof.
+The order lists, hazard table and free list proofs state their properties at the module ports only.
+The property module keeps its own picture of the module's state from what went in and out, so a
+redesign of the inside for timing does not touch the proof.
 
 ``make formal`` runs every task, ``JOBS`` at a time, and prints ``N passed, N failed``. It is part
-of ``make ci``. All 19 tasks passed in 279 s with two at a time on a shared, heavily loaded
-machine. The times in the tables of the order lists, hazard table and free list are from that
-run, and the older tables keep the times of their first runs. A failed, undecided or timed-out
-task fails the target. A bounded task is a failure-finder up to its depth and nothing more, and
-the tables below say which tasks are bounded.
+of ``make ci``. All 20 tasks passed in 109 s with two at a time (``make formal JOBS=2``) on the
+shared 8-core machine. The times in the tables of the order lists and of the acknowledgements are
+from that run, and the other tables keep the times of their first runs. A failed, undecided or
+timed-out task fails the target. A bounded task is a failure-finder up to its depth and nothing
+more, and the tables below say which tasks are bounded.
 
 Token bucket
 ------------
@@ -193,11 +195,11 @@ themselves, which the bind file passes to the property module whole.
    * - ``prove``
      - abc pdr
      - unbounded
-     - 3 s
+     - 1 s
    * - ``cover``
      - smtbmc, yices
      - 20 cycles
-     - 2 s
+     - 1 s
 
 Dropping the NAK-sent flag, raising a NAK while a BUSY is held, and removing the same-cycle bypass
 of the check each fail ``prove`` (planted in a copy of the RTL). The proof does not cover what tx
@@ -310,12 +312,12 @@ order and is cheap at 256 tags.
      - k-induction (smtbmc, yices)
      - 4
      - unbounded (induction length 6)
-     - 7 s
+     - 9 s
    * - ``wide``
      - k-induction (smtbmc, yices)
      - 5
      - unbounded (induction length 4)
-     - 63 s
+     - 43 s
    * - ``cover``
      - smtbmc, yices
      - 4
@@ -523,15 +525,20 @@ assertions that run in simulation and the properties that exist only in the proo
      - ``a_older_writes_match``, ``a_next_is_free``, ``a_count_matches``
      - none (the harness's assertions are induction helpers)
 
-The properties cost no measurable simulation time (smoke takes the same CPU time with and without
-them). ``smoke``, ``two_node``, ``link_corrupt`` and ``seq_wrap_lost_ack`` pass with all of them in
+Before the acknowledgement properties were added, the properties cost no measurable simulation time
+(smoke took the same CPU time with and without them). The cost of the acknowledgement properties,
+which visit all 128 streams of a node every cycle, has not been measured. ``smoke``, ``two_node``, ``link_corrupt`` and ``seq_wrap_lost_ack`` pass with all of them in
 the simulator. Dropping the NAK-sent flag from a copy of ``hsk_rx_stream`` makes ``a_nak_once``
 fail ``link_corrupt``, which shows that the acknowledgement properties are bound and live.
-Every top-level test of the coverage run carries the properties in Verilator.
+The top-level build of the coverage run reads the same file list, so its tests carry the
+properties in Verilator too. The acknowledgement properties have not been through a coverage run
+yet. Verilator lints them with ``hsk_rx_stream`` without errors.
 
 The acknowledgement properties check the sequence check in every cycle, but rx feeds the check
 from a beat register that holds no reset value and is unknown until the first frame arrives, so in
-simulation ``a_check_sees_end`` skips cycles whose check inputs are unknown. The bucket's ``ok_o`` check holds only while the charge is known. The
-shaper leaves the charge of an empty partition queue unknown, so in the four-state simulator
-``ok_o`` is unknown too and the check failed 7,028 times in ``slow_partition`` until it was
-limited to known charges. The proof and Verilator, which are two-state, never see either case.
+simulation ``a_check_sees_end`` skips cycles whose check inputs are unknown.
+
+The bucket's ``ok_o`` check holds only while the charge is known. The shaper leaves the charge of an
+empty partition queue unknown, so in the four-state simulator ``ok_o`` is unknown too and the check
+failed 7,028 times in ``slow_partition`` until it was limited to known charges. The proof and
+Verilator, which are two-state, never see either case.

@@ -1073,8 +1073,8 @@ are of single targets under that load and say little about a quiet 8-core or 2-c
      - about 80 min
      - two jobs, 104 tests, with two top-level builds of 19 min each
    * - ``formal``
-     - 279 s
-     - ``make formal JOBS=2``, 19 tasks
+     - 109 s
+     - ``make formal JOBS=2``, 20 tasks
    * - ``mutants``
      - not measured as a whole
      - 16 rows run one or two at a time: top-level rows 1 to 2.5 min each, unit rows under 1 min,
