@@ -527,12 +527,13 @@ assertions that run in simulation and the properties that exist only in the proo
 
 Before the acknowledgement properties were added, the properties cost no measurable simulation time
 (smoke took the same CPU time with and without them). The cost of the acknowledgement properties,
-which visit all 128 streams of a node every cycle, has not been measured. ``smoke``, ``two_node``, ``link_corrupt`` and ``seq_wrap_lost_ack`` pass with all of them in
-the simulator. Dropping the NAK-sent flag from a copy of ``hsk_rx_stream`` makes ``a_nak_once``
-fail ``link_corrupt``, which shows that the acknowledgement properties are bound and live.
-The top-level build of the coverage run reads the same file list, so its tests carry the
-properties in Verilator too. The acknowledgement properties have not been through a coverage run
-yet. Verilator lints them with ``hsk_rx_stream`` without errors.
+which visit all 128 streams of a node every cycle, has not been measured. ``smoke``, ``two_node``,
+``link_corrupt`` and ``seq_wrap_lost_ack`` pass with all of them in the simulator. Dropping the
+NAK-sent flag from a copy of ``hsk_rx_stream`` makes ``a_nak_once`` fail ``link_corrupt``, which
+shows that the acknowledgement properties are bound and live. The top-level build of the coverage
+run reads the same file list, so its tests carry the properties in Verilator too. The
+acknowledgement properties have not been through a coverage run yet. Verilator lints them with
+``hsk_rx_stream`` without errors.
 
 The acknowledgement properties check the sequence check in every cycle, but rx feeds the check
 from a beat register that holds no reset value and is unknown until the first frame arrives, so in
