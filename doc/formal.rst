@@ -533,7 +533,8 @@ and ``multi`` pass with all of them in the simulator. Dropping the NAK-sent flag
 ``hsk_rx_stream`` makes ``a_nak_once`` fail ``link_corrupt``, which shows that the acknowledgement
 properties are bound and live. The top-level build of the coverage run reads the same file list, so
 its tests carry the properties in Verilator too. The acknowledgement properties have not been
-through a coverage run yet. Verilator lints them with ``hsk_rx_stream`` without errors.
+through a coverage run yet, but Verilator reads the top-level testbench with them, under the
+coverage run's options, without an error or warning.
 
 The acknowledgement properties check the sequence check in every cycle, but rx feeds the check
 from a beat register that holds no reset value and is unknown until the first frame arrives, so in
