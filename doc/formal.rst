@@ -345,11 +345,12 @@ append into a list whose last tag leaves in that cycle as a link behind the old 
 the pick's copied link alone when an append lands behind the pick each fail ``prove`` in its base
 case, within six steps (each planted in a copy of the RTL).
 
-An earlier form of the second property only asked for a pick after a cycle in which an oldest
-ready tag was passed over. It let the module idle one cycle after each pick of an ID with more
-tags waiting. Leaving the pick's successor out of the next pick's candidates passed that form, and
-it also passes ``complete_full_rate`` and ``complete_rate`` in the complete unit testbench (run on
-a copy of the RTL). It fails the present form in ``prove``.
+An earlier form of the second property only asked for a pick after a cycle in which an oldest ready
+tag was passed over. It let the module idle one cycle after each pick of an ID with more tags
+waiting. Leaving the pick's successor out of the next pick's candidates passed that form, and it
+also passes ``complete_full_rate`` and ``complete_rate`` in the complete unit testbench (run on a
+copy of the RTL). It fails the present form in ``prove``, and ``cover`` reaches two picks of one ID
+on consecutive cycles in four steps.
 
 Write hazard table
 ------------------

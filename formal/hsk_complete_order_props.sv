@@ -149,10 +149,24 @@ module hsk_complete_order_props #(
   end
 
   // Reachability
+  logic fired_q;
+  logic [IdW-1:0] fired_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_q <= 1'b0;
+      fired_id_q <= '0;
+    end else begin
+      fired_q <= pick_fire;
+      fired_id_q <= pick_id_o;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       cover (pick_fire && a_valid_i && b_valid_i && a_id_i == b_id_i && a_id_i == pick_id_o);
       cover (listed_q == '1 && pick_fire);
+      cover (fired_q && pick_fire && fired_id_q == pick_id_o);
     end
   end
 
