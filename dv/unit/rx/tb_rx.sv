@@ -122,6 +122,7 @@ module tb_rx;
   always @(posedge clk) begin
     if (trace) begin
       if (mac.tvalid) $display("[%0d] beat last=%0d user=%0d", cycle, mac.t.last, mac.t.user);
+      if (guard_hold) $display("[%0d]   guard hold", cycle);
       for (int j = 0; j < 4; j++) if (dut.u_frame.valid_q[j]) $display("[%0d]   c2 lane %0d start=%0d elem=%0d end=%0d req=%0d rsp=%0d crc=%0d fin=%b reserve=%0d", cycle, j,
           dut.u_frame.item_q[j].is_start, dut.u_frame.item_q[j].is_elem, dut.u_frame.item_q[j].is_end,
           dut.u_frame.item_q[j].req_frame, dut.u_frame.item_q[j].rsp_frame, dut.u_frame.item_q[j].crc_ok, dut.u_frame.item_q[j].fin,
@@ -310,8 +311,15 @@ module tb_rx;
     end
   end
 
-  // the guard asks for a cycle without lookups now and then, as when it writes a row
-  always @(negedge clk) guard_hold = rst_n && ($urandom_range(0, 31) == 0);
+  // The guard asks for a cycle without lookups now and then, as when it writes a row. The idle
+  // latency probes switch the holds off, because a hold in the lookup cycle sends the read through
+  // the queue and adds two cycles. The draws go on, so the random sequence stays the same.
+  bit guard_hold_off = 0;
+  bit guard_hold_draw;
+  always @(negedge clk) begin
+    guard_hold_draw = rst_n && ($urandom_range(0, 31) == 0);
+    guard_hold = guard_hold_draw && !guard_hold_off;
+  end
 
   // every lookup on the write port is for a write, on the read port for a read
   always @(posedge clk iff rst_n) begin
@@ -1274,6 +1282,7 @@ module tb_rx;
     int unsigned end_cycle;
     int unsigned fend_cycle;
     int unsigned write_cycle;
+    guard_hold_off = 1;
 
     // read header in the first beat
     f = new_frame(ClassReq, 1, model[1].expected[0]);
@@ -1345,6 +1354,7 @@ module tb_rx;
     join
     $display("MEASURE rx_last_beat_to_fdec_after_28_reads_cycles=%0d", fend_cycle - end_cycle);
     if (fend_cycle - end_cycle > fend_latency_max) fend_latency_max = fend_cycle - end_cycle;
+    guard_hold_off = 0;
     if (read_latency_max > 4) fail($sformatf("read header to push took %0d cycles", read_latency_max));
     if (fend_latency_max > 3) fail($sformatf("last beat to frame decision took %0d cycles", fend_latency_max));
   endtask
