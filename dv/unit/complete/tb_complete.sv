@@ -618,6 +618,9 @@ module tb_complete;
       r = live[i];
       if (r.peer != peer || !r.granted || !r.in_stream || r.local_status != int'(RespOkay))
         continue;
+      // An earlier abandonment already ended it. Treating its end as a recent commit would send
+      // its response after all.
+      if (r.abandoned) continue;
       if (r.committed) begin
         if (cycle - r.commit_cycle < 32 && !r.either) begin
           r.either = 1;
