@@ -449,6 +449,7 @@ class tb_env;
           longint unsigned hbm = hbm_of(t, first + k);
           t.exp_byte[key] = ref_read(t.target, hbm);
           t.byte_hbm[key] = hbm;
+          if (loose[t.target].exists(hbm)) t.open_byte[key] = 1;
         end
       end
       open_rd[t.node].push_back(t);
@@ -880,6 +881,9 @@ class tb_env;
       key = (t.kind == KindRead) ? beat * LineBytes + lane : lane;
       if (!t.exp_byte.exists(key)) continue;
       if (t.byte_hbm.exists(key) && loose[t.target].exists(t.byte_hbm[key])) continue;
+      // A write that must execute can settle an open byte after the read was accepted. The read
+      // may still see whatever the open write left, so the byte stays unchecked.
+      if (t.open_byte.exists(key)) continue;
       seen = data[lane*8+:8];
       ok   = (seen == t.exp_byte[key]);
       if (!ok && t.alt_byte.exists(key)) begin

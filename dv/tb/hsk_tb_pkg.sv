@@ -113,6 +113,8 @@ package hsk_tb_pkg;
     byte unsigned exp_byte[int];
     byte unsigned alt_byte[int][$];
     longint unsigned byte_hbm[int];
+    // bytes of a read that were open when it was accepted
+    bit open_byte[int];
 
     // progress
     longint unsigned present_cycle;
