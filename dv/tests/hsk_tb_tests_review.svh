@@ -151,7 +151,9 @@
     longint unsigned grant;
     longint unsigned stop_at;
     int timeouts;
+    int found;
     int overflow;
+    longint unsigned next_drain;
     apb_write(0, RegE2eTimeout, 32'(E2eShort));
     env.e2e_cycles[0] = E2eShort;
     bring_up(0, 1);
@@ -175,21 +177,38 @@
       end
     end
 
+    // The requests queued behind the late read at node 1 time out too, often more than the 16
+    // entries of the log, so we drain it while the traffic runs and require that none overflowed.
+    drain_faults(0, FaultCodeTimeout, 1, timeouts, overflow);
+    next_drain = env.cycle + 128;
+
     // the late response comes back while these run, on the same ID and partition
     stop_at = late.accept_cycle + 6 * E2eShort;
     while (env.cycle < stop_at) begin
       issue(random_txn(0, '{9, 1}, '{1, 2}));
       wait_cycles($urandom_range(12, 1));
       while (env.aw_q[0].size() + env.ar_q[0].size() > 16) @(posedge clk);
+      if (env.cycle >= next_drain) begin
+        drain_faults(0, FaultCodeTimeout, 1, found, overflow);
+        timeouts += found;
+        next_drain = env.cycle + 128;
+      end
     end
     for (int i = 0; i < 600; i++) begin
       issue(random_txn(0, '{9, 1, 2, 3}, '{1, 2, 3}));
       while (env.aw_q[0].size() + env.ar_q[0].size() > 32) @(posedge clk);
+      if (env.cycle >= next_drain) begin
+        drain_faults(0, FaultCodeTimeout, 1, found, overflow);
+        timeouts += found;
+        next_drain = env.cycle + 128;
+      end
     end
     wait_idle();
-    drain_faults(0, FaultCodeTimeout, 1, timeouts, overflow);
+    drain_faults(0, FaultCodeTimeout, 1, found, overflow);
+    timeouts += found;
     $display("MEASURE e2e_timeout_fault_entries=%0d other_requests_timed_out=%0d", timeouts,
              env.count_timed_out);
+    if (overflow != 0) env.error($sformatf("fault log overflowed %0d times between drains", overflow));
     if (timeouts != 1 + env.count_timed_out) begin
       env.error($sformatf("%0d timeout fault entries for %0d timeouts", timeouts,
                           1 + env.count_timed_out));
