@@ -161,11 +161,28 @@ above 90%. 21 of the 22 cover points were hit. ``cp_guard_commit_in_flight`` was
 ``make coverage`` reports it as a known miss instead of failing, as the known-issues list does for
 tests.
 
-Five tests that pass in the simulator of ``make test`` fail in the Verilator build:
-``e2e_late_read``, ``restart_burst``, ``peer_restart``, ``complete_abandon`` and ``rx_all_1``. They
-are listed with what fails in ``dv/coverage/known_failures.txt``, which ``make coverage`` reads
-beside the known-issues list. None of them has been traced yet. One looks like a data fault (wrong
-read data after a burst of restart commands), so it stands in the README's known issues too.
+Five tests passed in the simulator of ``make test`` but failed in the Verilator build. Each was
+traced, and four of the causes were in the testbenches, uncovered by Verilator's own random
+sequence rather than by a difference in semantics:
+
+- ``rx_all_1``: a random guard hold fell on the lookup cycle of the read in the idle latency probe,
+  which added two cycles. The probe now runs without holds.
+- ``complete_abandon``: the stand-in for rx sent the response of a request whose peer had been
+  abandoned twice within 32 cycles, because it took the first abandonment for a recent commit.
+- ``restart_burst``: the read returned the untouched HBM bytes that only the stale held write could
+  have changed, which is correct. A write accepted after the read settled those bytes in the
+  reference model before the R beats came back, so the check expected the held write's data. A read
+  now leaves unchecked every byte that was open when it was accepted.
+- ``e2e_late_read``: 17 requests timed out before the test drained the fault log, and the 16-entry
+  log correctly dropped one and counted it as an overflow. The test now drains the log as the
+  traffic runs and fails on any overflow.
+
+The fifth, ``peer_restart``, still fails and stays in ``dv/coverage/known_failures.txt``, which
+``make coverage`` reads beside the known-issues list. tx's ``a_rsp_stable`` fires when the target
+withdraws a waiting response to a peer that tx has just abandoned. The target's unit document
+specifies that withdrawal, and the target's own copy of the assertion exempts the abandonment cycle,
+but tx's copy does not. With the exemption added to a local copy of tx, the test passed in the
+Verilator build.
 
 ``tx_seq3_5`` failed there as well, and the cause was in the tx unit testbench, not the RTL. A frame
 whose elements were all skipped after a restart carries slot 0 alone, and Verilator returned that

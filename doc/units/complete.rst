@@ -305,7 +305,8 @@ allocations with it, and abandons one of four peers in about 1% of cycles. Its m
 request to that peer that was granted in its own stream and not yet answered, stops sending the
 responses still queued for it, and ends requests granted from an old stream with a local error.
 A request answered in the 32 cycles before the abandonment, or whose response header was already
-sent, may end with either status, because its commit and the sweep race for it. The bench also
+sent, may end with either status, because its commit and the sweep race for it. A request that an
+earlier abandonment already ended is left as it is. The bench also
 reads each abandoned tag's await flag and fails if it is still set 1,024 cycles after the
 abandonment.
 

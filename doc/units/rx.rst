@@ -305,6 +305,9 @@ Latency and limits
    * - last beat at the port to ``fdec_valid_o`` and ``wr_elem_valid_o`` (write header in the last beat)
      - 3
 
+The unit figures are measured with the guard model's hold cycles switched off. A hold in the cycle
+of a read's lookup sends the read through its queue, which adds two cycles (six instead of four).
+
 In the top-level ``latency`` test (``make test``) a read reaches ARVALID six cycles after the beat
 with its header, against eight, and good FCS to AWVALID takes four cycles, against four, both for a
 write whose header came in an earlier beat and for one whose header is in the last beat.
