@@ -157,9 +157,10 @@ list when the run started and is not in it.
 
 ``common`` is the package, the FIFO and the RAM wrapper, and ``top`` is ``hsk_top``. Both totals are
 above 90%. 21 of the 22 cover points were hit. ``cp_guard_commit_in_flight`` was missed
-(Verification, Cover points). It is listed with its reason in ``dv/coverage/known_misses.txt``, so
-``make coverage`` reports it as a known miss instead of failing, as the known-issues list does for
-tests.
+(Verification, Cover points). It was then found to count only node 0's events, and a coverage run
+of guard_commit_in_flight alone hit it once the covergroup was sampled per node, so it has left
+``dv/coverage/known_misses.txt``. A point listed there is reported as a known miss instead of
+failing ``make coverage``, as the known-issues list does for tests.
 
 Five tests that pass in the simulator of ``make test`` fail in the Verilator build:
 ``e2e_late_read``, ``restart_burst``, ``peer_restart``, ``complete_abandon`` and ``rx_all_1``. They
@@ -244,4 +245,7 @@ Verilator checks concurrent assertions, but not the sequence operators ``or``, `
 
 Verilator counts covergroup bins (``--coverage-user``) but its ``get_coverage()`` returns 0 and it
 ignores ``binsof``. The cover points are therefore plain bins of single expressions, read from the
-coverage data by ``dv/coverage/report.py``, and no test reads its own coverage.
+coverage data by ``dv/coverage/report.py``, and no test reads its own coverage. A clocked
+covergroup in a module bound into several instances is built once in Verilator, on the nets of the
+first instance, so ``hsk_tb_cover`` computes its events in each instance and passes them to
+``sample()``.

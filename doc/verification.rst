@@ -998,9 +998,9 @@ that it checks is ``dv/coverage/cover_points.txt``.
        streams
      - peer_never_up; reset_mid
    * - ``cp_guard_refused``, ``cp_guard_commit_in_flight``
-     - The guard refuses an access, and a guard row is committed while older requests are in
-       flight (a window revoked under traffic)
-     - guard; missed
+     - The guard refuses an access on either lookup lane, and a guard row is committed while
+       accesses checked under the current epoch are not yet answered by HBM
+     - guard; guard_commit_in_flight
    * - ``cp_acl_denied``
      - The source ACL denies a request
      - acl_deny
@@ -1012,10 +1012,17 @@ that it checks is ``dv/coverage/cover_points.txt``.
      - A node's reset falls while it has fabric requests open
      - peer_reset_old_responses
 
-``cp_guard_commit_in_flight`` was missed. It samples ``epoch_busy`` in the cycle of the commit
-request, and no test showed a busy epoch in that cycle. Whether the point reads the wrong signal
-or guard_revoke commits between bursts of traffic has not been looked into. It is listed in
-``dv/coverage/known_misses.txt``, and ``make coverage`` reports it as a known miss. ``early_read_discard``
+``cp_guard_commit_in_flight`` was missed in earlier coverage runs for two reasons. Its nets are
+the right ones (the CSR's commit to the guard, and the target's per-epoch counts of accesses not
+yet answered by HBM), and in the simulator it is true at every commit of guard_commit_in_flight.
+But guard_revoke commits at node 2, and Verilator built the clocked covergroup of the bound module
+once, on the nets of node 0, so events at nodes 1 and 2 were never counted. The covergroup is now
+sampled through arguments from each instance. In a coverage run of guard_commit_in_flight alone
+(``dv/coverage/run.py --bench top --test guard_commit_in_flight``) the point was hit 5 times,
+once for each commit, and ``cp_guard_refused`` and ``cp_hbm_backpressure`` were hit at node 2 as
+well, so the point has left ``dv/coverage/known_misses.txt``. ``cp_guard_refused`` also read only
+the guard's read lane until then. The whole of ``make coverage`` has not been run since.
+``early_read_discard``
 does not hit ``cp_discard_after_read`` (its faulted frames end before their reads reach the
 target), and ``cp_late_response`` and ``cp_sequence_wrap`` are wider than the corner cases they
 stand for, so they show only that the paths run.
