@@ -528,14 +528,15 @@ assertions that run in simulation and the properties that exist only in the proo
 
 The properties cost no measurable simulation time. With a compiled testbench, smoke took 28.4 s of
 CPU time with every property bound and 28.6 s without the acknowledgement properties, on the loaded
-machine. ``smoke``, ``two_node``, ``link_corrupt``, ``seq_wrap_lost_ack``, ``ack_sent_cycle``,
-``busy_behind_gap``, ``back_to_back``, ``ack_loss``, ``link_mix``, ``random_1``, ``atomic_order``
-and ``multi`` pass with all of them in the simulator. Dropping the NAK-sent flag from a copy of
-``hsk_rx_stream`` makes ``a_nak_once`` fail ``link_corrupt``, which shows that the acknowledgement
-properties are bound and live. The top-level build of the coverage run reads the same file list, so
-its tests carry the properties in Verilator too. The acknowledgement properties have not been
-through a coverage run yet, but Verilator reads the top-level testbench with them, under the
-coverage run's options, without an error or warning.
+machine. ``smoke``, ``two_node``, ``link_corrupt``, ``link_truncate``, ``seq_wrap_lost_ack``,
+``ack_sent_cycle``, ``busy_behind_gap``, ``back_to_back``, ``ack_loss``, ``link_mix``, ``random_1``,
+``atomic_order``, ``multi``, ``early_read_discard``, ``reset_mid``, ``lost_session_answer``,
+``node_reset_traffic`` and ``peer_restart`` pass with all of them in the simulator. Dropping the
+NAK-sent flag from a copy of ``hsk_rx_stream`` makes ``a_nak_once`` fail ``link_corrupt``, which
+shows that the acknowledgement properties are bound and live. The top-level build of the coverage
+run reads the same file list, so its tests carry the properties in Verilator too. The
+acknowledgement properties have not been through a coverage run yet, but Verilator reads the
+top-level testbench with them, under the coverage run's options, without an error or warning.
 
 The acknowledgement properties check the sequence check in every cycle, but rx feeds the check
 from a beat register that holds no reset value and is unknown until the first frame arrives, so in
