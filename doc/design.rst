@@ -127,7 +127,7 @@ write mask, so every producer merges partial data into whole words first.
    * - Response data buffer
      - target
      - 32 KiB
-     - 8 slot macros of 128 x 256 bits, word = response unit
+     - 8 slot macros of 128 x 256 bits, a word holds the response units of its two lines
    * - Landing buffer
      - rx
      - 16 KiB and strobes

@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
-cases through it. A second review of the plan added the cases marked SR. Each row gives the failing
+cases through it. A second review of the plan added the cases marked SR, and the review of the
+target's response units added those marked TR. Each row gives the failing
 case, its severity, the fix now in the design or the specification, and the test or run that covers
 it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
@@ -215,3 +216,67 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - high
      - A stale frame being built no longer counts against the new session's frames.
      - ``hsk_tx_replay`` proof (``pointers``, ``lines``)
+   * - TR-01
+     - 32-byte reads at the wire's rate: every read pins a whole 256-byte response unit from its push
+       until tx has sent it, the units run out, request frames are refused BUSY and each refusal
+       stops the stream for a backoff (``one_way_reads`` at 51% of its rate).
+     - high
+     - A response unit is one 128-byte line of a data word, 256 units in the same 32 KiB. rx is
+       charged one unit in each line an access touches, against a free count per line, and the
+       claim holds units per line. A read of both lines takes a whole word. ``one_way_reads`` now
+       runs without a refusal at 74% of its rate; the rest of the loss is tx's (TR-05).
+     - ``one_way_reads``, ``throughput`` (top level), target unit tests
+   * - TR-02
+     - Two units share a data word and so an HBM read ID; a beat is written into the wrong unit.
+     - high
+     - R of one ID returns in issue order. Per word the target counts reads outstanding and keeps
+       the line of the older one.
+     - target unit tests (HBM reorders across IDs and keeps order within one)
+   * - TR-03
+     - A read of both lines finds a unit free in each line but no word with both, although rx has
+       reserved its units.
+     - medium
+     - It waits at the head of the read queue. Units are freed only by answers being sent, which
+       never wait on the read queue, so the wait ends.
+     - ``target_claim`` (unit), where such reads waited 195 cycles in all in its run
+   * - TR-04
+     - A refused source waits for one of the 16 frame slots as well as for units. Slots were held
+       until HBM answered every element, so with 1,500-cycle HBM reads the claimant's frame was
+       accepted up to 1,500 cycles after the units it needed were free.
+     - high
+     - A slot is freed once its frame has ended and every element has taken its response entry or
+       been dropped. Entries carry an ended flag, so a reused number never drops or routes an older
+       frame's answer. While another source holds the claim, rx starts a frame only when two numbers
+       are free.
+     - ``refused_source`` (top level), number reuse counted in every target unit test
+   * - TR-05
+     - The unit budget assumed a hold of 120 cycles. Measured in ``one_way_reads`` with line units,
+       a unit is held about 240 cycles (188 in use at 0.78 reads a cycle), mostly waiting for tx,
+       whose response frames carry 2.9 answers. At one read a cycle that needs 240 of 256 units.
+     - high
+     - The budget in the target's document uses the measured hold. Not fixed in the target: the
+       hold must come down at tx, which builds short response frames while answers wait.
+     - ``one_way_reads`` (top level), still below its floor
+   * - TR-06
+     - Units are bound to the line of the block, so reads that all touch line 0 of their blocks see
+       only 128 units, the figure TR-01 started from.
+     - medium
+     - None yet. Moving a one-line answer to the other half of a word needs a lane swap on tx's read
+       port and two-unit charges in rx. Stated as a limit in the target's document.
+     - no test; the testbench spreads reads over both lines
+   * - TR-07
+     - Two reads on one HBM read ID: an HBM network that holds the second read until the first has
+       returned stalls every later read behind the one AR register.
+     - medium
+     - One-line units go first to words whose other unit has no read at HBM, so an ID is shared only
+       when no such word is left. The requirement on the HBM network is stated as a limit; wider
+       read IDs would remove it.
+     - no test; the testbench's HBM accepts same-ID reads at once
+   * - TR-08
+     - A read of both lines that waits for a whole word at the head of the read queue holds back the
+       reads of every source, although one-line units are free, and rd_queue can run out.
+     - medium
+     - One-line units fill words whose other unit is taken before they break a free word, which keeps
+       whole words for such reads. The read still waits at the head; a discarded one is dropped at
+       once. Taking it out of the head into a park slot is not built.
+     - ``target_claim`` (unit), which counts the cycles of such a wait

@@ -308,12 +308,12 @@ piggybacked on a frame to that peer or in a control frame. Acknowledgement field
 frames with a good link-header CRC, current sessions and good FCS.
 
 A request frame is refused BUSY only when the target cannot reserve what its elements need:
-response entries and units, element-queue space, hazard entries, and one of 16 frame slots, which
-are freed as HBM answers. So that a source with large frames is not refused forever while smaller
+response entries and units, element-queue space, hazard entries, and one of 16 frame slots. A frame
+slot is freed once its frame has ended and every element of it has been issued or dropped. So that a source with large frames is not refused forever while smaller
 frames from other sources take every freed resource, the target keeps the sources it has refused in
 the order of their first refusal, and the oldest one holds a claim. While it does, frames from other
-sources may use only the resources beyond what its refused frame needs, so that what is freed
-collects for it. The claim passes to the next waiting source when a frame from the claimant is
+sources may use only the resources beyond what its refused frame needs, one frame slot included, so
+that what is freed collects for it. The claim passes to the next waiting source when a frame from the claimant is
 accepted, when this node abandons its streams with the claimant, or when no frame from it has been
 refused for ``BUSY_BACKOFF`` + ``RTX_TIMEOUT`` cycles since it took the claim or was last refused.
 A waiting source also leaves the order when one of its frames is accepted or its streams are
@@ -398,7 +398,8 @@ later discarded, the read's data is dropped and it is not answered. Writes and a
 after their frame has been accepted, in frame order per source.
 
 All writes from one source peer use HBM ID {2'b00, source}, atomics use {2'b01, source}, and reads use
-{1'b1, response unit}. An atomic waits until its source has no write outstanding, and later writes
+{1'b1, response data word}. Up to two reads can be outstanding with one read ID, and the block relies
+on HBM returning their R beats in issue order, as AXI requires for one ID. An atomic waits until its source has no write outstanding, and later writes
 from that source wait for the atomic's B. Every HBM request has AxUSER = {source peer, partition} and
 burst INCR. Reads and writes have size 128 bytes and one or two beats covering the lines the access
 touches, and writes carry byte strobes for exactly the touched bytes. An atomic is one beat with the

@@ -77,9 +77,11 @@ package hsk_pkg;
   localparam int unsigned ReplayLineW = $clog2(ReplayLines);
   localparam int unsigned LandLines = 128;
   localparam int unsigned LandLineW = $clog2(LandLines);
-  localparam int unsigned RspUnits = 128;
+  // A response unit holds one 128-byte line of a response data word, or the whole word for a read
+  // that touches both lines, so there are two units per word.
+  localparam int unsigned RspUnits = 256;
   localparam int unsigned RspUnitW = $clog2(RspUnits);
-  localparam int unsigned RspEntries = 256;
+  localparam int unsigned RspEntries = 384;
   localparam int unsigned RspEntryW = $clog2(RspEntries);
   localparam int unsigned HazardEntries = 64;
   localparam int unsigned EpochW = 2;
@@ -702,10 +704,18 @@ package hsk_pkg;
     logic accept;
   } tgt_fend_t;
 
-  // target -> rx: free reservations
+  // 128-byte lines of a block that an access touches, which are the response units it needs
+  typedef logic [LinesPerBlock-1:0] line_mask_t;
+
+  function automatic line_mask_t unit_lines(input logic [ByteIdxW-1:0] first_byte,
+                                            input logic [ByteIdxW-1:0] last_byte);
+    return {last_byte[ByteIdxW-1], !first_byte[ByteIdxW-1]};
+  endfunction
+
+  // target -> rx: free reservations, response units per line of the block
   typedef struct packed {
     logic [RspEntryW:0] rsp_entries;
-    logic [RspUnitW:0] rsp_units;
+    logic [LinesPerBlock-1:0][RspUnitW-1:0] rsp_units;
     logic [$clog2(HazardEntries):0] hazards;
     logic [7:0] rd_queue;
     logic [7:0] wr_queue;
@@ -717,7 +727,7 @@ package hsk_pkg;
     logic valid;
     logic [PeerW-1:0] src;
     logic [RspEntryW:0] rsp_entries;
-    logic [RspUnitW:0] rsp_units;
+    logic [LinesPerBlock-1:0][RspUnitW-1:0] rsp_units;
     logic [$clog2(HazardEntries):0] hazards;
     logic [7:0] rd_queue;
     logic [7:0] wr_queue;
@@ -747,6 +757,7 @@ package hsk_pkg;
     logic [FrameElemW-1:0] reads;
     logic [FrameElemW-1:0] writes;
     logic [FrameElemW-1:0] atomics;
+    logic [LinesPerBlock-1:0][FrameElemW-1:0] line_units;
   } tgt_refusal_t;
 
   // landing buffer line: one HBM W beat

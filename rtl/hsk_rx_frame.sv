@@ -26,8 +26,10 @@ module hsk_rx_frame
     output logic                                                          fnum_alloc_o,
     input  logic         [    NumFnums-1:0]                               fnum_open_i,
     input  logic                                                          rd_push_i,
+    input  line_mask_t                                                    rd_push_lines_i,
     input  logic                                                          wr_push_i,
     input  logic                                                          wr_push_atomic_i,
+    input  line_mask_t                                                    wr_push_lines_i,
     // frame decision, a cycle later
     output logic                                                          fdec_valid_o,
     output tgt_fend_t                                                     fdec_o,
@@ -63,7 +65,7 @@ module hsk_rx_frame
   localparam int unsigned NumPeers = Cfg.NumPeers;
   localparam int unsigned SeqW = Cfg.SeqW;
   localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1;
-  localparam int unsigned NumRes = 5;
+  localparam int unsigned NumRes = 6;
   localparam int unsigned ResW = 10;
 
   // resources, in the order of the needs vector
@@ -72,12 +74,16 @@ module hsk_rx_frame
   localparam int unsigned ResHazard = 2;
   localparam int unsigned ResRdQueue = 3;
   localparam int unsigned ResWrQueue = 4;
+  localparam int unsigned ResUnitHigh = 5;
 
-  function automatic logic [NumRes-1:0] needs(input elem_kind_e kind);
+  // A read or atomic takes a response unit in each 128-byte line it touches.
+  function automatic logic [NumRes-1:0] needs(input elem_kind_e kind, input line_mask_t lines);
+    logic [NumRes-1:0] unit_need;
+    unit_need = NumRes'(lines[0]) << ResUnit | NumRes'(lines[1]) << ResUnitHigh;
     unique case (kind)
-      ElemRdReq: return NumRes'(1 << ResEntry | 1 << ResUnit | 1 << ResRdQueue);
+      ElemRdReq: return NumRes'(1 << ResEntry | 1 << ResRdQueue) | unit_need;
       ElemWrReq: return NumRes'(1 << ResEntry | 1 << ResHazard | 1 << ResWrQueue);
-      ElemAtReq: return NumRes'(1 << ResEntry | 1 << ResUnit | 1 << ResHazard | 1 << ResWrQueue);
+      ElemAtReq: return NumRes'(1 << ResEntry | 1 << ResHazard | 1 << ResWrQueue) | unit_need;
       default:   return '0;
     endcase
   endfunction
@@ -242,13 +248,30 @@ module hsk_rx_frame
   );
 
   // frame numbers
-  logic [FnumW-1:0] next_fnum_q;
+  logic [NumFnums-1:0] fnum_free;
+  logic fnum_room;
+  logic [FnumW-1:0] fnum_pick;
   logic start_take;
   logic start_started;
 
+  // A frame takes the lowest free number. While another source holds the claim, one free number
+  // is kept for the claimant's frame.
+  assign fnum_free = ~rsv_i.fnum_busy & ~fnum_open_i;
+
+  always_comb begin
+    fnum_pick = '0;
+    for (int f = NumFnums - 1; f >= 0; f--) begin
+      if (fnum_free[f]) fnum_pick = FnumW'(f);
+    end
+    if (claim_i.valid && (claim_i.src != start.src)) begin
+      fnum_room = (fnum_free & (fnum_free - 1'b1)) != '0;
+    end else begin
+      fnum_room = fnum_free != '0;
+    end
+  end
+
   assign start_take = start_current && (item_q[0].req_frame || item_q[0].rsp_frame) && check_take;
-  assign start_started = start_take && item_q[0].req_frame && !rsv_i.fnum_busy[next_fnum_q] &&
-      !fnum_open_i[next_fnum_q];
+  assign start_started = start_take && item_q[0].req_frame && fnum_room;
 
   // -------------------------------------------------------------------------
   // Frame state, this beat's slot 0 included
@@ -296,7 +319,7 @@ module hsk_rx_frame
       frame_take = start_take;
       frame_newer = check_newer;
       frame_started = start_started;
-      frame_fnum = next_fnum_q;
+      frame_fnum = fnum_pick;
       frame_seq = start.seq;
       frame_ack = '{
           peer: start.src,
@@ -329,7 +352,8 @@ module hsk_rx_frame
 
   always_comb begin
     free_count[ResEntry] = ResW'(rsv_view.rsp_entries);
-    free_count[ResUnit] = ResW'(rsv_view.rsp_units);
+    free_count[ResUnit] = ResW'(rsv_view.rsp_units[0]);
+    free_count[ResUnitHigh] = ResW'(rsv_view.rsp_units[1]);
     free_count[ResHazard] = ResW'(rsv_view.hazards);
     // the target's queues are never deeper than the lanes, but the lanes must not overflow if it
     // reports more
@@ -358,7 +382,8 @@ module hsk_rx_frame
     bad = frame_bad_before;
     refused_now = 1'b0;
     for (int j = 0; j < SlotsPerBeat; j++) begin
-      need[j] = is_req[j] ? needs(elem[j].kind) : '0;
+      need[j] = is_req[j] ? needs(elem[j].kind, unit_lines(elem[j].first_byte, elem[j].last_byte)) :
+          '0;
       for (int r = 0; r < NumRes; r++) begin
         count[r] = count[r] + 3'(need[j][r]);
         if (need[j][r] && !avail_ge[r][count[r]]) fits_so_far = 1'b0;
@@ -377,9 +402,9 @@ module hsk_rx_frame
   logic [NumRes-1:0] wr_pushed;
 
   always_comb begin
-    rd_pushed = rd_push_i ? needs(ElemRdReq) : '0;
+    rd_pushed = rd_push_i ? needs(ElemRdReq, rd_push_lines_i) : '0;
     wr_pushed = '0;
-    if (wr_push_i) wr_pushed = needs(wr_push_atomic_i ? ElemAtReq : ElemWrReq);
+    if (wr_push_i) wr_pushed = needs(wr_push_atomic_i ? ElemAtReq : ElemWrReq, wr_push_lines_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -450,14 +475,17 @@ module hsk_rx_frame
   logic [FrameElemW-1:0] cur_reads_q;
   logic [FrameElemW-1:0] cur_writes_q;
   logic [FrameElemW-1:0] cur_atomics_q;
+  logic [LinesPerBlock-1:0][FrameElemW-1:0] cur_line_units_q;
   logic [FrameElemW-1:0] frame_reads;
   logic [FrameElemW-1:0] frame_writes;
   logic [FrameElemW-1:0] frame_atomics;
+  logic [LinesPerBlock-1:0][FrameElemW-1:0] frame_line_units;
 
   always_comb begin
-    frame_reads   = is_start ? '0 : cur_reads_q;
-    frame_writes  = is_start ? '0 : cur_writes_q;
-    frame_atomics = is_start ? '0 : cur_atomics_q;
+    frame_reads      = is_start ? '0 : cur_reads_q;
+    frame_writes     = is_start ? '0 : cur_writes_q;
+    frame_atomics    = is_start ? '0 : cur_atomics_q;
+    frame_line_units = is_start ? '0 : cur_line_units_q;
     for (int j = 0; j < SlotsPerBeat; j++) begin
       if (is_req[j] && !crc_bad[j]) begin
         unique case (elem[j].kind)
@@ -465,6 +493,8 @@ module hsk_rx_frame
           ElemWrReq: frame_writes = frame_writes + 1'b1;
           default:   frame_atomics = frame_atomics + 1'b1;
         endcase
+        frame_line_units[0] = frame_line_units[0] + FrameElemW'(need[j][ResUnit]);
+        frame_line_units[1] = frame_line_units[1] + FrameElemW'(need[j][ResUnitHigh]);
       end
     end
   end
@@ -474,19 +504,22 @@ module hsk_rx_frame
       cur_reads_q <= '0;
       cur_writes_q <= '0;
       cur_atomics_q <= '0;
+      cur_line_units_q <= '0;
       refusal_o <= '0;
     end else begin
       if (valid_q != '0) begin
-        cur_reads_q   <= frame_reads;
-        cur_writes_q  <= frame_writes;
+        cur_reads_q <= frame_reads;
+        cur_writes_q <= frame_writes;
         cur_atomics_q <= frame_atomics;
+        cur_line_units_q <= frame_line_units;
       end
       refusal_o <= '{
           valid: end_live && req_frame && frame_intact && frame_take && frame_refused && !end_down,
           src: frame_src,
           reads: frame_reads,
           writes: frame_writes,
-          atomics: frame_atomics
+          atomics: frame_atomics,
+          line_units: frame_line_units
       };
     end
   end
@@ -504,7 +537,6 @@ module hsk_rx_frame
       cur_killed_q <= 1'b0;
       cur_bad_q <= 1'b0;
       cur_refused_q <= 1'b0;
-      next_fnum_q <= '0;
       fdec_valid_o <= 1'b0;
       fdec_o <= '0;
       ack_in_valid_o <= 1'b0;
@@ -526,7 +558,6 @@ module hsk_rx_frame
       if (peer_down_valid_i && (peer_down_peer_i == frame_src) && !is_start) begin
         cur_killed_q <= 1'b1;
       end
-      if (start_started) next_fnum_q <= next_fnum_q + 1'b1;
       fdec_valid_o <= is_end && req_frame && frame_started;
       fdec_o <= '{fnum: frame_fnum, accept: req_accept};
       ack_in_valid_o <= end_live && !fin.fcs_bad;

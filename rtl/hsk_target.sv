@@ -1,8 +1,8 @@
 // Target: executes peers' requests on the HBM port and queues their responses for tx.
 // Reads issue as soon as rx pushes them, unless an older overlapping write from the same source is
 // still held or outstanding, while writes and atomics wait for their frame to be accepted. Each
-// request frame number keeps a state and a count of unresolved elements, which decide when answers
-// may be shown to tx and when rx may reuse the number.
+// request frame number keeps a state and a count of elements that have not taken a response entry
+// yet, which decide when answers may be shown to tx and when rx may reuse the number.
 module hsk_target
   import hsk_pkg::*;
   import hsk_target_pkg::*;
@@ -55,7 +55,6 @@ module hsk_target
     output tgt_count_t                                     count_o
 );
 
-  localparam int unsigned Units = Cfg.NumRspUnits;
   localparam int unsigned WrEntries = Cfg.NumRspEntries - Cfg.NumRspUnits;
   localparam int unsigned HazEntries = Cfg.NumHazardEntries;
   localparam int unsigned HazIdxW = $clog2(HazEntries);
@@ -117,6 +116,8 @@ module hsk_target
   logic rd_alloc_ready;
   alloc_t rd_alloc;
   logic [RspUnitW-1:0] alloc_unit;
+  logic [RspUnitW-1:0] atomic_unit_next;
+  logic [RspWords-1:0] word_at_hbm;
   logic rd_done_valid;
   logic rd_done_ready;
   done_t rd_done;
@@ -125,6 +126,7 @@ module hsk_target
   done_t rd_fail;
   logic rd_drop_valid;
   logic [FnumW-1:0] rd_drop_fnum;
+  logic [LinesPerBlock-1:0] rd_drop_lines;
   logic [1:0] rd_epoch_done_valid;
   logic [1:0][EpochW-1:0] rd_epoch_done;
   logic [MaxPeers-1:0][RspUnitW-1:0] atomic_unit;
@@ -152,12 +154,14 @@ module hsk_target
   logic wr_fail_ready;
   done_t wr_fail;
   logic wr_remove;
+  logic wr_remove_q;
   logic wr_drop_valid;
   logic [FnumW-1:0] wr_drop_fnum;
   logic wr_drop_valid_q;
   logic [FnumW-1:0] wr_drop_fnum_q;
   logic wr_drop_entry;
   logic wr_drop_unit;
+  logic [LinesPerBlock-1:0] wr_drop_unit_lines;
   logic [2:0] wr_epoch_done_valid;
   logic [2:0][EpochW-1:0] wr_epoch_done;
   logic [1:0] rd_epoch_done_valid_q;
@@ -166,22 +170,26 @@ module hsk_target
   logic [2:0][EpochW-1:0] wr_epoch_done_q;
 
   // responses
-  logic resolved;
-  logic [FnumW-1:0] resolved_fnum;
+  logic rd_taken_q;
+  logic [FnumW-1:0] rd_taken_fnum_q;
+  logic wr_taken_q;
+  logic [FnumW-1:0] wr_taken_fnum_q;
   logic [1:0] entries_freed;
-  logic [1:0] units_freed;
+  logic [LinesPerBlock-1:0][1:0] units_freed;
 
   // free counts
   logic [RspEntryW:0] free_entries_q;
-  logic [RspUnitW:0] free_units_q;
+  logic [LinesPerBlock-1:0][RspUnitW-1:0] free_units_q;
   logic [7:0] free_rd_queue_q;
   logic [7:0] free_wr_queue_q;
   logic [NumFnums-1:0] fnum_busy_q;
   logic [NumEpochs-1:0][EpochCountW-1:0] epoch_count_q;
   logic push_wr_entry;
   logic push_wr_unit;
+  logic [LinesPerBlock-1:0] push_rd_lines;
+  logic [LinesPerBlock-1:0] push_wr_lines;
   logic [RspEntryW:0] free_entries_d;
-  logic [RspUnitW:0] free_units_d;
+  logic [LinesPerBlock-1:0][RspUnitW-1:0] free_units_d;
   logic [7:0] free_rd_queue_d;
   logic [7:0] free_wr_queue_d;
   logic [HazIdxW:0] free_hazards_d;
@@ -194,7 +202,7 @@ module hsk_target
   logic [PeerW-1:0] claim_src;
   rsv_need_t claim_need;
   logic [RspEntryW:0] other_entries_q;
-  logic [RspUnitW:0] other_units_q;
+  logic [LinesPerBlock-1:0][RspUnitW-1:0] other_units_q;
   logic [7:0] other_rd_queue_q;
   logic [7:0] other_wr_queue_q;
   logic [HazIdxW:0] other_hazards_q;
@@ -244,7 +252,8 @@ module hsk_target
           ElemCountW'(wr_elem_valid_i && (wr_elem_i.fnum == FnumW'(f))) -
           ElemCountW'(rd_drop_valid && (rd_drop_fnum == FnumW'(f))) -
           ElemCountW'(wr_drop_valid_q && (wr_drop_fnum_q == FnumW'(f))) -
-          ElemCountW'(resolved && (resolved_fnum == FnumW'(f)));
+          ElemCountW'(rd_taken_q && (rd_taken_fnum_q == FnumW'(f))) -
+          ElemCountW'(wr_taken_q && (wr_taken_fnum_q == FnumW'(f)));
       fnum_state_d[f] = fnum_state_q[f];
       if ((rd_elem_valid_i && (rd_elem_i.fnum == FnumW'(f))) ||
           (wr_elem_valid_i && (wr_elem_i.fnum == FnumW'(f)))) begin
@@ -272,15 +281,26 @@ module hsk_target
     end
   end
 
-  // A dropped write leaves its frame's count a cycle late, which keeps the write pick out of the
-  // frame state. The frame then stays busy for one more cycle.
+  // An element leaves its frame's count when it takes its response entry, or when it is dropped,
+  // because from then on only its entry says which frame it belongs to. A frame number is free
+  // again once its frame has ended, every element has left and its list has been spliced, so HBM
+  // latency no longer holds numbers. Dropped writes and entries taken leave the count a cycle
+  // late, which keeps the read and write picks out of the frame state.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_drop_valid_q <= 1'b0;
-      wr_drop_fnum_q  <= '0;
+      wr_drop_fnum_q <= '0;
+      rd_taken_q <= 1'b0;
+      rd_taken_fnum_q <= '0;
+      wr_taken_q <= 1'b0;
+      wr_taken_fnum_q <= '0;
     end else begin
       wr_drop_valid_q <= wr_drop_valid;
-      wr_drop_fnum_q  <= wr_drop_fnum;
+      wr_drop_fnum_q <= wr_drop_fnum;
+      rd_taken_q <= rd_alloc_valid && rd_alloc_ready;
+      rd_taken_fnum_q <= rd_alloc.fnum;
+      wr_taken_q <= (walloc_valid && walloc_ready) || (wr_ralloc_valid && wr_ralloc_ready);
+      wr_taken_fnum_q <= wr_alloc.fnum;
     end
   end
 
@@ -404,6 +424,7 @@ module hsk_target
       .fail_o              (rd_fail),
       .drop_valid_o        (rd_drop_valid),
       .drop_fnum_o         (rd_drop_fnum),
+      .drop_lines_o        (rd_drop_lines),
       .epoch_done_valid_o  (rd_epoch_done_valid),
       .epoch_done_o        (rd_epoch_done),
       .atomic_unit_i       (atomic_unit),
@@ -424,7 +445,8 @@ module hsk_target
       .r_stray_o           (r_stray),
       .rsb_rd_valid_i,
       .rsb_rd_unit_i,
-      .rsb_rd_data_o
+      .rsb_rd_data_o,
+      .word_at_hbm_o       (word_at_hbm)
   );
 
   // Write side
@@ -446,7 +468,7 @@ module hsk_target
       .ralloc_valid_o      (wr_ralloc_valid),
       .ralloc_ready_i      (wr_ralloc_ready),
       .ralloc_wait_o       (wr_ralloc_wait),
-      .ralloc_unit_i       (alloc_unit),
+      .ralloc_unit_i       (atomic_unit_next),
       .alloc_o             (wr_alloc),
       .done_valid_o        (wr_done_valid),
       .done_ready_i        (wr_done_ready),
@@ -459,6 +481,7 @@ module hsk_target
       .drop_fnum_o         (wr_drop_fnum),
       .drop_entry_o        (wr_drop_entry),
       .drop_unit_o         (wr_drop_unit),
+      .drop_unit_lines_o   (wr_drop_unit_lines),
       .hazard_free_o       (hazard_free),
       .hazard_free_num_o   (hazard_free_num),
       .epoch_done_valid_o  (wr_epoch_done_valid),
@@ -505,7 +528,9 @@ module hsk_target
       .read_alloc_valid_i  (rd_alloc_valid),
       .read_alloc_ready_o  (rd_alloc_ready),
       .read_alloc_i        (rd_alloc),
-      .unit_o              (alloc_unit),
+      .read_unit_o         (alloc_unit),
+      .atomic_unit_o       (atomic_unit_next),
+      .word_at_hbm_i       (word_at_hbm),
       .rd_done_valid_i     (rd_done_valid),
       .rd_done_ready_o     (rd_done_ready),
       .rd_done_i           (rd_done),
@@ -521,8 +546,6 @@ module hsk_target
       .fnum_open_i         (fnum_open),
       .fend_valid_i,
       .fend_i,
-      .resolved_o          (resolved),
-      .resolved_fnum_o     (resolved_fnum),
       .splice_busy_o       (splice_busy),
       .rsp_valid_o,
       .rsp_ready_i,
@@ -545,21 +568,36 @@ module hsk_target
 
   assign free_entries_d = free_entries_q + (RspEntryW + 1)'(entries_freed) +
       (RspEntryW + 1)'(wr_drop_entry) - (RspEntryW + 1)'(push_wr_entry);
-  assign free_units_d = free_units_q + (RspUnitW + 1)'(units_freed) +
-      (RspUnitW + 1)'(rd_drop_valid) + (RspUnitW + 1)'(wr_drop_unit) -
-      (RspUnitW + 1)'(rd_elem_valid_i) - (RspUnitW + 1)'(push_wr_unit);
+  // Units are counted per line of the block, and a read of both lines takes one of each.
+  assign push_rd_lines = rd_elem_valid_i ? unit_lines(
+      rd_elem_i.first_byte, rd_elem_i.last_byte
+  ) : '0;
+  assign push_wr_lines = push_wr_unit ? unit_lines(wr_elem_i.first_byte, wr_elem_i.last_byte) : '0;
+
+  always_comb begin
+    for (int h = 0; h < LinesPerBlock; h++) begin
+      free_units_d[h] = free_units_q[h] + RspUnitW'(units_freed[h]) +
+          RspUnitW'(rd_drop_valid && rd_drop_lines[h]) +
+          RspUnitW'(wr_drop_unit && wr_drop_unit_lines[h]) - RspUnitW'(push_rd_lines[h]) -
+          RspUnitW'(push_wr_lines[h]);
+    end
+  end
   assign free_rd_queue_d = free_rd_queue_q + 8'(rdq_pop) - 8'(rd_elem_valid_i);
-  assign free_wr_queue_d = free_wr_queue_q + 8'(wr_remove) - 8'(wr_elem_valid_i);
+  // A write queue slot is counted free a cycle after it is, when the queue's next free slot can
+  // see it.
+  assign free_wr_queue_d = free_wr_queue_q + 8'(wr_remove_q) - 8'(wr_elem_valid_i);
   assign free_hazards_d = hazard_count + (HazIdxW + 1)'(hazard_free_num) -
       (HazIdxW + 1)'(wr_elem_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_entries_q <= (RspEntryW + 1)'(WrEntries);
-      free_units_q <= (RspUnitW + 1)'(Units);
+      free_units_q <= {LinesPerBlock{RspUnitW'(RspWords)}};
       free_rd_queue_q <= 8'(Cfg.RdElemDepth);
       free_wr_queue_q <= 8'(Cfg.WrElemDepth);
+      wr_remove_q <= 1'b0;
     end else begin
+      wr_remove_q <= wr_remove;
       free_entries_q <= free_entries_d;
       free_units_q <= free_units_d;
       free_rd_queue_q <= free_rd_queue_d;
@@ -595,16 +633,18 @@ module hsk_target
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       other_entries_q <= (RspEntryW + 1)'(WrEntries);
-      other_units_q <= (RspUnitW + 1)'(Units);
+      other_units_q <= {LinesPerBlock{RspUnitW'(RspWords)}};
       other_rd_queue_q <= 8'(Cfg.RdElemDepth);
       other_wr_queue_q <= 8'(Cfg.WrElemDepth);
       other_hazards_q <= (HazIdxW + 1)'(HazEntries);
     end else begin
       other_entries_q <= (RspEntryW + 1)'(left_over(9'(free_entries_d), claim_need.rsp_entries));
-      other_units_q <= (RspUnitW + 1)'(left_over(9'(free_units_d), claim_need.rsp_units));
+      for (int h = 0; h < LinesPerBlock; h++) begin
+        other_units_q[h] <= RspUnitW'(left_over(9'(free_units_d[h]), claim_need.rsp_units[h]));
+      end
       other_rd_queue_q <= 8'(left_over(9'(free_rd_queue_d), claim_need.rd_queue));
       other_wr_queue_q <= 8'(left_over(9'(free_wr_queue_d), claim_need.wr_queue));
-      other_hazards_q <= (HazIdxW + 1)'(left_over(9'(free_hazards_d), claim_need.hazards));
+      other_hazards_q  <= (HazIdxW + 1)'(left_over(9'(free_hazards_d), claim_need.hazards));
     end
   end
 
@@ -678,13 +718,16 @@ module hsk_target
 `ifndef SYNTHESIS
   a_rd_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_elem_valid_i |-> free_rd_queue_q != '0 && free_units_q != '0)
+      rd_elem_valid_i |-> free_rd_queue_q != '0 &&
+                          (!push_rd_lines[0] || free_units_q[0] != '0) &&
+                          (!push_rd_lines[1] || free_units_q[1] != '0))
   else $error("hsk_target: read pushed without a reservation");
 
   a_wr_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_elem_valid_i |-> free_wr_queue_q != '0 && hazard_next_valid &&
-                          (push_wr_unit ? free_units_q != '0 : free_entries_q != '0))
+                          (push_wr_unit ? free_units_q[!push_wr_lines[0]] != '0 :
+                                          free_entries_q != '0))
   else $error("hsk_target: write pushed without a reservation");
 
   a_push_open_frame :
@@ -700,7 +743,8 @@ module hsk_target
 
   a_counts_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(free_entries_q) <= WrEntries && int'(free_units_q) <= Units &&
+      int'(free_entries_q) <= WrEntries && int'(free_units_q[0]) <= RspWords &&
+      int'(free_units_q[1]) <= RspWords &&
       int'(free_rd_queue_q) <= Cfg.RdElemDepth && int'(free_wr_queue_q) <= Cfg.WrElemDepth);
 
   a_epoch_count :

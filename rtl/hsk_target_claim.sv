@@ -23,13 +23,14 @@ module hsk_target_claim
     logic [FrameElemW-1:0] reads;
     logic [FrameElemW-1:0] writes;
     logic [FrameElemW-1:0] atomics;
+    logic [LinesPerBlock-1:0][FrameElemW-1:0] line_units;
   } frame_mix_t;
 
   // Every element is charged an entry by rx, reads included.
   function automatic rsv_need_t need_of(input frame_mix_t mix);
     rsv_need_t need;
     need.rsp_entries = mix.reads + mix.writes + mix.atomics;
-    need.rsp_units = mix.reads + mix.atomics;
+    need.rsp_units = mix.line_units;
     need.hazards = mix.writes + mix.atomics;
     need.rd_queue = mix.reads;
     need.wr_queue = mix.writes + mix.atomics;
@@ -63,7 +64,8 @@ module hsk_target_claim
   assign refusal_mix = '{
           reads: refusal_i.reads,
           writes: refusal_i.writes,
-          atomics: refusal_i.atomics
+          atomics: refusal_i.atomics,
+          line_units: refusal_i.line_units
       };
 
   // Claimant events

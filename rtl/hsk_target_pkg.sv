@@ -7,6 +7,10 @@ package hsk_target_pkg;
   localparam int unsigned ClassIdxW = RspEntryW - 1;
   localparam int unsigned RestartGenW = 4;
 
+  // response data words: two units share a word, one per line, unless a read takes both lines
+  localparam int unsigned RspWords = RspUnits / LinesPerBlock;
+  localparam int unsigned RspWordW = $clog2(RspWords);
+
   // read element with the write sequence mark taken at its push
   typedef struct packed {
     tgt_rd_elem_t elem;
@@ -14,7 +18,8 @@ package hsk_target_pkg;
     logic [RestartGenW-1:0] restart_gen;
   } rd_item_t;
 
-  // Response entry: the top bit selects the read class, whose index is the response data unit.
+  // Response entry: the top bit selects the read class, whose index is the response unit
+  // {line, word}. A read of both lines takes unit {0, word} and holds {1, word} with it.
   typedef logic [RspEntryW-1:0] entry_t;
 
   typedef struct packed {
@@ -45,7 +50,7 @@ package hsk_target_pkg;
   // what the claimant's refused frame needs of each reservation count
   typedef struct packed {
     logic [FrameElemW-1:0] rsp_entries;
-    logic [FrameElemW-1:0] rsp_units;
+    logic [LinesPerBlock-1:0][FrameElemW-1:0] rsp_units;
     logic [FrameElemW-1:0] hazards;
     logic [FrameElemW-1:0] rd_queue;
     logic [FrameElemW-1:0] wr_queue;

@@ -12,62 +12,66 @@ module hsk_target_rsp
     localparam int unsigned Units = Cfg.NumRspUnits,
     localparam int unsigned WrEntries = Cfg.NumRspEntries - Cfg.NumRspUnits
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // write class allocation (writes and AtomicStore)
-    input  logic                      walloc_valid_i,
-    output logic                      walloc_ready_o,
-    output logic      [ClassIdxW-1:0] walloc_idx_o,
-    input  alloc_t                    walloc_i,
+    input  logic                               walloc_valid_i,
+    output logic                               walloc_ready_o,
+    output logic      [    ClassIdxW-1:0]      walloc_idx_o,
+    input  alloc_t                             walloc_i,
     // read class allocation: data-returning atomics first, then reads
-    input  logic                      atomic_alloc_valid_i,
-    output logic                      atomic_alloc_ready_o,
-    input  alloc_t                    atomic_alloc_i,
-    input  logic                      atomic_alloc_wait_i,
-    input  logic                      read_alloc_valid_i,
-    output logic                      read_alloc_ready_o,
-    input  alloc_t                    read_alloc_i,
-    output logic      [ RspUnitW-1:0] unit_o,
+    input  logic                               atomic_alloc_valid_i,
+    output logic                               atomic_alloc_ready_o,
+    input  alloc_t                             atomic_alloc_i,
+    input  logic                               atomic_alloc_wait_i,
+    input  logic                               read_alloc_valid_i,
+    output logic                               read_alloc_ready_o,
+    input  alloc_t                             read_alloc_i,
+    output logic      [     RspUnitW-1:0]      read_unit_o,
+    output logic      [     RspUnitW-1:0]      atomic_unit_o,
+    input  logic      [     RspWords-1:0]      word_at_hbm_i,
     // completions
-    input  logic                      rd_done_valid_i,
-    output logic                      rd_done_ready_o,
-    input  done_t                     rd_done_i,
-    input  logic                      wr_done_valid_i,
-    output logic                      wr_done_ready_o,
-    input  done_t                     wr_done_i,
-    input  logic                      rd_fail_valid_i,
-    output logic                      rd_fail_ready_o,
-    input  done_t                     rd_fail_i,
-    input  logic                      wr_fail_valid_i,
-    output logic                      wr_fail_ready_o,
-    input  done_t                     wr_fail_i,
+    input  logic                               rd_done_valid_i,
+    output logic                               rd_done_ready_o,
+    input  done_t                              rd_done_i,
+    input  logic                               wr_done_valid_i,
+    output logic                               wr_done_ready_o,
+    input  done_t                              wr_done_i,
+    input  logic                               rd_fail_valid_i,
+    output logic                               rd_fail_ready_o,
+    input  done_t                              rd_fail_i,
+    input  logic                               wr_fail_valid_i,
+    output logic                               wr_fail_ready_o,
+    input  done_t                              wr_fail_i,
     // frames
-    input  logic      [ NumFnums-1:0] fnum_open_i,
-    input  logic                      fend_valid_i,
-    input  tgt_fend_t                 fend_i,
-    output logic                      resolved_o,
-    output logic      [    FnumW-1:0] resolved_fnum_o,
-    output logic      [ NumFnums-1:0] splice_busy_o,
+    input  logic      [     NumFnums-1:0]      fnum_open_i,
+    input  logic                               fend_valid_i,
+    input  tgt_fend_t                          fend_i,
+    output logic      [     NumFnums-1:0]      splice_busy_o,
     // tx
-    output logic                      rsp_valid_o,
-    input  logic                      rsp_ready_i,
-    output rsp_desc_t                 rsp_o,
-    input  logic                      rsp_release_valid_i,
-    input  logic      [ RspUnitW-1:0] rsp_release_unit_i,
+    output logic                               rsp_valid_o,
+    input  logic                               rsp_ready_i,
+    output rsp_desc_t                          rsp_o,
+    input  logic                               rsp_release_valid_i,
+    input  logic      [     RspUnitW-1:0]      rsp_release_unit_i,
     // session restart
-    input  logic                      sess_restart_valid_i,
-    input  logic      [    PeerW-1:0] sess_restart_peer_i,
+    input  logic                               sess_restart_valid_i,
+    input  logic      [        PeerW-1:0]      sess_restart_peer_i,
     // returned to the pools
-    output logic      [          1:0] entries_freed_o,
-    output logic      [          1:0] units_freed_o,
+    output logic      [              1:0]      entries_freed_o,
+    output logic      [LinesPerBlock-1:0][1:0] units_freed_o,
     // guard refusals, reported once their frame is accepted
-    output logic                      fault_valid_o,
-    output fault_t                    fault_o
+    output logic                               fault_valid_o,
+    output fault_t                             fault_o
 );
 
   localparam int unsigned NumEntries = 2 ** RspEntryW;
-  localparam int unsigned ClassSize = 2 ** ClassIdxW;
-  localparam int unsigned BankDepth = ClassSize / 2;
+  localparam int unsigned WrIdxW = $clog2(WrEntries);
+  localparam int unsigned WrBankDepth = WrEntries / 2;
+  localparam int unsigned RdBankDepth = Units / 2;
+  localparam int unsigned WordBankDepth = RspWords / 2;
+  // unit kinds: line 0 only, line 1 only, both lines of a word
+  localparam int unsigned NumKinds = 3;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned PopBurst = 32;
 
@@ -81,23 +85,44 @@ module hsk_target_rsp
   logic [NumEntries-1:0] live_q;
   logic [NumEntries-1:0] in_flist_q;
   logic [NumEntries-1:0] drop_q;
+  logic [NumEntries-1:0] ended_q;
   logic [NumEntries-1:0] fail_q;
   logic [NumEntries-1:0][1:0] status_q;
   logic [NumEntries-1:0][FnumW-1:0] fnum_q;
   logic [NumEntries-1:0][PeerW-1:0] peer_q;
   logic [NumEntries-1:0][RspEntryW-1:0] next_q;
 
-  // pools: per class, the next free entry of each descriptor bank
-  logic [1:0][ClassSize-1:0] free_q;
-  logic [1:0][ClassSize-1:0] free_d;
-  logic [1:0][1:0] nf_valid_q;
-  logic [1:0][1:0][ClassIdxW-1:0] nf_q;
-  logic [1:0][1:0] other_valid;
-  logic [1:0][1:0][ClassIdxW-1:0] other;
+  // write class pool: the next free entry of each descriptor bank
+  logic [WrEntries-1:0] wfree_q;
+  logic [WrEntries-1:0] wfree_d;
+  logic [1:0] wnf_valid_q;
+  logic [1:0][WrIdxW-1:0] wnf_q;
+  logic [1:0] wother_valid;
+  logic [1:0][WrIdxW-1:0] wother;
+
+  // read class pool: free lines of the response data words, and words taken whole
+  logic [LinesPerBlock-1:0][RspWords-1:0] line_free_q;
+  logic [LinesPerBlock-1:0][RspWords-1:0] line_free_d;
+  logic [RspWords-1:0] whole_q;
+  logic [NumKinds-1:0][1:0] cand_lo_valid_q;
+  logic [NumKinds-1:0][1:0][RspWordW-1:0] cand_lo_q;
+  logic [NumKinds-1:0][1:0] cand_hi_valid_q;
+  logic [NumKinds-1:0][1:0][RspWordW-1:0] cand_hi_q;
+  logic last_alloc_q;
+  logic [RspWordW-1:0] last_alloc_word_q;
+  logic [LinesPerBlock-1:0] last_alloc_lines_q;
+  logic [NumKinds-1:0] kind_ready;
+  logic [NumKinds-1:0] kind_bank;
+  logic [NumKinds-1:0][ClassIdxW-1:0] kind_unit;
+  logic [1:0] read_kind;
+  logic [1:0] atomic_kind;
+  logic [1:0] ralloc_kind;
+  logic [LinesPerBlock-1:0] ralloc_lines;
+
   logic [1:0] sel_bank;
-  logic [1:0] cls_ready;
   logic [1:0][ClassIdxW-1:0] cls_idx;
   logic [1:0] cls_fire;
+  logic wr_ready;
 
   // lists
   logic [NumFnums-1:0][RspEntryW-1:0] fhead_q;
@@ -132,6 +157,7 @@ module hsk_target_rsp
   done_t comp_q;
   logic [FnumW-1:0] comp_fnum_q;
   logic [PeerW-1:0] comp_peer_q;
+  logic comp_ended_q;
   logic comp_valid;
   done_t comp;
   logic comp_to_flist;
@@ -220,12 +246,14 @@ module hsk_target_rsp
       comp_q <= '0;
       comp_fnum_q <= '0;
       comp_peer_q <= '0;
+      comp_ended_q <= 1'b0;
     end else if (comp_in_ready) begin
       comp_valid_q <= comp_in_valid;
       if (comp_in_valid) begin
         comp_q <= comp_in;
         comp_fnum_q <= fnum_q[comp_in.entry];
         comp_peer_q <= peer_q[comp_in.entry];
+        comp_ended_q <= ended_q[comp_in.entry];
       end
     end
   end
@@ -233,11 +261,11 @@ module hsk_target_rsp
   assign comp_valid = comp_valid_q && !splice;
   assign comp = comp_q;
 
-  // A completion of a frame that has not ended waits in the frame's list.
+  // A completion of a frame that has not ended waits in the frame's list. A frame number can be
+  // reused while entries of its earlier frame are still at HBM, so those are marked as ended and
+  // never look at the number's state again.
   assign comp_fnum = comp_fnum_q;
-  assign comp_to_flist = fnum_open_i[comp_fnum];
-  assign resolved_o = comp_valid;
-  assign resolved_fnum_o = comp_fnum;
+  assign comp_to_flist = fnum_open_i[comp_fnum] && !comp_ended_q;
 
   // Splice
   always_comb begin
@@ -300,26 +328,67 @@ module hsk_target_rsp
 
   // Allocation
   // Each class picks its entry from the descriptor bank that the pop is not reading, so both can
-  // use the RAMs in the same cycle.
+  // use the RAMs in the same cycle. A read unit is picked by the lines its access touches.
+  function automatic logic [1:0] kind_of(input logic [LinesPerBlock-1:0] lines);
+    return lines[0] ? (lines[1] ? 2'd2 : 2'd0) : 2'd1;
+  endfunction
+
+  function automatic logic [LinesPerBlock-1:0] kind_lines(input logic [1:0] kind);
+    return (kind == 2'd0) ? 2'b01 : ((kind == 2'd1) ? 2'b10 : 2'b11);
+  endfunction
+
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      if (rrd_valid_q && (rrd_entry_q[RspEntryW-1] == 1'(c))) sel_bank[c] = !rrd_entry_q[0];
-      else sel_bank[c] = !nf_valid_q[c][0];
-      cls_ready[c] = nf_valid_q[c][sel_bank[c]];
-      cls_idx[c]   = nf_q[c][sel_bank[c]];
+    if (rrd_valid_q && !rrd_entry_q[RspEntryW-1]) sel_bank[0] = !rrd_entry_q[0];
+    else sel_bank[0] = !wnf_valid_q[0];
+    wr_ready   = wnf_valid_q[sel_bank[0]];
+    cls_idx[0] = ClassIdxW'(wnf_q[sel_bank[0]]);
+  end
+
+  // A candidate word is stale when last cycle's allocation took one of its lines. Of the lowest
+  // and the highest candidate at most one can be stale.
+  always_comb begin
+    for (int k = 0; k < NumKinds; k++) begin
+      logic [1:0] valid;
+      logic [1:0][RspWordW-1:0] word;
+      for (int b = 0; b < 2; b++) begin
+        logic lo_ok;
+        logic hi_ok;
+        lo_ok = cand_lo_valid_q[k][b] && !(last_alloc_q && (last_alloc_word_q == cand_lo_q[k][b]) &&
+            ((last_alloc_lines_q & kind_lines(2'(k))) != '0));
+        hi_ok = cand_hi_valid_q[k][b] && !(last_alloc_q && (last_alloc_word_q == cand_hi_q[k][b]) &&
+            ((last_alloc_lines_q & kind_lines(2'(k))) != '0));
+        valid[b] = lo_ok || hi_ok;
+        word[b] = lo_ok ? cand_lo_q[k][b] : cand_hi_q[k][b];
+      end
+      if (rrd_valid_q && rrd_entry_q[RspEntryW-1]) kind_bank[k] = !rrd_entry_q[0];
+      else kind_bank[k] = !valid[0];
+      kind_ready[k] = valid[kind_bank[k]];
+      kind_unit[k]  = {k == 1, word[kind_bank[k]]};
     end
   end
 
-  assign walloc_ready_o = cls_ready[0];
+  assign read_kind = kind_of(unit_lines(read_alloc_i.info.first_byte, read_alloc_i.info.last_byte));
+  assign atomic_kind = kind_of(
+      unit_lines(atomic_alloc_i.info.first_byte, atomic_alloc_i.info.last_byte)
+  );
+
+  assign walloc_ready_o = wr_ready;
   assign walloc_idx_o = cls_idx[0];
   // Reads go first unless an atomic lost the last round, so that neither side waits on the other's
   // release decision in the same cycle.
-  assign atomic_alloc_ready_o = cls_ready[1] && (atomic_alloc_wait_i || !read_alloc_valid_i);
-  assign read_alloc_ready_o = cls_ready[1] && !atomic_alloc_wait_i;
-  assign unit_o = RspUnitW'(cls_idx[1]);
-  assign walloc_fire = walloc_valid_i && cls_ready[0];
-  assign ralloc_fire = cls_ready[1] &&
-      (atomic_alloc_valid_i || (read_alloc_valid_i && !atomic_alloc_wait_i));
+  // An atomic waits until both lines have a unit free, so that its ready does not depend on which
+  // line the write side's pick turns out to need.
+  assign atomic_alloc_ready_o = kind_ready[0] && kind_ready[1] &&
+      (atomic_alloc_wait_i || !read_alloc_valid_i);
+  assign read_alloc_ready_o = kind_ready[read_kind] && !atomic_alloc_wait_i;
+  assign read_unit_o = RspUnitW'(kind_unit[read_kind]);
+  assign atomic_unit_o = RspUnitW'(kind_unit[atomic_kind]);
+  assign walloc_fire = walloc_valid_i && wr_ready;
+  assign ralloc_fire = atomic_alloc_valid_i || (read_alloc_valid_i && read_alloc_ready_o);
+  assign ralloc_kind = atomic_alloc_valid_i ? atomic_kind : read_kind;
+  assign ralloc_lines = kind_lines(ralloc_kind);
+  assign sel_bank[1] = kind_bank[ralloc_kind];
+  assign cls_idx[1] = kind_unit[ralloc_kind];
   assign cls_fire = {ralloc_fire, walloc_fire};
   assign ralloc = atomic_alloc_valid_i ? atomic_alloc_i : read_alloc_i;
   assign walloc_entry = {1'b0, cls_idx[0]};
@@ -332,6 +401,9 @@ module hsk_target_rsp
       assign ram_rd[c][b] = rrd_valid_q && (rrd_entry_q[RspEntryW-1] == 1'(c)) &&
           (rrd_entry_q[0] == 1'(b));
 
+      localparam int unsigned BankDepth = (c == 0) ? WrBankDepth : RdBankDepth;
+      localparam int unsigned BankAddrW = $clog2(BankDepth);
+
       hsk_ram_1p #(
           .Depth(BankDepth),
           .Width($bits(rsp_info_t))
@@ -339,7 +411,7 @@ module hsk_target_rsp
           .clk_i,
           .req_i  (ram_we[c][b] || ram_rd[c][b]),
           .we_i   (ram_we[c][b]),
-          .addr_i (ram_we[c][b] ? cls_idx[c][ClassIdxW-1:1] : rrd_entry_q[ClassIdxW-1:1]),
+          .addr_i (ram_we[c][b] ? cls_idx[c][BankAddrW:1] : rrd_entry_q[BankAddrW:1]),
           .wdata_i((c == 0) ? walloc_i.info : ralloc.info),
           .rdata_o(ram_rdata[c][b])
       );
@@ -403,6 +475,13 @@ module hsk_target_rsp
   end
 
   // Frees
+  // A unit taken whole frees both lines of its word.
+  function automatic logic freed_line(input entry_t entry, input logic line);
+    logic [RspWordW-1:0] word;
+    word = entry[RspWordW-1:0];
+    return (entry[ClassIdxW-1] == line) || (!entry[ClassIdxW-1] && whole_q[word]);
+  endfunction
+
   always_comb begin
     free_vec = '0;
     if (pop && pop_drop) free_vec[pop_entry] = 1'b1;
@@ -418,27 +497,29 @@ module hsk_target_rsp
     out_free = out_head_drop || (rsp_fire && !out_head.desc.has_data);
     entries_freed_o = 2'(pop_free && !pop_entry[RspEntryW-1]) +
         2'(out_free && !out_head.entry[RspEntryW-1]);
-    units_freed_o = 2'(pop_free && pop_entry[RspEntryW-1]) +
-        2'(out_free && out_head.entry[RspEntryW-1]) + 2'(rsp_release_valid_i);
+    units_freed_o = '0;
+    for (int h = 0; h < LinesPerBlock; h++) begin
+      units_freed_o[h] = 2'(pop_free && pop_entry[RspEntryW-1] && freed_line(pop_entry, 1'(h))) +
+          2'(out_free && out_head.entry[RspEntryW-1] && freed_line(out_head.entry, 1'(h))) +
+          2'(rsp_release_valid_i && freed_line({1'b1, ClassIdxW'(rsp_release_unit_i)}, 1'(h)));
+    end
   end
 
   // Pools
   // The next free entry of each bank is held in a flop and its successor is found from the pool
   // flops alone, so an allocation never waits on this cycle's frees, which are seen a cycle later.
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      free_d[c] = free_q[c] | free_vec[c*ClassSize+:ClassSize];
-      if (cls_fire[c]) free_d[c][cls_idx[c]] = 1'b0;
-      for (int b = 0; b < 2; b++) begin
-        other_valid[c][b] = 1'b0;
-        other[c][b] = '0;
-        for (int i = BankDepth - 1; i >= 0; i--) begin
-          logic [ClassIdxW-1:0] idx;
-          idx = ClassIdxW'(2 * i + b);
-          if (free_q[c][idx] && !(nf_valid_q[c][b] && (nf_q[c][b] == idx))) begin
-            other_valid[c][b] = 1'b1;
-            other[c][b] = idx;
-          end
+    wfree_d = wfree_q | free_vec[WrEntries-1:0];
+    if (walloc_fire) wfree_d[WrIdxW'(cls_idx[0])] = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      wother_valid[b] = 1'b0;
+      wother[b] = '0;
+      for (int i = WrBankDepth - 1; i >= 0; i--) begin
+        logic [WrIdxW-1:0] idx;
+        idx = WrIdxW'(2 * i + b);
+        if (wfree_q[idx] && !(wnf_valid_q[b] && (wnf_q[b] == idx))) begin
+          wother_valid[b] = 1'b1;
+          wother[b] = idx;
         end
       end
     end
@@ -446,18 +527,111 @@ module hsk_target_rsp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q[0] <= ClassSize'((ClassSize + 1)'(1) << WrEntries) - 1'b1;
-      free_q[1] <= ClassSize'((ClassSize + 1)'(1) << Units) - 1'b1;
-      nf_valid_q <= '0;
-      nf_q <= '0;
+      wfree_q <= '1;
+      wnf_valid_q <= '0;
+      wnf_q <= '0;
     end else begin
-      free_q <= free_d;
-      for (int c = 0; c < 2; c++) begin
+      wfree_q <= wfree_d;
+      for (int b = 0; b < 2; b++) begin
+        if ((walloc_fire && (sel_bank[0] == 1'(b))) || !wnf_valid_q[b]) begin
+          wnf_valid_q[b] <= wother_valid[b];
+          wnf_q[b] <= wother[b];
+        end
+      end
+    end
+  end
+
+  // Read units are candidates a cycle ahead: for each kind and bank the best and the worst word with
+  // the lines free, found from the flops, so that last cycle's allocation can take at most one of
+  // them. A one-line unit goes first into a word whose other unit is taken and has no read at HBM,
+  // then next to a read at HBM, and only then into a free word. That keeps whole words for reads of
+  // both lines, and two reads share an HBM ID only when no better word is left.
+  function automatic logic [1:0] word_tier(input logic [LinesPerBlock-1:0] lines,
+                                           input logic [RspWordW-1:0] word);
+    logic mine;
+    logic other;
+    if (lines == 2'b11) return (line_free_q[0][word] && line_free_q[1][word]) ? 2'd0 : 2'd3;
+    mine  = lines[0] ? line_free_q[0][word] : line_free_q[1][word];
+    other = lines[0] ? line_free_q[1][word] : line_free_q[0][word];
+    if (!mine) return 2'd3;
+    if (other) return 2'd2;
+    return word_at_hbm_i[word] ? 2'd1 : 2'd0;
+  endfunction
+
+  always_comb begin
+    line_free_d = line_free_q;
+    for (int w = 0; w < RspWords; w++) begin
+      for (int h = 0; h < LinesPerBlock; h++) begin
+        if (free_vec[(1<<ClassIdxW)+h*RspWords+w]) line_free_d[h][w] = 1'b1;
+      end
+      if (free_vec[(1<<ClassIdxW)+w] && whole_q[w]) line_free_d[1][w] = 1'b1;
+    end
+    for (int h = 0; h < LinesPerBlock; h++) begin
+      if (ralloc_fire && ralloc_lines[h]) line_free_d[h][cls_idx[1][RspWordW-1:0]] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_free_q <= '1;
+      whole_q <= '0;
+      cand_lo_valid_q <= '0;
+      cand_lo_q <= '0;
+      cand_hi_valid_q <= '0;
+      cand_hi_q <= '0;
+      last_alloc_q <= 1'b0;
+      last_alloc_word_q <= '0;
+      last_alloc_lines_q <= '0;
+    end else begin
+      line_free_q <= line_free_d;
+      for (int w = 0; w < RspWords; w++) begin
+        if (free_vec[(1<<ClassIdxW)+w]) whole_q[w] <= 1'b0;
+      end
+      if (ralloc_fire && (ralloc_kind == 2'd2)) whole_q[cls_idx[1][RspWordW-1:0]] <= 1'b1;
+      last_alloc_q <= ralloc_fire;
+      last_alloc_word_q <= cls_idx[1][RspWordW-1:0];
+      last_alloc_lines_q <= ralloc_lines;
+      for (int k = 0; k < NumKinds; k++) begin
         for (int b = 0; b < 2; b++) begin
-          if ((cls_fire[c] && (sel_bank[c] == 1'(b))) || !nf_valid_q[c][b]) begin
-            nf_valid_q[c][b] <= other_valid[c][b];
-            nf_q[c][b] <= other[c][b];
+          logic lo_valid;
+          logic hi_valid;
+          logic [RspWordW-1:0] lo;
+          logic [RspWordW-1:0] hi;
+          logic [LinesPerBlock-1:0] lines;
+          lines = kind_lines(2'(k));
+          lo_valid = 1'b0;
+          hi_valid = 1'b0;
+          lo = '0;
+          hi = '0;
+          // the lowest and highest word of each tier, then the best two words
+          for (int t = 2; t >= 0; t--) begin
+            logic t_valid;
+            logic [RspWordW-1:0] t_lo;
+            logic [RspWordW-1:0] t_hi;
+            t_valid = 1'b0;
+            t_lo = '0;
+            t_hi = '0;
+            for (int i = WordBankDepth - 1; i >= 0; i--) begin
+              if (word_tier(lines, RspWordW'(2 * i + b)) == 2'(t)) begin
+                t_valid = 1'b1;
+                t_lo = RspWordW'(2 * i + b);
+              end
+            end
+            for (int i = 0; i < WordBankDepth; i++) begin
+              if (word_tier(lines, RspWordW'(2 * i + b)) == 2'(t)) t_hi = RspWordW'(2 * i + b);
+            end
+            if (t_valid) begin
+              hi_valid = lo_valid || (t_hi != t_lo);
+              hi = lo_valid ? lo : t_hi;
+              if (lo_valid && (t_hi != t_lo)) hi = t_hi;
+              lo_valid = 1'b1;
+              lo = t_lo;
+            end
           end
+          cand_lo_valid_q[k][b] <= lo_valid;
+          cand_lo_q[k][b] <= lo;
+          cand_hi_valid_q[k][b] <= hi_valid && (hi != lo);
+          cand_hi_q[k][b] <= hi;
         end
       end
     end
@@ -470,6 +644,7 @@ module hsk_target_rsp
       live_q <= '0;
       in_flist_q <= '0;
       drop_q <= '0;
+      ended_q <= '0;
       fail_q <= '0;
       status_q <= '0;
       fnum_q <= '0;
@@ -491,11 +666,12 @@ module hsk_target_rsp
         wr_fail_q <= wr_fail_i;
       end
 
-      // frame end: a discard drops every entry of the frame
+      // frame end: every entry of the frame has ended, and a discard drops them
       if (fend_valid_q) begin
         for (int e = 0; e < NumEntries; e++) begin
-          if (used_q[e] && live_q[e] && (fnum_q[e] == fend_q.fnum) && !fend_q.accept) begin
-            drop_q[e] <= 1'b1;
+          if (used_q[e] && !ended_q[e] && (fnum_q[e] == fend_q.fnum)) begin
+            ended_q[e] <= 1'b1;
+            if (live_q[e] && !fend_q.accept) drop_q[e] <= 1'b1;
           end
         end
       end
@@ -540,6 +716,7 @@ module hsk_target_rsp
         live_q[walloc_entry] <= 1'b1;
         in_flist_q[walloc_entry] <= 1'b0;
         drop_q[walloc_entry] <= walloc_i.stale;
+        ended_q[walloc_entry] <= !fnum_open_i[walloc_i.fnum];
         fail_q[walloc_entry] <= walloc_i.guard_fail;
         status_q[walloc_entry] <= RespOkay;
         fnum_q[walloc_entry] <= walloc_i.fnum;
@@ -550,6 +727,7 @@ module hsk_target_rsp
         live_q[ralloc_entry] <= 1'b1;
         in_flist_q[ralloc_entry] <= 1'b0;
         drop_q[ralloc_entry] <= ralloc.stale;
+        ended_q[ralloc_entry] <= !fnum_open_i[ralloc.fnum];
         fail_q[ralloc_entry] <= ralloc.guard_fail;
         status_q[ralloc_entry] <= RespOkay;
         fnum_q[ralloc_entry] <= ralloc.fnum;
@@ -705,6 +883,17 @@ module hsk_target_rsp
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (walloc_fire |-> !used_q[walloc_entry]) and (ralloc_fire |-> !used_q[ralloc_entry]));
+
+  a_alloc_lines_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ralloc_fire |-> (!ralloc_lines[0] || line_free_q[0][cls_idx[1][RspWordW-1:0]]) &&
+                      (!ralloc_lines[1] || line_free_q[1][cls_idx[1][RspWordW-1:0]]))
+  else $error("hsk_target_rsp: response unit allocated over a line in use");
+
+  a_comp_ended :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      comp_valid && comp_to_flist |-> !ended_q[comp.entry])
+  else $error("hsk_target_rsp: completion of an ended frame routed to a frame list");
 
   a_comp_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) comp_valid |-> used_q[comp.entry])

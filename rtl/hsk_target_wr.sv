@@ -17,71 +17,72 @@ module hsk_target_wr
     localparam int unsigned HazEntries = Cfg.NumHazardEntries,
     localparam int unsigned HazIdxW = $clog2(HazEntries)
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // element push, into the hazard entry reserved for it
-    input  logic                                            push_i,
-    input  tgt_wr_elem_t                                    push_elem_i,
-    input  logic         [    HazIdxW-1:0]                  push_hazard_i,
-    input  logic         [RestartGenW-1:0]                  push_restart_gen_i,
-    input  logic         [   MaxPeers-1:0][RestartGenW-1:0] restart_gen_i,
+    input  logic                                              push_i,
+    input  tgt_wr_elem_t                                      push_elem_i,
+    input  logic         [      HazIdxW-1:0]                  push_hazard_i,
+    input  logic         [  RestartGenW-1:0]                  push_restart_gen_i,
+    input  logic         [     MaxPeers-1:0][RestartGenW-1:0] restart_gen_i,
     // frame state, this cycle's frame end included
-    input  logic         [   NumFnums-1:0]                  fnum_accept_i,
-    input  logic         [   NumFnums-1:0]                  fnum_discard_i,
+    input  logic         [     NumFnums-1:0]                  fnum_accept_i,
+    input  logic         [     NumFnums-1:0]                  fnum_discard_i,
     // response entry allocation: write class, and read class for data-returning atomics
-    output logic                                            walloc_valid_o,
-    input  logic                                            walloc_ready_i,
-    input  logic         [  ClassIdxW-1:0]                  walloc_idx_i,
-    output logic                                            ralloc_valid_o,
-    input  logic                                            ralloc_ready_i,
-    output logic                                            ralloc_wait_o,
-    input  logic         [   RspUnitW-1:0]                  ralloc_unit_i,
-    output alloc_t                                          alloc_o,
+    output logic                                              walloc_valid_o,
+    input  logic                                              walloc_ready_i,
+    input  logic         [    ClassIdxW-1:0]                  walloc_idx_i,
+    output logic                                              ralloc_valid_o,
+    input  logic                                              ralloc_ready_i,
+    output logic                                              ralloc_wait_o,
+    input  logic         [     RspUnitW-1:0]                  ralloc_unit_i,
+    output alloc_t                                            alloc_o,
     // completions
-    output logic                                            done_valid_o,
-    input  logic                                            done_ready_i,
-    output done_t                                           done_o,
-    output logic                                            fail_valid_o,
-    input  logic                                            fail_ready_i,
-    output done_t                                           fail_o,
+    output logic                                              done_valid_o,
+    input  logic                                              done_ready_i,
+    output done_t                                             done_o,
+    output logic                                              fail_valid_o,
+    input  logic                                              fail_ready_i,
+    output done_t                                             fail_o,
     // queue slot returned, elements dropped with their reservations
-    output logic                                            remove_o,
-    output logic                                            drop_valid_o,
-    output logic         [      FnumW-1:0]                  drop_fnum_o,
-    output logic                                            drop_entry_o,
-    output logic                                            drop_unit_o,
+    output logic                                              remove_o,
+    output logic                                              drop_valid_o,
+    output logic         [        FnumW-1:0]                  drop_fnum_o,
+    output logic                                              drop_entry_o,
+    output logic                                              drop_unit_o,
+    output logic         [LinesPerBlock-1:0]                  drop_unit_lines_o,
     // hazard entries answered or dropped
-    output logic         [ HazEntries-1:0]                  hazard_free_o,
-    output logic         [            1:0]                  hazard_free_num_o,
+    output logic         [   HazEntries-1:0]                  hazard_free_o,
+    output logic         [              1:0]                  hazard_free_num_o,
     // accesses answered
-    output logic         [            2:0]                  epoch_done_valid_o,
-    output logic         [            2:0][     EpochW-1:0] epoch_done_o,
+    output logic         [              2:0]                  epoch_done_valid_o,
+    output logic         [              2:0][     EpochW-1:0] epoch_done_o,
     // atomics and the read side
-    output logic         [   MaxPeers-1:0][   RspUnitW-1:0] atomic_unit_o,
-    output logic                                            atomic_alloc_o,
-    output logic         [   RspUnitW-1:0]                  atomic_alloc_unit_o,
-    output logic         [   SlotIdxW-1:0]                  atomic_alloc_first_o,
-    output logic         [   SlotIdxW-1:0]                  atomic_alloc_last_o,
-    output logic         [   MaxPeers-1:0]                  atomic_r_wait_o,
-    input  logic                                            atomic_r_done_i,
-    input  logic         [      PeerW-1:0]                  atomic_r_src_i,
-    input  logic         [            1:0]                  atomic_r_status_i,
+    output logic         [     MaxPeers-1:0][   RspUnitW-1:0] atomic_unit_o,
+    output logic                                              atomic_alloc_o,
+    output logic         [     RspUnitW-1:0]                  atomic_alloc_unit_o,
+    output logic         [     SlotIdxW-1:0]                  atomic_alloc_first_o,
+    output logic         [     SlotIdxW-1:0]                  atomic_alloc_last_o,
+    output logic         [     MaxPeers-1:0]                  atomic_r_wait_o,
+    input  logic                                              atomic_r_done_i,
+    input  logic         [        PeerW-1:0]                  atomic_r_src_i,
+    input  logic         [              1:0]                  atomic_r_status_i,
     // landing buffer
-    output logic                                            land_rd_valid_o,
-    output logic         [  LandLineW-1:0]                  land_rd_line_o,
-    input  logic                                            land_rd_ready_i,
-    input  land_line_t                                      land_rd_data_i,
+    output logic                                              land_rd_valid_o,
+    output logic         [    LandLineW-1:0]                  land_rd_line_o,
+    input  logic                                              land_rd_ready_i,
+    input  land_line_t                                        land_rd_data_i,
     // HBM write channels
-    output logic                                            aw_valid_o,
-    output hbm_aw_t                                         aw_o,
-    input  logic                                            aw_ready_i,
-    output logic                                            w_valid_o,
-    output hbm_w_t                                          w_o,
-    input  logic                                            w_ready_i,
-    input  logic                                            b_valid_i,
-    input  hbm_b_t                                          b_i,
-    output logic                                            b_ready_o,
-    output logic                                            b_stray_o
+    output logic                                              aw_valid_o,
+    output hbm_aw_t                                           aw_o,
+    input  logic                                              aw_ready_i,
+    output logic                                              w_valid_o,
+    output hbm_w_t                                            w_o,
+    input  logic                                              w_ready_i,
+    input  logic                                              b_valid_i,
+    input  hbm_b_t                                            b_i,
+    output logic                                              b_ready_o,
+    output logic                                              b_stray_o
 );
 
   localparam int unsigned JobDepth = 4;
@@ -106,8 +107,14 @@ module hsk_target_wr
   logic [Depth-1:0][Depth-1:0] older_src_q;
   logic [Depth-1:0] older_same_src;
   logic [Depth-1:0] q_pick;
-  logic [QueueIdxW-1:0] free_slot_q;
-  logic free_valid_q;
+  logic [QueueIdxW-1:0] free_slot;
+  logic free_valid;
+  logic [QueueIdxW-1:0] free_lo_q;
+  logic [QueueIdxW-1:0] free_hi_q;
+  logic free_lo_valid_q;
+  logic free_hi_valid_q;
+  logic took_q;
+  logic [QueueIdxW-1:0] took_slot_q;
   logic [Depth-1:0] push_src_match;
   logic [Depth-1:0] eligible;
   logic sel_valid;
@@ -396,6 +403,7 @@ module hsk_target_wr
   assign drop_fnum_o = pick.fnum;
   assign drop_entry_o = do_drop && !pick_data_atomic;
   assign drop_unit_o = do_drop && pick_data_atomic;
+  assign drop_unit_lines_o = unit_lines(pick.first_byte, pick.last_byte);
 
   assign atomic_alloc_o = released_q && released_data_atomic_q;
   assign atomic_alloc_unit_o = released_unit_q;
@@ -405,12 +413,49 @@ module hsk_target_wr
   assign atomic_r_wait_o = atomic_out_q & atomic_data_q & ~atomic_r_q;
 
   // Queue slots
-  // A pushed element takes the free slot found a cycle ahead. It is younger than every entry held,
-  // and older than none, so its own row of the age matrix is written and its column cleared.
+  // A pushed element takes a free slot found a cycle ahead from the valid flops alone: the lowest
+  // one, or the highest when last cycle's push took the lowest. A slot freed in this cycle is seen a
+  // cycle later, which rx's reservations allow for, since a push comes a cycle or more after its
+  // reservation. The pushed element is younger than every entry held, and older than none, so its
+  // own row of the age matrix is written and its column cleared.
+  always_comb begin
+    if (took_q && (free_lo_q == took_slot_q)) begin
+      free_valid = free_hi_valid_q;
+      free_slot  = free_hi_q;
+    end else begin
+      free_valid = free_lo_valid_q;
+      free_slot  = free_lo_q;
+    end
+  end
+
+  logic free_lo_found;
+  logic free_hi_found;
+  logic [QueueIdxW-1:0] free_lo;
+  logic [QueueIdxW-1:0] free_hi;
+
+  always_comb begin
+    free_lo_found = 1'b0;
+    free_hi_found = 1'b0;
+    free_lo = '0;
+    free_hi = '0;
+    for (int k = Depth - 1; k >= 0; k--) begin
+      if (!q_valid[k]) begin
+        free_lo_found = 1'b1;
+        free_lo = QueueIdxW'(k);
+      end
+    end
+    for (int k = 0; k < Depth; k++) begin
+      if (!q_valid[k]) begin
+        free_hi_found = 1'b1;
+        free_hi = QueueIdxW'(k);
+      end
+    end
+  end
+
   always_comb begin
     q_valid_d = q_valid;
     if (remove) q_valid_d = q_valid_d & ~q_pick;
-    if (push_i && !bypass) q_valid_d[free_slot_q] = 1'b1;
+    if (push_i && !bypass) q_valid_d[free_slot] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,34 +463,38 @@ module hsk_target_wr
       q_valid <= '0;
       older_q <= '0;
       older_src_q <= '0;
-      free_slot_q <= '0;
-      free_valid_q <= 1'b1;
+      free_lo_valid_q <= 1'b1;
+      free_lo_q <= '0;
+      free_hi_valid_q <= 1'b1;
+      free_hi_q <= QueueIdxW'(Depth - 1);
+      took_q <= 1'b0;
+      took_slot_q <= '0;
     end else begin
       q_valid <= q_valid_d;
-      if (push_i && !bypass) begin
+      // A push that is released at once still writes its slot, which stays invalid, so these
+      // writes do not wait for the pick.
+      if (push_i && free_valid) begin
         for (int k = 0; k < Depth; k++) begin
-          older_q[k][free_slot_q] <= 1'b0;
-          older_src_q[k][free_slot_q] <= 1'b0;
+          older_q[k][free_slot] <= 1'b0;
+          older_src_q[k][free_slot] <= 1'b0;
         end
-        older_q[free_slot_q] <= q_valid;
-        older_src_q[free_slot_q] <= q_valid & push_src_match;
+        older_q[free_slot] <= q_valid;
+        older_src_q[free_slot] <= q_valid & push_src_match;
       end
-      free_valid_q <= 1'b0;
-      free_slot_q  <= '0;
-      for (int k = Depth - 1; k >= 0; k--) begin
-        if (!q_valid_d[k]) begin
-          free_valid_q <= 1'b1;
-          free_slot_q  <= QueueIdxW'(k);
-        end
-      end
+      took_q <= push_i && !bypass;
+      took_slot_q <= free_slot;
+      free_lo_valid_q <= free_lo_found;
+      free_lo_q <= free_lo;
+      free_hi_valid_q <= free_hi_found && (free_hi != free_lo);
+      free_hi_q <= free_hi;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i && !bypass) begin
-      q_elem_q[free_slot_q] <= push_elem_i;
-      q_hazard_q[free_slot_q] <= push_hazard_i;
-      q_gen_q[free_slot_q] <= push_restart_gen_i;
+    if (push_i && free_valid) begin
+      q_elem_q[free_slot] <= push_elem_i;
+      q_hazard_q[free_slot] <= push_hazard_i;
+      q_gen_q[free_slot] <= push_restart_gen_i;
     end
   end
 
@@ -734,7 +783,7 @@ module hsk_target_wr
   ));
 
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_valid_q || bypass)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_valid || bypass)
   else $error("hsk_target_wr: write queue overflow");
 
   a_one_pick :

@@ -68,13 +68,15 @@ Frame stage
 
 In cycle 2 the frame stage takes the beat's items from a register. At slot 0 it checks the sessions
 and then the sequence number against the expected value of the frame's (source, class). A request
-frame that is taken also gets a frame number (0 to 15 in turn), unless the target still uses that
-number (``rsv_i.fnum_busy``) or its ``fend`` has not been sent yet. A taken frame without a number
-is refused BUSY.
+frame that is taken also gets the lowest frame number (0 to 15) that the target does not use
+(``rsv_i.fnum_busy``) and whose ``fend`` has been sent. While a source other than the frame's holds
+the target's claim, the frame needs two such numbers, because one is kept for the claimant. A taken
+frame without a number is refused BUSY.
 
 Every request element of the beat is then checked against the free counts that the target exports
-in ``rsv_i``, all four at once. A read needs a response entry, a response unit and a read-queue slot.
-A write needs an entry, a hazard entry and a write-queue slot, and an atomic all four. Writes also
+in ``rsv_i``, all four at once. A read needs a response entry, a read-queue slot and a response unit
+in each 128-byte line of the block that it touches, counted per line. A write needs an entry, a
+hazard entry and a write-queue slot, and an atomic a unit in its line and the rest as a write. Writes also
 need their landing lines, which the parser has already taken. The target's counts only see an
 element when it is pushed, so the frame stage keeps its own count of elements that it has reserved
 and not yet pushed, per resource, and takes them off. Lane by lane, an element passes when the
@@ -83,8 +85,9 @@ CRC, no later element of that frame passes, and the frame is refused at its end.
 
 While the target holds freed resources for a source it has refused (``claim_i``), frames from any
 other source reserve against the counts it leaves them (``rsv_for_src``). Every request frame
-answered BUSY is reported on ``refusal_o`` at its end, with its source and the number of element
-headers with a good CRC of each kind, the ones after the failing element included.
+answered BUSY is reported on ``refusal_o`` at its end, with its source, the number of element
+headers with a good CRC of each kind and the response units they need in each line, the ones after
+the failing element included.
 
 Because the read lane's queue is counted against the target's read-queue slots, and the write
 lane's against its write-queue slots, the lanes can never fill up. A frame is therefore refused only

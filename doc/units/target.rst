@@ -90,14 +90,20 @@ so such a read parks for one cycle. Masking it would put the write side's B and 
 front of every read issue. Later reads pass a parked one. When all four slots are taken, a
 blocked head waits.
 
-A read that may go takes the next free response unit, which is also its response entry and its HBM
-ID. The AR register is loaded in the same cycle with ID {1, unit}, the first touched 128-byte line
-of the block, INCR, size 7 and one or two beats. A read that the guard refused takes a unit too and
+A read that may go takes a free response unit of the lines it touches (see Responses), which is also
+its response entry. The AR register is loaded in the same cycle with ID {1, word}, where the word is
+the unit's response data word, the first touched 128-byte line of the block, INCR, size 7 and one or
+two beats. A read that the guard refused takes a unit too and
 is answered with SLVERR without reaching HBM. A read whose frame has been discarded by the time it
 reaches the head is dropped, and its reservation is returned then.
 
+The two units of a word share that ID, so HBM may hold two reads with one ID, and AXI returns them in
+issue order. Per word we keep the number of reads outstanding at HBM (at most two) and the line of
+the older one, which names the unit of an arriving beat. When the older read's last beat is taken
+the other line's read is next, because two reads share a word only if each has one line.
+
 R beats pass a two-beat buffer, so RREADY comes from a flop. A beat is written into the response
-data buffer lanes of its line that the access touches, in the unit its ID names. Writing only those
+data buffer lanes of its line that the access touches, in the word of its unit. Writing only those
 lanes matters: a beat that wrote all four lanes of its line waited for tx in about a third of the
 cycles with single-slot reads. R beats of atomics carry the
 atomic's write ID {01, source}, and go to the unit of the atomic that source has outstanding. tx
@@ -178,11 +184,74 @@ Responses
 ^^^^^^^^^
 
 There are two classes of response entry. A read or a data-returning atomic answers from its
-response unit, so its entry is the unit (128 of them). Writes and AtomicStore take one of 128
-write-class entries. Each class keeps its descriptors in two RAM banks of 64 x 83 bits, even entries
-in one and odd in the other, written when the entry is allocated. When tx's side reads a descriptor
-from one bank, the class allocates from the other, so allocation and answers both run at one a cycle.
-Per entry, flops keep the frame number, source, status, drop flag and link.
+response unit, so its entry is the unit (256 of them). Writes and AtomicStore take one of 128
+write-class entries. The read class keeps its descriptors in two RAM banks of 128 x 83 bits and the
+write class in two of 64 x 83 bits, even entries in one and odd in the other, written when the entry
+is allocated. When tx's side reads a descriptor from one bank, the class allocates from the other,
+so allocation and answers both run at one a cycle. Per entry, flops keep the frame number, source,
+status, drop flag and link.
+
+The response data buffer has 128 words of 256 bytes, one lane per block slot, and each word holds
+two units, one per 128-byte line of the block. Unit {0, w} uses lanes 0 to 3 of word w and unit
+{1, w} lanes 4 to 7. A read or atomic that touches one line takes a unit of that line, and a read
+that touches both lines takes unit {0, w} and holds {1, w} with it. tx reads every lane of an answer
+at the word of its unit, so it never needs to know which kind of unit it has. A 32-byte read
+therefore pins 128 bytes of the buffer instead of 256, and up to 256 small reads can wait for tx.
+
+Read units are allocated from per-line free flags. For each kind of unit (line 0, line 1, both
+lines) and descriptor bank, the best and the second best word with the lines free are found from
+the flops a cycle ahead. Last cycle's allocation can take at most one of the two, so one of them is
+always good when two exist, and an allocation never waits on this cycle's frees. A one-line unit
+goes first into a word whose other unit is taken and has no read at HBM, then next to a read at HBM,
+and only then into a free word. That keeps whole words free for reads of both lines, and two reads
+share an HBM ID only when no better word is left.
+
+Units are sized by Little's law: a unit is held from the push of its read until tx has read its
+data, which is the HBM latency (8 to 40 cycles in the testbench), the wait for the frame's end, the
+wait in the peer list and tx's own pipeline. We measured the hold in ``one_way_reads`` (seed 110)
+with units per line, by sampling the units in use every cycle: in steady state 188 units were in
+use at 0.78 reads pushed a cycle, so a unit was held about 240 cycles. The frame numbers in use
+averaged 8 at 0.17 frames a cycle, about 47 cycles each, which covers the HBM latency, so most of
+the 240 cycles are the wait for tx. In that run tx's response frames carried 2.9 answers on
+average.
+
+.. list-table:: Units in use at the wire's rate with the measured hold of 240 cycles
+   :header-rows: 1
+
+   * - Read
+     - Reads a cycle
+     - Units in use
+     - Units of 256 bytes (old)
+     - Units per line (2 x 128)
+   * - 32 bytes, one way
+     - 1.0
+     - 240
+     - 128, short by 112
+     - 120 in each line, 8 left
+   * - 32 bytes, both ways
+     - 0.753
+     - 181
+     - short by 53
+     - 90 in each line, 38 left
+   * - 64 bytes, both ways
+     - 0.564
+     - 135
+     - short by 7
+     - 68 in each line, 60 left
+   * - 256 bytes, both ways
+     - 0.226
+     - 54 words
+     - 74 left
+     - 74 words left
+
+The split assumes reads spread evenly over the two lines of their blocks, as the testbench's are.
+A request frame of 32-byte reads from tx holds four to five reads, and a full one 46, so one-way
+32-byte reads at the full rate would still be refused now and then with a hold of 240 cycles. The
+units do not make ``one_way_reads`` pass on their own; the hold has to come down, and its largest
+part is the wait for tx. A refused frame costs the stream a ``BUSY_BACKOFF`` interval (256 cycles).
+With 256-byte reads at the wire's rate the response link is the bottleneck, so the reads of a
+source's 256 tags queue at the target and the 128 words fill whatever the hold. That case still
+needs BUSY to push back, and its rate depends on how well the link stays busy through the backoff.
 
 A completion is registered and then routed:
 
@@ -206,8 +275,19 @@ Frames and free counts
 ^^^^^^^^^^^^^^^^^^^^^^
 
 Each of the 16 frame numbers has a state (idle, open, accepted, discarded) and a count of elements
-not yet resolved. The first push makes a number open, the frame end moves it to accepted or
-discarded. It becomes idle again when its count is zero and its frame list has been spliced.
+that have not taken a response entry yet (or been dropped). The first push makes a number open, the
+frame end moves it to accepted or discarded. It becomes idle again when its count is zero and its
+frame list has been spliced, so a number is held for the length of its frame and the issue of its
+reads, not for their HBM latency. The count is decremented a cycle after an element takes its entry,
+to keep the read and write picks out of the frame state.
+
+Once an element has its entry, only the entry says which frame it belongs to. Each entry therefore
+has an ended flag, set at the frame end for every entry of that frame (and at allocation when the
+frame has already ended). The discard marks and the routing of a completion into a frame list only
+look at entries whose flag is clear, so a number that is reused while reads of its last frame are
+still at HBM never drops or delays them. For example, frame number 3 of an accepted frame whose
+reads wait 1,500 cycles for HBM can carry the next frame after a few cycles, and if that frame is
+discarded only its own entries are marked to be dropped.
 ``rsv_o.fnum_busy`` is set for every number that is not idle. A decision that comes before the frame
 end is kept in a flag per number until the frame end. It already releases or drops the frame's
 writes and drops its reads, while answers still join the peer lists only at the frame end, because
@@ -224,9 +304,9 @@ elements can be pushed up to then.
      - 128
      - a write or AtomicStore push
      - its entry is freed, or it is dropped before release
-   * - ``rsp_units``
-     - 128
-     - a read or data-returning atomic push
+   * - ``rsp_units[line]``
+     - 128 each
+     - a read or data-returning atomic push, one for each line it touches
      - its unit is freed, or it is dropped before issue or release
    * - ``hazards``
      - 64
@@ -243,6 +323,9 @@ elements can be pushed up to then.
 
 Note that ``rsp_entries`` counts write-class entries only. rx charges a read one entry as well, which
 is merely conservative for one cycle. An AtomicStore needs no unit, though rx reserves one for it.
+The unit counts are exact for reads of one line. A read of both lines can find units free in each
+line but no word with both free, and it then waits at the head of the read queue until one is. Only
+answers being sent free units, and they never wait for the read queue, so the wait always ends.
 The reservations of a discarded frame come back as its elements reach the read head or the write
 pick, a few cycles after the decision when the queues are short. Every count is back at its
 reset value when the unit is idle, which the unit testbench checks at the end of every run.
@@ -265,8 +348,8 @@ need follows rx's charges:
      - Need
    * - ``rsp_entries``
      - r + w + a
-   * - ``rsp_units``
-     - r + a
+   * - ``rsp_units[line]``
+     - the reads touching that line + the atomics in it
    * - ``hazards``, ``wr_queue``
      - w + a
    * - ``rd_queue``
@@ -274,14 +357,18 @@ need follows rx's charges:
 
 ``claim_o`` gives every other source each count less the need, at least zero, computed from the
 next-cycle counts so that it is registered like ``rsv_o``. rx checks a frame from the claimant
-against ``rsv_o`` and any other frame against ``claim_o`` (``rsv_for_src`` in the package). What is
+against ``rsv_o`` and any other frame against ``claim_o`` (``rsv_for_src`` in the package). rx gives
+a request frame the lowest frame number that is neither busy at the target nor open in rx, and
+while another source holds the claim it starts a frame only when at least two numbers are free, so
+one number stays for the claimant. What is
 freed therefore stays with the claimant until its frame fits. The claim ends when a frame of the
 claimant is accepted, when its streams are abandoned, or when it has not been refused for
 ``BUSY_BACKOFF`` + ``RTX_TIMEOUT`` cycles. A refusal of the claimant restarts that timer and updates
 its need.
 
-For example, with 20 units free and a claimant whose frame of 32 reads was refused, other sources
-see no free units, and the claimant's next arrival fits once 12 more units are freed.
+For example, with 20 units of line 0 free and a claimant whose frame of 32 reads in line 0 was
+refused, other sources see no free units of line 0, and the claimant's next arrival fits once 12
+more are freed.
 
 Abandoned streams and guard epochs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -302,15 +389,15 @@ Reset and stray answers
 
 HBM is not reset with us, so after a reset it can still return R beats and B responses to requests
 issued before it. We take every such answer whose ID has nothing outstanding and drop it. An R beat
-counts as known when its read unit is busy, or when it carries an atomic ID and that source's atomic
+counts as known when its word has a read outstanding, or when it carries an atomic ID and that source's atomic
 still waits for its R. A B counts as known when its source has a write outstanding, or when it
 carries an atomic ID and that source's atomic still waits for its B. Anything else, including an R
 with a write ID and a B with a read ID, is counted on ``count_o`` and popped from its buffer without touching the response
 data buffer, the hazard table, the epoch counts or the completions.
 
 For example, an R with ID {1, 0x5A} offered in the first cycle after reset is taken one cycle later,
-because RREADY is held low until the first edge after reset, and it is dropped since unit 0x5A is
-idle. A late answer to an ID that has been issued again since the reset would be taken as the new
+because RREADY is held low until the first edge after reset, and it is dropped since word 0x5A has
+no read outstanding. A late answer to an ID that has been issued again since the reset would be taken as the new
 request's answer, which is why the link must stay disabled until HBM has answered everything from
 before the reset.
 
@@ -336,11 +423,11 @@ Sizes and timing
      - 64 entries
      - flops
    * - descriptor RAMs
-     - 4 x 64 x 83 bits
+     - 2 x 128 x 83 and 2 x 64 x 83 bits
      - one-port RAMs, two banks per class
    * - response data buffer
      - 8 x 128 x 256 bits
-     - one-port RAMs, lane = block slot, word = unit
+     - one-port RAMs, lane = block slot, two units per word
    * - R, W and B buffers
      - 2, 3 and 2 entries
      - flops
@@ -384,8 +471,19 @@ Limits
   atomic's B. A burst of atomics mixed with writes from few sources can fill the 32 slots, and the
   following request frames are answered BUSY.
 * A guard refusal whose answer is dropped by an abandonment is not logged.
-* The claim holds the target's counts but not frame numbers, which only HBM answers free, so a
-  claimant can still be refused while all 16 are busy.
+* A frame number stays busy while an element of its frame waits in a queue, for example a read
+  parked behind a slow write or a write behind its source's atomic. Such waits can still use up
+  the 16 numbers, and the claim then keeps one number for the claimant.
+* A unit sits in the lanes of its line, because tx reads block slot s from lane s. A stream of
+  reads that all touch the same line of their blocks therefore sees 128 units, as before units
+  were split by line.
+* A read of both lines that finds no whole word waits at the head of the read queue, and later
+  reads of every source wait behind it even where one-line units are free. A guard-refused read of
+  both lines waits the same way, although its answer carries no data. A waiting read whose frame is
+  discarded is dropped at once, because the head is decided again every cycle.
+* Two reads share an HBM read ID when no better word is left. An HBM network that holds a read
+  until an earlier read with its ID has returned would stall every later read behind it in the one
+  AR register. The testbench's HBM accepts such reads at once.
 * A read is treated as younger than any write whose sequence number lies less than 32,768 writes
   before its mark, so a write must not stay outstanding while 32,768 later writes are pushed. Should
   that happen, a read only waits longer than needed.
@@ -408,7 +506,8 @@ slots a cycle like tx itself, and also reads other lanes to collide with R.
 The model keeps memory as the accepted writes leave it, in push order, and works out each read's
 data when the read is pushed, from memory and the earlier writes of its own frame. To keep that
 exact, the testbench never writes a block that has a read outstanding from the same source. It
-checks every field of every answer and its data, that each accepted write reaches HBM exactly once
+checks every field of every answer and its data, that no more than two reads share an HBM ID, that
+each accepted write reaches HBM exactly once
 with the right ID, user, strobes and atomic opcode, that no read reaches HBM without a pushed
 element, that every access reaching HBM is counted under its guard epoch, the guard fault reports,
 and at the end the whole memory, the free counts, the busy frame numbers, the epoch counts, the
@@ -443,13 +542,18 @@ still held at a reset.
        other sources keep the units nearly full with frames of 1 to 4 reads and tx takes answers in
        15 % of the cycles
 
+The testbench counts free units per line as rx does and prints how many cycles a read of both lines
+waited for a whole word while each line had a unit free (195 in ``target_claim``, none in the other
+tests), and how many frame numbers were reused while entries of their last frame were still at HBM
+(from 11 to 343 a test, none in ``target_clean`` and the two rate tests).
+
 ``target_claim`` fails if source 0 is refused 16 times in a row, if it is refused at an arrival that
 finds its whole need free while it holds the claim, or if the units held for it ever fall. At the
 end it checks, with no traffic, that the first refused source takes the claim, that an abandoned
 waiting source is skipped, that a silent claimant keeps the claim for the whole timeout and no
-longer, and that abandoning the claimant ends its claim. In its run the 20 frames of source 0 were
-accepted after at most 4 tries and 672 cycles from their first refusal. Without the hold, source 0
-was refused 16 times in a row.
+longer, and that abandoning the claimant ends its claim. In its run with units per line the 20
+frames of source 0 were accepted after at most 5 tries and 905 cycles from their first refusal.
+Without the hold, source 0 was refused 16 times in a row (a run with whole-block units).
 
 All thirteen pass in the simulator, each in under ten seconds. The first eleven also passed when the
 testbench was built with Verilator, before atomics went to HBM at their own size, before stray

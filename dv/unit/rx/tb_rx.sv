@@ -325,13 +325,13 @@ module tb_rx;
   // -------------------------------------------------------------------------
 
   int rsv_entries = 256;
-  int rsv_units = 128;
+  int rsv_units[LinesPerBlock] = '{128, 128};
   int rsv_hazards = 64;
   int rsv_rd_queue = 64;
   int rsv_wr_queue = 16;
   bit [15:0] fnum_busy = '0;
   int pend_entries[16];
-  int pend_units[16];
+  int pend_units[16][LinesPerBlock];
   int pend_hazards[16];
   int pend_rdq[16];
   int pend_wrq[16];
@@ -356,7 +356,7 @@ module tb_rx;
 
   always_comb begin
     rsv.rsp_entries = (RspEntryW + 1)'(rsv_entries);
-    rsv.rsp_units = (RspUnitW + 1)'(rsv_units);
+    for (int h = 0; h < LinesPerBlock; h++) rsv.rsp_units[h] = RspUnitW'(rsv_units[h]);
     rsv.hazards = ($clog2(HazardEntries) + 1)'(rsv_hazards);
     rsv.rd_queue = 8'(rsv_rd_queue);
     rsv.wr_queue = 8'(rsv_wr_queue);
@@ -373,10 +373,15 @@ module tb_rx;
         got_rd.push_back(rd_elem);
         got_order.push_back(0);
         rsv_entries--;
-        rsv_units--;
         rsv_rd_queue--;
         pend_entries[rd_elem.fnum]++;
-        pend_units[rd_elem.fnum]++;
+        // a response unit in each 128-byte line the read touches
+        for (int h = 0; h < LinesPerBlock; h++) begin
+          if (unit_lines(rd_elem.first_byte, rd_elem.last_byte) >> h & 1) begin
+            rsv_units[h]--;
+            pend_units[rd_elem.fnum][h]++;
+          end
+        end
         // the target issues a read from its queue shortly after the push
         fork
           begin
@@ -398,8 +403,12 @@ module tb_rx;
         if (decided[wr_elem.fnum]) free_wr_slot();
         else pend_wrq[wr_elem.fnum]++;
         if (wr_elem.is_atomic) begin
-          rsv_units--;
-          pend_units[wr_elem.fnum]++;
+          for (int h = 0; h < LinesPerBlock; h++) begin
+            if (unit_lines(wr_elem.first_byte, wr_elem.last_byte) >> h & 1) begin
+              rsv_units[h]--;
+              pend_units[wr_elem.fnum][h]++;
+            end
+          end
         end
         fnum_busy[wr_elem.fnum] <= 1'b1;
       end
@@ -410,12 +419,12 @@ module tb_rx;
   task automatic release_fnum(input int unsigned fnum);
     repeat (3) @(posedge clk);
     rsv_entries += pend_entries[fnum];
-    rsv_units += pend_units[fnum];
+    for (int h = 0; h < LinesPerBlock; h++) rsv_units[h] += pend_units[fnum][h];
     rsv_hazards += pend_hazards[fnum];
     rsv_rd_queue += pend_rdq[fnum];
     decided[fnum] = 0;
     pend_entries[fnum] = 0;
-    pend_units[fnum] = 0;
+    pend_units[fnum] = '{0, 0};
     pend_hazards[fnum] = 0;
     pend_rdq[fnum] = 0;
     pend_wrq[fnum] = 0;
@@ -533,12 +542,15 @@ module tb_rx;
 
   // resources that the frame needs, as the target model counts them
   function automatic bit fits(input frame_t f);
-    int e = 0, u = 0, h = 0, rq = 0, wq = 0;
+    int e = 0, h = 0, rq = 0, wq = 0;
+    int u[LinesPerBlock] = '{0, 0};
     foreach (f.elems[i]) begin
       case (f.elems[i].hdr.kind)
         ElemRdReq: begin
           e++;
-          u++;
+          for (int l = 0; l < LinesPerBlock; l++) begin
+            if (unit_lines(f.elems[i].hdr.first_byte, f.elems[i].hdr.last_byte) >> l & 1) u[l]++;
+          end
           rq++;
         end
         ElemWrReq: begin
@@ -548,14 +560,16 @@ module tb_rx;
         end
         ElemAtReq: begin
           e++;
-          u++;
+          for (int l = 0; l < LinesPerBlock; l++) begin
+            if (unit_lines(f.elems[i].hdr.first_byte, f.elems[i].hdr.last_byte) >> l & 1) u[l]++;
+          end
           h++;
           wq++;
         end
         default: ;
       endcase
     end
-    return e <= rsv_entries && u <= rsv_units && h <= rsv_hazards && rq <= rsv_rd_queue &&
+    return e <= rsv_entries && u[0] <= rsv_units[0] && u[1] <= rsv_units[1] && h <= rsv_hazards && rq <= rsv_rd_queue &&
         wq <= rsv_wr_queue;
   endfunction
 
@@ -1381,7 +1395,7 @@ module tb_rx;
     foreach (peer_sess_tb[p]) peer_sess_tb[p] = {16'h0200 + 16'(p), 4'd0};
     foreach (pend_entries[i]) begin
       pend_entries[i] = 0;
-      pend_units[i] = 0;
+      pend_units[i] = '{0, 0};
       pend_hazards[i] = 0;
       pend_rdq[i] = 0;
       pend_wrq[i] = 0;
@@ -1726,13 +1740,13 @@ module tb_rx;
       restarts.delete();
       {obs_fend, obs_rd, obs_wr, obs_rsp, obs_rsp_fend, obs_ack} = '0;
       rsv_entries = 256;
-      rsv_units = 128;
+      rsv_units = '{128, 128};
       rsv_hazards = 64;
       rsv_rd_queue = 64;
       rsv_wr_queue = 64;
       foreach (pend_entries[i]) begin
         pend_entries[i] = 0;
-        pend_units[i] = 0;
+        pend_units[i] = '{0, 0};
         pend_hazards[i] = 0;
         pend_rdq[i] = 0;
         pend_wrq[i] = 0;

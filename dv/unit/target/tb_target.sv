@@ -6,6 +6,7 @@ module tb_target;
 
   localparam hsk_cfg_t Cfg = DefaultCfg;
   localparam int unsigned Units = Cfg.NumRspUnits;
+  localparam int unsigned UnitsPerLine = Units / LinesPerBlock;
   localparam int unsigned WrEntries = Cfg.NumRspEntries - Cfg.NumRspUnits;
   localparam int unsigned BlocksPerSource = 12;
   localparam int unsigned ErrorBlock = 7;
@@ -178,6 +179,8 @@ module tb_target;
   int cover_atomic_wait = 0;
   int cover_drained_reads = 0;
   int cover_pairs = 0;
+  int cover_whole_wait = 0;
+  int cover_fnum_reuse = 0;
   longint traffic_cycles = 0;
   int ar_count = 0;
   int aw_count = 0;
@@ -196,6 +199,21 @@ module tb_target;
       if (dut.u_rd.do_park) cover_parked++;
       if (dut.u_rd.r_head_valid && !dut.u_rd.r_head_pop) cover_r_stall++;
       if (dut.u_rd.do_drop) cover_drained_reads++;
+      // a frame number opened again while entries of its last frame are still at HBM
+      if (rd_elem_valid && dut.fnum_state_q[rd_elem.fnum] == 0) begin
+        for (int e = 0; e < $size(dut.u_rsp.used_q); e++) begin
+          if (dut.u_rsp.used_q[e] && dut.u_rsp.live_q[e] && dut.u_rsp.ended_q[e] &&
+              dut.u_rsp.fnum_q[e] == rd_elem.fnum) begin
+            cover_fnum_reuse++;
+            break;
+          end
+        end
+      end
+      // a read of both lines waits for a whole word while each line has a unit free
+      if (dut.u_rd.alloc_valid_o && !dut.u_rd.alloc_ready_i && !dut.u_rsp.atomic_alloc_wait_i &&
+          dut.u_rsp.read_kind == 2'd2 && dut.u_rsp.kind_ready[0] && dut.u_rsp.kind_ready[1]) begin
+        cover_whole_wait++;
+      end
       if (dut.u_wr.q_valid[0] && dut.u_wr.q_elem_q[0].is_atomic && !dut.u_wr.eligible[0] &&
           dut.u_wr.fnum_accept_i[dut.u_wr.q_elem_q[0].fnum]) begin
         cover_atomic_wait++;
@@ -355,6 +373,19 @@ module tb_target;
     return 1'b1;
   endfunction
 
+  // response units an element is charged, one in each 128-byte line a read or atomic touches
+  function automatic logic [LinesPerBlock-1:0] units_of(elem_t e);
+    if (e.kind == ReqWrite) return '0;
+    return unit_lines(ByteIdxW'(e.first_byte), ByteIdxW'(e.last_byte));
+  endfunction
+
+  function automatic bit units_free(tgt_rsv_t view, logic [LinesPerBlock-1:0] lines, int count);
+    for (int h = 0; h < LinesPerBlock; h++) begin
+      if (lines[h] && int'(view.rsp_units[h]) < count) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // room for a write or atomic and a read pushed in the same cycle
   // A source other than the claimant sees the counts less the claimant's share.
   function automatic bit can_reserve_pair(elem_t e);
@@ -362,7 +393,7 @@ module tb_target;
     tgt_rsv_t view;
     view = rsv_for_src(rsv, claim, PeerW'(e.src));
     data_atomic = returns_data(e);
-    return view.rsp_entries >= 2 && view.rsp_units >= (data_atomic ? 2 : 1) && view.rd_queue != 0;
+    return view.rsp_entries >= 2 && units_free(view, '1, data_atomic ? 2 : 1) && view.rd_queue != 0;
   endfunction
 
   function automatic bit can_reserve(elem_t e);
@@ -371,13 +402,15 @@ module tb_target;
     view  = rsv_for_src(rsv, claim, PeerW'(e.src));
     lines = (e.last_byte / StrbW) - (e.first_byte / StrbW) + 1;
     case (e.kind)
-      ReqRead: return view.rsp_entries != 0 && view.rsp_units != 0 && view.rd_queue != 0;
+      ReqRead:
+      return view.rsp_entries != 0 && units_free(view, units_of(e), 1) && view.rd_queue != 0;
       ReqWrite:
       return view.rsp_entries != 0 && view.hazards != 0 && view.wr_queue != 0 &&
           land_free_count >= lines;
       default:
-      return view.rsp_entries != 0 && view.rsp_units != 0 && view.hazards != 0 &&
-          view.wr_queue != 0 && land_free_count >= lines;
+      return view.rsp_entries != 0 && units_free(
+          view, units_of(e), 1
+      ) && view.hazards != 0 && view.wr_queue != 0 && land_free_count >= lines;
     endcase
   endfunction
 
@@ -388,9 +421,12 @@ module tb_target;
     r.valid = 1'b1;
     r.src = PeerW'(src);
     foreach (ops[k]) begin
+      logic [LinesPerBlock-1:0] lines;
       if (ops[k].kind == ReqRead) r.reads++;
       else if (ops[k].kind == ReqWrite) r.writes++;
       else r.atomics++;
+      lines = units_of(ops[k]);
+      for (int h = 0; h < LinesPerBlock; h++) r.line_units[h] += FrameElemW'(lines[h]);
     end
     return r;
   endfunction
@@ -559,8 +595,10 @@ module tb_target;
       view = rsv_for_src(rsv, claim, PeerW'(src));
       if (!decided && k + 2 >= count && $urandom_range(
               99
-          ) < early_pct && view.rsp_entries >= 6 && view.rsp_units >= 6 && view.hazards >= 6 &&
-              view.rd_queue >= 6 && view.wr_queue >= 6 && land_free_count >= 12) begin
+          ) < early_pct && view.rsp_entries >= 6 && units_free(
+              view, '1, 6
+          ) && view.hazards >= 6 && view.rd_queue >= 6 && view.wr_queue >= 6 &&
+              land_free_count >= 12) begin
         decided = 1;
         early_valid = 1'b1;
         early = '{fnum: FnumW'(fnum), accept: accept};
@@ -777,9 +815,13 @@ module tb_target;
           expect_ar[k]--;
           check_epoch({"R", k});
         end
-        foreach (r_inflight[i]) begin
-          if (r_inflight[i].id == int'(ar.id)) begin
-            $error("tb: HBM read ID %0h reused while outstanding", ar.id);
+        // the two units of a response data word share an ID
+        begin
+          int same_id;
+          same_id = 0;
+          foreach (r_inflight[i]) if (r_inflight[i].id == int'(ar.id)) same_id++;
+          if (same_id >= LinesPerBlock) begin
+            $error("tb: HBM read ID %0h issued with %0d reads outstanding", ar.id, same_id);
             errors++;
           end
         end
@@ -1228,24 +1270,42 @@ module tb_target;
   int claim_max_attempts = 0;
   longint claim_max_wait = 0;
   bit src0_pushing = 0;
-  int hold_floor = -1;
+  int hold_floor[LinesPerBlock] = '{-1, -1};
   int hold_age = 0;
+  logic [LinesPerBlock-1:0][FrameElemW-1:0] claim_need_lines = '0;
+  bit frame_units_free = 0;
 
   // One frame of reads from src; returns whether it was accepted.
   task automatic read_frame(int src, int reads, output bit accepted);
     int fnum;
     bit failed;
     tgt_refusal_t frame_refusal;
+    elem_t ops[$];
     fnum = fnum_next;
     while (rsv.fnum_busy[fnum]) @(posedge clk);
     fnum_next = (fnum_next + 1) % NumFnums;
     failed = 0;
-    #(Skew);
     for (int k = 0; k < reads; k++) begin
       elem_t e;
       void'(make_elem(src, fnum, ReqRead, e));
+      ops.push_back(e);
+    end
+    #(Skew);
+    begin
+      tgt_refusal_t need;
+      need = refusal_of(src, ops);
+      frame_units_free = 1;
+      for (int h = 0; h < LinesPerBlock; h++) begin
+        if (rsv.rsp_units[h] < need.line_units[h]) frame_units_free = 0;
+      end
+    end
+    for (int k = 0; k < reads; k++) begin
+      elem_t e;
+      e = ops[k];
       if (!can_reserve(e)) begin
         failed = 1;
+        // read tags of the reads never pushed are handed out again
+        rseq_tag -= reads - k;
         break;
       end
       if (src == 0) src0_pushing = 1;
@@ -1256,9 +1316,11 @@ module tb_target;
     end
     frame_refusal = '0;
     if (failed) begin
-      frame_refusal = '{valid: 1'b1, src: PeerW'(src), reads: FrameElemW'(reads), default: '0};
+      frame_refusal = refusal_of(src, ops);
+      if (src == 0) claim_need_lines = frame_refusal.line_units;
       if (claim.valid && claim.src == 0 && src != 0) other_refusals_held++;
     end
+
     fend_valid = 1'b1;
     fend = '{fnum: FnumW'(fnum), accept: !failed};
     refusal = frame_refusal;
@@ -1280,16 +1342,21 @@ module tb_target;
     if (rst_n && claim_frames != 0 && claim.valid && claim.src == 0 && !src0_pushing) begin
       hold_age++;
       if (hold_age > 3) begin
-        if (hold_floor >= 0 && int'(rsv.rsp_units) < hold_floor) begin
-          $error("tb: units held for the claimant fell from %0d to %0d", hold_floor, rsv.rsp_units);
-          errors++;
+        for (int h = 0; h < LinesPerBlock; h++) begin
+          int need;
+          need = int'(claim_need_lines[h]);
+          if (hold_floor[h] >= 0 && int'(rsv.rsp_units[h]) < hold_floor[h]) begin
+            $error("tb: units of line %0d held for the claimant fell from %0d to %0d", h,
+                   hold_floor[h], rsv.rsp_units[h]);
+            errors++;
+          end
+          if (int'(rsv.rsp_units[h]) > hold_floor[h])
+            hold_floor[h] = (int'(rsv.rsp_units[h]) < need) ? int'(rsv.rsp_units[h]) : need;
         end
-        if (int'(rsv.rsp_units) > hold_floor)
-          hold_floor = (int'(rsv.rsp_units) < ClaimReads) ? int'(rsv.rsp_units) : ClaimReads;
       end
     end else begin
       hold_age   = 0;
-      hold_floor = -1;
+      hold_floor = '{-1, -1};
     end
   end
 
@@ -1305,10 +1372,11 @@ module tb_target;
       if (cycle >= retry_at) begin
         bit enough;
         // held for it and free: the frame must go in at this arrival
-        enough = claim.valid && claim.src == 0 && rsv.rsp_units >= ClaimReads &&
-            rsv.rsp_entries >= ClaimReads && rsv.rd_queue >= ClaimReads;
+        enough = claim.valid && claim.src == 0 && rsv.rsp_entries >= ClaimReads &&
+            rsv.rd_queue >= ClaimReads;
         attempts++;
         read_frame(0, ClaimReads, accepted);
+        enough = enough && frame_units_free;
         if (enough && !accepted) begin
           $error("tb: claimant refused with its share free");
           errors++;
@@ -1340,7 +1408,7 @@ module tb_target;
   // Order, abandonment and timeout, with no traffic
   task automatic pulse_refusal(int src);
     #(Skew);
-    refusal = '{valid: 1'b1, src: PeerW'(src), reads: 1, default: '0};
+    refusal = '{valid: 1'b1, src: PeerW'(src), reads: 1, line_units: '{0, 1}, default: '0};
     @(posedge clk);
     #(Skew);
     refusal = '0;
@@ -1366,7 +1434,8 @@ module tb_target;
     pulse_refusal(3);
     pulse_refusal(4);
     expect_claim(1, 2, "first refused source");
-    if (claim.rsp_units != rsv.rsp_units - 1 || claim.rsp_entries != rsv.rsp_entries - 1 ||
+    if (claim.rsp_units[0] != rsv.rsp_units[0] - 1 || claim.rsp_units[1] != rsv.rsp_units[1] ||
+        claim.rsp_entries != rsv.rsp_entries - 1 ||
         claim.rd_queue != rsv.rd_queue - 1 || claim.wr_queue != rsv.wr_queue) begin
       $error("tb: counts left to others wrong while a one-read frame holds the claim");
       errors++;
@@ -1400,11 +1469,13 @@ module tb_target;
   // -------------------------------------------------------------------------
 
   task automatic idle_check();
-    if (rsv.rsp_entries != WrEntries || rsv.rsp_units != Units || rsv.hazards != HazardEntries ||
+    if (rsv.rsp_entries != WrEntries || rsv.rsp_units[0] != UnitsPerLine ||
+        rsv.rsp_units[1] != UnitsPerLine || rsv.hazards != HazardEntries ||
         rsv.rd_queue != Cfg.RdElemDepth || rsv.wr_queue != Cfg.WrElemDepth || rsv.fnum_busy != 0) begin
       $error(
-          "tb: free counts at idle entries %0d units %0d hazards %0d rdq %0d wrq %0d fnum_busy %0h",
-          rsv.rsp_entries, rsv.rsp_units, rsv.hazards, rsv.rd_queue, rsv.wr_queue, rsv.fnum_busy);
+          "tb: free counts at idle entries %0d units %0d/%0d hazards %0d rdq %0d wrq %0d fnum_busy %0h",
+          rsv.rsp_entries, rsv.rsp_units[0], rsv.rsp_units[1], rsv.hazards, rsv.rd_queue,
+          rsv.wr_queue, rsv.fnum_busy);
       errors++;
     end
     if (epoch_busy != 0) begin
@@ -1555,7 +1626,8 @@ module tb_target;
 
     wait_cycles = 0;
     while ((expected.size() != 0 || jobs.size() != 0 || r_inflight.size() != 0 ||
-            b_queue.size() != 0 || rsv.rsp_units != Units || rsv.rsp_entries != WrEntries ||
+            b_queue.size() != 0 || rsv.rsp_units[0] != UnitsPerLine ||
+            rsv.rsp_units[1] != UnitsPerLine || rsv.rsp_entries != WrEntries ||
             claim.valid || dut.u_claim.order_valid) &&
            wait_cycles < 200000) begin
       @(posedge clk);
@@ -1587,6 +1659,10 @@ module tb_target;
         reserve_fails, cover_parked, cover_r_stall, cover_drained_reads, cover_atomic_wait,
         cover_pairs);
     $display("tb_target: %0d frames decided before their last push", early_decisions);
+    $display("tb_target: %0d cycles a read of both lines waited for a whole word",
+             cover_whole_wait);
+    $display("tb_target: %0d frame numbers reused while entries of their last frame were at HBM",
+             cover_fnum_reuse);
     $display("tb_target: per cycle of traffic %0.3f AR, %0.3f AW, %0.3f answers to tx",
              real'(ar_count) / real'(traffic_cycles), real'(aw_count) / real'(traffic_cycles),
              real'(rsp_count) / real'(traffic_cycles));
