@@ -109,6 +109,8 @@ module hsk_target
   logic [HazEntries-1:0] query_match;
   logic [HazEntries-1:0] hazard_free;
   logic [1:0] hazard_free_num;
+  logic [HazEntries-1:0] hazard_free_q;
+  logic [1:0] hazard_free_num_q;
   logic [HazIdxW-1:0] hazard_next;
   logic hazard_next_valid;
   logic [HazIdxW:0] hazard_count;
@@ -211,9 +213,11 @@ module hsk_target
   logic r_stray;
   logic b_stray;
 
-  // Frame state, this cycle's decision and frame end included
+  // Frame state, this cycle's acceptance included
   // The decision can come before the last elements of its frame are pushed. It releases writes and
-  // drops reads, while the frame end after the last push still drives the state below.
+  // drops reads, while the frame end after the last push still drives the state below. A discard
+  // is seen a cycle later, which keeps the frame decision out of the read and write picks; a read
+  // issued in that cycle is marked to be dropped at the frame end like any other.
   always_comb begin
     for (int f = 0; f < NumFnums; f++) begin
       logic ends_now;
@@ -222,8 +226,7 @@ module hsk_target
       decided_now = fdec_valid_i && (fdec_i.fnum == FnumW'(f));
       fnum_accept[f] = (fnum_state_q[f] == FnumAccepted) || early_accept_q[f] ||
           (decided_now && fdec_i.accept) || (ends_now && fend_i.accept);
-      fnum_discard[f] = (fnum_state_q[f] == FnumDiscarded) || early_discard_q[f] ||
-          (decided_now && !fdec_i.accept) || (ends_now && !fend_i.accept);
+      fnum_discard[f] = (fnum_state_q[f] == FnumDiscarded) || early_discard_q[f];
       fnum_open[f] = (fnum_state_q[f] == FnumOpen);
     end
   end
@@ -371,6 +374,18 @@ module hsk_target
   );
 
   // Hazard table
+  // Frees reach the table a cycle after B, which keeps the write side's B handling out of the
+  // table's next free entry. A read then waits a cycle longer for an answered write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hazard_free_q <= '0;
+      hazard_free_num_q <= '0;
+    end else begin
+      hazard_free_q <= hazard_free;
+      hazard_free_num_q <= hazard_free_num;
+    end
+  end
+
   hsk_target_hazard #(
       .Cfg(Cfg)
   ) u_hazard (
@@ -385,8 +400,8 @@ module hsk_target
       .insert_seq_i(wseq_q),
       .next_idx_o(hazard_next),
       .next_valid_o(hazard_next_valid),
-      .free_i(hazard_free),
-      .free_num_i(hazard_free_num),
+      .free_i(hazard_free_q),
+      .free_num_i(hazard_free_num_q),
       .query_src_i(query_src),
       .query_block_i(query_block),
       .query_lines_i(query_lines),
@@ -411,7 +426,7 @@ module hsk_target
       .query_lines_o       (query_lines),
       .query_mark_o        (query_mark),
       .query_match_i       (query_match),
-      .hazard_free_i       (hazard_free),
+      .hazard_free_i       (hazard_free_q),
       .alloc_valid_o       (rd_alloc_valid),
       .alloc_ready_i       (rd_alloc_ready),
       .alloc_unit_i        (alloc_unit),
@@ -586,7 +601,7 @@ module hsk_target
   // A write queue slot is counted free a cycle after it is, when the queue's next free slot can
   // see it.
   assign free_wr_queue_d = free_wr_queue_q + 8'(wr_remove_q) - 8'(wr_elem_valid_i);
-  assign free_hazards_d = hazard_count + (HazIdxW + 1)'(hazard_free_num) -
+  assign free_hazards_d = hazard_count + (HazIdxW + 1)'(hazard_free_num_q) -
       (HazIdxW + 1)'(wr_elem_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -168,9 +168,11 @@ module hsk_target_rsp
   entry_t app_last;
   logic walloc_fire;
   logic ralloc_fire;
-  alloc_t ralloc;
+  rsp_info_t ralloc_info;
   entry_t walloc_entry;
   entry_t ralloc_entry;
+  entry_t read_entry;
+  entry_t atomic_entry;
 
   // output side
   logic [PeerW-1:0] cur_peer_q;
@@ -390,9 +392,11 @@ module hsk_target_rsp
   assign sel_bank[1] = kind_bank[ralloc_kind];
   assign cls_idx[1] = kind_unit[ralloc_kind];
   assign cls_fire = {ralloc_fire, walloc_fire};
-  assign ralloc = atomic_alloc_valid_i ? atomic_alloc_i : read_alloc_i;
+  assign ralloc_info = atomic_alloc_valid_i ? atomic_alloc_i.info : read_alloc_i.info;
   assign walloc_entry = {1'b0, cls_idx[0]};
   assign ralloc_entry = {1'b1, cls_idx[1]};
+  assign read_entry = {1'b1, kind_unit[read_kind]};
+  assign atomic_entry = {1'b1, kind_unit[atomic_kind]};
 
   // Descriptor RAMs
   for (genvar c = 0; c < 2; c++) begin : g_desc
@@ -412,7 +416,7 @@ module hsk_target_rsp
           .req_i  (ram_we[c][b] || ram_rd[c][b]),
           .we_i   (ram_we[c][b]),
           .addr_i (ram_we[c][b] ? cls_idx[c][BankAddrW:1] : rrd_entry_q[BankAddrW:1]),
-          .wdata_i((c == 0) ? walloc_i.info : ralloc.info),
+          .wdata_i((c == 0) ? walloc_i.info : ralloc_info),
           .rdata_o(ram_rdata[c][b])
       );
     end
@@ -722,16 +726,29 @@ module hsk_target_rsp
         fnum_q[walloc_entry] <= walloc_i.fnum;
         peer_q[walloc_entry] <= walloc_i.info.peer;
       end
-      if (ralloc_fire) begin
-        used_q[ralloc_entry] <= 1'b1;
-        live_q[ralloc_entry] <= 1'b1;
-        in_flist_q[ralloc_entry] <= 1'b0;
-        drop_q[ralloc_entry] <= ralloc.stale;
-        ended_q[ralloc_entry] <= !fnum_open_i[ralloc.fnum];
-        fail_q[ralloc_entry] <= ralloc.guard_fail;
-        status_q[ralloc_entry] <= RespOkay;
-        fnum_q[ralloc_entry] <= ralloc.fnum;
-        peer_q[ralloc_entry] <= ralloc.info.peer;
+      // A read and an atomic never take a unit in the same cycle. Each writes its entry from its
+      // own unit number, so the atomic's late release does not steer the read's entry.
+      if (read_alloc_valid_i && read_alloc_ready_o) begin
+        used_q[read_entry] <= 1'b1;
+        live_q[read_entry] <= 1'b1;
+        in_flist_q[read_entry] <= 1'b0;
+        drop_q[read_entry] <= read_alloc_i.stale;
+        ended_q[read_entry] <= !fnum_open_i[read_alloc_i.fnum];
+        fail_q[read_entry] <= read_alloc_i.guard_fail;
+        status_q[read_entry] <= RespOkay;
+        fnum_q[read_entry] <= read_alloc_i.fnum;
+        peer_q[read_entry] <= read_alloc_i.info.peer;
+      end
+      if (atomic_alloc_valid_i) begin
+        used_q[atomic_entry] <= 1'b1;
+        live_q[atomic_entry] <= 1'b1;
+        in_flist_q[atomic_entry] <= 1'b0;
+        drop_q[atomic_entry] <= atomic_alloc_i.stale;
+        ended_q[atomic_entry] <= !fnum_open_i[atomic_alloc_i.fnum];
+        fail_q[atomic_entry] <= atomic_alloc_i.guard_fail;
+        status_q[atomic_entry] <= RespOkay;
+        fnum_q[atomic_entry] <= atomic_alloc_i.fnum;
+        peer_q[atomic_entry] <= atomic_alloc_i.info.peer;
       end
     end
   end
@@ -879,6 +896,10 @@ module hsk_target_rsp
     1'b1, ClassIdxW'(rsp_release_unit_i)
   }])
   else $error("hsk_target_rsp: release of a unit that is not in use");
+
+  a_one_unit_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(atomic_alloc_valid_i && read_alloc_valid_i && read_alloc_ready_o));
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -117,7 +117,9 @@ Write elements wait in a 32-entry queue in flops (``Cfg.WrElemDepth``). That is 
 frames of fifteen 32-byte writes, because one frame's writes still leave one a cycle after its
 decision while the next frame reserves. An element stays in the slot it was pushed into, and an age
 matrix (and a second one restricted to the same source) orders the slots, so that a pick only
-clears a valid bit and never moves other entries. rx decides a frame on ``fdec`` as soon as its last
+clears a valid bit and never moves other entries. The next free slot is found a cycle ahead from
+the valid flops (the lowest one, or the highest when the last push took the lowest), so a slot
+freed by a pick is counted free in ``rsv_o`` a cycle later, when the search can see it. rx decides a frame on ``fdec`` as soon as its last
 beat is in, which can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
 frame is decided (the decision cycle counts), that has no older entry of its source queued, and
 whose source is free for it. If no queue entry qualifies, the element pushed in this cycle can be
@@ -178,7 +180,8 @@ Complete at the initiator takes either kind for an AtomicStore, because it recor
 
 The hazard table has 64 entries in flops (``Cfg.NumHazardEntries``). An entry is inserted when rx
 pushes a write or atomic, so a write whose frame has not ended already blocks overlapping reads, and
-it is freed at B, or when the element is dropped or refused. Writes never wait on the hazard table.
+it is freed a cycle after its B, or after the element is dropped or refused. Writes never wait on the
+hazard table.
 
 Responses
 ^^^^^^^^^
@@ -201,7 +204,9 @@ therefore pins 128 bytes of the buffer instead of 256, and up to 256 small reads
 Read units are allocated from per-line free flags. For each kind of unit (line 0, line 1, both
 lines) and descriptor bank, the best and the second best word with the lines free are found from
 the flops a cycle ahead. Last cycle's allocation can take at most one of the two, so one of them is
-always good when two exist, and an allocation never waits on this cycle's frees. A one-line unit
+always good when two exist, and an allocation never waits on this cycle's frees. An atomic waits
+until both lines have a unit free, so that its ready comes from flops and not from the line that the
+write side's pick turns out to need. A one-line unit
 goes first into a word whose other unit is taken and has no read at HBM, then next to a read at HBM,
 and only then into a free word. That keeps whole words free for reads of both lines, and two reads
 share an HBM ID only when no better word is left.
@@ -253,6 +258,15 @@ With 256-byte reads at the wire's rate the response link is the bottleneck, so t
 source's 256 tags queue at the target and the 128 words fill whatever the hold. That case still
 needs BUSY to push back, and its rate depends on how well the link stays busy through the backoff.
 
+With these units ``make test`` (``one_way_reads_256``) reaches 64.8 bytes a cycle against 64.2 and
+passes, and ``one_way_reads`` reaches 22.6 to 23.8 bytes a cycle against 32 with at most one refusal.
+In ``throughput`` the nodes move, per node, 12.2 and 12.6 bytes a cycle of 32-byte reads, 19.4 and
+31.3 of 64-byte, 47.4 and 47.6 of 224-byte and 48.2 and 47.8 of 256-byte reads, with one to six
+refusals per node in each read phase. Writes are never refused, and reach 12.5 to 12.8, 24.6, 44.5
+to 45.5 and 49.0 to 49.6 bytes a cycle for 32, 64, 224 and 256 bytes, against floors of 16.2, 26.0,
+45.5 and 47.1. The throughput figures were measured before the timing changes described under
+Sizes and timing, which let a discard and a hazard free act a cycle later.
+
 A completion is registered and then routed:
 
 * if its frame is still open, it joins that frame's list;
@@ -288,10 +302,13 @@ look at entries whose flag is clear, so a number that is reused while reads of i
 still at HBM never drops or delays them. For example, frame number 3 of an accepted frame whose
 reads wait 1,500 cycles for HBM can carry the next frame after a few cycles, and if that frame is
 discarded only its own entries are marked to be dropped.
+
 ``rsv_o.fnum_busy`` is set for every number that is not idle. A decision that comes before the frame
 end is kept in a flag per number until the frame end. It already releases or drops the frame's
 writes and drops its reads, while answers still join the peer lists only at the frame end, because
-elements can be pushed up to then.
+elements can be pushed up to then. An acceptance releases writes in its own cycle, but a discard is
+seen by the read and write picks a cycle later. A read that issues in that cycle is simply marked to
+be dropped at the frame end.
 
 .. list-table:: Free counts in rsv_o
    :header-rows: 1
