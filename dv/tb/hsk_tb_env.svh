@@ -325,7 +325,9 @@ class tb_env;
     stamp_epoch(t);
     // while a row is being staged and committed, a request may meet either row
     if (guard_moving[peer][t.part]) begin
-      if (!guard_check_old(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
+      // a window that the new row adds may already be in force; tests keep its relocation
+      if (!guard_check_old(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)
+          && !guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
         t.exp_resp = RespSlvErr;
         return;
       end
@@ -447,6 +449,7 @@ class tb_env;
           longint unsigned hbm = hbm_of(t, first + k);
           t.exp_byte[key] = ref_read(t.target, hbm);
           t.byte_hbm[key] = hbm;
+          if (loose[t.target].exists(hbm)) t.open_byte[key] = 1;
         end
       end
       open_rd[t.node].push_back(t);
@@ -878,6 +881,9 @@ class tb_env;
       key = (t.kind == KindRead) ? beat * LineBytes + lane : lane;
       if (!t.exp_byte.exists(key)) continue;
       if (t.byte_hbm.exists(key) && loose[t.target].exists(t.byte_hbm[key])) continue;
+      // A write that must execute can settle an open byte after the read was accepted. The read
+      // may still see whatever the open write left, so the byte stays unchecked.
+      if (t.open_byte.exists(key)) continue;
       seen = data[lane*8+:8];
       ok   = (seen == t.exp_byte[key]);
       if (!ok && t.alt_byte.exists(key)) begin
