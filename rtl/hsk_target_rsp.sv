@@ -108,6 +108,12 @@ module hsk_target_rsp
   logic [NumKinds-1:0][1:0][RspWordW-1:0] cand_lo_q;
   logic [NumKinds-1:0][1:0] cand_hi_valid_q;
   logic [NumKinds-1:0][1:0][RspWordW-1:0] cand_hi_q;
+  logic [LinesPerBlock-1:0][RspWords-1:0] line_avail;
+  logic atomic_taken_q;
+  logic [RspWordW-1:0] atomic_taken_word_q;
+  logic [LinesPerBlock-1:0] atomic_taken_lines_q;
+  logic read_fire;
+  logic [LinesPerBlock-1:0] read_lines;
   logic last_alloc_q;
   logic [RspWordW-1:0] last_alloc_word_q;
   logic [LinesPerBlock-1:0] last_alloc_lines_q;
@@ -171,6 +177,13 @@ module hsk_target_rsp
   rsp_info_t ralloc_info;
   entry_t walloc_entry;
   entry_t ralloc_entry;
+  logic atomic_pend_q;
+  entry_t atomic_pend_entry_q;
+  logic atomic_pend_stale_q;
+  logic atomic_pend_fail_q;
+  logic [FnumW-1:0] atomic_pend_fnum_q;
+  logic [PeerW-1:0] atomic_pend_peer_q;
+  logic comp_in_pend;
   entry_t read_entry;
   entry_t atomic_entry;
 
@@ -253,10 +266,32 @@ module hsk_target_rsp
       comp_valid_q <= comp_in_valid;
       if (comp_in_valid) begin
         comp_q <= comp_in;
-        comp_fnum_q <= fnum_q[comp_in.entry];
-        comp_peer_q <= peer_q[comp_in.entry];
-        comp_ended_q <= ended_q[comp_in.entry];
+        comp_fnum_q <= comp_in_pend ? atomic_pend_fnum_q : fnum_q[comp_in.entry];
+        comp_peer_q <= comp_in_pend ? atomic_pend_peer_q : peer_q[comp_in.entry];
+        comp_ended_q <= comp_in_pend ? !fnum_open_i[atomic_pend_fnum_q] : ended_q[comp_in.entry];
       end
+    end
+  end
+
+  // A guard-refused atomic's answer can be taken while its entry is still being written.
+  assign comp_in_pend = atomic_pend_q && (comp_in.entry == atomic_pend_entry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_pend_q <= 1'b0;
+      atomic_pend_entry_q <= '0;
+      atomic_pend_stale_q <= 1'b0;
+      atomic_pend_fail_q <= 1'b0;
+      atomic_pend_fnum_q <= '0;
+      atomic_pend_peer_q <= '0;
+    end else begin
+      atomic_pend_q <= atomic_alloc_valid_i;
+      atomic_pend_entry_q <= atomic_entry;
+      atomic_pend_stale_q <= atomic_alloc_i.stale ||
+          (sess_restart_valid_i && (sess_restart_peer_i == atomic_alloc_i.info.peer));
+      atomic_pend_fail_q <= atomic_alloc_i.guard_fail;
+      atomic_pend_fnum_q <= atomic_alloc_i.fnum;
+      atomic_pend_peer_q <= atomic_alloc_i.info.peer;
     end
   end
 
@@ -554,16 +589,28 @@ module hsk_target_rsp
                                            input logic [RspWordW-1:0] word);
     logic mine;
     logic other;
-    if (lines == 2'b11) return (line_free_q[0][word] && line_free_q[1][word]) ? 2'd0 : 2'd3;
-    mine  = lines[0] ? line_free_q[0][word] : line_free_q[1][word];
-    other = lines[0] ? line_free_q[1][word] : line_free_q[0][word];
+    if (lines == 2'b11) return (line_avail[0][word] && line_avail[1][word]) ? 2'd0 : 2'd3;
+    mine  = lines[0] ? line_avail[0][word] : line_avail[1][word];
+    other = lines[0] ? line_avail[1][word] : line_avail[0][word];
     if (!mine) return 2'd3;
     if (other) return 2'd2;
     return word_at_hbm_i[word] ? 2'd1 : 2'd0;
   endfunction
 
+  // An atomic's unit leaves the free flags a cycle late, which keeps the write side's release out
+  // of them. The candidates see it at once through the register.
+  assign read_fire  = read_alloc_valid_i && read_alloc_ready_o;
+  assign read_lines = kind_lines(read_kind);
+
   always_comb begin
-    line_free_d = line_free_q;
+    line_avail = line_free_q;
+    for (int h = 0; h < LinesPerBlock; h++) begin
+      if (atomic_taken_q && atomic_taken_lines_q[h]) line_avail[h][atomic_taken_word_q] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    line_free_d = line_avail;
     for (int w = 0; w < RspWords; w++) begin
       for (int h = 0; h < LinesPerBlock; h++) begin
         if (free_vec[(1<<ClassIdxW)+h*RspWords+w]) line_free_d[h][w] = 1'b1;
@@ -571,7 +618,9 @@ module hsk_target_rsp
       if (free_vec[(1<<ClassIdxW)+w] && whole_q[w]) line_free_d[1][w] = 1'b1;
     end
     for (int h = 0; h < LinesPerBlock; h++) begin
-      if (ralloc_fire && ralloc_lines[h]) line_free_d[h][cls_idx[1][RspWordW-1:0]] = 1'b0;
+      if (read_fire && read_lines[h]) begin
+        line_free_d[h][kind_unit[read_kind][RspWordW-1:0]] = 1'b0;
+      end
     end
   end
 
@@ -586,12 +635,18 @@ module hsk_target_rsp
       last_alloc_q <= 1'b0;
       last_alloc_word_q <= '0;
       last_alloc_lines_q <= '0;
+      atomic_taken_q <= 1'b0;
+      atomic_taken_word_q <= '0;
+      atomic_taken_lines_q <= '0;
     end else begin
+      atomic_taken_q <= atomic_alloc_valid_i;
+      atomic_taken_word_q <= kind_unit[atomic_kind][RspWordW-1:0];
+      atomic_taken_lines_q <= kind_lines(atomic_kind);
       line_free_q <= line_free_d;
       for (int w = 0; w < RspWords; w++) begin
         if (free_vec[(1<<ClassIdxW)+w]) whole_q[w] <= 1'b0;
       end
-      if (ralloc_fire && (ralloc_kind == 2'd2)) whole_q[cls_idx[1][RspWordW-1:0]] <= 1'b1;
+      if (read_fire && (read_kind == 2'd2)) whole_q[kind_unit[read_kind][RspWordW-1:0]] <= 1'b1;
       last_alloc_q <= ralloc_fire;
       last_alloc_word_q <= cls_idx[1][RspWordW-1:0];
       last_alloc_lines_q <= ralloc_lines;
@@ -739,16 +794,20 @@ module hsk_target_rsp
         fnum_q[read_entry] <= read_alloc_i.fnum;
         peer_q[read_entry] <= read_alloc_i.info.peer;
       end
-      if (atomic_alloc_valid_i) begin
-        used_q[atomic_entry] <= 1'b1;
-        live_q[atomic_entry] <= 1'b1;
-        in_flist_q[atomic_entry] <= 1'b0;
-        drop_q[atomic_entry] <= atomic_alloc_i.stale;
-        ended_q[atomic_entry] <= !fnum_open_i[atomic_alloc_i.fnum];
-        fail_q[atomic_entry] <= atomic_alloc_i.guard_fail;
-        status_q[atomic_entry] <= RespOkay;
-        fnum_q[atomic_entry] <= atomic_alloc_i.fnum;
-        peer_q[atomic_entry] <= atomic_alloc_i.info.peer;
+      // An atomic's entry is written a cycle after its release, from a register, which keeps the
+      // write side's pick out of the entry flops. A restart in between is applied here, and the
+      // frame state is read here too, because the loops above do not see the entry yet.
+      if (atomic_pend_q) begin
+        used_q[atomic_pend_entry_q] <= 1'b1;
+        live_q[atomic_pend_entry_q] <= 1'b1;
+        in_flist_q[atomic_pend_entry_q] <= 1'b0;
+        drop_q[atomic_pend_entry_q] <= atomic_pend_stale_q ||
+            (sess_restart_valid_i && (sess_restart_peer_i == atomic_pend_peer_q));
+        ended_q[atomic_pend_entry_q] <= !fnum_open_i[atomic_pend_fnum_q];
+        fail_q[atomic_pend_entry_q] <= atomic_pend_fail_q;
+        status_q[atomic_pend_entry_q] <= RespOkay;
+        fnum_q[atomic_pend_entry_q] <= atomic_pend_fnum_q;
+        peer_q[atomic_pend_entry_q] <= atomic_pend_peer_q;
       end
     end
   end
@@ -907,8 +966,8 @@ module hsk_target_rsp
 
   a_alloc_lines_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ralloc_fire |-> (!ralloc_lines[0] || line_free_q[0][cls_idx[1][RspWordW-1:0]]) &&
-                      (!ralloc_lines[1] || line_free_q[1][cls_idx[1][RspWordW-1:0]]))
+      ralloc_fire |-> (!ralloc_lines[0] || line_avail[0][cls_idx[1][RspWordW-1:0]]) &&
+                      (!ralloc_lines[1] || line_avail[1][cls_idx[1][RspWordW-1:0]]))
   else $error("hsk_target_rsp: response unit allocated over a line in use");
 
   a_comp_ended :

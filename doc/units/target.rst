@@ -206,15 +206,16 @@ lines) and descriptor bank, the best and the second best word with the lines fre
 the flops a cycle ahead. Last cycle's allocation can take at most one of the two, so one of them is
 always good when two exist, and an allocation never waits on this cycle's frees. An atomic waits
 until both lines have a unit free, so that its ready comes from flops and not from the line that the
-write side's pick turns out to need. A one-line unit
-goes first into a word whose other unit is taken and has no read at HBM, then next to a read at HBM,
-and only then into a free word. That keeps whole words free for reads of both lines, and two reads
-share an HBM ID only when no better word is left.
+write side's pick turns out to need. A one-line unit goes first into a word whose other unit is
+taken and has no read at HBM, then next to a read at HBM, and only then into a free word. That keeps
+whole words free for reads of both lines, and two reads share an HBM ID only when no better word is
+left.
 
 Units are sized by Little's law: a unit is held from the push of its read until tx has read its
 data, which is the HBM latency (8 to 40 cycles in the testbench), the wait for the frame's end, the
 wait in the peer list and tx's own pipeline. We measured the hold in ``one_way_reads`` (seed 110)
-with units per line, by sampling the units in use every cycle: in steady state 188 units were in
+with units per line, by sampling the units in use every cycle (with a monitor added for that run
+only): in steady state 188 units were in
 use at 0.78 reads pushed a cycle, so a unit was held about 240 cycles. The frame numbers in use
 averaged 8 at 0.17 frames a cycle, about 47 cycles each, which covers the HBM latency, so most of
 the 240 cycles are the wait for tx. In that run tx's response frames carried 2.9 answers on
@@ -259,13 +260,51 @@ source's 256 tags queue at the target and the 128 words fill whatever the hold. 
 needs BUSY to push back, and its rate depends on how well the link stays busy through the backoff.
 
 With these units ``make test`` (``one_way_reads_256``) reaches 64.8 bytes a cycle against 64.2 and
-passes, and ``one_way_reads`` reaches 22.6 to 23.8 bytes a cycle against 32 with at most one refusal.
-In ``throughput`` the nodes move, per node, 12.2 and 12.6 bytes a cycle of 32-byte reads, 19.4 and
-31.3 of 64-byte, 47.4 and 47.6 of 224-byte and 48.2 and 47.8 of 256-byte reads, with one to six
-refusals per node in each read phase. Writes are never refused, and reach 12.5 to 12.8, 24.6, 44.5
-to 45.5 and 49.0 to 49.6 bytes a cycle for 32, 64, 224 and 256 bytes, against floors of 16.2, 26.0,
-45.5 and 47.1. The throughput figures were measured before the timing changes described under
-Sizes and timing, which let a discard and a hazard free act a cycle later.
+passes, and ``one_way_reads`` reaches 22.4 to 23.8 bytes a cycle against 32 with at most one refusal.
+
+.. list-table:: Bytes a cycle per node in ``make test`` (``throughput``), both directions loaded
+   :header-rows: 1
+
+   * - Access
+     - Floor (90% of the wire's rate)
+     - Node 0, node 1
+     - Frames refused per node
+   * - 32-byte read
+     - 21.7
+     - 12.5, 12.2
+     - 2
+   * - 64-byte read
+     - 32.5
+     - 25.5, 27.6
+     - 2, 3
+   * - 224-byte read
+     - 50.3
+     - 46.6, 44.1
+     - 5
+   * - 256-byte read
+     - 52.0
+     - 49.0, 49.0
+     - 6
+   * - 32-byte write
+     - 16.2
+     - 12.7, 12.3
+     - 0
+   * - 64-byte write
+     - 26.0
+     - 24.5, 24.4
+     - 0
+   * - 224-byte write
+     - 45.5
+     - 41.7, 46.7
+     - 0
+   * - 256-byte write
+     - 47.1
+     - 49.2, 48.7
+     - 0
+
+Writes are never refused, so their loss lies outside the target. In the 32-byte read phase each node
+sent 334 response frames of 213 bytes on average in the 2,500-cycle window, about 32 bytes a cycle,
+so the link was far from full while answers waited for tx and units ran out.
 
 A completion is registered and then routed:
 
