@@ -330,7 +330,9 @@ exact.
 
 In the whole-block synthesis at the slow corner (``make synth``) rx's worst path meets the 3.0 ns
 clock with 8 ps to spare. It runs from the registered stream end through the sequence check of the
-next frame and the reservations into the lanes' frame counts.
+next frame and the reservations into the lanes' frame counts. With the response units counted per
+line and frame numbers taken lowest first, a whole-block run met the clock in rx by 49 ps on a path
+from the frame stage's items into the lanes' write counts.
 
 Verification
 ^^^^^^^^^^^^

@@ -512,13 +512,19 @@ At the top level, ``make test`` (``latency``) measures good FCS to AWVALID at 4 
 write whose header came two beats before the last and for one whose header is in the last beat.
 
 In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
-has about 147,000 cells and 34,700 um2, and its worst path meets the 3.0 ns clock by 74 ps. That
-path runs from the write side's atomic completion pick through the hazard table's frees to its next
-free entry. Several stages are there for timing alone: completions are registered twice on their
-way into the lists, a pop reads its descriptor a cycle later, a frame list keeps its peer, a queued
-write's discard and stale marks are worked out per slot, the source state is updated from a release
-register, dropped writes leave the hazard table and the frame count a cycle late, answers leave the
-epoch counts a cycle late, and whether a source may release a write or an atomic is kept in flops.
+has about 206,000 cells and 44,200 um2 with units per line, against 147,000 and 34,700 before, most
+of it in the 512 response entries. Its worst path meets the 3.0 ns clock by 19 ps, short of the
+60 ps we aim at because slack moves by up to 150 ps between runs. That path runs from the write
+side's pick of an atomic through its unit number into the address of a descriptor RAM. Several
+stages are there for timing alone: completions are registered twice on their way into the lists, a
+pop reads its descriptor a cycle later, a frame list keeps its peer, a queued write's discard and
+stale marks are worked out per slot, the source state is updated from a release register, dropped
+writes leave the hazard table and the frame count a cycle late, answers leave the epoch counts a
+cycle late, and whether a source may release a write or an atomic is kept in flops. With the units
+per line came more: the write queue's next free slot is found from the valid flops alone, hazard
+frees reach the table a cycle after B, a discard reaches the picks a cycle late, an atomic waits for
+a unit in both lines so that its ready comes from flops, and an atomic's unit leaves the free flags
+and writes its entry a cycle after its release.
 
 Limits
 ^^^^^^
