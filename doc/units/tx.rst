@@ -283,8 +283,10 @@ Go-back-N replay
 Every acknowledgement names the next frame the peer expects, so NAK(n) and BUSY(n) also
 acknowledge the frames below n, and a replay always starts at the stream's oldest unacknowledged
 frame. An acknowledgement is used only if n lies between the oldest unacknowledged frame and the
-last frame that has ended. Anything else (a stale or corrupted number) is ignored. Within that
-window a stream is marked for replay by:
+last frame that has ended. Anything else (a stale or corrupted number) is ignored. The number of
+the oldest unacknowledged frame of each stream is kept in a register, loaded with n when an
+acknowledgement advances and cleared by a restart, so the check is one subtraction from flops ahead
+of the stream timers. Within that window a stream is marked for replay by:
 
 * NAK(n), when frames from n onwards have been sent;
 * BUSY(n), after the backoff, when frames from n onwards have been sent;
