@@ -238,6 +238,7 @@ module hsk_tx
   logic [PeerW-1:0] run_peer_q;
   logic [5:0] run_slots_q;
   logic signed [DeficitW-1:0] deficit_q;
+  logic signed [DeficitW-1:0] deficit;
   logic charge_take_q;
   logic charge_req_q;
   logic charge_first_q;
@@ -341,10 +342,10 @@ module hsk_tx
   // other side off the link.
   assign cont_req = run_active_q && run_class_q == ClassReq && req_ok &&
       grant_i.peer == run_peer_q && 6'(run_slots_q) + 6'(grant_slots) <= 6'(MaxRunSlots) &&
-      !(rsp_ok && deficit_q >= DeficitW'(RunAhead));
+      !(rsp_ok && deficit >= DeficitW'(RunAhead));
   assign cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_ok &&
       rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots) &&
-      !(req_ok && deficit_q <= -DeficitW'(RunAhead));
+      !(req_ok && deficit <= -DeficitW'(RunAhead));
 
   // A run waits out one cycle in which its side offers nothing, when that side offered an element
   // for the run's peer in the cycle before. The shaper can miss a cycle between two grants, and
@@ -364,7 +365,7 @@ module hsk_tx
   end
 
   // The response side wins a run boundary unless requests are behind in the deficit.
-  assign pick_rsp_side = rsp_ok && (!req_ok || deficit_q >= 0);
+  assign pick_rsp_side = rsp_ok && (!req_ok || deficit >= 0);
 
   always_comb begin
     take_req = 1'b0;
@@ -404,9 +405,9 @@ module hsk_tx
     end
   end
 
-  // The charges of this cycle reach the deficit a cycle later, which keeps the take decision and
-  // the packer's frame choice off the counter's adder. Arbitration sees each element a cycle late,
-  // and the split over a run of frames stays the same.
+  // The charges of a cycle are registered and added at the start of the next, from flops, so the
+  // take decision and the packer's frame choice stay off the counter's adder. The sum is the same
+  // deficit as with the adder at the end of the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       charge_take_q <= 1'b0;
@@ -430,24 +431,28 @@ module hsk_tx
   end
 
   // byte deficit in slots, positive when requests are ahead
+  always_comb begin
+    int signed cost;
+    int signed replay_cost;
+    int signed next;
+    cost = charge_take_q ?
+        int'(charge_slots_q) + (charge_first_q ? int'(FrameOverheadSlots) : 0) : 0;
+    next = charge_req_q ? int'(deficit_q) + cost : int'(deficit_q) - cost;
+    // replayed frames count for their class, a whole line at a time
+    replay_cost = (charge_rp_start_q ? int'(FrameOverheadSlots) : 0) +
+        (charge_rp_read_q ? int'(SlotsPerBeat) : 0);
+    next = charge_rp_rsp_q ? next - replay_cost : next + replay_cost;
+    if (charge_ctrl_q) next = next - 1 - int'(FrameOverheadSlots);
+    if (next > DeficitLimit) next = DeficitLimit;
+    if (next < -DeficitLimit) next = -DeficitLimit;
+    deficit = DeficitW'(next);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
-    end else if (charge_take_q || charge_rp_start_q || charge_rp_read_q || charge_ctrl_q) begin
-      int signed cost;
-      int signed replay_cost;
-      int signed next;
-      cost = charge_take_q ?
-          int'(charge_slots_q) + (charge_first_q ? int'(FrameOverheadSlots) : 0) : 0;
-      next = charge_req_q ? int'(deficit_q) + cost : int'(deficit_q) - cost;
-      // replayed frames count for their class, a whole line at a time
-      replay_cost = (charge_rp_start_q ? int'(FrameOverheadSlots) : 0) +
-          (charge_rp_read_q ? int'(SlotsPerBeat) : 0);
-      next = charge_rp_rsp_q ? next - replay_cost : next + replay_cost;
-      if (charge_ctrl_q) next = next - 1 - int'(FrameOverheadSlots);
-      if (next > DeficitLimit) next = DeficitLimit;
-      if (next < -DeficitLimit) next = -DeficitLimit;
-      deficit_q <= DeficitW'(next);
+    end else begin
+      deficit_q <= deficit;
     end
   end
 
@@ -825,7 +830,7 @@ module hsk_tx
       .rp_stream_i     (rp_stream),
       .rp_valid_i      (rp_valid),
       .rp_seq_i        (rp_seq),
-      .rsp_first_i     (deficit_q >= 0),
+      .rsp_first_i     (deficit >= 0),
       .rp_start_o      (rp_start),
       .rp_read_o       (rp_read),
       .rp_eof_i        (rp_eof),

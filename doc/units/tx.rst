@@ -108,10 +108,9 @@ cycle would end the request frame after one write.
 At a run boundary a deficit counter splits the link between requests and the response side
 (responses and control frames). It counts slots, plus two slots for each run to cover slot 0, FCS,
 preamble and gap. Requests add and the response side subtracts. The response side wins while the
-counter is zero or above, and requests win while it is negative. Each charge is registered and
-reaches the counter a cycle after its element is taken, so the arbiter decides one element behind.
-That keeps the take decision off the counter's adder and does not change the split over a few
-frames. The counter saturates at plus and
+counter is zero or above, and requests win while it is negative. The charges of a cycle are
+registered and added to the counter at the start of the next cycle, from flops, so the arbiter sees
+the same value as with the add at the end of the cycle while the take decision stays off the adder. The counter saturates at plus and
 minus 64 slots, so a long stretch of one class alone buys the other class at most about one frame of
 catch-up.
 
