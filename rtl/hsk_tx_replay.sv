@@ -559,7 +559,10 @@ module hsk_tx_replay
         logic [FrameCntW-1:0] acked;
         logic [SeqW-1:0] acked_next;
         logic [FrameCntW-1:0] ended;
+        logic [FrameCntW-1:0] kept;
         logic [FrameCntW-1:0] returned;
+        logic [FrameCntW-1:0] returned_one_more;
+        logic return_one_more;
 
         restart = restart_valid_i && PeerIdxW'(restart_peer_i) == PeerIdxW'(stream >> 1) &&
             int'(restart_peer_i) < NumPeers;
@@ -577,24 +580,27 @@ module hsk_tx_replay
           end
         end
         ended = unacked_q[stream] - FrameCntW'(is_build && !stale_q);
+        kept  = unacked_q[stream] - acked;
 
-        // sequence and frame counts
+        // Sequence and frame counts. The frame start and end come late in the cycle from the
+        // packer, so both sums are formed without them and they pick one at the end.
         if (restart) begin
           // Frames already ended go back at once. A frame still being built carries the old
           // session and is returned when it ends.
           seq_q[stream] <= '0;
           unacked_q[stream] <= '0;
           base_q[stream] <= '0;
-          returned = returnable_q[stream] + ended + FrameCntW'(ends) -
-              FrameCntW'(returned_last[stream]);
+          returned = returnable_q[stream] + ended - FrameCntW'(returned_last[stream]);
+          return_one_more = ends;
         end else begin
           if (starts) seq_q[stream] <= seq_q[stream] + 1'b1;
-          unacked_q[stream] <= unacked_q[stream] - acked + FrameCntW'(starts);
+          unacked_q[stream] <= starts ? kept + 1'b1 : kept;
           base_q[stream] <= acked_next;
-          returned = returnable_q[stream] + acked + FrameCntW'(ends && stale_q) -
-              FrameCntW'(returned_last[stream]);
+          returned = returnable_q[stream] + acked - FrameCntW'(returned_last[stream]);
+          return_one_more = ends && stale_q;
         end
-        returnable_q[stream] <= returned;
+        returned_one_more = returned + 1'b1;
+        returnable_q[stream] <= return_one_more ? returned_one_more : returned;
 
         // chain
         if (appends) begin
