@@ -60,7 +60,8 @@ refused.
 Commits and swaps
 ^^^^^^^^^^^^^^^^^
 
-A commit enters a two-entry queue. While the queue holds a row, the guard raises ``hold_o`` from a
+A commit is registered as it arrives and enters a two-entry queue in the next cycle, with each
+window's offset worked out on the way. While the queue holds a row, the guard raises ``hold_o`` from a
 flop, rx makes no lookup in that cycle, and the row is written into the partition's shadow copy on
 both ports. Each commit therefore costs rx one cycle of lookups on both lanes, and no lookup ever
 waits on the write's arbitration. Once the row is written, the partition waits for a boundary. At a boundary every partition
@@ -80,9 +81,9 @@ Epochs and busy
 ^^^^^^^^^^^^^^^
 
 The epoch is two bits. Each access carries the epoch of its lookup to the target, which counts the
-accesses of each epoch that HBM has not yet answered. ``busy_o`` is high while a commit is queued,
-while a written row waits for its boundary, and while any epoch other than the current one still has
-accesses in flight. It also stays high for 8 cycles after a swap, which covers the elements that rx
+accesses of each epoch that HBM has not yet answered. ``busy_o`` is high while a commit is registered
+or queued (from the cycle after ``commit_i``), while a written row waits for its boundary, and while
+any epoch other than the current one still has accesses in flight. It also stays high for 8 cycles after a swap, which covers the elements that rx
 has looked up but not yet pushed to the target. rx must therefore push every element within 8
 cycles of its lookup.
 
@@ -101,6 +102,13 @@ written flag is read in the second lookup cycle, from the registered partition, 
 row's offsets are worked out as it enters the queue, so the RAM's write data comes from flops. In
 the whole-block synthesis at the slow corner (``make synth``) the guard's worst path meets the
 3.0 ns clock with 336 ps to spare.
+
+The staged row from the CSR is registered before the offset subtract. Laid out alone, the guard
+gets 1,200 ps of the cycle for the path from the CSR, and the hold padding that the flow puts on
+these inputs at the fast corner adds several hundred picoseconds at the slow one, so the subtract
+behind both did not fit. The register delays a commit by one cycle, which ``busy_o`` covers. The
+guard's layout (``make pnr``) meets setup and hold at both corners, and the figures are in the
+synthesis document, section Layout.
 
 Verification
 ^^^^^^^^^^^^
