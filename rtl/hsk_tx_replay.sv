@@ -127,7 +127,10 @@ module hsk_tx_replay
   // acknowledgement decode
   logic [1:0] ack_hit;
   logic [1:0][StreamW-1:0] ack_stream;
-  logic [1:0][FrameCntW-1:0] ack_count;
+  logic [1:0][FrameCntW-1:0] ack_kept;
+  logic [1:0][FrameCntW-1:0] ack_kept_more;
+  logic [1:0][FrameCntW-1:0] ack_returned;
+  logic [1:0][FrameCntW-1:0] ack_returned_more;
   logic [1:0][SeqW-1:0] ack_next;
 
   // go-back-N per stream
@@ -249,7 +252,14 @@ module hsk_tx_replay
     assign usable = ack_in_valid_i && kind != AckNone && !peer_restarts &&
         int'(ack_in_i.peer) < NumPeers && int'(advance) <= int'(ended);
     assign ack_hit[cls] = usable && advance != '0;
-    assign ack_count[cls] = FrameCntW'(advance);
+    // The counts the acknowledged stream takes if the acknowledgement is used, formed from the
+    // stream's flops and the acknowledged number alone, so the window check only selects them.
+    // Frames left unacknowledged are the sequence number less n.
+    assign ack_kept[cls] = FrameCntW'(seq_q[ack_stream[cls]] - next_expected);
+    assign ack_kept_more[cls] = ack_kept[cls] + 1'b1;
+    assign ack_returned[cls] = returnable_q[ack_stream[cls]] + FrameCntW'(advance) -
+        FrameCntW'(walk_done_q && walk_done_stream_q == ack_stream[cls]);
+    assign ack_returned_more[cls] = ack_returned[cls] + 1'b1;
     assign ack_next[cls] = next_expected;
     assign ack_nak[cls] = usable && kind == AckNak && int'(advance) < int'(ended);
     assign ack_busy[cls] = usable && kind == AckBusy && int'(advance) < int'(ended);
@@ -556,12 +566,14 @@ module hsk_tx_replay
         logic ends;
         logic walks;
         logic appends;
-        logic [FrameCntW-1:0] acked;
         logic [SeqW-1:0] acked_next;
+        logic [FrameCntW-1:0] acked_kept;
+        logic [FrameCntW-1:0] acked_kept_more;
+        logic [FrameCntW-1:0] acked_returned;
+        logic [FrameCntW-1:0] acked_returned_more;
         logic [FrameCntW-1:0] ended;
-        logic [FrameCntW-1:0] kept;
         logic [FrameCntW-1:0] returned;
-        logic [FrameCntW-1:0] returned_one_more;
+        logic [FrameCntW-1:0] returned_more;
         logic return_one_more;
 
         restart = restart_valid_i && PeerIdxW'(restart_peer_i) == PeerIdxW'(stream >> 1) &&
@@ -571,19 +583,24 @@ module hsk_tx_replay
         ends = end_now && is_build;
         walks = walk_valid && walk_stream_q == StreamW'(stream);
         appends = beat_valid_i && beat_stream == StreamW'(stream);
-        acked = '0;
         acked_next = base_q[stream];
+        acked_kept = unacked_q[stream];
+        acked_kept_more = unacked_q[stream] + 1'b1;
+        acked_returned = returnable_q[stream] - FrameCntW'(returned_last[stream]);
+        acked_returned_more = acked_returned + 1'b1;
         for (int unsigned cls = 0; cls < 2; cls++) begin
           if (ack_hit[cls] && ack_stream[cls] == StreamW'(stream)) begin
-            acked = ack_count[cls];
             acked_next = ack_next[cls];
+            acked_kept = ack_kept[cls];
+            acked_kept_more = ack_kept_more[cls];
+            acked_returned = ack_returned[cls];
+            acked_returned_more = ack_returned_more[cls];
           end
         end
         ended = unacked_q[stream] - FrameCntW'(is_build && !stale_q);
-        kept  = unacked_q[stream] - acked;
 
-        // Sequence and frame counts. The frame start and end come late in the cycle from the
-        // packer, so both sums are formed without them and they pick one at the end.
+        // Sequence and frame counts. The acknowledgement, the frame start and the frame end come
+        // late in the cycle, so every sum is formed without them and they only select.
         if (restart) begin
           // Frames already ended go back at once. A frame still being built carries the old
           // session and is returned when it ends.
@@ -591,16 +608,17 @@ module hsk_tx_replay
           unacked_q[stream] <= '0;
           base_q[stream] <= '0;
           returned = returnable_q[stream] + ended - FrameCntW'(returned_last[stream]);
+          returned_more = returned + 1'b1;
           return_one_more = ends;
         end else begin
           if (starts) seq_q[stream] <= seq_q[stream] + 1'b1;
-          unacked_q[stream] <= starts ? kept + 1'b1 : kept;
+          unacked_q[stream] <= starts ? acked_kept_more : acked_kept;
           base_q[stream] <= acked_next;
-          returned = returnable_q[stream] + acked - FrameCntW'(returned_last[stream]);
+          returned = acked_returned;
+          returned_more = acked_returned_more;
           return_one_more = ends && stale_q;
         end
-        returned_one_more = returned + 1'b1;
-        returnable_q[stream] <= return_one_more ? returned_one_more : returned;
+        returnable_q[stream] <= return_one_more ? returned_more : returned;
 
         // chain
         if (appends) begin
