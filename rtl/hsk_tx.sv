@@ -930,9 +930,10 @@ module hsk_tx
   a_one_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && take_rsp))
   else $error("hsk_tx: more than one element taken in a cycle");
+  // The target withdraws a waiting response of a peer whose streams are abandoned.
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_i && !rsp_ready_o |=> rsp_valid_i && $stable(
+      rsp_valid_i && !rsp_ready_o && !abandon_q.valid |=> rsp_valid_i && $stable(
       rsp_i
   ))
   else $error("hsk_tx: response changed while not accepted");

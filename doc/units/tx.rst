@@ -468,7 +468,8 @@ Assertions
      - free count matches the free lines, no allocation from an empty list, no line freed twice, no
        replay read of a free line
    * - ``hsk_tx``
-     - one element taken a cycle, responses stable while not accepted, nothing taken with the link
+     - one element taken a cycle, responses stable while not accepted (except after an
+       abandonment, when the target withdraws them), nothing taken with the link
        disabled, runs within a frame, nothing taken for a held stream, a grant never both sent and
        completed locally, no own restart in a cycle with a session restart, own restarts spaced
 
