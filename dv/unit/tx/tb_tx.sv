@@ -508,11 +508,17 @@ module tb_tx;
   endfunction
 
   int rsp_version = 0;
+  int rsp_withdrawn = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
     end else begin
-      if (rsp_valid && rsp_ready) begin
+      // like the target, withdraw a waiting answer of a peer whose streams were abandoned
+      if (rsp_valid && !rsp_ready && abandon_event.valid && abandon_event.peer == rsp.peer) begin
+        if (rsp.has_data) unit_busy[rsp.unit] = 0;
+        rsp_withdrawn++;
+        rsp_valid <= 1'b0;
+      end else if (rsp_valid && rsp_ready) begin
         if (!down_model[rsp.peer]) begin
           expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
           expect_at[2*int'(rsp.peer)+1].push_back(cycle);
@@ -1693,6 +1699,8 @@ module tb_tx;
       drain();
       if (history[6].size() == 0) fail("no request sent to peer 3 after its restart");
     end
+
+    $display("MEASURE tx_responses_withdrawn_after_abandon=%0d", rsp_withdrawn);
 
     // counter events against what the far end sent and what the wire shows
     $display("MEASURE tx_count_naks=%0d busys=%0d replays=%0d abandons=%0d", nak_events,
