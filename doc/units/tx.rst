@@ -478,7 +478,8 @@ Results
 
 The unit testbench (``dv/unit/tx/tb_tx.sv``) models the shaper, ingress, target, rx and MAC, and a
 switch with a go-back-N receiver behind it that loses frames and acknowledgements, refuses frames
-BUSY and can stop answering. It checks every frame against the receiver's own model: new frames
+BUSY and can stop answering. Like the target, its target model withdraws an answer that waits at tx
+when its peer's streams are abandoned (one to four times a test). It checks every frame against the receiver's own model: new frames
 carry the granted elements in order, a replayed frame matches its original beyond slot 0, every
 frame is delivered once, lines all return, grants to a peer that is down or of an old stream
 generation end in SLVERR, and every restart and give-up is reported. It also checks that no data
