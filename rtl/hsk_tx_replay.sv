@@ -618,7 +618,9 @@ module hsk_tx_replay
           returned_more = acked_returned_more;
           return_one_more = ends && stale_q;
         end
-        returnable_q[stream] <= return_one_more ? returned_more : returned;
+        // written as AND-OR so that synthesis does not fold the late bit back into the carry in
+        returnable_q[stream] <= ({FrameCntW{return_one_more}} & returned_more) |
+            ({FrameCntW{!return_one_more}} & returned);
 
         // chain
         if (appends) begin
