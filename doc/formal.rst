@@ -2,8 +2,9 @@ Formal verification
 ===================
 
 Six parts of the block are proved with SymbiYosys at small sizes: one token bucket of the shaper,
-the sequence acceptance of the receive streams, the replay pointers and the replay free list of the
-transmit streams, the per-ID order lists of complete and the write hazard table of the target.
+the sequence acceptance and acknowledgements of the receive streams, the replay pointers and the
+replay free list of the transmit streams, the per-ID order lists of complete and the write hazard
+table of the target.
 These are the places where simulation most easily misses a corner (a wrap of the sequence space, a
 reset in the same cycle as a frame end, a saturating level, two appends to one list while its last
 tag leaves), and where a small size shows the same behaviour as the real one.
@@ -15,17 +16,18 @@ has each property twice: as an immediate assertion, which is what the prover rea
 concurrent SVA property for simulation. Adding the property and bind files of a module to a test's
 file list checks the properties in every instance during that test. A few properties need the
 harness (frame numbers wider than the wire, the peer's receive count) and exist only in the proof.
+The last section lists them.
 
-The three newer proofs (order lists, hazard table, free list) state their properties at the
-module ports only. The property module keeps its own picture of the module's state from what
-went in and out, so a redesign of the inside for timing does not touch the proof.
+The order lists, hazard table and free list proofs state their properties at the module ports only.
+The property module keeps its own picture of the module's state from what went in and out, so a
+redesign of the inside for timing does not touch the proof.
 
 ``make formal`` runs every task, ``JOBS`` at a time, and prints ``N passed, N failed``. It is part
-of ``make ci``. All 19 tasks passed in 279 s with two at a time on a shared, heavily loaded
-machine. The times in the tables of the order lists, hazard table and free list are from that
-run, and the older tables keep the times of their first runs. A failed, undecided or timed-out
-task fails the target. A bounded task is a failure-finder up to its depth and nothing more, and
-the tables below say which tasks are bounded.
+of ``make ci``. All 20 tasks passed in 109 s with two at a time (``make formal JOBS=2``) on the
+shared 8-core machine. The times in the tables of the order lists and of the acknowledgements are
+from that run, and the other tables keep the times of their first runs. A failed, undecided or
+timed-out task fails the target. A bounded task is a failure-finder up to its depth and nothing
+more, and the tables below say which tasks are bounded.
 
 Token bucket
 ------------
@@ -156,6 +158,54 @@ The proof leaves out the acknowledgement kinds and the NAK and BUSY flags, the s
 decide which frames reach the stream, and the element pipeline that turns ``check_take_o`` into
 pushes.
 
+Receive stream acknowledgements
+-------------------------------
+
+A second harness runs ``hsk_rx_stream`` at the same size, with every input free, and states what
+the stream tells tx. These properties watch every stream in every cycle, from the stream records
+themselves, which the bind file passes to the property module whole.
+
+.. list-table:: Acknowledgement properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Expected value steps
+     - Every stream's expected value moves by exactly one on an accepted frame end, to zero on a
+       reset of its peer, and not otherwise.
+   * - NAK once per gap
+     - A NAK is raised only by a frame end of that stream that is not taken, once until a frame is
+       taken, and never while a BUSY is held until the refused frame comes again.
+   * - BUSY only while held
+     - The kind is BUSY only while the stream's BUSY hold is set.
+   * - Kind known
+     - The kind is never the unused code.
+   * - Start check sees the same-cycle end
+     - As for the sequence proof, but for the checked peer in every cycle, not only the peer that
+       tx asks about.
+
+.. list-table:: Acknowledgement tasks
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Time
+   * - ``prove``
+     - abc pdr
+     - unbounded
+     - 1 s
+   * - ``cover``
+     - smtbmc, yices
+     - 20 cycles
+     - 1 s
+
+Dropping the NAK-sent flag, raising a NAK while a BUSY is held, and removing the same-cycle bypass
+of the check each fail ``prove`` (planted in a copy of the RTL). The proof does not cover what tx
+does with the acknowledgement once it is sampled, nor the 16-cycle bound on handing it over, which
+the top-level test ``ack_sent_cycle`` measures.
+
 Replay pointers
 ---------------
 
@@ -226,10 +276,10 @@ Per-ID order lists
 ------------------
 
 ``hsk_complete_order`` keeps, per AXI ID, the tags of complete in acceptance order and offers the
-oldest ready one from a register loaded a cycle ahead. The harness drives it with 2 IDs and 3
-tags (4 for the cover task). Appends are free under the rules complete keeps: a tag is appended only while it is in no
-list, the two appends of a cycle name different tags (A counts as older than B), and a listed
-tag's ready bit never falls before the tag is picked. ``pick_ready_i`` is free.
+oldest ready one from a register loaded a cycle ahead. The harness drives it with 2 IDs and 4 tags
+(5 for ``wide``). Appends are free under the rules complete keeps: a tag is appended only while it
+is in no list, the two appends of a cycle name different tags (A counts as older than B), and a
+listed tag's ready bit never falls before the tag is picked. ``pick_ready_i`` is free.
 
 The property module records, from the ports, which tags are listed, the ID of each and which
 listed tag came before which. In simulation it keeps a queue per ID instead, which gives the same
@@ -245,9 +295,10 @@ order and is cheap at 256 tags.
      - An offered pick names a listed, ready tag with the offered ID, and no listed tag of that ID
        is older. A tag leaves only by its pick, so it is never picked twice, and a tag of an ID
        never leaves ahead of an older one.
-   * - Nothing stuck
-     - When an ID's oldest tag is ready in a cycle and is not picked in that cycle, a pick is
-       offered in the next cycle.
+   * - Nothing stuck, full rate
+     - When a tag is ready in a cycle and is the oldest of its ID once that cycle's pick has left,
+       a pick is offered in the next cycle. This includes the successor of the tag being picked,
+       so one ID can be served on consecutive cycles.
 
 .. list-table:: Order list tasks
    :header-rows: 1
@@ -258,23 +309,48 @@ order and is cheap at 256 tags.
      - Depth
      - Time
    * - ``prove``
-     - abc pdr
-     - 3
-     - unbounded
-     - 24 s
+     - k-induction (smtbmc, yices)
+     - 4
+     - unbounded (induction length 6)
+     - 9 s
+   * - ``wide``
+     - k-induction (smtbmc, yices)
+     - 5
+     - unbounded (induction length 4)
+     - 43 s
    * - ``cover``
      - smtbmc, yices
      - 4
      - 12 cycles
      - 1 s
 
-With the pick taken straight from the list heads (the module before its pick was registered for
-timing), PDR proved both properties at 4 tags in 110 s, and ignoring the second append of a cycle
-to the same list failed them in two steps. With the registered pick, PDR at 4 tags had not
-decided after 15 minutes, and a bounded check at 4 tags took over a minute a step from the sixth
-cycle, so the proof now runs at 3 tags. That still lets one list hold three tags, or two lists
-share them, with both appends of a cycle landing on a list whose last tag leaves. Ignoring the
-second append to the same list fails the 3-tag proof at once.
+Both proofs decide by induction because the harness states how the lists stand against the
+property module's record, as induction helpers. Each listed tag has the recorded ID, its link
+names the next younger listed tag of its ID (or it has none and is the youngest), the heads are
+exactly the oldest listed tags, an ID is busy exactly when it has a listed tag and its tail is the
+youngest, and the registered pick is a listed, ready head whose copied link matches the list. The
+order the property module records must also be a strict order within each ID. The helpers are
+assertions like the properties, so they are proved too, not assumed.
+
+Without them, PDR at 4 tags had not decided after 15 minutes, and a bounded check took over a
+minute a step from the sixth cycle. The helpers bring the 4-tag proof to seconds. At 8 tags the
+induction step had not finished after 10 minutes, so ``wide`` stops at 5 tags, which also leaves
+three tag numbers unused and checks that no link or tail ever names one.
+
+Four tags with two IDs are enough for every collision the module has to handle. Both appends of a
+cycle can land on one list while its last tag leaves, with the pick's successor ready, or on two
+lists that share the tags. A list can hold all four tags while the other is empty, so a pick can
+leave with two younger tags behind it. Ignoring the second append to the same list, taking an
+append into a list whose last tag leaves in that cycle as a link behind the old tail, or leaving
+the pick's copied link alone when an append lands behind the pick each fail ``prove`` in its base
+case, within six steps (each planted in a copy of the RTL).
+
+An earlier form of the second property only asked for a pick after a cycle in which an oldest ready
+tag was passed over. It let the module idle one cycle after each pick of an ID with more tags
+waiting. Leaving the pick's successor out of the next pick's candidates passed that form, and it
+also passes ``complete_full_rate`` and ``complete_rate`` in the complete unit testbench (run on a
+copy of the RTL). It fails the present form in ``prove``, and ``cover`` reaches two picks of one ID
+on consecutive cycles in four steps.
 
 Write hazard table
 ------------------
@@ -409,18 +485,64 @@ Simulation
 ----------
 
 ``formal/sim.f`` lists the property and bind files that run in simulation, and the top-level
-testbench includes it, so every top-level test checks these properties in every instance of the
-three nodes: the token buckets, the receive streams, replay control and its free list, both order
-lists of complete and the hazard table. The properties cost no measurable simulation time (smoke
-takes the same CPU time with and without them). ``smoke``, ``raw_order``, ``link_drop`` and
-``slow_partition`` pass with them in the simulator, and every top-level test of the coverage run
-carries them in Verilator.
+testbench includes it (through ``dv/tb/checks.f``), so every top-level test checks these properties
+as concurrent assertions in every instance of the three nodes. The table gives, per proof, the
+assertions that run in simulation and the properties that exist only in the proof harness.
 
-The bucket's ``ok_o`` check holds only while the charge is known. The shaper leaves the charge of
-an empty partition queue unknown, so in the four-state simulator ``ok_o`` is unknown too and the
-check failed 7,028 times in ``slow_partition`` until it was limited to known charges. The proof
-and Verilator, which are two-state, never see this.
+.. list-table:: Proof properties in simulation
+   :header-rows: 1
+   :widths: 22 40 38
 
-The acknowledgement properties of the receive stream (``hsk_rx_stream_ack_props``) are not bound.
-They are written for the proof harness only, as immediate assertions that assume its two peers,
-and fire at once in the top level.
+   * - Proof
+     - Concurrent assertions in every top-level test
+     - Proof only
+   * - Token bucket
+     - ``a_level_within_burst``, ``a_ok_matches_level``, ``a_take_never_negative``,
+       ``a_level_update``, ``a_window_bound``, ``a_envelope_above_level``
+     - The explicit window of the ``window`` task, which restates ``a_window_bound`` from a start
+       cycle that the solver picks.
+   * - Receive sequence acceptance
+     - ``a_taken_at_expected``, ``a_one_step``, ``a_reset_to_zero``,
+       ``a_duplicate_or_gap_dropped``, ``a_check_sees_end``
+     - No frame accepted twice, which needs the harness's sender numbers. In simulation the
+       testbench fails any write or atomic that executes twice.
+   * - Receive stream acknowledgements
+     - ``a_expected_step``, ``a_nak_once``, ``a_busy_held``, ``a_kind_known``,
+       ``a_check_sees_end``
+     - none
+   * - Replay pointers
+     - ``a_next_matches``, ``a_outstanding_matches``, ``a_within_window``, ``a_building_unacked``
+     - Never cross, acknowledgement frees only received frames, lines returned once and lines
+       freed equal lines allocated. They compare the design with the harness's frame builder and
+       peer models. In simulation the free list's assertions below check that no line is held
+       twice or lost, but not when a line is returned.
+   * - Replay free list
+     - ``a_alloc_not_in_use``, ``a_free_count_matches``
+     - none
+   * - Per-ID order lists
+     - ``a_pick_oldest``, ``a_pick_offered``
+     - none
+   * - Write hazard table
+     - ``a_older_writes_match``, ``a_next_is_free``, ``a_count_matches``
+     - none (the harness's assertions are induction helpers)
+
+The properties cost no measurable simulation time. With a compiled testbench, smoke took 28.4 s of
+CPU time with every property bound and 28.6 s without the acknowledgement properties, on the loaded
+machine. ``smoke``, ``two_node``, ``link_corrupt``, ``link_truncate``, ``seq_wrap_lost_ack``,
+``ack_sent_cycle``, ``busy_behind_gap``, ``back_to_back``, ``ack_loss``, ``link_mix``, ``random_1``,
+``atomic_order``, ``multi``, ``early_read_discard``, ``reset_mid``, ``lost_session_answer``,
+``node_reset_traffic`` and ``peer_restart`` pass with all of them in the simulator. Dropping the
+NAK-sent flag from a copy of ``hsk_rx_stream`` makes ``a_nak_once`` fail ``link_corrupt``, which
+shows that the acknowledgement properties are bound and live. The top-level build of the coverage
+run reads the same file list, so its tests carry the properties in Verilator too. The
+acknowledgement properties have not been through a coverage run yet, but Verilator reads the
+top-level testbench with them, under the coverage run's options, without an error or warning.
+
+The acknowledgement properties check the sequence check in every cycle, but rx feeds the check
+from a beat register that holds no reset value and is unknown until the first frame arrives, so in
+simulation ``a_check_sees_end`` skips cycles whose check inputs are unknown.
+
+The bucket's ``ok_o`` check holds only while the charge is known. The shaper leaves the charge of an
+empty partition queue unknown, so in the four-state simulator ``ok_o`` is unknown too and the check
+failed 7,028 times in ``slow_partition`` until it was limited to known charges. The proof and
+Verilator, which are two-state, never see either case.
