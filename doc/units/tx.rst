@@ -108,10 +108,9 @@ cycle would end the request frame after one write.
 At a run boundary a deficit counter splits the link between requests and the response side
 (responses and control frames). It counts slots, plus two slots for each run to cover slot 0, FCS,
 preamble and gap. Requests add and the response side subtracts. The response side wins while the
-counter is zero or above, and requests win while it is negative. Each charge is registered and
-reaches the counter a cycle after its element is taken, so the arbiter decides one element behind.
-That keeps the take decision off the counter's adder and does not change the split over a few
-frames. The counter saturates at plus and
+counter is zero or above, and requests win while it is negative. The charges of a cycle are
+registered and added to the counter at the start of the next cycle, from flops, so the arbiter sees
+the same value as with the add at the end of the cycle while the take decision stays off the adder. The counter saturates at plus and
 minus 64 slots, so a long stretch of one class alone buys the other class at most about one frame of
 catch-up.
 
@@ -283,8 +282,10 @@ Go-back-N replay
 Every acknowledgement names the next frame the peer expects, so NAK(n) and BUSY(n) also
 acknowledge the frames below n, and a replay always starts at the stream's oldest unacknowledged
 frame. An acknowledgement is used only if n lies between the oldest unacknowledged frame and the
-last frame that has ended. Anything else (a stale or corrupted number) is ignored. Within that
-window a stream is marked for replay by:
+last frame that has ended. Anything else (a stale or corrupted number) is ignored. The number of
+the oldest unacknowledged frame of each stream is kept in a register, loaded with n when an
+acknowledgement advances and cleared by a restart, so the check is one subtraction from flops ahead
+of the stream timers. Within that window a stream is marked for replay by:
 
 * NAK(n), when frames from n onwards have been sent;
 * BUSY(n), after the backoff, when frames from n onwards have been sent;
@@ -467,7 +468,8 @@ Assertions
      - free count matches the free lines, no allocation from an empty list, no line freed twice, no
        replay read of a free line
    * - ``hsk_tx``
-     - one element taken a cycle, responses stable while not accepted, nothing taken with the link
+     - one element taken a cycle, responses stable while not accepted (except after an
+       abandonment, when the target withdraws them), nothing taken with the link
        disabled, runs within a frame, nothing taken for a held stream, a grant never both sent and
        completed locally, no own restart in a cycle with a session restart, own restarts spaced
 
@@ -476,7 +478,8 @@ Results
 
 The unit testbench (``dv/unit/tx/tb_tx.sv``) models the shaper, ingress, target, rx and MAC, and a
 switch with a go-back-N receiver behind it that loses frames and acknowledgements, refuses frames
-BUSY and can stop answering. It checks every frame against the receiver's own model: new frames
+BUSY and can stop answering. Like the target, its target model withdraws an answer that waits at tx
+when its peer's streams are abandoned (one to four times a test). It checks every frame against the receiver's own model: new frames
 carry the granted elements in order, a replayed frame matches its original beyond slot 0, every
 frame is delivered once, lines all return, grants to a peer that is down or of an old stream
 generation end in SLVERR, and every restart and give-up is reported. It also checks that no data
