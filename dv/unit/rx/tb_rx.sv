@@ -122,6 +122,7 @@ module tb_rx;
   always @(posedge clk) begin
     if (trace) begin
       if (mac.tvalid) $display("[%0d] beat last=%0d user=%0d", cycle, mac.t.last, mac.t.user);
+      if (guard_hold) $display("[%0d]   guard hold", cycle);
       for (int j = 0; j < 4; j++) if (dut.u_frame.valid_q[j]) $display("[%0d]   c2 lane %0d start=%0d elem=%0d end=%0d req=%0d rsp=%0d crc=%0d fin=%b reserve=%0d", cycle, j,
           dut.u_frame.item_q[j].is_start, dut.u_frame.item_q[j].is_elem, dut.u_frame.item_q[j].is_end,
           dut.u_frame.item_q[j].req_frame, dut.u_frame.item_q[j].rsp_frame, dut.u_frame.item_q[j].crc_ok, dut.u_frame.item_q[j].fin,
@@ -310,8 +311,15 @@ module tb_rx;
     end
   end
 
-  // the guard asks for a cycle without lookups now and then, as when it writes a row
-  always @(negedge clk) guard_hold = rst_n && ($urandom_range(0, 31) == 0);
+  // The guard asks for a cycle without lookups now and then, as when it writes a row. The idle
+  // latency probes switch the holds off, because a hold in the lookup cycle sends the read through
+  // the queue and adds two cycles. The draws go on, so the random sequence stays the same.
+  bit guard_hold_off = 0;
+  bit guard_hold_draw;
+  always @(negedge clk) begin
+    guard_hold_draw = rst_n && ($urandom_range(0, 31) == 0);
+    guard_hold = guard_hold_draw && !guard_hold_off;
+  end
 
   // every lookup on the write port is for a write, on the read port for a read
   always @(posedge clk iff rst_n) begin
@@ -325,13 +333,13 @@ module tb_rx;
   // -------------------------------------------------------------------------
 
   int rsv_entries = 256;
-  int rsv_units = 128;
+  int rsv_units[LinesPerBlock] = '{128, 128};
   int rsv_hazards = 64;
   int rsv_rd_queue = 64;
   int rsv_wr_queue = 16;
   bit [15:0] fnum_busy = '0;
   int pend_entries[16];
-  int pend_units[16];
+  int pend_units[16][LinesPerBlock];
   int pend_hazards[16];
   int pend_rdq[16];
   int pend_wrq[16];
@@ -356,7 +364,7 @@ module tb_rx;
 
   always_comb begin
     rsv.rsp_entries = (RspEntryW + 1)'(rsv_entries);
-    rsv.rsp_units = (RspUnitW + 1)'(rsv_units);
+    for (int h = 0; h < LinesPerBlock; h++) rsv.rsp_units[h] = RspUnitW'(rsv_units[h]);
     rsv.hazards = ($clog2(HazardEntries) + 1)'(rsv_hazards);
     rsv.rd_queue = 8'(rsv_rd_queue);
     rsv.wr_queue = 8'(rsv_wr_queue);
@@ -373,10 +381,15 @@ module tb_rx;
         got_rd.push_back(rd_elem);
         got_order.push_back(0);
         rsv_entries--;
-        rsv_units--;
         rsv_rd_queue--;
         pend_entries[rd_elem.fnum]++;
-        pend_units[rd_elem.fnum]++;
+        // a response unit in each 128-byte line the read touches
+        for (int h = 0; h < LinesPerBlock; h++) begin
+          if (unit_lines(rd_elem.first_byte, rd_elem.last_byte) >> h & 1) begin
+            rsv_units[h]--;
+            pend_units[rd_elem.fnum][h]++;
+          end
+        end
         // the target issues a read from its queue shortly after the push
         fork
           begin
@@ -398,8 +411,12 @@ module tb_rx;
         if (decided[wr_elem.fnum]) free_wr_slot();
         else pend_wrq[wr_elem.fnum]++;
         if (wr_elem.is_atomic) begin
-          rsv_units--;
-          pend_units[wr_elem.fnum]++;
+          for (int h = 0; h < LinesPerBlock; h++) begin
+            if (unit_lines(wr_elem.first_byte, wr_elem.last_byte) >> h & 1) begin
+              rsv_units[h]--;
+              pend_units[wr_elem.fnum][h]++;
+            end
+          end
         end
         fnum_busy[wr_elem.fnum] <= 1'b1;
       end
@@ -410,12 +427,12 @@ module tb_rx;
   task automatic release_fnum(input int unsigned fnum);
     repeat (3) @(posedge clk);
     rsv_entries += pend_entries[fnum];
-    rsv_units += pend_units[fnum];
+    for (int h = 0; h < LinesPerBlock; h++) rsv_units[h] += pend_units[fnum][h];
     rsv_hazards += pend_hazards[fnum];
     rsv_rd_queue += pend_rdq[fnum];
     decided[fnum] = 0;
     pend_entries[fnum] = 0;
-    pend_units[fnum] = 0;
+    pend_units[fnum] = '{0, 0};
     pend_hazards[fnum] = 0;
     pend_rdq[fnum] = 0;
     pend_wrq[fnum] = 0;
@@ -533,12 +550,15 @@ module tb_rx;
 
   // resources that the frame needs, as the target model counts them
   function automatic bit fits(input frame_t f);
-    int e = 0, u = 0, h = 0, rq = 0, wq = 0;
+    int e = 0, h = 0, rq = 0, wq = 0;
+    int u[LinesPerBlock] = '{0, 0};
     foreach (f.elems[i]) begin
       case (f.elems[i].hdr.kind)
         ElemRdReq: begin
           e++;
-          u++;
+          for (int l = 0; l < LinesPerBlock; l++) begin
+            if (unit_lines(f.elems[i].hdr.first_byte, f.elems[i].hdr.last_byte) >> l & 1) u[l]++;
+          end
           rq++;
         end
         ElemWrReq: begin
@@ -548,14 +568,16 @@ module tb_rx;
         end
         ElemAtReq: begin
           e++;
-          u++;
+          for (int l = 0; l < LinesPerBlock; l++) begin
+            if (unit_lines(f.elems[i].hdr.first_byte, f.elems[i].hdr.last_byte) >> l & 1) u[l]++;
+          end
           h++;
           wq++;
         end
         default: ;
       endcase
     end
-    return e <= rsv_entries && u <= rsv_units && h <= rsv_hazards && rq <= rsv_rd_queue &&
+    return e <= rsv_entries && u[0] <= rsv_units[0] && u[1] <= rsv_units[1] && h <= rsv_hazards && rq <= rsv_rd_queue &&
         wq <= rsv_wr_queue;
   endfunction
 
@@ -1274,6 +1296,7 @@ module tb_rx;
     int unsigned end_cycle;
     int unsigned fend_cycle;
     int unsigned write_cycle;
+    guard_hold_off = 1;
 
     // read header in the first beat
     f = new_frame(ClassReq, 1, model[1].expected[0]);
@@ -1345,6 +1368,7 @@ module tb_rx;
     join
     $display("MEASURE rx_last_beat_to_fdec_after_28_reads_cycles=%0d", fend_cycle - end_cycle);
     if (fend_cycle - end_cycle > fend_latency_max) fend_latency_max = fend_cycle - end_cycle;
+    guard_hold_off = 0;
     if (read_latency_max > 4) fail($sformatf("read header to push took %0d cycles", read_latency_max));
     if (fend_latency_max > 3) fail($sformatf("last beat to frame decision took %0d cycles", fend_latency_max));
   endtask
@@ -1381,7 +1405,7 @@ module tb_rx;
     foreach (peer_sess_tb[p]) peer_sess_tb[p] = {16'h0200 + 16'(p), 4'd0};
     foreach (pend_entries[i]) begin
       pend_entries[i] = 0;
-      pend_units[i] = 0;
+      pend_units[i] = '{0, 0};
       pend_hazards[i] = 0;
       pend_rdq[i] = 0;
       pend_wrq[i] = 0;
@@ -1726,13 +1750,13 @@ module tb_rx;
       restarts.delete();
       {obs_fend, obs_rd, obs_wr, obs_rsp, obs_rsp_fend, obs_ack} = '0;
       rsv_entries = 256;
-      rsv_units = 128;
+      rsv_units = '{128, 128};
       rsv_hazards = 64;
       rsv_rd_queue = 64;
       rsv_wr_queue = 64;
       foreach (pend_entries[i]) begin
         pend_entries[i] = 0;
-        pend_units[i] = 0;
+        pend_units[i] = '{0, 0};
         pend_hazards[i] = 0;
         pend_rdq[i] = 0;
         pend_wrq[i] = 0;
