@@ -399,9 +399,11 @@ slack at ``WC`` or ``BC``, and the routed netlist is proved equal to the unit's 
 even when the report check fails, and it starts both designs from two cycles of reset.
 
 Every figure below was measured by ``make pnr PNR_UNITS=<unit> PNR_CORES=3``, one unit at a time
-under ``nice`` on a machine shared with other jobs, with the constraints and RTL of this tree (tx
-with its timing changes, target without them). Slacks are the worst over the register paths, the
-port paths and the asynchronous reset pins. The run time covers synthesis, layout, the report check
+under ``nice`` on a machine shared with other jobs, with the constraints of this tree. The RTL of
+guard, CSR, ingress, shaper and complete has not changed since. rx and tx were laid out before
+their latest changes (rx's reservation of response units per 128-byte line, and tx's replay
+counts), so their figures are from the earlier RTL. Slacks are the worst over the register paths,
+the port paths and the asynchronous reset pins. The run time covers synthesis, layout, the report check
 and the proof.
 
 .. list-table:: Unit layouts at full size, measured by ``make pnr``
