@@ -416,6 +416,7 @@ and the proof.
      - ``hsk_shaper``
      - ``hsk_rx``
      - ``hsk_tx``
+     - ``hsk_target``
      - ``hsk_complete``
    * - Cells after synthesis
      - 14,682
@@ -424,6 +425,7 @@ and the proof.
      - 119,050
      - 196,253
      - 190,544
+     - 207,411
      - 241,773
    * - Registers
      - 3,034
@@ -432,6 +434,7 @@ and the proof.
      - 20,206
      - 45,287
      - 34,519
+     - 43,622
      - 46,984
    * - Macros
      - 12
@@ -440,6 +443,7 @@ and the proof.
      - none
      - 10
      - 8
+     - 44
      - 8
    * - Worst slack after synthesis (ps)
      - -30
@@ -448,6 +452,7 @@ and the proof.
      - -166
      - -283
      - -564
+     - -352
      - -279
    * - Utilization of the core
      - 41%
@@ -456,6 +461,7 @@ and the proof.
      - 43%
      - 43%
      - 43%
+     - 49%
      - 42%
    * - Clock tree at ``WC`` (ps)
      - latency 197 to 222, skew 26
@@ -464,6 +470,7 @@ and the proof.
      - latency 265 to 273, skew 8
      - latency 382 to 396, skew 13
      - latency 402 to 410, skew 8
+     - latency 280 to 612, skew 332
      - latency 487 to 787, skew 300
    * - Hold buffers
      - 1,523
@@ -472,8 +479,10 @@ and the proof.
      - 1,492
      - 7,767
      - 15,319
+     - 76,135
      - 109,891
    * - Every net routed
+     - yes
      - yes
      - yes
      - yes
@@ -488,6 +497,7 @@ and the proof.
      - 0
      - 0
      - 0
+     - 0
      - not reached
    * - Setup slack at ``WC`` (ps)
      - 315.1
@@ -496,6 +506,7 @@ and the proof.
      - 642.5
      - 61.5
      - -193.4 (fails)
+     - 129.6
      - not reached
    * - Hold slack at ``WC`` (ps)
      - 74.8
@@ -504,6 +515,7 @@ and the proof.
      - 71.0
      - 71.5
      - 59.8
+     - 37.3
      - not reached
    * - Setup slack at ``BC`` (ps)
      - 439.8
@@ -512,6 +524,7 @@ and the proof.
      - 1236.4
      - 299.6
      - 181.6
+     - 953.1
      - not reached
    * - Hold slack at ``BC`` (ps)
      - 17.9
@@ -520,6 +533,7 @@ and the proof.
      - 34.5
      - 24.0
      - 33.8
+     - 28.0
      - not reached
    * - Routed netlist equal to the RTL
      - proved
@@ -528,6 +542,7 @@ and the proof.
      - proved
      - no answer in 1,800 s
      - proved
+     - not finished
      - no routed netlist
    * - Run time
      - 4 minutes
@@ -536,6 +551,7 @@ and the proof.
      - 10 minutes
      - 28 minutes
      - 15 minutes
+     - 15 minutes before the proof
      - 29 minutes to the stop
 
 The proofs take the registers as free (not paired one to one) and compare the macros at their pins.
@@ -547,7 +563,9 @@ buffers are those inserted after the tree and after global routing.
 Guard, CSR, ingress and shaper pass every check. rx passes the layout checks, but its proof gave no
 answer. A first try (900 s, one thread, no reset named) and a second one (1,800 s, one thread, from
 reset) both ran out of time before the search had related the 45,861 registers of the RTL to the
-45,287 of the netlist. A proof with more threads and a longer budget was not run.
+45,287 of the netlist. A third try on two threads was stopped after a few minutes, to leave the
+machine's memory to the layout of target. tx, of about the same size, was proved in 5 minutes on
+three threads, so a proof of rx on three threads is the next step.
 
 tx routes clean and meets hold, but misses setup at ``WC`` by 193.4 ps on 16 outputs. Every one of
 them is a combinational path from an input to an output, for example ``sess_restart_valid_i`` to
@@ -556,7 +574,13 @@ takes about 740. The other ends are ``link_peer_o``, ``ack_sent_valid_o``, ``des
 ``rsp_ready_o`` and ``grant_ready_o``. The fix belongs in tx's RTL, with a register on one side of
 each path. Its routed netlist is proved equal to the RTL, in 5 minutes on three threads.
 
-Complete fails and target was not run, as described below.
+Target was laid out from this tree, after its timing changes. Its tree came out with 332 ps of
+skew, like those of ingress and complete, and the hold repair after the tree stopped at its buffer
+limit (48,975), but the repair after global routing closed hold, and target routes clean and meets
+setup and hold at both corners. Its proof had run for 10 minutes on three threads without an answer
+when these figures were written down, and its result is not recorded here.
+
+Complete fails, as described below.
 
 Ports and hold
 ^^^^^^^^^^^^^^
@@ -597,16 +621,17 @@ reached the registers after 245 to 648 ps with 403 ps of skew, and 23,731 endpoi
 after it. The repair stopped again at its buffer limit (58,881). We stopped that run at the start of global
 routing, 14 minutes in, because the machine was short of memory and the outcome was already clear.
 
-The cause is the clock tree, not a path in the RTL. Ingress also got 300 ps of skew but routed,
-while guard, CSR, shaper, rx and tx got 8 to 26 ps, and we have not found what sets the two apart.
+The cause is the clock tree, not a path in the RTL. Ingress and target also got 300 to 332 ps of
+skew but routed, while guard, CSR, shaper, rx and tx got 8 to 26 ps, and we have not found what sets
+the two groups apart.
 The next step is a tree with a skew limit, or the read-data buffer macros placed by hand, and
 neither was tried.
 
 Not run
 ^^^^^^^
 
-* The layout of target. Its timing changes had not reached this tree, and the current RTL was not
-  laid out.
+* Layouts of rx and tx with their latest RTL.
+* A finished proof of rx and of target.
 * A layout of complete that finishes, as described above.
 * Whole-block layout, which would confirm the 200 ps clock insertion that the unit constraints
   credit at the inputs.
