@@ -938,6 +938,34 @@ The figures below are from that last run unless the row says otherwise.
 With the new reference model, two_node, link_mix, guard_revoke_rw, e2e_late_read,
 peer_reset_old_responses, lost_session_answer, atomics and atomic_order still pass.
 
+Guard commits and mid-frame resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both tests were run on their own seeds and two more each, on main with the transmit fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - guard_commit_in_flight
+     - pass
+     - Seeds 72, 172 and 272. Every commit found 1 to 7 reads and up to 3 writes of its
+       partition open at node 2's HBM port (no write for partition 5 while it was read-only).
+       ``BUSY`` read 0 225 to 516 cycles after the commit, and no access open at the commit or
+       outside the new row was still open then. 497 to 513 requests, 109 to 127 of them refused,
+       each refusal with one fault entry (16 held, the rest counted as overflow).
+   * - reset_mid_frame
+     - pass
+     - Seeds 73 and 173 pass. Each reset fell 7 to 3,244 cycles after the test began to wait for
+       a cycle inside frames on both streams, and twice in nine resets the node was also inside a
+       W burst. On seed 273 a read of node 0 was reported with one wrong byte. The byte was open
+       at the read's acceptance (written by a write that node 0's reset abandoned), and a later
+       write settled it in the model before the R came back. With the model's fix for the same
+       fault in restart_burst (a read byte open at acceptance stays unchecked) seed 273 passes.
+
 Not yet covered
 ---------------
 
