@@ -345,11 +345,12 @@ append into a list whose last tag leaves in that cycle as a link behind the old 
 the pick's copied link alone when an append lands behind the pick each fail ``prove`` in its base
 case, within six steps (each planted in a copy of the RTL).
 
-An earlier form of the second property only asked for a pick after a cycle in which an oldest
-ready tag was passed over. It let the module idle one cycle after each pick of an ID with more
-tags waiting. Leaving the pick's successor out of the next pick's candidates passed that form, and
-it also passes ``complete_full_rate`` and ``complete_rate`` in the complete unit testbench (run on
-a copy of the RTL). It fails the present form in ``prove``.
+An earlier form of the second property only asked for a pick after a cycle in which an oldest ready
+tag was passed over. It let the module idle one cycle after each pick of an ID with more tags
+waiting. Leaving the pick's successor out of the next pick's candidates passed that form, and it
+also passes ``complete_full_rate`` and ``complete_rate`` in the complete unit testbench (run on a
+copy of the RTL). It fails the present form in ``prove``, and ``cover`` reaches two picks of one ID
+on consecutive cycles in four steps.
 
 Write hazard table
 ------------------
@@ -527,12 +528,15 @@ assertions that run in simulation and the properties that exist only in the proo
 
 The properties cost no measurable simulation time. With a compiled testbench, smoke took 28.4 s of
 CPU time with every property bound and 28.6 s without the acknowledgement properties, on the loaded
-machine. ``smoke``, ``two_node``, ``link_corrupt`` and ``seq_wrap_lost_ack`` pass with all of them
-in the simulator. Dropping the NAK-sent flag from a copy of ``hsk_rx_stream`` makes ``a_nak_once``
-fail ``link_corrupt``, which shows that the acknowledgement properties are bound and live. The
-top-level build of the coverage run reads the same file list, so its tests carry the properties in
-Verilator too. The acknowledgement properties have not been through a coverage run yet. Verilator
-lints them with ``hsk_rx_stream`` without errors.
+machine. ``smoke``, ``two_node``, ``link_corrupt``, ``link_truncate``, ``seq_wrap_lost_ack``,
+``ack_sent_cycle``, ``busy_behind_gap``, ``back_to_back``, ``ack_loss``, ``link_mix``, ``random_1``,
+``atomic_order``, ``multi``, ``early_read_discard``, ``reset_mid``, ``lost_session_answer``,
+``node_reset_traffic`` and ``peer_restart`` pass with all of them in the simulator. Dropping the
+NAK-sent flag from a copy of ``hsk_rx_stream`` makes ``a_nak_once`` fail ``link_corrupt``, which
+shows that the acknowledgement properties are bound and live. The top-level build of the coverage
+run reads the same file list, so its tests carry the properties in Verilator too. The
+acknowledgement properties have not been through a coverage run yet, but Verilator reads the
+top-level testbench with them, under the coverage run's options, without an error or warning.
 
 The acknowledgement properties check the sequence check in every cycle, but rx feeds the check
 from a beat register that holds no reset value and is unknown until the first frame arrives, so in
