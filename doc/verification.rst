@@ -785,7 +785,14 @@ units were still being fixed. Tests not in the table below have not been run yet
        224-byte writes 43.6 and 47.3 against 50.5, 256-byte writes 49.4 and 48.8 against 52.3
        (42 to 94%). No retransmit timer expired, and the link counters agree with the wire:
        in the 32-byte read phase each node took 4 BUSY answers and replayed 32 frames. Before
-       rx's fix reads ran at 1 to 20% and small writes at 1 to 26%.
+       rx's fix reads ran at 1 to 20% and small writes at 1 to 26%. With the target's response
+       units per 128-byte line: 32-byte reads 12.2 and 12.6, 64-byte reads 19.4 and 31.3,
+       224-byte reads 47.4 and 47.6, 256-byte reads 48.2 and 47.8, 32-byte writes 12.5 and
+       12.8, 64-byte writes 24.6 and 24.6, 224-byte writes 44.5 and 45.5, 256-byte writes 49.0
+       and 49.6 (50 to 95%). Read phases had at most 3 BUSY answers per node, and frames stayed
+       short (32-byte reads: 213 request frames of 177 bytes and 343 response frames of 214
+       bytes at node 0 in the window). The expected rates still match the specification's
+       table.
    * - shaping_all_long, shaping_two_node_long
      - pass
      - Run again with ``make long``'s list on a tree with the receive line-rate fix. Over the
@@ -806,7 +813,12 @@ units were still being fixed. Tests not in the table below have not been run yet
    * - one_way_reads, one_way_reads_256
      - fail
      - 16.4 bytes a cycle against 32 and 45.4 against 64.2, with node 1 answering BUSY in 3 and
-       8 frames (before rx's fix 0.45 and 3.8).
+       8 frames (before rx's fix 0.45 and 3.8). With the target's response units per line
+       one_way_reads_256 passes at 64.8 bytes a cycle with 7 BUSY answers, and one_way_reads
+       reaches 22.4 with one, its response frames carrying about three answers. The one-way
+       figures are not in the specification's table. They follow from its frame format (full
+       response frames in one direction) and its fabric rate of one request a cycle, and one
+       read a cycle also needs each of the 256 read tags back within 256 cycles.
    * - rx_line_rate, rx_line_rate_256
      - pass
      - With rx's fix no frame carried a NAK and no response frame was replayed. 446 and 1,315
@@ -819,7 +831,8 @@ units were still being fixed. Tests not in the table below have not been run yet
        control frames another 7%, 49% together with the link 97% busy. The test now counts
        control frames with responses, as the class split of the specification does, and so
        passes. With rx's fix alone the worst was 724 cycles with responses at 46%, and before it
-       2,310 at 32%.
+       2,310 at 32%. With the target's response units per line the worst was 697 cycles (mean
+       261), with responses and control frames at 49.3%.
    * - latency
      - passes
      - AR to the first TX beat 9 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
@@ -908,13 +921,16 @@ The figures below are from that last run unless the row says otherwise.
        count 7 times (the transmit branch first gave 5, waiting two intervals for a deferred
        restart).
    * - refused_source
-     - fails on main
-     - Before the receive and transmit branches landed, node 2 refused 15 frames of node 0, each
+     - pass
+     - With the target's response units per line, whose claim keeps a frame slot as the
+       specification now says, node 2 refused 19 frames of node 0 and took each at most 444
+       cycles after node 2 had sent 32 answers since node 0's claim began (bound 616), at most
+       675 cycles after its refusal. The test's bound was left as it was, since it already
+       follows the specification's rule. Before the receive and transmit branches landed, node 2 refused 15 frames of node 0, each
        taken at most 379 cycles after node 2 had sent 32 answers since node 0's claim began
        (bound 616). On main now a frame is taken up to 1,500 cycles after those answers: it also
        needs one of the 16 frame slots, which are freed only when HBM has answered every read of
-       a frame, which node 1's frames keep taking, and which the test's bound does not model. No
-       peer-down entry in either run.
+       a frame, which node 1's frames keep taking. No peer-down entry in any run.
    * - busy_not_down, peer_never_up
      - pass
      - Run again with ``RTX_TIMEOUT`` at 1,024.
