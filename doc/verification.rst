@@ -924,13 +924,13 @@ The figures below are from that last run unless the row says otherwise.
      - pass
      - With the target's response units per line, whose claim keeps a frame slot as the
        specification now says, node 2 refused 19 frames of node 0 and took each at most 444
-       cycles after node 2 had sent 32 answers since node 0's claim began (bound 616), at most
-       675 cycles after its refusal. The test's bound was left as it was, since it already
-       follows the specification's rule. Before the receive and transmit branches landed, node 2 refused 15 frames of node 0, each
-       taken at most 379 cycles after node 2 had sent 32 answers since node 0's claim began
-       (bound 616). On main now a frame is taken up to 1,500 cycles after those answers: it also
-       needs one of the 16 frame slots, which are freed only when HBM has answered every read of
-       a frame, which node 1's frames keep taking. No peer-down entry in any run.
+       cycles after node 2 had sent 32 answers since node 0's claim began (bound 616), and at
+       most 675 cycles after its refusal. The test's bound was left as it was, since it already
+       follows the specification's rule. Before the receive and transmit branches landed, node 2
+       refused 15 frames of node 0, each taken at most 379 cycles after those answers. Between
+       those landings and the target's change a frame was taken up to 1,500 cycles after them,
+       because it also needed one of the 16 frame slots, which node 1's frames kept taking. No
+       peer-down entry in any run.
    * - busy_not_down, peer_never_up
      - pass
      - Run again with ``RTX_TIMEOUT`` at 1,024.
