@@ -1122,9 +1122,11 @@ its mutant copy side by side from reset and proves their outputs equal by induct
 (``python3 dv/mutants/run.py --equiv ID``). Registers that have no reset in either copy power up
 alike, and the mutant's own register powers up at any value.
 
-The table has 35 rows, 19 of them in control logic. Rows 5, 11, 19, 29 and 31 were once taken out
-as gone, but their statements had only moved, so they are back at their new lines, and rows 41 to
-45, drawn in their place, stay. The state of every row:
+The table has 34 rows, 19 of them in control logic. Rows 5, 11, 19, 29 and 31 were once taken out as
+gone, but their statements had only moved, so they were put back at their new lines, and rows 41 to
+45, drawn in their place, stay. Row 29 has since left for good, because the target's rework of its
+response buffer removed its statement. The table stays above 30 rows, so nothing new was drawn. The
+state of every row:
 
 .. list-table::
    :header-rows: 1
@@ -1134,9 +1136,9 @@ as gone, but their statements had only moved, so they are back at their new line
      - State
    * - 3, 7, 8, 9, 13, 16, 22, 24, 25, 26, 32, 33, 36
      - Killed by their own tests in the first run of the table, on the RTL of that time.
-   * - 5, 11, 19, 29
-     - Killed by ``target_random_1`` in the first run and again on the present RTL, after they
-       were put back (5, 11 and 29 by the cycle watchdog).
+   * - 5, 11, 19
+     - Killed by ``target_random_1`` in the first run and again after they were put back (5 and 11
+       by the cycle watchdog), on the RTL before the target's response buffer rework.
    * - 15
      - Killed by ``csr`` in the first run and again on the present RTL.
    * - 1
