@@ -76,15 +76,16 @@ module hsk_rx_frame
   localparam int unsigned ResWrQueue = 4;
   localparam int unsigned ResUnitHigh = 5;
 
-  // A read or atomic takes a response unit in each 128-byte line it touches.
+  // A read takes a response unit in each 128-byte line it touches, and an atomic one in each line.
   function automatic logic [NumRes-1:0] needs(input elem_kind_e kind, input line_mask_t lines);
     logic [NumRes-1:0] unit_need;
     unit_need = NumRes'(lines[0]) << ResUnit | NumRes'(lines[1]) << ResUnitHigh;
     unique case (kind)
       ElemRdReq: return NumRes'(1 << ResEntry | 1 << ResRdQueue) | unit_need;
       ElemWrReq: return NumRes'(1 << ResEntry | 1 << ResHazard | 1 << ResWrQueue);
-      ElemAtReq: return NumRes'(1 << ResEntry | 1 << ResHazard | 1 << ResWrQueue) | unit_need;
-      default:   return '0;
+      ElemAtReq:
+      return NumRes'(1 << ResEntry | 1 << ResUnit | 1 << ResHazard | 1 << ResWrQueue | 1 << ResUnitHigh);
+      default: return '0;
     endcase
   endfunction
 

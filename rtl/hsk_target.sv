@@ -583,11 +583,11 @@ module hsk_target
 
   assign free_entries_d = free_entries_q + (RspEntryW + 1)'(entries_freed) +
       (RspEntryW + 1)'(wr_drop_entry) - (RspEntryW + 1)'(push_wr_entry);
-  // Units are counted per line of the block, and a read of both lines takes one of each.
+  // Units are counted per line of the block. A read of both lines and an atomic take one of each.
   assign push_rd_lines = rd_elem_valid_i ? unit_lines(
       rd_elem_i.first_byte, rd_elem_i.last_byte
   ) : '0;
-  assign push_wr_lines = push_wr_unit ? unit_lines(wr_elem_i.first_byte, wr_elem_i.last_byte) : '0;
+  assign push_wr_lines = push_wr_unit ? 2'b11 : '0;
 
   always_comb begin
     for (int h = 0; h < LinesPerBlock; h++) begin
@@ -741,7 +741,7 @@ module hsk_target
   a_wr_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_elem_valid_i |-> free_wr_queue_q != '0 && hazard_next_valid &&
-                          (push_wr_unit ? free_units_q[!push_wr_lines[0]] != '0 :
+                          (push_wr_unit ? free_units_q[0] != '0 && free_units_q[1] != '0 :
                                           free_entries_q != '0))
   else $error("hsk_target: write pushed without a reservation");
 

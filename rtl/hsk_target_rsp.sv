@@ -405,18 +405,15 @@ module hsk_target_rsp
   end
 
   assign read_kind = kind_of(unit_lines(read_alloc_i.info.first_byte, read_alloc_i.info.last_byte));
-  assign atomic_kind = kind_of(
-      unit_lines(atomic_alloc_i.info.first_byte, atomic_alloc_i.info.last_byte)
-  );
+  // An atomic takes a whole word, so that its unit does not depend on the line that the write
+  // side's pick turns out to need.
+  assign atomic_kind = 2'd2;
 
   assign walloc_ready_o = wr_ready;
   assign walloc_idx_o = cls_idx[0];
   // Reads go first unless an atomic lost the last round, so that neither side waits on the other's
   // release decision in the same cycle.
-  // An atomic waits until both lines have a unit free, so that its ready does not depend on which
-  // line the write side's pick turns out to need.
-  assign atomic_alloc_ready_o = kind_ready[0] && kind_ready[1] &&
-      (atomic_alloc_wait_i || !read_alloc_valid_i);
+  assign atomic_alloc_ready_o = kind_ready[2] && (atomic_alloc_wait_i || !read_alloc_valid_i);
   assign read_alloc_ready_o = kind_ready[read_kind] && !atomic_alloc_wait_i;
   assign read_unit_o = RspUnitW'(kind_unit[read_kind]);
   assign atomic_unit_o = RspUnitW'(kind_unit[atomic_kind]);
@@ -647,6 +644,7 @@ module hsk_target_rsp
         if (free_vec[(1<<ClassIdxW)+w]) whole_q[w] <= 1'b0;
       end
       if (read_fire && (read_kind == 2'd2)) whole_q[kind_unit[read_kind][RspWordW-1:0]] <= 1'b1;
+      if (atomic_taken_q) whole_q[atomic_taken_word_q] <= 1'b1;
       last_alloc_q <= ralloc_fire;
       last_alloc_word_q <= cls_idx[1][RspWordW-1:0];
       last_alloc_lines_q <= ralloc_lines;

@@ -403,7 +403,7 @@ module hsk_target_wr
   assign drop_fnum_o = pick.fnum;
   assign drop_entry_o = do_drop && !pick_data_atomic;
   assign drop_unit_o = do_drop && pick_data_atomic;
-  assign drop_unit_lines_o = unit_lines(pick.first_byte, pick.last_byte);
+  assign drop_unit_lines_o = '1;
 
   assign atomic_alloc_o = released_q && released_data_atomic_q;
   assign atomic_alloc_unit_o = released_unit_q;

@@ -76,7 +76,7 @@ frame without a number is refused BUSY.
 Every request element of the beat is then checked against the free counts that the target exports
 in ``rsv_i``, all four at once. A read needs a response entry, a read-queue slot and a response unit
 in each 128-byte line of the block that it touches, counted per line. A write needs an entry, a
-hazard entry and a write-queue slot, and an atomic a unit in its line and the rest as a write. Writes also
+hazard entry and a write-queue slot, and an atomic a unit in each line and the rest as a write. Writes also
 need their landing lines, which the parser has already taken. The target's counts only see an
 element when it is pushed, so the frame stage keeps its own count of elements that it has reserved
 and not yet pushed, per resource, and takes them off. Lane by lane, an element passes when the

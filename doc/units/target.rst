@@ -196,17 +196,17 @@ status, drop flag and link.
 
 The response data buffer has 128 words of 256 bytes, one lane per block slot, and each word holds
 two units, one per 128-byte line of the block. Unit {0, w} uses lanes 0 to 3 of word w and unit
-{1, w} lanes 4 to 7. A read or atomic that touches one line takes a unit of that line, and a read
-that touches both lines takes unit {0, w} and holds {1, w} with it. tx reads every lane of an answer
+{1, w} lanes 4 to 7. A read that touches one line takes a unit of that line, and a read that
+touches both lines, or an atomic, takes unit {0, w} and holds {1, w} with it. tx reads every lane of an answer
 at the word of its unit, so it never needs to know which kind of unit it has. A 32-byte read
 therefore pins 128 bytes of the buffer instead of 256, and up to 256 small reads can wait for tx.
 
 Read units are allocated from per-line free flags. For each kind of unit (line 0, line 1, both
 lines) and descriptor bank, the best and the second best word with the lines free are found from
 the flops a cycle ahead. Last cycle's allocation can take at most one of the two, so one of them is
-always good when two exist, and an allocation never waits on this cycle's frees. An atomic waits
-until both lines have a unit free, so that its ready comes from flops and not from the line that the
-write side's pick turns out to need. A one-line unit goes first into a word whose other unit is
+always good when two exist, and an allocation never waits on this cycle's frees. An atomic takes a
+whole word, so that its unit and its ready come from flops and not from the line that the write
+side's pick turns out to need. A one-line unit goes first into a word whose other unit is
 taken and has no read at HBM, then next to a read at HBM, and only then into a free word. That keeps
 whole words free for reads of both lines, and two reads share an HBM ID only when no better word is
 left.
@@ -362,7 +362,7 @@ be dropped at the frame end.
      - its entry is freed, or it is dropped before release
    * - ``rsp_units[line]``
      - 128 each
-     - a read or data-returning atomic push, one for each line it touches
+     - a read push, one for each line it touches, or a data-returning atomic push, one of each
      - its unit is freed, or it is dropped before issue or release
    * - ``hazards``
      - 64
@@ -378,10 +378,11 @@ be dropped at the frame end.
      - the element leaves the write queue
 
 Note that ``rsp_entries`` counts write-class entries only. rx charges a read one entry as well, which
-is merely conservative for one cycle. An AtomicStore needs no unit, though rx reserves one for it.
-The unit counts are exact for reads of one line. A read of both lines can find units free in each
-line but no word with both free, and it then waits at the head of the read queue until one is. Only
-answers being sent free units, and they never wait for the read queue, so the wait always ends.
+is merely conservative for one cycle. An AtomicStore needs no unit, though rx reserves one in each
+line for it. The unit counts are exact for reads of one line. A read of both lines (or an atomic)
+can find units free in each line but no word with both free, and it then waits until one is, a read
+at the head of the read queue. Only answers being sent free units, and they never wait for the read
+queue, so the wait always ends.
 The reservations of a discarded frame come back as its elements reach the read head or the write
 pick, a few cycles after the decision when the queues are short. Every count is back at its
 reset value when the unit is idle, which the unit testbench checks at the end of every run.
@@ -405,7 +406,7 @@ need follows rx's charges:
    * - ``rsp_entries``
      - r + w + a
    * - ``rsp_units[line]``
-     - the reads touching that line + the atomics in it
+     - the reads touching that line + a
    * - ``hazards``, ``wr_queue``
      - w + a
    * - ``rd_queue``
@@ -522,8 +523,8 @@ stale marks are worked out per slot, the source state is updated from a release 
 writes leave the hazard table and the frame count a cycle late, answers leave the epoch counts a
 cycle late, and whether a source may release a write or an atomic is kept in flops. With the units
 per line came more: the write queue's next free slot is found from the valid flops alone, hazard
-frees reach the table a cycle after B, a discard reaches the picks a cycle late, an atomic waits for
-a unit in both lines so that its ready comes from flops, and an atomic's unit leaves the free flags
+frees reach the table a cycle after B, a discard reaches the picks a cycle late, an atomic takes a
+whole word so that its unit and ready come from flops, and an atomic's unit leaves the free flags
 and writes its entry a cycle after its release.
 
 Limits

@@ -410,12 +410,11 @@ module tb_rx;
         // a write leaves the target's queue when its frame is decided, or at once if it already is
         if (decided[wr_elem.fnum]) free_wr_slot();
         else pend_wrq[wr_elem.fnum]++;
+        // an atomic takes a response unit in both lines
         if (wr_elem.is_atomic) begin
           for (int h = 0; h < LinesPerBlock; h++) begin
-            if (unit_lines(wr_elem.first_byte, wr_elem.last_byte) >> h & 1) begin
-              rsv_units[h]--;
-              pend_units[wr_elem.fnum][h]++;
-            end
+            rsv_units[h]--;
+            pend_units[wr_elem.fnum][h]++;
           end
         end
         fnum_busy[wr_elem.fnum] <= 1'b1;
@@ -568,9 +567,7 @@ module tb_rx;
         end
         ElemAtReq: begin
           e++;
-          for (int l = 0; l < LinesPerBlock; l++) begin
-            if (unit_lines(f.elems[i].hdr.first_byte, f.elems[i].hdr.last_byte) >> l & 1) u[l]++;
-          end
+          for (int l = 0; l < LinesPerBlock; l++) u[l]++;
           h++;
           wq++;
         end

@@ -373,9 +373,11 @@ module tb_target;
     return 1'b1;
   endfunction
 
-  // response units an element is charged, one in each 128-byte line a read or atomic touches
+  // response units an element is charged: one in each 128-byte line a read touches, and a whole
+  // word for an atomic
   function automatic logic [LinesPerBlock-1:0] units_of(elem_t e);
     if (e.kind == ReqWrite) return '0;
+    if (e.kind == ReqAtomic) return '1;
     return unit_lines(ByteIdxW'(e.first_byte), ByteIdxW'(e.last_byte));
   endfunction
 
