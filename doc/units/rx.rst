@@ -331,8 +331,10 @@ exact.
 In the whole-block synthesis at the slow corner (``make synth``) rx's worst path meets the 3.0 ns
 clock with 8 ps to spare. It runs from the registered stream end through the sequence check of the
 next frame and the reservations into the lanes' frame counts. With the response units counted per
-line and frame numbers taken lowest first, a whole-block run met the clock in rx by 49 ps on a path
-from the frame stage's items into the lanes' write counts.
+line and frame numbers taken lowest first, rx's worst path moved between +49 ps and -152 ps in four
+whole-block runs of the merged tree. The last run misses by 152 ps on the path from the frame
+stage's items through the reservation compares into the lanes' frame counts (``u_req.pending_q``),
+which is not fixed.
 
 Verification
 ^^^^^^^^^^^^
