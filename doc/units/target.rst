@@ -515,8 +515,8 @@ write whose header came two beats before the last and for one whose header is in
 In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
 has about 195,000 cells and 42,300 um2 with units per line, against 147,000 and 34,700 before, most
 of it in the 512 response entries. Its worst path meets the 3.0 ns clock by 110 ps, which leaves
-room for the up to 150 ps that slack moves between runs. That path runs from the write side's B
-handling into an atomic's status. Several
+room for the up to 150 ps that slack moves between runs. That path runs from the read side's
+handling of R beats into an atomic's status. Several
 stages are there for timing alone: completions are registered twice on their way into the lists, a
 pop reads its descriptor a cycle later, a frame list keeps its peer, a queued write's discard and
 stale marks are worked out per slot, the source state is updated from a release register, dropped
