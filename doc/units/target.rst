@@ -271,40 +271,40 @@ passes, and ``one_way_reads`` reaches 22.4 to 23.8 bytes a cycle against 32 with
      - Frames refused per node
    * - 32-byte read
      - 21.7
-     - 12.5, 12.2
+     - 12.2, 12.6
      - 2
    * - 64-byte read
      - 32.5
-     - 25.5, 27.6
-     - 2, 3
+     - 19.4, 31.3
+     - 1, 2
    * - 224-byte read
      - 50.3
-     - 46.6, 44.1
-     - 5
+     - 47.4, 47.6
+     - 6
    * - 256-byte read
      - 52.0
-     - 49.0, 49.0
+     - 48.2, 47.8
      - 6
    * - 32-byte write
      - 16.2
-     - 12.7, 12.3
+     - 12.5, 12.8
      - 0
    * - 64-byte write
      - 26.0
-     - 24.5, 24.4
+     - 24.6, 24.6
      - 0
    * - 224-byte write
      - 45.5
-     - 41.7, 46.7
+     - 44.5, 45.5
      - 0
    * - 256-byte write
      - 47.1
-     - 49.2, 48.7
+     - 49.0, 49.6
      - 0
 
 Writes are never refused, so their loss lies outside the target. In the 32-byte read phase each node
-sent 334 response frames of 213 bytes on average in the 2,500-cycle window, about 32 bytes a cycle,
-so the link was far from full while answers waited for tx and units ran out.
+sent about 340 response frames of 214 bytes on average in the 2,500-cycle window, about 32 bytes a
+cycle, so the link was far from full while answers waited for tx and units ran out.
 
 A completion is registered and then routed:
 
