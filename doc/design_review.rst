@@ -224,7 +224,8 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - A response unit is one 128-byte line of a data word, 256 units in the same 32 KiB. rx is
        charged one unit in each line an access touches, against a free count per line, and the
        claim holds units per line. A read of both lines takes a whole word. ``one_way_reads`` now
-       runs without a refusal at 74% of its rate; the rest of the loss is tx's (TR-05).
+       runs at 70 to 74% of its rate with at most one refusal; the rest of the loss is in the wait
+       for tx (TR-05).
      - ``one_way_reads``, ``throughput`` (top level), target unit tests
    * - TR-02
      - Two units share a data word and so an HBM read ID; a beat is written into the wrong unit.
