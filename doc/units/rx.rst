@@ -76,7 +76,7 @@ frame without a number is refused BUSY.
 Every request element of the beat is then checked against the free counts that the target exports
 in ``rsv_i``, all four at once. A read needs a response entry, a read-queue slot and a response unit
 in each 128-byte line of the block that it touches, counted per line. A write needs an entry, a
-hazard entry and a write-queue slot, and an atomic a unit in its line and the rest as a write. Writes also
+hazard entry and a write-queue slot, and an atomic a unit in each line and the rest as a write. Writes also
 need their landing lines, which the parser has already taken. The target's counts only see an
 element when it is pushed, so the frame stage keeps its own count of elements that it has reserved
 and not yet pushed, per resource, and takes them off. Lane by lane, an element passes when the
@@ -331,8 +331,10 @@ exact.
 In the whole-block synthesis at the slow corner (``make synth``) rx's worst path meets the 3.0 ns
 clock with 8 ps to spare. It runs from the registered stream end through the sequence check of the
 next frame and the reservations into the lanes' frame counts. With the response units counted per
-line and frame numbers taken lowest first, a whole-block run met the clock in rx by 49 ps on a path
-from the frame stage's items into the lanes' write counts.
+line and frame numbers taken lowest first, rx's worst path moved between +49 ps and -152 ps in four
+whole-block runs of the merged tree. The last run misses by 152 ps on the path from the frame
+stage's items through the reservation compares into the lanes' frame counts (``u_req.pending_q``),
+which is not fixed.
 
 Verification
 ^^^^^^^^^^^^
