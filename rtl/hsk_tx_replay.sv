@@ -235,7 +235,13 @@ module hsk_tx_replay
     ack_kind_e kind;
     logic [SeqW-1:0] next_expected;
     logic [SeqW-1:0] base;
-    logic [SeqW-1:0] advance;
+    // The window holds fewer than 2^FrameCntW frames, so only the low bits of n are subtracted.
+    // Its high bits must equal those of the oldest frame, or exceed them by one when the low
+    // bits wrap.
+    localparam int unsigned LowW = (FrameCntW < SeqW) ? FrameCntW : SeqW;
+    logic [LowW:0] low_diff;
+    logic [LowW-1:0] advance;
+    logic in_range;
     logic [FrameCntW-1:0] ended;
     logic peer_restarts;
 
@@ -243,14 +249,24 @@ module hsk_tx_replay
     assign next_expected = (cls == 0) ? SeqW'(ack_in_i.req_seq) : SeqW'(ack_in_i.rsp_seq);
     assign ack_stream[cls] = stream_of(ack_in_i.peer, cls[0]);
     assign base = base_q[ack_stream[cls]];
-    assign advance = next_expected - base;
+    assign low_diff = {1'b0, next_expected[LowW-1:0]} - {1'b0, base[LowW-1:0]};
+    assign advance = low_diff[LowW-1:0];
+    if (LowW < SeqW) begin : g_high
+      logic same_high;
+      logic next_high;
+      assign same_high = next_expected[SeqW-1:LowW] == base[SeqW-1:LowW];
+      assign next_high = next_expected[SeqW-1:LowW] == base[SeqW-1:LowW] + 1'b1;
+      assign in_range  = low_diff[LowW] ? next_high : same_high;
+    end else begin : g_all_low
+      assign in_range = 1'b1;
+    end
     assign ended = unacked_q[ack_stream[cls]] -
         FrameCntW'(building_q && !stale_q && build_stream_q == ack_stream[cls]);
     assign peer_restarts = restart_valid_i && restart_peer_i == ack_in_i.peer;
     logic usable;
     // An acknowledgement naming a frame outside the outstanding window is ignored.
     assign usable = ack_in_valid_i && kind != AckNone && !peer_restarts &&
-        int'(ack_in_i.peer) < NumPeers && int'(advance) <= int'(ended);
+        int'(ack_in_i.peer) < NumPeers && in_range && int'(advance) <= int'(ended);
     assign ack_hit[cls] = usable && advance != '0;
     // The counts the acknowledged stream takes if the acknowledgement is used, formed from the
     // stream's flops and the acknowledged number alone, so the window check only selects them.
