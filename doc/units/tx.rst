@@ -285,7 +285,9 @@ frame. An acknowledgement is used only if n lies between the oldest unacknowledg
 last frame that has ended. Anything else (a stale or corrupted number) is ignored. The number of
 the oldest unacknowledged frame of each stream is kept in a register, loaded with n when an
 acknowledgement advances and cleared by a restart, so the check is one subtraction from flops ahead
-of the stream timers. Within that window a stream is marked for replay by:
+of the stream timers. Only as many low bits are subtracted as it takes to count the window. The
+high bits of n must then equal those of the oldest frame, or exceed them by one when the low bits
+wrap. Within that window a stream is marked for replay by:
 
 * NAK(n), when frames from n onwards have been sent;
 * BUSY(n), after the backoff, when frames from n onwards have been sent;
