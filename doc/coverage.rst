@@ -178,12 +178,13 @@ sequence rather than by a difference in semantics:
   log correctly dropped one and counted it as an overflow. The test now drains the log as the
   traffic runs and fails on any overflow.
 
-The fifth, ``peer_restart``, still fails and stays in ``dv/coverage/known_failures.txt``, which
-``make coverage`` reads beside the known-issues list. tx's ``a_rsp_stable`` fires when the target
-withdraws a waiting response to a peer that tx has just abandoned. The target's unit document
-specifies that withdrawal, and the target's own copy of the assertion exempts the abandonment cycle,
-but tx's copy does not. With the exemption added to a local copy of tx, the test passed in the
-Verilator build.
+The fifth, ``peer_restart``, failed on tx's ``a_rsp_stable``, which fired when the target withdrew a
+waiting response to a peer that tx had just abandoned. The target's unit document specifies that
+withdrawal, and the target's own copy of the assertion exempts the abandonment cycle, but tx's copy
+did not. tx's assertion now exempts it too, and the test passes in the Verilator build. The tx unit
+testbench's target model now withdraws such responses, so ``make test`` covers the case
+(``tx_seq3_5`` fails with the old assertion). ``dv/coverage/known_failures.txt``, which ``make
+coverage`` reads beside the known-issues list, is empty.
 
 ``tx_seq3_5`` failed there as well, and the cause was in the tx unit testbench, not the RTL. A frame
 whose elements were all skipped after a restart carries slot 0 alone, and Verilator returned that
