@@ -196,17 +196,17 @@ status, drop flag and link.
 
 The response data buffer has 128 words of 256 bytes, one lane per block slot, and each word holds
 two units, one per 128-byte line of the block. Unit {0, w} uses lanes 0 to 3 of word w and unit
-{1, w} lanes 4 to 7. A read or atomic that touches one line takes a unit of that line, and a read
-that touches both lines takes unit {0, w} and holds {1, w} with it. tx reads every lane of an answer
+{1, w} lanes 4 to 7. A read that touches one line takes a unit of that line, and a read that
+touches both lines, or an atomic, takes unit {0, w} and holds {1, w} with it. tx reads every lane of an answer
 at the word of its unit, so it never needs to know which kind of unit it has. A 32-byte read
 therefore pins 128 bytes of the buffer instead of 256, and up to 256 small reads can wait for tx.
 
 Read units are allocated from per-line free flags. For each kind of unit (line 0, line 1, both
 lines) and descriptor bank, the best and the second best word with the lines free are found from
 the flops a cycle ahead. Last cycle's allocation can take at most one of the two, so one of them is
-always good when two exist, and an allocation never waits on this cycle's frees. An atomic waits
-until both lines have a unit free, so that its ready comes from flops and not from the line that the
-write side's pick turns out to need. A one-line unit goes first into a word whose other unit is
+always good when two exist, and an allocation never waits on this cycle's frees. An atomic takes a
+whole word, so that its unit and its ready come from flops and not from the line that the write
+side's pick turns out to need. A one-line unit goes first into a word whose other unit is
 taken and has no read at HBM, then next to a read at HBM, and only then into a free word. That keeps
 whole words free for reads of both lines, and two reads share an HBM ID only when no better word is
 left.
@@ -271,40 +271,40 @@ passes, and ``one_way_reads`` reaches 22.4 to 23.8 bytes a cycle against 32 with
      - Frames refused per node
    * - 32-byte read
      - 21.7
-     - 12.5, 12.2
+     - 12.2, 12.6
      - 2
    * - 64-byte read
      - 32.5
-     - 25.5, 27.6
-     - 2, 3
+     - 19.4, 31.3
+     - 1, 2
    * - 224-byte read
      - 50.3
-     - 46.6, 44.1
-     - 5
+     - 47.4, 47.6
+     - 6
    * - 256-byte read
      - 52.0
-     - 49.0, 49.0
+     - 48.2, 47.8
      - 6
    * - 32-byte write
      - 16.2
-     - 12.7, 12.3
+     - 12.5, 12.8
      - 0
    * - 64-byte write
      - 26.0
-     - 24.5, 24.4
+     - 24.6, 24.6
      - 0
    * - 224-byte write
      - 45.5
-     - 41.7, 46.7
+     - 44.5, 45.5
      - 0
    * - 256-byte write
      - 47.1
-     - 49.2, 48.7
+     - 49.0, 49.6
      - 0
 
 Writes are never refused, so their loss lies outside the target. In the 32-byte read phase each node
-sent 334 response frames of 213 bytes on average in the 2,500-cycle window, about 32 bytes a cycle,
-so the link was far from full while answers waited for tx and units ran out.
+sent about 340 response frames of 214 bytes on average in the 2,500-cycle window, about 32 bytes a
+cycle, so the link was far from full while answers waited for tx and units ran out.
 
 A completion is registered and then routed:
 
@@ -362,7 +362,7 @@ be dropped at the frame end.
      - its entry is freed, or it is dropped before release
    * - ``rsp_units[line]``
      - 128 each
-     - a read or data-returning atomic push, one for each line it touches
+     - a read push, one for each line it touches, or a data-returning atomic push, one of each
      - its unit is freed, or it is dropped before issue or release
    * - ``hazards``
      - 64
@@ -378,10 +378,11 @@ be dropped at the frame end.
      - the element leaves the write queue
 
 Note that ``rsp_entries`` counts write-class entries only. rx charges a read one entry as well, which
-is merely conservative for one cycle. An AtomicStore needs no unit, though rx reserves one for it.
-The unit counts are exact for reads of one line. A read of both lines can find units free in each
-line but no word with both free, and it then waits at the head of the read queue until one is. Only
-answers being sent free units, and they never wait for the read queue, so the wait always ends.
+is merely conservative for one cycle. An AtomicStore needs no unit, though rx reserves one in each
+line for it. The unit counts are exact for reads of one line. A read of both lines (or an atomic)
+can find units free in each line but no word with both free, and it then waits until one is, a read
+at the head of the read queue. Only answers being sent free units, and they never wait for the read
+queue, so the wait always ends.
 The reservations of a discarded frame come back as its elements reach the read head or the write
 pick, a few cycles after the decision when the queues are short. Every count is back at its
 reset value when the unit is idle, which the unit testbench checks at the end of every run.
@@ -405,7 +406,7 @@ need follows rx's charges:
    * - ``rsp_entries``
      - r + w + a
    * - ``rsp_units[line]``
-     - the reads touching that line + the atomics in it
+     - the reads touching that line + a
    * - ``hazards``, ``wr_queue``
      - w + a
    * - ``rd_queue``
@@ -512,18 +513,18 @@ At the top level, ``make test`` (``latency``) measures good FCS to AWVALID at 4 
 write whose header came two beats before the last and for one whose header is in the last beat.
 
 In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
-has about 206,000 cells and 44,200 um2 with units per line, against 147,000 and 34,700 before, most
-of it in the 512 response entries. Its worst path meets the 3.0 ns clock by 19 ps, short of the
-60 ps we aim at because slack moves by up to 150 ps between runs. That path runs from the write
-side's pick of an atomic through its unit number into the address of a descriptor RAM. Several
+has about 195,000 cells and 42,300 um2 with units per line, against 147,000 and 34,700 before, most
+of it in the 512 response entries. Its worst path meets the 3.0 ns clock by 110 ps, which leaves
+room for the up to 150 ps that slack moves between runs. That path runs from the read side's
+handling of R beats into an atomic's status. Several
 stages are there for timing alone: completions are registered twice on their way into the lists, a
 pop reads its descriptor a cycle later, a frame list keeps its peer, a queued write's discard and
 stale marks are worked out per slot, the source state is updated from a release register, dropped
 writes leave the hazard table and the frame count a cycle late, answers leave the epoch counts a
 cycle late, and whether a source may release a write or an atomic is kept in flops. With the units
 per line came more: the write queue's next free slot is found from the valid flops alone, hazard
-frees reach the table a cycle after B, a discard reaches the picks a cycle late, an atomic waits for
-a unit in both lines so that its ready comes from flops, and an atomic's unit leaves the free flags
+frees reach the table a cycle after B, a discard reaches the picks a cycle late, an atomic takes a
+whole word so that its unit and ready come from flops, and an atomic's unit leaves the free flags
 and writes its entry a cycle after its release.
 
 Limits
