@@ -402,7 +402,8 @@ Every figure below was measured by ``make pnr PNR_UNITS=<unit> PNR_CORES=3``, on
 under ``nice`` on a machine shared with other jobs, with the constraints of this tree. The RTL of
 guard, CSR, ingress, shaper and complete has not changed since. rx and tx were laid out before
 their latest changes (rx's reservation of response units per 128-byte line, and tx's replay
-counts), so their figures are from the earlier RTL. Slacks are the worst over the register paths,
+counts), so their figures are from the earlier RTL. Target was laid out after its timing changes
+but before a last small change to its response and write paths. Slacks are the worst over the register paths,
 the port paths and the asynchronous reset pins. The run time covers synthesis, layout, the report check
 and the proof.
 
@@ -574,7 +575,7 @@ takes about 740. The other ends are ``link_peer_o``, ``ack_sent_valid_o``, ``des
 ``rsp_ready_o`` and ``grant_ready_o``. The fix belongs in tx's RTL, with a register on one side of
 each path. Its routed netlist is proved equal to the RTL, in 5 minutes on three threads.
 
-Target was laid out from this tree, after its timing changes. Its tree came out with 332 ps of
+Target was laid out after its timing changes. Its tree came out with 332 ps of
 skew, like those of ingress and complete, and the hold repair after the tree stopped at its buffer
 limit (48,975), but the repair after global routing closed hold, and target routes clean and meets
 setup and hold at both corners. Its proof had run for 10 minutes on three threads without an answer
