@@ -553,6 +553,12 @@ rounded up, on the 1024-bit stream but (n + 24) / 75 cycles on the wire, and the
 the longer (12 beats against 20.4 cycles for a full frame, one beat against 1.12 cycles for a
 control frame). The fabric takes one request a cycle, which is more than any row needs.
 
+When one node reads and the other only answers, the response direction sets the rate. Full response
+frames of 32-byte reads carry 1.13 answers a cycle, so the fabric's one request a cycle is the limit
+(32 bytes a cycle), and with 256-byte reads full response frames give 64.2 bytes a cycle. Note that
+a node keeps at most 256 reads outstanding, so one read a cycle also needs every read answered within
+256 cycles of its acceptance, queueing included.
+
 Where requests meet
 -------------------
 
