@@ -585,25 +585,40 @@ module hsk_rx_frame
   // Lines of writes that are not pushed
   // -------------------------------------------------------------------------
 
+  // The refused lines are registered as they stand, and packed into the free ports from the flops,
+  // because the reservations that pick them come late in the cycle. The ports change in the same
+  // cycle as before.
+  logic [SlotsPerBeat-1:0][LinesPerBlock-1:0] refused_line_q;
+  logic [SlotsPerBeat-1:0][LinesPerBlock-1:0][LandLineW-1:0] refused_line_num_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      land_free_valid_o <= '0;
-      land_free_line_o  <= '0;
+      refused_line_q <= '0;
     end else begin
-      logic [1:0][1:0] slot_used;
-      slot_used = '0;
-      land_free_valid_o <= '0;
       for (int j = 0; j < SlotsPerBeat; j++) begin
-        if (is_req[j] && elem[j].land_ok && !reserve[j]) begin
-          for (int l = 0; l < LinesPerBlock; l++) begin
-            if (elem[j].line_used[l]) begin
-              logic bank;
-              bank = elem[j].line[l][0];
-              land_free_valid_o[bank][slot_used[bank][0]] <= 1'b1;
-              land_free_line_o[bank][slot_used[bank][0]]  <= elem[j].line[l];
-              slot_used[bank] = {slot_used[bank][0], 1'b1};
-            end
-          end
+        refused_line_q[j] <= (is_req[j] && elem[j].land_ok && !reserve[j]) ? elem[j].line_used : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < SlotsPerBeat; j++) refused_line_num_q[j] <= elem[j].line;
+  end
+
+  always_comb begin
+    logic [1:0][1:0] slot_used;
+    logic bank;
+    slot_used = '0;
+    bank = 1'b0;
+    land_free_valid_o = '0;
+    land_free_line_o = '0;
+    for (int j = 0; j < SlotsPerBeat; j++) begin
+      for (int l = 0; l < LinesPerBlock; l++) begin
+        bank = refused_line_num_q[j][l][0];
+        if (refused_line_q[j][l]) begin
+          land_free_valid_o[bank][slot_used[bank][0]] = 1'b1;
+          land_free_line_o[bank][slot_used[bank][0]] = refused_line_num_q[j][l];
+          slot_used[bank] = {slot_used[bank][0], 1'b1};
         end
       end
     end

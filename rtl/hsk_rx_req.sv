@@ -110,20 +110,25 @@ module hsk_rx_req
   logic [WriteCountW-1:0] writes_looked_q;
   logic [SlotsPerBeat-1:0][WriteCountW-1:0] writes_before;
   logic [SlotsPerBeat-1:0] write_ahead;
-  logic [2:0] writes_reserved_now;
 
+  logic [SlotsPerBeat:0][WriteCountW-1:0] writes_plus;
+  logic [WriteCountW-1:0] writes_reserved_next;
+
+  // The reservations come late, so the sums for every number of reserved writes are formed from
+  // the flops first, and the reservations only count and select.
   always_comb begin
-    logic [WriteCountW-1:0] count;
+    logic [2:0] count;
     logic ahead;
-    count = writes_reserved_q;
+    for (int k = 0; k <= SlotsPerBeat; k++) writes_plus[k] = writes_reserved_q + WriteCountW'(k);
+    count = '0;
     ahead = 1'b0;
     for (int j = 0; j < SlotsPerBeat; j++) begin
-      writes_before[j] = count;
-      write_ahead[j]   = ahead;
-      if (is_write[j] && reserve_i[j]) count = count + 1'b1;
+      writes_before[j] = writes_plus[count];
+      write_ahead[j] = ahead;
+      count = count + 3'(is_write[j] && reserve_i[j]);
       if (is_write[j]) ahead = 1'b1;
     end
-    writes_reserved_now = 3'(count - writes_reserved_q);
+    writes_reserved_next = writes_plus[count];
   end
 
   // -------------------------------------------------------------------------
@@ -281,7 +286,7 @@ module hsk_rx_req
       writes_reserved_q <= '0;
       writes_looked_q   <= '0;
     end else begin
-      writes_reserved_q <= writes_reserved_q + WriteCountW'(writes_reserved_now);
+      writes_reserved_q <= writes_reserved_next;
       writes_looked_q <= writes_looked_q + WriteCountW'(wr_from_queue) +
           WriteCountW'(direct_wr_q && reserve_i[direct_wr_lane_q]);
     end
@@ -423,10 +428,25 @@ module hsk_rx_req
   logic [NumFnums-1:0][PendW-1:0] pending_q;
   logic [NumFnums-1:0] open_q;
   logic [2:0] reserved_now;
+  logic [2:0] reserved_q;
+  logic [FnumW-1:0] reserved_fnum_q;
 
   always_comb begin
     reserved_now = '0;
     for (int j = 0; j < SlotsPerBeat; j++) reserved_now = reserved_now + 3'(reserve_i[j]);
+  end
+
+  // The reservations arrive late in the cycle, so their count is added to the frame's pending
+  // count one cycle later. The decision below adds the registered count itself, which keeps the
+  // frame end exactly where it was. The first push of these elements comes a cycle later still.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      reserved_fnum_q <= '0;
+    end else begin
+      reserved_q <= reserved_now;
+      reserved_fnum_q <= elem_fnum_i;
+    end
   end
 
   logic dec_valid;
@@ -451,7 +471,8 @@ module hsk_rx_req
       .count_o     (dec_count)
   );
 
-  assign dec_left = pending_q[dec_head.fnum] -
+  assign dec_left = pending_q[dec_head.fnum] +
+      ((reserved_fnum_q == dec_head.fnum) ? PendW'(reserved_q) : '0) -
       PendW'(rd_elem_valid_o && (rd_elem_o.fnum == dec_head.fnum)) -
       PendW'(wr_elem_valid_o && (wr_elem_o.fnum == dec_head.fnum));
   assign dec_pop = dec_valid && (dec_left == '0);
@@ -475,7 +496,7 @@ module hsk_rx_req
       for (int f = 0; f < NumFnums; f++) begin
         logic [PendW-1:0] count;
         count = pending_q[f];
-        if (elem_fnum_i == FnumW'(f)) count = count + PendW'(reserved_now);
+        if (reserved_fnum_q == FnumW'(f)) count = count + PendW'(reserved_q);
         if (rd_elem_valid_o && (rd_elem_o.fnum == FnumW'(f))) count = count - 1'b1;
         if (wr_elem_valid_o && (wr_elem_o.fnum == FnumW'(f))) count = count - 1'b1;
         pending_q[f] <= count;

@@ -328,13 +328,18 @@ that the parser takes late in the cycle, and take them off the read pointer and 
 flops in the next cycle, so no adder follows the lane walk. The count that the parser sees is still
 exact.
 
+A beat's reservations come late in the cycle, since the response units are counted per line, so
+nothing heavy follows them. The frames' pending counts add a beat's reservations one cycle later,
+and the frame decision adds that registered count itself, so the frame end stays in its cycle. The
+count of reserved writes selects among sums formed from its own flop. The lines of refused writes
+are registered as they stand and packed into the landing free ports after the flops, which change
+in the same cycle as before.
+
 In the whole-block synthesis at the slow corner (``make synth``) rx's worst path meets the 3.0 ns
-clock with 8 ps to spare. It runs from the registered stream end through the sequence check of the
-next frame and the reservations into the lanes' frame counts. With the response units counted per
-line and frame numbers taken lowest first, rx's worst path moved between +49 ps and -152 ps in four
-whole-block runs of the merged tree. The last run misses by 152 ps on the path from the frame
-stage's items through the reservation compares into the lanes' frame counts (``u_req.pending_q``),
-which is not fixed.
+clock with 77 ps to spare. It runs from the parser's frame state into the pops of a landing free
+list. Before these changes rx's worst path moved between +49 ps and -186 ps over five runs of the
+merged tree, through the reservation compares into ``u_req.pending_q``, ``u_req.writes_reserved_q``
+and ``land_free_line_o``.
 
 Verification
 ^^^^^^^^^^^^
