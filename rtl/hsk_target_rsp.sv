@@ -177,6 +177,9 @@ module hsk_target_rsp
   rsp_info_t ralloc_info;
   entry_t walloc_entry;
   entry_t ralloc_entry;
+  logic wpend_q;
+  entry_t wpend_entry_q;
+  logic [FnumW-1:0] wpend_fnum_q;
   logic atomic_pend_q;
   entry_t atomic_pend_entry_q;
   logic atomic_pend_stale_q;
@@ -184,6 +187,7 @@ module hsk_target_rsp
   logic [FnumW-1:0] atomic_pend_fnum_q;
   logic [PeerW-1:0] atomic_pend_peer_q;
   logic comp_in_pend;
+  logic comp_in_wpend;
   entry_t read_entry;
   entry_t atomic_entry;
 
@@ -268,13 +272,28 @@ module hsk_target_rsp
         comp_q <= comp_in;
         comp_fnum_q <= comp_in_pend ? atomic_pend_fnum_q : fnum_q[comp_in.entry];
         comp_peer_q <= comp_in_pend ? atomic_pend_peer_q : peer_q[comp_in.entry];
-        comp_ended_q <= comp_in_pend ? !fnum_open_i[atomic_pend_fnum_q] : ended_q[comp_in.entry];
+        if (comp_in_pend) comp_ended_q <= !fnum_open_i[atomic_pend_fnum_q];
+        else if (comp_in_wpend) comp_ended_q <= !fnum_open_i[wpend_fnum_q];
+        else comp_ended_q <= ended_q[comp_in.entry];
       end
     end
   end
 
   // A guard-refused atomic's answer can be taken while its entry is still being written.
-  assign comp_in_pend = atomic_pend_q && (comp_in.entry == atomic_pend_entry_q);
+  assign comp_in_pend  = atomic_pend_q && (comp_in.entry == atomic_pend_entry_q);
+  assign comp_in_wpend = wpend_q && (comp_in.entry == wpend_entry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wpend_q <= 1'b0;
+      wpend_entry_q <= '0;
+      wpend_fnum_q <= '0;
+    end else begin
+      wpend_q <= walloc_fire;
+      wpend_entry_q <= walloc_entry;
+      wpend_fnum_q <= walloc_i.fnum;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -773,12 +792,16 @@ module hsk_target_rsp
         live_q[walloc_entry] <= 1'b1;
         in_flist_q[walloc_entry] <= 1'b0;
         drop_q[walloc_entry] <= walloc_i.stale;
-        ended_q[walloc_entry] <= !fnum_open_i[walloc_i.fnum];
+        ended_q[walloc_entry] <= 1'b0;
         fail_q[walloc_entry] <= walloc_i.guard_fail;
         status_q[walloc_entry] <= RespOkay;
         fnum_q[walloc_entry] <= walloc_i.fnum;
         peer_q[walloc_entry] <= walloc_i.info.peer;
       end
+      // A write entry takes its ended flag a cycle after allocation, from a register, to keep the
+      // write pick and the frame lookup off the flags. The flag is cleared at allocation so that
+      // the frame-end loop still sees the entry in between, and a completion then is bypassed.
+      if (wpend_q) ended_q[wpend_entry_q] <= !fnum_open_i[wpend_fnum_q];
       // A read and an atomic never take a unit in the same cycle. Each writes its entry from its
       // own unit number, so the atomic's late release does not steer the read's entry.
       if (read_alloc_valid_i && read_alloc_ready_o) begin
@@ -972,6 +995,9 @@ module hsk_target_rsp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       comp_valid && comp_to_flist |-> !ended_q[comp.entry])
   else $error("hsk_target_rsp: completion of an ended frame routed to a frame list");
+
+  a_wpend_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wpend_q |-> used_q[wpend_entry_q]);
 
   a_comp_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) comp_valid |-> used_q[comp.entry])

@@ -342,6 +342,14 @@ still at HBM never drops or delays them. For example, frame number 3 of an accep
 reads wait 1,500 cycles for HBM can carry the next frame after a few cycles, and if that frame is
 discarded only its own entries are marked to be dropped.
 
+A write entry takes its flag a cycle after allocation, from a registered copy of the entry and frame
+number, because the lookup of the frame state behind the write pick does not fit in the cycle. The
+flag is cleared at allocation, so a frame end registered in the cycle after still finds the entry
+open and sets it. A fail answer taken in that cycle reads the frame state directly instead of the
+flag. Atomics write their entries from a register in the same way. Note that the first write of a
+frame can be released in the cycle it is pushed, while its number is still idle. Its flag is taken
+a cycle later, when the number is open, so its answer waits for the frame end like the others.
+
 ``rsv_o.fnum_busy`` is set for every number that is not idle. A decision that comes before the frame
 end is kept in a flag per number until the frame end. It already releases or drops the frame's
 writes and drops its reads, while answers still join the peer lists only at the frame end, because
