@@ -281,3 +281,15 @@ it. A test named here that does not pass yet is listed with its reason in the RE
        whole words for such reads. The read still waits at the head; a discarded one is dropped at
        once. Taking it out of the head into a park slot is not built.
      - ``target_claim`` (unit), which counts the cycles of such a wait
+   * - TR-09
+     - Answers to 32-byte reads reach tx at one a cycle (64 bytes) and the wire drains 75 bytes a
+       cycle, so a cut-through response frame runs dry and closes after about three answers. With
+       one opening cycle per frame, tx takes 0.74 answers a cycle, and ``one_way_reads`` reaches
+       22.4 bytes a cycle because every read tag then waits for tx.
+     - high
+     - The first beat of a data frame is held in the output queue until the frame has a lead of
+       two beats, its last beat is queued, nothing more can join it, or a control frame is due.
+       One-beat, control and replayed frames are never held.
+     - ``one_way_reads``, ``throughput``, ``latency``, ``ack_sent_cycle`` (top level), tx unit
+       tests, with assertions that a frame's beats stay contiguous and a hold ends within 16
+       cycles

@@ -2,8 +2,9 @@
 //
 // A frame opens by building slot 0 into the hold register. Each cycle up to four slots of the
 // head element join the held slots, and a full beat is pushed only once a later slot of the frame
-// exists, so the held slots can still become the last beat. Once a frame is on the wire we close
-// it whenever the output would run dry, which keeps TVALID high inside every frame without ever
+// exists, so the held slots can still become the last beat. The first beat of a longer frame waits
+// in the output until the frame has a lead of a few beats. Once a frame is on the wire we close it
+// whenever the output would run dry, which keeps TVALID high inside every frame without ever
 // waiting for data that is not yet fetched. A replayed frame gets a fresh slot 0 and reads the
 // rest of its lines from the replay buffer, one a cycle, as fast as the output drains. A due
 // control frame (slot 0 alone) opens ahead of any other frame at a frame boundary.
@@ -102,6 +103,7 @@ module hsk_tx_pack
   localparam logic [15:0] ZeroCrc = crc16_tree('0);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned LeadBeats = 2;
 
   // frame state
   logic open_q;
@@ -122,6 +124,11 @@ module hsk_tx_pack
   axis_t out_beat;
   axis_t out_head;
   logic out_valid;
+  logic out_show;
+  logic out_release;
+  logic out_shown_q;
+  logic [OutCountW-1:0] out_firsts_q;
+  logic out_offer_first;
   logic out_leaving;
   logic out_room;
   logic out_push_ready;
@@ -190,8 +197,8 @@ module hsk_tx_pack
   logic [15:0] crc_fixed_q;
 
   assign out_room = out_count < OutCountW'(OutDepth);
-  assign out_leaving = out_valid && mac_tx_rsp_i.tready;
-  assign must_push = on_wire_q && out_count == OutCountW'(1) && out_leaving;
+  assign out_leaving = out_show && mac_tx_rsp_i.tready;
+  assign must_push = (on_wire_q || out_offer_first) && out_count == OutCountW'(1) && out_leaving;
 
   // -------------------------------------------------------------------------
   // Next frame
@@ -449,6 +456,7 @@ module hsk_tx_pack
     end
     if (slot0_pending_q) out_beat.data[SlotW-1:0] = slot0_built;
     out_beat.last = push_last;
+    out_beat.user = !ctrl_push && frame_beats_q == '0;
   end
 
   // -------------------------------------------------------------------------
@@ -477,10 +485,8 @@ module hsk_tx_pack
         quad_q  <= pop ? '0 : quad_q + 1'b1;
         if (pop) frame_rsv_q <= frame_rsv_q + 7'(elem_rsv_i);
       end
-      if (push && !ctrl_push) begin
-        on_wire_q <= 1'b1;
-        frame_beats_q <= frame_beats_q + 1'b1;
-      end
+      if (out_offer_first) on_wire_q <= 1'b1;
+      if (push && !ctrl_push) frame_beats_q <= frame_beats_q + 1'b1;
       if (hold_shift) hold_count_q <= 3'(total - 4'd4);
       if (hold_load) hold_count_q <= total[2:0];
       if (close) begin
@@ -564,7 +570,7 @@ module hsk_tx_pack
         .push_ready_o(lane_push_ready[lane]),
         .push_data_i ({out_in.keep[lane*SlotBytes+:SlotBytes], out_in.data[lane*SlotW+:SlotW]}),
         .pop_valid_o (lane_pop_valid[lane]),
-        .pop_ready_i (mac_tx_rsp_i.tready),
+        .pop_ready_i (mac_tx_rsp_i.tready && out_release),
         .pop_data_o  ({out_head.keep[lane*SlotBytes+:SlotBytes], out_head.data[lane*SlotW+:SlotW]}),
         .count_o     ()
     );
@@ -580,16 +586,40 @@ module hsk_tx_pack
       .push_ready_o(out_push_ready),
       .push_data_i ({out_in.last, out_in.user}),
       .pop_valid_o (out_valid),
-      .pop_ready_i (mac_tx_rsp_i.tready),
+      .pop_ready_i (mac_tx_rsp_i.tready && out_release),
       .pop_data_o  ({out_head.last, out_head.user}),
       .count_o     (out_count)
   );
+
+  // First beats of data frames are marked in TUSER inside the queue. Such a beat is held back
+  // until the frame has a lead of LeadBeats in the output, or its last beat is queued, or nothing
+  // more can join it, or a control frame is due. Otherwise a frame fed slower than the wire runs
+  // dry after a few beats and must close, and every new frame costs the packer a cycle. A beat
+  // released alone counts as on the wire in that cycle, so must_push still closes the frame.
+  assign out_release = !out_head.user || out_head.last || out_shown_q ||
+      out_count >= OutCountW'(LeadBeats) || (!elem_more_i && !stage_follows_i) || ctrl_valid_i;
+  assign out_show = out_valid && out_release;
+
+  // the open frame's first beat is the youngest marked beat
+  assign out_offer_first = out_show && out_head.user && out_firsts_q == OutCountW'(1) &&
+      open_q && frame_beats_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_shown_q  <= 1'b0;
+      out_firsts_q <= '0;
+    end else begin
+      out_shown_q <= out_show && !mac_tx_rsp_i.tready;
+      out_firsts_q <= out_firsts_q + OutCountW'(push && out_beat.user) -
+          OutCountW'(out_leaving && out_head.user);
+    end
+  end
 
   always_comb begin
     mac_tx_req_o = '0;
     mac_tx_req_o.t = out_head;
     mac_tx_req_o.t.user = 1'b0;
-    mac_tx_req_o.tvalid = out_valid;
+    mac_tx_req_o.tvalid = out_show;
   end
 
 `ifndef SYNTHESIS
@@ -598,6 +628,27 @@ module hsk_tx_pack
     if (!rst_ni) wire_in_frame_q <= 1'b0;
     else if (out_leaving) wire_in_frame_q <= !out_head.last;
   end
+
+  // held first beat
+  localparam int unsigned HoldBound = 16;
+  logic out_held;
+  logic [4:0] held_cycles_q;
+  assign out_held = out_valid && !out_release;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_cycles_q <= '0;
+    else held_cycles_q <= out_held ? held_cycles_q + 1'b1 : '0;
+  end
+
+  a_hold_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(held_cycles_q) < int'(HoldBound))
+  else $error("hsk_tx_pack: first beat held back too long");
+  a_held_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_held |-> out_count < OutCountW'(LeadBeats) && open_q && !on_wire_q)
+  else $error("hsk_tx_pack: held beat is not the open frame's only queued beat");
+  a_firsts_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_firsts_q <= out_count)
+  else $error("hsk_tx_pack: marked beat count out of range");
 
   a_replay_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -611,11 +662,11 @@ module hsk_tx_pack
       lane_pop_valid == {SlotsPerBeat{out_valid}} && lane_push_ready == {SlotsPerBeat{out_push_ready}})
   else $error("hsk_tx_pack: output queue lanes out of step");
   a_tvalid_in_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wire_in_frame_q |-> out_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wire_in_frame_q |-> out_show)
   else $error("hsk_tx_pack: TVALID dropped inside a frame");
   a_tdata_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid && !mac_tx_rsp_i.tready |=> out_valid && $stable(
+      out_show && !mac_tx_rsp_i.tready |=> out_show && $stable(
       out_head
   ))
   else $error("hsk_tx_pack: beat changed while not accepted");

@@ -71,6 +71,24 @@ not yet fetched. If the MAC drains the output faster than elements arrive, the f
 early, and the rest of the run goes into the next frame. The MAC can drop TREADY at any time, and
 the output queue holds the beat.
 
+On its own the third rule makes frames short whenever elements come slower than the wire. Answers
+to 32-byte reads arrive at one a cycle (two slots), while the wire takes a beat of four slots a
+cycle, so a response frame ran dry after about three answers. Each new frame costs the packer its
+opening cycle, and tx then took only 0.74 answers a cycle. To avoid this, the first beat of a data
+frame is held back in the output queue (TVALID low) until one of these holds:
+
+* the output queue holds at least two beats, so the frame has a lead;
+* the beat is also the last one of its frame;
+* nothing more can join the frame (no further element queued and none following in the fetch stage);
+* a control frame is due.
+
+The first beat is marked in the queue's TUSER bit, which is cleared towards the MAC. A frame counts
+as on the wire, for the third rule, only from the cycle its first beat is shown. Until then the
+packer keeps filling it as if it had not started. Once shown, a beat stays valid until it is taken.
+A one-beat frame is never held, so an idle read, answer or control frame is as fast as before, and
+replayed frames are never held. With the hold, the response frames of ``one_way_reads`` (make test)
+carry about six answers (399 bytes on average), and the test reads 27.2 bytes a cycle.
+
 The output queue is four beats deep so that the packer can run ahead of the MAC. A 256-byte write
 takes the packer three cycles for its 2.5 beats, and the MAC takes beats in bursts when its credit
 allows. With two entries the queue ran dry in such bursts while the next write was already queued,
