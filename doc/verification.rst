@@ -1166,10 +1166,11 @@ its mutant copy side by side from reset and proves their outputs equal by induct
 (``python3 dv/mutants/run.py --equiv ID``). Registers that have no reset in either copy power up
 alike, and the mutant's own register powers up at any value.
 
-The table has 34 rows, 19 of them in control logic. Rows 5, 11, 19, 29 and 31 were once taken out as
+The table has 33 rows, 18 of them in control logic. Rows 5, 11, 19, 29 and 31 were once taken out as
 gone, but their statements had only moved, so they were put back at their new lines, and rows 41 to
 45, drawn in their place, stay. Row 29 has since left for good, because the target's rework of its
-response buffer removed its statement. The table stays above 30 rows, so nothing new was drawn. The
+response buffer removed its statement, and row 17 left when tx's output hold rewrote its
+``must_push`` line. The table stays above 30 rows, so nothing new was drawn. The
 state of every row:
 
 .. list-table::
@@ -1180,6 +1181,11 @@ state of every row:
      - State
    * - 3, 7, 8, 9, 13, 16, 22, 24, 25, 26, 32, 33, 36
      - Killed by their own tests in the first run of the table, on the RTL of that time.
+   * - all rows
+     - Run again on the tree with the target's response units per line, before tx's output hold:
+       every row was killed except the two waived and the one proved equivalent, and row 33,
+       whose line had moved. After the hold rows 5 and 33 were renumbered and run again, and both
+       were killed (``target_random_1`` by the cycle watchdog, ``tx_small_1``).
    * - 5, 11, 19
      - Killed by ``target_random_1`` in the first run and again after they were put back (5 and 11
        by the cycle watchdog), on the RTL before the target's response buffer rework.
@@ -1195,10 +1201,6 @@ state of every row:
      - Killed by ``csr_rinit`` and ``csr``, which now read ``IRQ_ENABLE`` after reset from random
        state, check ``irq_o`` against ``IRQ_STATUS`` and ``IRQ_ENABLE``, and read back the ACL
        staging registers.
-   * - 17
-     - Killed by ``tx_small_1``, now that the tx unit test checks packing (request frames must
-       average at least 36 slots). The fault only closed every frame after the beat on the wire,
-       so all elements still left and the older test passed.
    * - 10, 31
      - Waived. Each drops the reset of a data register (a response unit's last lane, a tag's
        size) that is written at allocation and read only for an allocated unit or tag. Both
