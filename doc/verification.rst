@@ -1182,9 +1182,9 @@ state of every row:
    * - 3, 7, 8, 9, 13, 16, 22, 24, 25, 26, 32, 33, 36
      - Killed by their own tests in the first run of the table, on the RTL of that time.
    * - all rows
-     - Run again on the tree with the target's response units per line, before tx's output hold:
-       every row was killed except the two waived and the one proved equivalent, and row 33,
-       whose line had moved. After the hold rows 5 and 33 were renumbered and run again, and both
+     - Run again on the tree with tx's output hold, before the target's delayed ended flag: every
+       row was killed except the two waived and the one proved equivalent, and row 33, whose line
+       had moved. After the target change rows 5 and 33 were renumbered and run again, and both
        were killed (``target_random_1`` by the cycle watchdog, ``tx_small_1``).
    * - 5, 11, 19
      - Killed by ``target_random_1`` in the first run and again after they were put back (5 and 11
