@@ -320,10 +320,12 @@ the same RTL moves by about 150 ps from one whole-block run to the next.
 Current tree
 ------------
 
-Since that run the receiver takes three lanes in parallel with a two-port guard, the target releases
-writes from a slot array ordered by age, complete picks the next tag of each ID a cycle ahead as a
-tree, ingress registers its request-table write, and the shaper registers its bucket commit. One
-``make synth`` run of the merged tree gave:
+Since that run the receiver takes three lanes in parallel with a two-port guard, the target keeps
+response units per 128-byte line and writes a new entry's ended flag a cycle after allocation, rx
+adds a beat's reservations to its pending counts a cycle later, tx forms its acknowledgement and
+frame counts ahead of the late selects and holds a frame's first beat for a lead, complete picks
+the next tag of each ID a cycle ahead as a tree, ingress registers its request-table write, and the
+shaper registers its bucket commit. One ``make synth`` run of the merged tree gave:
 
 .. list-table:: Whole block, current tree, slow corner, 3,000 ps
    :header-rows: 1
@@ -331,19 +333,19 @@ tree, ingress registers its request-table write, and the shaper registers its bu
    * - Measure
      - Value
    * - Cells
-     - 1,061,028
+     - 1,130,304
    * - Registers
-     - 212,225
+     - 223,767
    * - Area (um2)
-     - 264,646
+     - 274,903
    * - Worst slack (ps)
-     - -131
+     - -152
    * - Total negative slack (ps)
-     - -1,246
+     - -51,134
    * - Estimate after layout
-     - met by 2 ps
+     - met by 7 ps
    * - Run time
-     - 260 s of CPU, 3.7 GB peak memory
+     - 339 s of CPU, 3.8 GB peak memory
 
 .. list-table:: Worst path ending in each unit, current tree
    :header-rows: 1
@@ -352,35 +354,36 @@ tree, ingress registers its request-table write, and the shaper registers its bu
      - Slack (ps)
      - Endpoint
    * - csr
-     - +726
+     - +707
      - ``u_counters.node_count_q``
    * - ingress
-     - +169
+     - +176
      - ``u_caps.rd_open_q`` (from the fabric AxUSER)
    * - shaper
-     - +198
+     - +213
      - ``second_q``
    * - tx
-     - -125
-     - ``ctrl_alone_q`` (from the restart candidate through the control-frame choice)
+     - +148
+     - ``u_replay.held_q``
    * - rx
-     - +28
-     - ``u_frame.held_q``
+     - -152
+     - ``u_req.wr_push_item_q`` (from the frame stage's item)
    * - guard
-     - +426
+     - +278
      - ``g_port[1].s1_copy_q``
    * - target
-     - -131
-     - ``u_wr.free_slot_q`` (from the write-queue element through the slot choice)
+     - +2
+     - address of a response descriptor RAM
    * - complete
-     - +58
+     - -81
      - ``u_rd_order.rr_mask_q``
    * - outputs
-     - +26
+     - +52
      - ``fab_rsp_o`` (from the fabric request)
 
-Two paths still miss the clock. In runs of their own branches the target met it by 74 ps and tx by
-8 ps, so both sit within the run-to-run spread and need another stage of margin.
+Two units still miss the clock. The same RTL moves by up to 300 ps between whole-block runs: in
+runs of their own changes rx met the clock by 77 ps, the target by 40 ps and tx by 7 ps, while
+another run of the merged tree gave -223 ps in rx and -30 ps in complete.
 
 Not covered here
 ----------------
