@@ -2,14 +2,22 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_DIR ?= build/synth
+SYNTH_THREADS ?= 4
 
-export FLOW_HOME
+export FLOW_HOME SYNTH_THREADS
 
 .PHONY: synth
 synth:
 	@mkdir -p $(SYNTH_DIR)
+	@echo "tree $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn tools || echo ' with local changes')" \
+		| tee $(SYNTH_DIR)/tree.txt
 	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
 		{ tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -q '^#### end' $(SYNTH_DIR)/synth.log || { echo "synth: reports incomplete"; exit 1; }
 	@grep -E '^Note: \[FLOW-04[06]\]' $(SYNTH_DIR)/synth.log || true
 	@sed -n '/^#### results/,/^#### cells/p' $(SYNTH_DIR)/synth.log | grep -v '^####'
+	@awk '/^#### worst path to/ { unit = $$NF } /^Endpoint/ && unit { sub(/,$$/, "", $$2); \
+		printf "worst slack %-8s %10s ps  %s\n", unit, $$NF, $$2; unit = "" }' $(SYNTH_DIR)/synth.log
+	@# Two runs of one tree give the same netlist, so this sum tells runs of different trees apart
+	@echo "netlist sha256 $$(grep -v 'generated-by' $(SYNTH_DIR)/hsk_top.v | sha256sum | cut -c1-16)" \
+		| tee -a $(SYNTH_DIR)/tree.txt

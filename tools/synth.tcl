@@ -9,7 +9,8 @@ source tools/asap7_setup.tcl
 read_asap7_slow $platform
 
 # Design
-set_thread_count 8
+# The netlist is the same at any thread count, so the count only sets the run time
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
 set_design_rules -same_polarity
 set_keep_hierarchy {*}$units
 read_rtl -top hsk_top -define HSK_RAM_MACROS {*}[read_file_list rtl/hsk.f]
