@@ -7,6 +7,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
 
 
 def read(path, problems):
@@ -16,36 +17,98 @@ def read(path, problems):
     return path.read_text(errors="replace")
 
 
-def corner_slacks(text, problems):
+def sections(text):
+    """Lines of the slack report under each '== NAME' header."""
+    found = {}
+    name = None
+    for line in text.splitlines():
+        header = re.match(r"== (.+)$", line)
+        if header:
+            name = header.group(1).strip()
+            found[name] = []
+        elif name is not None and line.strip():
+            found[name].append(line.strip())
+    return found
+
+
+def corner_slacks(found, problems):
     """Worst slack of every path group, by (corner, check)."""
     slacks = {}
-    section = None
-    for line in text.splitlines():
-        header = re.match(r"== (\S+) (\S+)$", line)
-        if header:
-            section = header.groups()
-            slacks[section] = {}
-            continue
-        row = re.match(r"(\S+)\s+(-?[0-9.]+|INF|-INF)$", line.strip())
-        if section and row and row.group(1) != "Group":
-            slacks[section][row.group(1)] = float(row.group(2).replace("INF", "inf"))
-        elif section and line.strip() and not line.startswith(("Group", "---")):
-            problems.append(f"unparsed line in slack report: {line.strip()}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            lines = found.get(f"{corner} {check}")
+            if lines is None:
+                continue
+            groups = slacks.setdefault((corner, check), {})
+            for line in lines:
+                if line.startswith(("Group", "---")):
+                    continue
+                row = re.match(r"(\S+)\s+(-?[0-9.]+|INF|-INF)$", line)
+                if row:
+                    groups[row.group(1)] = float(row.group(2).replace("INF", "inf"))
+                else:
+                    problems.append(f"unparsed line in slack report: {line}")
     return slacks
 
 
-def main():
-    work, unit = Path(sys.argv[1]), sys.argv[2]
+def earliest_latency(found, problems):
+    """Earliest rising clock arrival at a register pin at BC, from report_clock_latency."""
+    lines = found.get("BC latency")
+    if lines is None:
+        problems.append("no BC clock latency in the slack report")
+        return None
+    values = []
+    edge = None
+    for line in lines:
+        if re.match(r"(rise|fall) -> (rise|fall)$", line):
+            edge = line
+            continue
+        row = re.match(rf"({NUMBER})\s+({NUMBER})\s+latency$", line)
+        if row and edge == "rise -> rise":
+            values.append(float(row.group(1)))
+    if len(values) != 1:
+        problems.append(f"cannot read the BC rise latency of clk from: {' | '.join(lines)}")
+        return None
+    return values[0]
+
+
+def input_credit(sdc_text, problems):
+    """Largest minimum input delay of the constraints that the layout was timed with."""
+    delays = []
+    for line in sdc_text.splitlines():
+        if line.startswith("set_input_delay") and re.search(r"\s-min\b", line):
+            value = re.match(rf"set_input_delay\s+({NUMBER})\s", line)
+            if not value:
+                problems.append(f"unparsed minimum input delay: {line[:120]}")
+                continue
+            delays.append(float(value.group(1)))
+    if not delays:
+        problems.append("no minimum input delay in the final constraints")
+        return None
+    return max(delays)
+
+
+def unit_figures(work, unit, problems):
+    """Slack report sections and the input credit of one unit layout."""
     reports = work / "reports/asap7" / unit / "base"
+    results = work / "results/asap7" / unit / "base"
+    text = read(reports / "6_corner_slack.rpt", problems)
+    found = sections(text) if text is not None else None
+    sdc = read(results / "6_final.sdc", problems)
+    credit = input_credit(sdc, problems) if sdc is not None else None
+    return found, credit
+
+
+def check_unit(work, unit):
     logs = work / "logs/asap7" / unit / "base"
     results = work / "results/asap7" / unit / "base"
     problems = []
     table = []
+    found, credit = unit_figures(work, unit, problems)
 
     # Timing per corner
-    text = read(reports / "6_corner_slack.rpt", problems)
-    if text is not None:
-        slacks = corner_slacks(text, problems)
+    if found is not None:
+        slacks = corner_slacks(found, problems)
         for corner in CORNERS:
             for check in CHECKS:
                 groups = slacks.get((corner, check))
@@ -56,13 +119,22 @@ def main():
                     table.append((f"{check} slack at {corner}, {group} (ps)", slack))
                     if slack < 0:
                         problems.append(f"negative {check} slack at {corner} in {group}: {slack}")
-        routed = re.search(r"^== routed (\d)", text, re.MULTILINE)
-        if not routed:
+        routed = [name.split()[1] for name in found if re.match(r"routed [01]$", name)]
+        if len(routed) != 1:
             problems.append("routing state missing from slack report")
         else:
-            table.append(("every net routed", routed.group(1) == "1"))
-            if routed.group(1) != "1":
+            table.append(("every net routed", routed[0] == "1"))
+            if routed[0] != "1":
                 problems.append("unrouted nets")
+
+        # The unit's own tree bounds the block's from below, so a credit above it is never safe
+        latency = earliest_latency(found, problems)
+        if latency is not None:
+            table.append(("earliest clock latency at BC (ps)", latency))
+        if credit is not None:
+            table.append(("minimum input delay credit (ps)", credit))
+        if latency is not None and credit is not None and credit > latency:
+            problems.append(f"input credit {credit} ps exceeds the earliest BC clock latency {latency} ps")
 
     # Router DRC
     text = read(logs / "5_2_route.log", problems)
@@ -74,7 +146,7 @@ def main():
             table.append(("router DRC violations", int(counts[-1])))
             if int(counts[-1]) != 0:
                 problems.append(f"{counts[-1]} router DRC violations")
-    drc = reports / "5_route_drc.rpt"
+    drc = work / "reports/asap7" / unit / "base" / "5_route_drc.rpt"
     if drc.is_file() and drc.stat().st_size > 0:
         problems.append(f"router DRC report is not empty: {drc}")
 
@@ -89,6 +161,45 @@ def main():
         print(f"{unit:14} FAIL {problem}")
     print(f"{unit:14} {'FAIL' if problems else 'PASS'}")
     return 1 if problems else 0
+
+
+def check_credit(pnr_dir, units):
+    """The input credit against the earliest BC latency over every unit layout."""
+    problems = [] if units else ["no unit named"]
+    credits = []
+    latencies = []
+    for unit in units:
+        work = pnr_dir / unit
+        own = []
+        found, credit = unit_figures(work, unit, own)
+        latency = earliest_latency(found, own) if found is not None else None
+        commit = work / "commit"
+        tree = commit.read_text().strip() if commit.is_file() else "unknown tree"
+        print(f"{unit:14} credit {credit} ps, earliest BC latency {latency} ps ({tree})")
+        problems += [f"{unit}: {problem}" for problem in own]
+        if credit is not None:
+            credits.append(credit)
+        if latency is not None:
+            latencies.append((latency, unit))
+    if credits and latencies:
+        credit = max(credits)
+        latency, unit = min(latencies)
+        print(f"{'block':14} credit {credit} ps, earliest BC latency {latency} ps in {unit}")
+        if credit > latency:
+            problems.append(f"input credit {credit} ps exceeds the earliest BC latency {latency} ps of {unit}")
+    for problem in problems:
+        print(f"{'block':14} FAIL {problem}")
+    print(f"{'block':14} input credit {'FAIL' if problems else 'PASS'}")
+    return 1 if problems else 0
+
+
+def main():
+    if len(sys.argv) > 2 and sys.argv[1] == "--credit":
+        return check_credit(Path(sys.argv[2]), sys.argv[3:])
+    if len(sys.argv) != 3:
+        print("usage: check_reports.py WORK_DIR UNIT | --credit PNR_DIR UNIT...")
+        return 1
+    return check_unit(Path(sys.argv[1]), sys.argv[2])
 
 
 if __name__ == "__main__":

@@ -16,4 +16,8 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Earliest clock arrival at a register, for the minimum input delay credit
+append_line $path "== BC latency"
+report_clock_latency -corner BC -digits 1 >> $path
+
 append_line $path "== routed [design_is_routed]"
