@@ -1,21 +1,29 @@
 # Layout of each unit under the stock flow (make pnr), outside CI
 
 PNR_UNITS  ?= hsk_guard
+PNR_ALL    := hsk_ingress hsk_shaper hsk_tx hsk_rx hsk_guard hsk_target hsk_complete hsk_csr
 PNR_DIR    ?= $(BUILD)/pnr
 PNR_CORES  ?= 4
 PNR_SDC    := syn/layout/hsk_layout.sdc
 PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
 LAYPNR     := $(shell command -v laypnr)
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-credit $(addprefix pnr-,$(PNR_UNITS))
 
+# The input credit is checked against the layouts of all eight units, so it fails until each has one
 pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(MAKE) --no-print-directory pnr-credit
+
+pnr-credit:
+	python3 syn/layout/check_reports.py --credit $(PNR_DIR) $(PNR_ALL)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on PATH"; exit 1; }
 	@rm -rf $(addprefix $(PNR_DIR)/$*/,synth logs objects reports results eqcheck)
 	@mkdir -p $(PNR_DIR)/$*/synth
 	@date +%s > $(PNR_DIR)/$*/start_time
+	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes')" \
+		> $(PNR_DIR)/$*/commit
 
 	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/$*/synth $* $(PNR_SDC) \
 		> $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -30 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
