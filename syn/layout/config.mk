@@ -17,6 +17,7 @@ export ADDITIONAL_LEFS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fake
 export ADDITIONAL_LIBS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib))
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)macro_place.tcl)
 
 # Slow corner for repair, fast corner for hold
 export CORNER       = WC

@@ -2,7 +2,7 @@
 
 set period 3000
 set io_max [expr {0.4 * $period}]
-set input_min 200
+set input_min 100
 
 create_clock -name clk -period $period [get_ports clk_i]
 # Jitter only. Hold compares an edge with itself, so it gets no uncertainty, and skew comes from
@@ -20,11 +20,12 @@ set_output_delay -max $io_max -clock clk [all_outputs]
 # Minimum input delay
 # Every input of a unit comes from a register of another unit, or from the reset synchronizer, on
 # the same clock tree, so it launches late by that tree's insertion delay. Port delays count from
-# the ideal edge, while the guard's own registers see the clock up to 200 ps (BC) and 350 ps (WC)
-# after it. A minimum of 0 would ask for that much hold padding on every input, and the padding
-# then eats the setup budget of the same paths. We credit 200 ps, the insertion delay assumed for
-# every register of the block at the fast corner, with no clock-to-output time on top. The
-# whole-block layout has to confirm that figure.
+# the ideal edge, while a unit's own registers see the clock only after its tree, so a minimum of 0
+# would ask for hold padding as long as the whole tree on every input. We credit the insertion
+# delay that every register of the block is sure to have at the fast corner, with no clock-to-output
+# time on top. A unit's own tree is a lower bound of what the block's tree gives it, so the credit
+# stays at or below the earliest BC latency of every unit layout, which the report check reads from
+# each layout (the guard's tree is the smallest, 113.6 ps at its earliest register).
 set_input_delay -min $input_min -clock clk $inputs
 
 # The -20 ps on outputs stands for the partner's flop hold at the fast corner and the skew between

@@ -1,0 +1,80 @@
+# RAM macros in columns along the left and right edges of the core (MACRO_PLACEMENT_TCL)
+
+# The macro placer scattered small macros over the whole core, and the clock tree then reached the
+# registers between them through long detours while the macros got short branches. We stack them
+# at the two side edges instead, in name order so that the banks of one buffer stay together, with
+# their pins towards the middle. The channel between two columns takes the pins of the outer one,
+# so it is wider than the halos.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_x0 [expr {[$core xMin] / double($dbu)}]
+set core_y0 [expr {[$core yMin] / double($dbu)}]
+set core_x1 [expr {[$core xMax] / double($dbu)}]
+set core_y1 [expr {[$core yMax] / double($dbu)}]
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+set channel 12.0
+
+proc macro_size {inst dbu} {
+  set master [$inst getMaster]
+  return [list [expr {[$master getWidth] / double($dbu)}] [expr {[$master getHeight] / double($dbu)}]]
+}
+
+# Macros by name
+set names {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend names [$inst getName]
+  }
+}
+set names [lsort -dictionary $names]
+
+# Split by stacked height, first half to the left edge
+set total 0.0
+foreach name $names {
+  lassign [macro_size [$block findInst $name] $dbu] width height
+  set total [expr {$total + $height + 2 * $halo_y}]
+}
+set left {}
+set right {}
+set stacked 0.0
+foreach name $names {
+  lassign [macro_size [$block findInst $name] $dbu] width height
+  if {$stacked < $total / 2.0} {
+    lappend left $name
+  } else {
+    lappend right $name
+  }
+  set stacked [expr {$stacked + $height + 2 * $halo_y}]
+}
+
+# Columns from the edge inwards, each filled bottom to top
+proc place_side {names side} {
+  upvar block block dbu dbu core_x0 core_x0 core_y0 core_y0 core_x1 core_x1 core_y1 core_y1
+  upvar halo_x halo_x halo_y halo_y channel channel
+  set edge [expr {$side eq "left" ? $core_x0 + $halo_x : $core_x1 - $halo_x}]
+  set y [expr {$core_y0 + $halo_y}]
+  set column_width 0.0
+  foreach name $names {
+    lassign [macro_size [$block findInst $name] $dbu] width height
+    if {$y + $height + $halo_y > $core_y1} {
+      set step [expr {$column_width + $channel}]
+      set edge [expr {$side eq "left" ? $edge + $step : $edge - $step}]
+      set y [expr {$core_y0 + $halo_y}]
+      set column_width 0.0
+    }
+    set column_width [expr {max($column_width, $width)}]
+
+    # The pins are on the west edge of the master, so the left column is mirrored
+    if {$side eq "left"} {
+      place_macro -macro_name $name -location [list $edge $y] -orientation MY
+    } else {
+      place_macro -macro_name $name -location [list [expr {$edge - $width}] $y] -orientation R0
+    }
+    set y [expr {$y + $height + 2 * $halo_y}]
+  }
+}
+
+place_side $left left
+place_side $right right
