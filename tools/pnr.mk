@@ -8,6 +8,12 @@ PNR_SDC    := syn/layout/hsk_layout.sdc
 PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
 LAYPNR     := $(shell command -v laypnr)
 
+# laypnr's tree builder shortens the branches to sinks fed from input ports when the minimum input
+# delay is below its latency, which gave ingress, target and complete 300 ps of skew and tens of
+# thousands of hold buffers. A skew limit keeps the tree balanced (ingress: 9.5 ps in place of
+# 221 ps) and also lowers its latency.
+PNR_CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 40
+
 .PHONY: pnr pnr-credit $(addprefix pnr-,$(PNR_UNITS))
 
 # The input credit is checked against the layouts of all eight units, so it fails until each has one
@@ -32,6 +38,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) LAYOUT_UNIT=$* \
 		LAYOUT_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$*.v \
 		WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+		CTS_ARGS="$(PNR_CTS_ARGS)" \
 		> $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 	@# The proof runs even when the reports fail, so that every unit gets all of its results

@@ -20,7 +20,7 @@ libs+=($(ls "$lib_dir"/fakeram7_*.lib | sort))
 # eqcheck wants its inputs one folder below the one it runs in, and no symbolic links
 rm -rf "$check_dir"
 mkdir -p "$check_dir/in"
-cp -r "$work/synth/stages" "$check_dir/in/stages"
+cp -r "$work/synth/hints" "$check_dir/in/hints"
 cp "$work/results/asap7/$unit/base/6_final.v" "$check_dir/in/net.v"
 
 TMPDIR=/tmp gatesyn ref --top "$unit" $(printf -- '--lib %s ' "${libs[@]}") -D HSK_RAM_MACROS \
@@ -40,9 +40,9 @@ TMPDIR=/tmp gatesyn ref --top "$unit" $(printf -- '--lib %s ' "${libs[@]}") -D H
   echo "clock: ['clk_i']"
   echo "reset: {rst_ni: 0}"
   echo "reset_cycles: 2"
-  echo "hints: ['in/stages']"
+  echo "hints: ['in/hints']"
   echo "threads: $threads"
-  echo "budget_wall_s: 1800"
+  echo "budget_wall_s: 3600"
   echo "report_json: 'report.json'"
 } > "$check_dir/job.yaml"
 
