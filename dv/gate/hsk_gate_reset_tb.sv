@@ -1,4 +1,4 @@
-// Synthesized netlist from unknown state through reset, with every control output checked
+// Synthesized netlist from unknown or random state through reset, with every control output checked
 `timescale 1ns / 1ps
 
 module hsk_gate_reset_tb;
@@ -109,6 +109,26 @@ module hsk_gate_reset_tb;
     return count;
   endfunction
 
+  // No request has been made, so no AXI transfer may start. From a random start this is the
+  // check that counts, because a two-state run never shows X.
+  function automatic int idle_valids(bit report);
+    int count = 0;
+    string names[$];
+    if (fab_rsp.b_valid === 1'b1) names.push_back("fab_rsp_o.b_valid");
+    if (fab_rsp.r_valid === 1'b1) names.push_back("fab_rsp_o.r_valid");
+    if (hbm_req.aw_valid === 1'b1) names.push_back("hbm_req_o.aw_valid");
+    if (hbm_req.w_valid === 1'b1) names.push_back("hbm_req_o.w_valid");
+    if (hbm_req.ar_valid === 1'b1) names.push_back("hbm_req_o.ar_valid");
+
+    foreach (names[i]) begin
+      if (report && failures + count < MaxReports) begin
+        $display("ERROR cycle %0d after reset: %s high with no request", cycle, names[i]);
+      end
+      count++;
+    end
+    return count;
+  endfunction
+
   initial begin
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("check_cycles=%d", check_cycles));
@@ -126,6 +146,7 @@ module hsk_gate_reset_tb;
     rst_n = 1'b1;
     for (cycle = 0; cycle < check_cycles; cycle++) begin
       failures += unknown_controls(1'b1);
+      failures += idle_valids(1'b1);
       @(negedge clk);
     end
 
@@ -151,12 +172,12 @@ module hsk_gate_reset_tb;
 
     if (failures == 0) begin
       $display(
-          "reset_from_x PASSED: every control output known for %0d cycles after reset, ID read",
+          "reset PASSED: control outputs known and AXI valids low for %0d cycles, ID read",
           check_cycles);
       $finish;
     end else begin
-      $display("reset_from_x FAILED: %0d errors", failures);
-      $fatal(1, "reset_from_x");
+      $display("reset FAILED: %0d errors", failures);
+      $fatal(1, "reset");
     end
   end
 
