@@ -38,7 +38,7 @@ gate:
 
 	@status=0; \
 	$(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -o $(GATE_DIR)/reset -f $(GATE_DIR)/reset.f \
-	  -t hsk_gate_reset_tb dv/gate/reset_tests.list || status=1; \
+	  -t hsk_gate_reset_tb -m gate_hsk_top dv/gate/reset_tests.list || status=1; \
 	$(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -o $(GATE_DIR)/top -f $(GATE_DIR)/node.f \
-	  -t hsk_tb dv/gate/top_tests.list || status=1; \
+	  -t hsk_tb -m gate_hsk_top dv/gate/top_tests.list || status=1; \
 	exit $$status
