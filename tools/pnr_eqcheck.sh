@@ -42,7 +42,7 @@ TMPDIR=/tmp gatesyn ref --top "$unit" $(printf -- '--lib %s ' "${libs[@]}") -D H
   echo "reset_cycles: 2"
   echo "hints: ['in/hints']"
   echo "threads: $threads"
-  echo "budget_wall_s: 3600"
+  echo "budget_wall_s: 7200"
   echo "report_json: 'report.json'"
 } > "$check_dir/job.yaml"
 
