@@ -325,9 +325,12 @@ response units per 128-byte line and writes a new entry's ended flag a cycle aft
 adds a beat's reservations to its pending counts a cycle later, tx forms its acknowledgement and
 frame counts ahead of the late selects and holds a frame's first beat for a lead, complete picks
 the next tag of each ID a cycle ahead as a tree, ingress registers its request-table write, and the
-shaper registers its bucket commit. One ``make synth`` run of the merged tree gave:
+shaper registers its bucket commit. We ran ``make synth`` twice on commit 84bbbdc, once in the
+work tree with eight threads and once in a copy in another folder with three threads, both while
+the machine was loaded far past its eight cores. The two netlists are the same byte for byte, and
+so is every line of the reports:
 
-.. list-table:: Whole block, current tree, slow corner, 3,000 ps
+.. list-table:: Whole block, commit 84bbbdc, slow corner, 3,000 ps, two runs
    :header-rows: 1
 
    * - Measure
@@ -339,51 +342,80 @@ shaper registers its bucket commit. One ``make synth`` run of the merged tree ga
    * - Area (um2)
      - 274,903
    * - Worst slack (ps)
-     - -152
+     - -152.0
    * - Total negative slack (ps)
      - -51,134
    * - Estimate after layout
      - met by 7 ps
    * - Run time
-     - 339 s of CPU, 3.8 GB peak memory
+     - 424 s and 403 s of CPU, 3.8 and 3.5 GB peak memory
 
-.. list-table:: Worst path ending in each unit, current tree
+.. list-table:: Worst path ending in each unit, commit 84bbbdc (both runs)
    :header-rows: 1
 
    * - Unit
      - Slack (ps)
      - Endpoint
+     - Startpoint
    * - csr
-     - +707
+     - +706.7
      - ``u_counters.node_count_q``
+     - ``u_counters.node_event_q``
    * - ingress
-     - +176
-     - ``u_caps.rd_open_q`` (from the fabric AxUSER)
+     - +175.7
+     - ``u_caps.rd_open_q``
+     - fabric request input
    * - shaper
-     - +213
+     - +213.0
      - ``second_q``
+     - ``u_target/u_rsp.u_out_fifo.rd_ptr_q``
    * - tx
-     - +148
+     - +147.9
      - ``u_replay.held_q``
+     - ``u_fetch.u_info.rd_ptr_q``
    * - rx
-     - -152
-     - ``u_req.wr_push_item_q`` (from the frame stage's item)
+     - -152.0
+     - ``u_req.wr_push_item_q``
+     - ``u_frame.item_q``
    * - guard
-     - +278
+     - +277.9
      - ``g_port[1].s1_copy_q``
+     - ``u_rx/u_parse.in_frame_q``
    * - target
-     - +2
+     - +2.4
      - address of a response descriptor RAM
+     - ``u_wr.q_elem_q``
    * - complete
-     - -81
+     - -81.0
      - ``u_rd_order.rr_mask_q``
+     - ``u_rd_order.pick_tag_q``
    * - outputs
-     - +52
-     - ``fab_rsp_o`` (from the fabric request)
+     - +51.7
+     - ``fab_rsp_o``
+     - fabric request input
 
-Two units still miss the clock. The same RTL moves by up to 300 ps between whole-block runs: in
-runs of their own changes rx met the clock by 77 ps, the target by 40 ps and tx by 7 ps, while
-another run of the merged tree gave -223 ps in rx and -30 ps in complete.
+Two units miss the clock. In rx the path runs about 60 cells from the frame stage's item through
+the item decode to a push select of fan-out 58 that steers ``wr_push_item_q``. In complete the
+registered pick (fan-out 21, then 27 behind an inverter) feeds the round-robin mask over 256 tags,
+which is built as a chain of about 40 gates rather than a tree. Both are fixed in the RTL, not here.
+
+Repeatable runs
+^^^^^^^^^^^^^^^
+
+Earlier whole-block runs of "the same RTL" were reported to differ by up to 300 ps. Thread count,
+folder and machine load do not explain it: the two runs above differ in all three and agree to the
+byte. The runs that differed were runs of different trees. Synthesis draws the cells of the whole
+design in an order that depends on all of its text, so a change in one unit moves the slack of the
+others, by some 2% of the period on large blocks and more on small ones, although their own RTL
+did not change. That is how rx met the clock by 77 ps in a run of its own branch and missed it by
+223 ps in a run of the merged tree.
+
+``make synth`` now prints the commit it ran on (with a note if ``rtl/``, ``syn/`` or ``tools/``
+had local changes), the worst slack ending in each unit, and a sum over the netlist. Two runs with
+the same sum are runs of the same design, so a slack that moved between runs with different sums
+moved because the text changed. A unit's slack in a run of its own branch is therefore an estimate
+with a spread of about 100 ps, and a unit should keep that much margin until the merged tree is
+run.
 
 Not covered here
 ----------------
@@ -398,17 +430,154 @@ Layout
 (``syn/layout/``, described in ``syn/README.rst``). Each unit is synthesized alone with its RAM
 macros, placed and routed on ASAP7 with both corners loaded, and then checked. A unit passes when
 every net is routed, the router reports no DRC violation, no path group has negative setup or hold
-slack at ``WC`` or ``BC``, and the routed netlist is proved equal to the unit's RTL. The proof runs
-even when the report check fails, and it starts both designs from two cycles of reset.
+slack at ``WC`` or ``BC``, the input credit is no larger than the unit's earliest clock latency at
+``BC``, and the routed netlist is proved equal to the unit's RTL. The proof runs even when the
+report check fails, and it starts both designs from two cycles of reset. At the end ``make pnr``
+checks the credit against the layouts of all eight units, which fails while any of them has none.
 
-Every figure below was measured by ``make pnr PNR_UNITS=<unit> PNR_CORES=3``, one unit at a time
-under ``nice`` on a machine shared with other jobs, with the constraints of this tree. The RTL of
-guard, CSR, ingress, shaper and complete has not changed since. rx and tx were laid out before
-their latest changes (rx's reservation of response units per 128-byte line, and tx's replay
-counts), so their figures are from the earlier RTL. Target was laid out after its timing changes
-but before a last small change to its response and write paths. Slacks are the worst over the register paths,
-the port paths and the asynchronous reset pins. The run time covers synthesis, layout, the report check
-and the proof.
+Clock tree
+^^^^^^^^^^
+
+Ingress, target and complete came out of the tree builder with 300 to 332 ps of skew and tens of
+thousands of hold buffers, while the other units had 8 to 26 ps. We reproduced it on ingress
+(current RTL, one placement) by building only the tree, several times over, and reading its latency
+at both corners:
+
+.. list-table:: Clock tree of ingress, one placement
+   :header-rows: 1
+
+   * - Tree
+     - Latency at ``WC`` (ps)
+     - Skew at ``WC`` (ps)
+     - Earliest latency at ``BC`` (ps)
+   * - Macros placed by the macro placer, default tree
+     - 208 to 507
+     - 300
+     - 116
+   * - Macros in columns at the side edges, default tree
+     - 256 to 477
+     - 221
+     - 156
+   * - The same, minimum input delay raised from 200 to 600 ps
+     - 352 to 364
+     - 12
+     - 191
+   * - The same, tree built without looking at the data paths
+     - 364 to 372
+     - 8
+     - 198
+   * - The same, skew limited to 40 ps
+     - 337 to 346
+     - 10
+     - 184
+
+Latency and skew at ``WC`` are those that the tree builder reports. The earliest ``BC`` latency is
+that of timing after the tree, over registers and macros alike.
+
+The tree builder is timing-driven. When the minimum input delay is far below its own latency, it
+shortens the branches to the sinks that input ports feed, to save hold buffers on those paths, and
+leaves the rest of the tree deep. Ingress addresses its write-data macros straight from
+``wdb_rd_wtag_i``, target addresses its response data buffer from ``rsb_rd_unit_i``, and complete
+writes all eight read-data banks straight from ``rdb_wr_i``, so in these three units a large share
+of the sinks was pulled early. The early macros then launch read data into registers that see the
+clock up to 300 ps later, which asks for hold padding on every read-data bit, and in complete on
+every input of the bank-to-lane crossbar. The units that kept 8 to 26 ps of skew were not examined
+in the same way. Buffer spacing and cluster size (``CTS_BUF_DISTANCE``, ``CTS_CLUSTER_SIZE``,
+``CTS_CLUSTER_DIAMETER``) moved the latency and the skew by 15 ps at most.
+
+The tree is now built with a skew limit of 40 ps, which is an option of the layout tool and is
+set in ``tools/``. The RAM macros are placed in columns at the left and right edges of the core,
+in name order and with their pins towards the middle (``syn/layout/macro_place.tcl``), which keeps
+the banks of one buffer together and leaves the middle of the core in one piece for the tree.
+
+Every input still needs hold padding of about the ``WC`` latency less the credit, because the
+credit is one figure for both corners and is bounded by the ``BC`` latency. The guard has the
+smallest tree, with its earliest register 113.6 ps after the edge at ``BC``, so the credit is now
+100 ps in place of 200 ps. Registering wide inputs in the RTL would move that padding to other
+paths, not remove it.
+
+Layouts after the change
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The runs below were made with ``make pnr PNR_UNITS=<unit> PNR_CORES=4`` on a machine whose load
+stayed between 70 and 100 runnable jobs on its eight cores, so their run times are several times
+those of a quiet machine. Synthesis for layout now keeps the registers of the RTL by name, which
+left complete with 240,526 cells in place of 241,773.
+
+.. list-table:: Unit layouts with the skew limit
+   :header-rows: 1
+
+   * - Measure
+     - ``hsk_guard`` (first)
+     - ``hsk_complete``
+   * - Tree (layout configuration)
+     - 2e9a502 with the macro columns and registers kept, credit 200 ps, no skew limit
+     - 420e5cc
+   * - Cells after synthesis
+     - 14,619
+     - 240,526
+   * - Registers
+     - 3,020
+     - 46,988
+   * - Worst slack after synthesis (ps)
+     - 326.9
+     - -258.8
+   * - Clock tree at ``WC`` (ps)
+     - latency 230 to 242, skew 11.6
+     - latency 432 to 453, skew 20.6
+   * - Earliest clock latency at ``BC`` (ps)
+     - 113.6
+     - 215.0
+   * - Hold buffers after the tree, after global routing
+     - 363, 1,528
+     - 54,130, 16,627
+   * - Global routing
+     - converged
+     - converged, 0.6% of the die above 100%, at most 113%
+   * - Every net routed
+     - yes
+     - yes
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Setup slack at ``WC`` / ``BC`` (ps)
+     - 271.5 / 421.0
+     - 265.1 / 1,056.3
+   * - Hold slack at ``WC`` / ``BC`` (ps)
+     - 42.1 / 24.6
+     - 74.3 / 33.8
+   * - Input credit check
+     - fails (200 ps against 113.6 ps)
+     - passes (100 ps against 215.0 ps)
+   * - Routed netlist equal to the RTL
+     - proved in 25 s
+     - COMPLETE_PROOF
+   * - Run time
+     - 7 minutes
+     - 75 minutes to the reports, before the proof
+
+The first guard run came before the credit was lowered and the skew limit was set. It passed every
+check but the new credit check, which is how the 113.6 ps came to light, and its figures are kept
+because that latency sets the credit.
+
+Complete now passes every layout check at full size. Hold closed after the tree (18,340
+endpoints, most of them ``rdb_wr_i`` into the bank pins) and again after global routing, with
+70,757 hold buffers in all against about 110,000 and a failed repair before. The design uses 47%
+of its core. The tightest spot of global routing sits in the middle of the core, away from the
+read-data buffer banks, where the earlier run stopped at 147%. The detailed router started from
+28,623 violations and ended with none.
+
+
+Earlier layouts
+^^^^^^^^^^^^^^^
+
+The figures below were measured by ``make pnr PNR_UNITS=<unit> PNR_CORES=3`` before the skew limit,
+the macro columns and the lower credit, with 200 ps of credit and the registers free to merge in
+synthesis. They are kept for comparison. The RTL of guard, CSR, ingress, shaper and complete has not
+changed since, rx and tx were laid out before their latest changes, and target before a last small
+change to its response and write paths. Slacks are the worst over the register paths, the port
+paths and the asynchronous reset pins. The run time covers synthesis, layout, the report check and
+the proof.
 
 .. list-table:: Unit layouts at full size, measured by ``make pnr``
    :header-rows: 1
@@ -625,17 +794,37 @@ reached the registers after 245 to 648 ps with 403 ps of skew, and 23,731 endpoi
 after it. The repair stopped again at its buffer limit (58,881). We stopped that run at the start of global
 routing, 14 minutes in, because the machine was short of memory and the outcome was already clear.
 
-The cause is the clock tree, not a path in the RTL. Ingress and target also got 300 to 332 ps of
-skew but routed, while guard, CSR, shaper, rx and tx got 8 to 26 ps, and we have not found what sets
-the two groups apart.
-The next step is a tree with a skew limit, or the read-data buffer macros placed by hand, and
-neither was tried.
+The cause is the clock tree, not a path in the RTL, and the section Clock tree above gives what
+made it so. With the skew limit and the macro columns the tree came out balanced, hold closed after
+the tree, and global routing converged (section Layouts after the change).
+
+Proofs
+^^^^^^
+
+The proofs of rx and target gave no answer in the runs above. The proof's budget is wall time,
+and on this machine a proof gets a small share of the CPU: the proof of rx's synthesized netlist
+(registers kept by name, the hints of synthesis, three threads, 1,800 s) used 643 s of CPU and ran
+out of time while it was still reading the hints, before it had compared a single point. The same
+proof of the guard took 25 s. Size is the other half: rx and target have 45,930 and about 42,000
+registers in the reference, and every step of synthesis between the RTL and the netlist has to be
+followed for each of them.
+
+We ran the proofs of rx's and target's synthesized netlists against their RTL, on the layout's own
+synthesis (``make pnr``'s first step, current RTL), with the registers kept by name and the hints of
+synthesis, to see whether they decide once they get the time:
+
+PROOF_TABLE
+
+The proof of a routed netlist is the same job with ``6_final.v`` in place of the synthesized one,
+and layout adds buffers and resizes cells but does not move or merge registers.
 
 Not run
 ^^^^^^^
 
-* Layouts of rx and tx with their latest RTL.
-* A finished proof of rx and of target.
-* A layout of complete that finishes, as described above.
-* Whole-block layout, which would confirm the 200 ps clock insertion that the unit constraints
-  credit at the inputs.
+* Layouts of rx, tx and target with their latest RTL, and of ingress, shaper and CSR with the skew
+  limit and the 100 ps credit. The machine allowed one layout at a time, and complete took it.
+* A second layout of the guard with the skew limit and the 100 ps credit.
+* A reduced size of any unit. Complete was run at full size.
+* Whole-block layout, which would give the block's own tree and so the true bound on the credit.
+  Until all eight units have a layout with the current configuration, ``make pnr`` fails its
+  credit check.
