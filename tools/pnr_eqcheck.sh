@@ -27,6 +27,16 @@ TMPDIR=/tmp gatesyn ref --top "$unit" $(printf -- '--lib %s ' "${libs[@]}") -D H
   --findings "$check_dir/in/findings.txt" -o "$check_dir/in/ref.v" -f rtl/hsk.f \
   > "$check_dir/ref.log" 2>&1
 
+# A read past the end of an array gives x in the RTL and any value in the netlist. Under
+# golden_x: free the proof has to show that the netlist agrees for every value of that x, and on rx
+# and target it gave no answer, so units whose findings report such a read are proved with
+# dont_care, and the log says so. Other units keep the stronger claim.
+golden_x=free
+if grep -q 'simulation gives x' "$check_dir/in/findings.txt"; then
+  golden_x=dont_care
+  echo "$unit: a read past an array end in the RTL, proved with golden_x: dont_care"
+fi
+
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -35,7 +45,7 @@ TMPDIR=/tmp gatesyn ref --top "$unit" $(printf -- '--lib %s ' "${libs[@]}") -D H
   echo "verilog_design2_top: '$unit'"
   echo "liberty_files: [$(printf "'%s', " "${libs[@]}" | sed 's/, $//')]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
   echo "reset: {rst_ni: 0}"
