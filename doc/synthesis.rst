@@ -502,65 +502,96 @@ Layouts after the change
 The runs below were made with ``make pnr PNR_UNITS=<unit> PNR_CORES=4`` on a machine whose load
 stayed between 70 and 100 runnable jobs on its eight cores, so their run times are several times
 those of a quiet machine. Synthesis for layout now keeps the registers of the RTL by name, which
-left complete with 240,526 cells in place of 241,773.
+left complete with 240,526 cells in place of 241,773. Every run below used the RTL of 84bbbdc, and
+the commit named in the table is that of the layout scripts and constraints (the skew limit and the
+100 ps credit are in every one but the first guard run). All proofs below ran under
+``golden_x: free``.
 
 .. list-table:: Unit layouts with the skew limit
    :header-rows: 1
 
    * - Measure
      - ``hsk_guard`` (first)
+     - ``hsk_guard``
+     - ``hsk_shaper``
      - ``hsk_complete``
-   * - Tree (layout configuration)
+   * - Commit of the layout scripts
      - 2e9a502 with the macro columns and registers kept, credit 200 ps, no skew limit
+     - ab9a78b
+     - 6c3f467
      - 420e5cc
    * - Cells after synthesis
      - 14,619
+     - 14,619
+     - 119,457
      - 240,526
    * - Registers
      - 3,020
+     - 3,020
+     - 20,206
      - 46,988
    * - Worst slack after synthesis (ps)
      - 326.9
+     - 326.9
+     - -171.2
      - -258.8
    * - Clock tree at ``WC`` (ps)
      - latency 230 to 242, skew 11.6
+     - latency 226 to 253, skew 27.1
+     - latency 275 to 285, skew 10.6
      - latency 432 to 453, skew 20.6
    * - Earliest clock latency at ``BC`` (ps)
      - 113.6
+     - 115.4
+     - 134.0
      - 215.0
    * - Hold buffers after the tree, after global routing
      - 363, 1,528
+     - 3,195, 1,461
+     - 2,248, 1,406
      - 54,130, 16,627
-   * - Global routing
-     - converged
-     - converged, 0.6% of the die above 100%, at most 113%
    * - Every net routed
+     - yes
+     - yes
      - yes
      - yes
    * - Router DRC violations
      - 0
      - 0
+     - 0
+     - 0
    * - Setup slack at ``WC`` / ``BC`` (ps)
      - 271.5 / 421.0
+     - 271.8 / 421.2
+     - 494.6 / 1,171.1
      - 265.1 / 1,056.3
    * - Hold slack at ``WC`` / ``BC`` (ps)
      - 42.1 / 24.6
+     - 63.4 / 30.1
+     - 74.3 / 33.8
      - 74.3 / 33.8
    * - Input credit check
      - fails (200 ps against 113.6 ps)
+     - passes (100 ps against 115.4 ps)
+     - passes (100 ps against 134.0 ps)
      - passes (100 ps against 215.0 ps)
    * - Routed netlist equal to the RTL
      - proved in 25 s
-     - COMPLETE_PROOF
+     - proved in 41 s
+     - proved in 77 s
+     - proved in 21 minutes (555 s of CPU on four threads)
    * - Run time
      - 7 minutes
-     - 75 minutes to the reports, before the proof
+     - 16 minutes
+     - 24 minutes
+     - 75 minutes to the reports, 96 with the proof
 
 The first guard run came before the credit was lowered and the skew limit was set. It passed every
 check but the new credit check, which is how the 113.6 ps came to light, and its figures are kept
-because that latency sets the credit.
+because that latency set the credit. The second run, with the skew limit and the 100 ps credit,
+passes every check, and its earliest register now sees the clock at 115.4 ps.
 
-Complete now passes every layout check at full size. Hold closed after the tree (18,340
+Complete now passes every check at full size, and its routed netlist is proved equal to its RTL. Hold closed after the tree (18,340
 endpoints, most of them ``rdb_wr_i`` into the bank pins) and again after global routing, with
 70,757 hold buffers in all against about 110,000 and a failed repair before. The design uses 47%
 of its core. The tightest spot of global routing sits in the middle of the core, away from the
@@ -801,29 +832,71 @@ the tree, and global routing converged (section Layouts after the change).
 Proofs
 ^^^^^^
 
-The proofs of rx and target gave no answer in the runs above. The proof's budget is wall time,
-and on this machine a proof gets a small share of the CPU: the proof of rx's synthesized netlist
-(registers kept by name, the hints of synthesis, three threads, 1,800 s) used 643 s of CPU and ran
-out of time while it was still reading the hints, before it had compared a single point. The same
-proof of the guard took 25 s. Size is the other half: rx and target have 45,930 and about 42,000
-registers in the reference, and every step of synthesis between the RTL and the netlist has to be
-followed for each of them.
+The proofs of rx and target gave no answer in the runs above. Two things stood in the way. The
+proof's budget is wall time, and on this machine a proof gets a small share of the CPU: the proof
+of rx's synthesized netlist (registers kept by name, the hints of synthesis, three threads,
+1,800 s) used 643 s of CPU and ran out of time while it was still reading the hints. The larger
+cause is in the RTL. Both units have reads that can pass the end of an array (``hsk_rx_items.sv``
+line 50 on 48 entries, ``hsk_rx_frame.sv`` line 390, and the three-entry ``hsk_fifo`` in target),
+which give x in the RTL and any value in the netlist. Under ``golden_x: free`` the proof has to
+show that the netlist agrees for every value of such an x, and it did not get there. Complete and
+the guard have no such read, and complete, with 47,046 registers, was proved in 21 minutes.
 
-We ran the proofs of rx's and target's synthesized netlists against their RTL, on the layout's own
-synthesis (``make pnr``'s first step, current RTL), with the registers kept by name and the hints of
-synthesis, to see whether they decide once they get the time:
+We proved rx's and target's synthesized netlists against their RTL with the layout's own synthesis
+(``make pnr``'s first step, RTL of 84bbbdc, registers kept by name, hints of synthesis):
 
-PROOF_TABLE
+.. list-table:: Proofs of the synthesized netlists of rx and target
+   :header-rows: 1
+
+   * - Unit
+     - Registers (RTL / netlist)
+     - ``golden_x``
+     - Threads, budget
+     - Result
+   * - rx
+     - 45,930 / 45,415
+     - free
+     - 3, 1,800 s
+     - no answer, 643 s of CPU
+   * - rx
+     - 45,930 / 45,415
+     - free
+     - 4, 7,000 s
+     - no answer after 80 minutes and 1,466 s of CPU, stopped
+   * - target
+     - 43,780 / 41,574
+     - free
+     - 3, 5,400 s
+     - no answer after 65 minutes and 1,052 s of CPU, stopped
+   * - rx
+     - 45,930 / 45,415
+     - dont_care
+     - 4, 1,500 s
+     - proved in 245 s (352 s of CPU)
+   * - target
+     - 43,780 / 41,574
+     - dont_care
+     - 4, 1,500 s
+     - proved in 233 s (347 s of CPU)
+
+``dont_care`` lets an x of the RTL take whatever value the netlist has, which is a weaker claim,
+and the proof's verdict says so. ``tools/pnr_eqcheck.sh`` uses it only for a unit whose reference
+reports such a read. With 2^n entries, or an index that cannot pass the end, rx and target could be
+proved under ``free`` like the other units.
 
 The proof of a routed netlist is the same job with ``6_final.v`` in place of the synthesized one,
-and layout adds buffers and resizes cells but does not move or merge registers.
+and layout adds buffers and resizes cells but does not move or merge registers. rx and target were
+not laid out in this round, so their routed netlists were not proved.
 
 Not run
 ^^^^^^^
 
-* Layouts of rx, tx and target with their latest RTL, and of ingress, shaper and CSR with the skew
-  limit and the 100 ps credit. The machine allowed one layout at a time, and complete took it.
-* A second layout of the guard with the skew limit and the 100 ps credit.
+* Layouts of rx, tx and target with their latest RTL, and of ingress and CSR with the skew limit
+  and the 100 ps credit. The machine allowed one layout at a time and complete took most of the
+  time. A layout of ingress was started last and did not finish in time to be recorded. CSR waits
+  for its split.
+* Proofs of rx's and target's routed netlists, because they were not laid out again. Their
+  synthesized netlists were proved (section Proofs).
 * A reduced size of any unit. Complete was run at full size.
 * Whole-block layout, which would give the block's own tree and so the true bound on the credit.
   Until all eight units have a layout with the current configuration, ``make pnr`` fails its

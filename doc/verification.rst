@@ -1243,13 +1243,19 @@ read port unknown, and also every word if it may have been a write.
        and ready output and ``irq_o`` must be 0 or 1 in every cycle. So must the fields that
        steer a transfer whenever their valid is high (B, the ID, response and last of R, AW and AR
        on the HBM port, WLAST, TKEEP and TLAST, PSLVERR). Data, strobes and PRDATA may stay X.
-       The run ends with an APB read of ``ID``, because a netlist that never clocks would also
-       keep its outputs known.
+       The five AXI valids (B and R to the fabric, AW, W and AR to the HBM) must stay low, since no
+       request is made. The run ends with an APB read of ``ID``, because a netlist that never
+       clocks would also keep its outputs known.
+   * - ``reset_from_random``
+     - The same bench with the netlist started from random two-state values (``+init=random``),
+       where no output can be X and the idle valids and the ``ID`` read are what count.
    * - ``atomics``
      - The top-level ``atomics`` test on its seed from ``tests.list``, with every node of
        ``hsk_tb`` running as the netlist. It sends 120 atomics of every opcode, 30 reads and 30
        writes between all three nodes, so every node starts and serves every access type. We
        chose it over ``smoke``, which has no atomics.
+   * - ``atomics_from_random``
+     - The same test with the netlist nodes started from random two-state values.
 
 Nodes are swapped through ``dv/gate/node_tb.f``. It defines the node module of ``hsk_tb`` as
 ``hsk_gate_node``, which puts the netlist in place of the RTL for the nodes set in
@@ -1297,3 +1303,36 @@ Both tests end on the same cycle with the same counts in the RTL alone (``atomic
 ``make gate`` except the smoke runs. No timed (SDF) simulation was run, and no gate-level run
 started from random values rather than X. The macro models follow the wrapper's read behaviour,
 which the macros' LEF and Liberty files do not describe.
+
+Results on the netlist of commit ``84bbbdc`` (``make synth``, 1,130,304 cells), with
+``GATE_NODES=1`` to keep the memory of the run within what the shared machine had free, and
+with the load at 70 to 100 runnable jobs on its eight cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 40 18
+
+   * - Check
+     - Result
+     - Notes
+     - Wall time
+   * - ``reset_from_x``
+     - pass
+     - 14 control outputs X before reset, none in reset or in the 500 cycles after it, AXI valids
+       low, ``ID`` read back.
+     - 65 s
+   * - ``atomics``, node 0 as the netlist
+     - pass
+     - 9,085 cycles. Node 0 answered 61 requests and executed 42 writes and atomics and 6 reads at
+       its HBM.
+     - 413 s
+   * - ``reset_from_random``
+     - GATE_RANDOM_RESET
+     - The simulator runs a two-state part of a design at its plain pace, and this one took
+       minutes of CPU where the four-state run took under one.
+     - GATE_RANDOM_RESET_TIME
+   * - ``atomics_from_random``, node 0 as the netlist
+     - GATE_RANDOM_ATOMICS
+     -
+     - GATE_RANDOM_ATOMICS_TIME
+
