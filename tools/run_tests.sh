@@ -72,46 +72,63 @@ run_one() {
   if [[ " $rest " == *" +init=random "* && -n $DUT ]]; then
     extra=(--two-state="random:$seed" --two-state-module "$DUT")
   fi
-  local start=$SECONDS rc=0
+
+  # Every test of the list shares one build in the cache. The first test of the run order builds
+  # it, and the others wait for its image so that the first wave does not compile once a job.
+  # A two-state run does not use the cache and builds its own.
+  if [[ -n $FIRST && $name != "$FIRST" && ${#extra[@]} -eq 0 ]]; then
+    local waited=0
+    while ! compgen -G "$OUT/cache/*.image" > /dev/null && [[ ! -f $OUT/$FIRST.result ]] \
+      && [[ $waited -lt $BUILD_WAIT ]]; do
+      sleep 2
+      waited=$((waited + 2))
+    done
+  fi
+
+  # user and system seconds of the simulator, which the machine's load inflates far less than
+  # the wall time
+  local start=$SECONDS rc=0 cpu TIMEFORMAT='%U %S'
   # shellcheck disable=SC2086
-  (cd "$ROOT" && timeout "$LIMIT" poppy sim -f "$FILES" --top "$TOP" --seed "$seed" \
-    --cache "$OUT/cache" "${extra[@]}" $rest) > "$log" 2>&1 || rc=$?
+  cpu=$( { time (cd "$ROOT" && timeout "$LIMIT" poppy sim -f "$FILES" --top "$TOP" \
+    --seed "$seed" --cache "$OUT/cache" "${extra[@]}" $rest > "$log" 2>&1) ; } 2>&1 ) || rc=$?
+  cpu=$(awk '{ printf "%d", $1 + $2 + 0.5 }' <<< "$cpu")
   local verdict=FAIL
   if [[ $rc -eq 0 ]] && grep -Eq '\bPASS(ED)?\b' "$log" && ! grep -Eq '\bFAIL(ED)?\b' "$log"; then
     verdict=PASS
   elif [[ $rc -eq 124 ]]; then
     verdict=TIMEOUT
   fi
-  printf '%s %s %d\n' "$verdict" "$name" $((SECONDS - start)) > "$OUT/$name.result"
+  printf '%s %s %d %d\n' "$verdict" "$name" $((SECONDS - start)) "$cpu" > "$OUT/$name.result"
 }
 export -f run_one
-export OUT=$out ROOT=$root FILES=$files TOP=$top DUT=$dut LIMIT=$limit
+first=$(awk '!/ [+]init=random( |$)/ { print $1; exit }' "$run_order")
+export OUT=$out ROOT=$root FILES=$files TOP=$top DUT=$dut LIMIT=$limit FIRST=$first BUILD_WAIT=600
 
 rm -f "$out"/*.result
 tr '\n' '\0' < "$run_order" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
-# seconds of each test of this run, for the next run's order
+# CPU seconds of each test of this run, for the next run's order
 durations_out=$out/durations.txt
 : > "$durations_out"
 while read -r name _; do
-  read -r _ _ secs < "$out/$name.result"
-  printf '%s %s\n' "$name" "$secs" >> "$durations_out"
+  read -r _ _ _ cpu < "$out/$name.result"
+  printf '%s %s\n' "$name" "$cpu" >> "$durations_out"
 done < "$sel"
 
 passed=0
 failed=0
 known_failed=0
 while read -r name _; do
-  read -r verdict _ secs < "$out/$name.result"
+  read -r verdict _ secs cpu < "$out/$name.result"
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
-    printf 'PASS  %-28s %5ss\n' "$name" "$secs"
+    printf 'PASS  %-28s %5ss %5ss CPU\n' "$name" "$secs" "$cpu"
   elif [[ -f $known ]] && grep -Eq "^$name([[:space:]]|$)" "$known"; then
     known_failed=$((known_failed + 1))
-    printf 'KNOWN %-28s %5ss  %s (known issue)\n' "$name" "$secs" "$verdict"
+    printf 'KNOWN %-28s %5ss %5ss CPU  %s (known issue)\n' "$name" "$secs" "$cpu" "$verdict"
   else
     failed=$((failed + 1))
-    printf '%-5s %-28s %5ss  log %s\n' "$verdict" "$name" "$secs" "$out/$name.log"
+    printf '%-5s %-28s %5ss %5ss CPU  log %s\n' "$verdict" "$name" "$secs" "$cpu" "$out/$name.log"
   fi
 done < "$sel"
 [[ $known_failed -eq 0 ]] || echo "$known_failed known issues failed"
