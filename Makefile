@@ -12,6 +12,7 @@ TB_LIST  := dv/tests/tests.list
 TB_FILES := dv/tb.f
 TB_TOP   := hsk_tb
 KNOWN    := dv/tests/known_issues.list
+DURATIONS := dv/tests/durations.txt
 UNITS    := target tx rx complete
 
 include tools/tools.mk
@@ -43,10 +44,10 @@ lint-slang:
 test:
 	@test -f $(TB_LIST) || { echo "no test list $(TB_LIST)"; exit 1; }
 	@rm -rf $(BUILD)/test/*/summary; status=0; \
-	$(RUN_TESTS) -j $(JOBS) -s $(TEST_TIMEOUT) -k $(KNOWN) -T dv/tests/durations.txt -o $(BUILD)/test/top \
+	$(RUN_TESTS) -j $(JOBS) -s $(TEST_TIMEOUT) -k $(KNOWN) -T $(DURATIONS) -o $(BUILD)/test/top \
 	  -f $(TB_FILES) -t $(TB_TOP) -m $(TOP) $(TB_LIST) || status=1; \
 	for unit in $(UNITS); do \
-	  $(RUN_TESTS) -j $(JOBS) -s $(TEST_TIMEOUT) -k $(KNOWN) -o $(BUILD)/test/$$unit \
+	  $(RUN_TESTS) -j $(JOBS) -s $(TEST_TIMEOUT) -k $(KNOWN) -T $(DURATIONS) -o $(BUILD)/test/$$unit \
 	    -f dv/unit/$$unit/tb_$$unit.f -t tb_$$unit -m hsk_$$unit dv/unit/$$unit/tests.list \
 	    || status=1; \
 	done; \
@@ -58,7 +59,7 @@ test:
 LONG_LIST := dv/tests/long.list
 
 long:
-	$(RUN_TESTS) -j $(JOBS) -s 7200 -k $(KNOWN) -o $(BUILD)/test/long \
+	$(RUN_TESTS) -j $(JOBS) -s 7200 -k $(KNOWN) -T $(DURATIONS) -o $(BUILD)/test/long \
 	  -f $(TB_FILES) -t $(TB_TOP) -m $(TOP) $(LONG_LIST)
 
 # elaboration: no latch, combinational loop, undriven or multiply driven net
