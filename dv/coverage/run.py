@@ -3,10 +3,12 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -62,6 +64,7 @@ class Test:
         self.plusargs = [a for a in args if a.startswith("+") and a not in self.defines]
         self.verdict = "NOT RUN"
         self.seconds = 0
+        self.cpu = 0
 
     @property
     def variant(self):
@@ -99,6 +102,22 @@ def find_benches(root):
     return benches
 
 
+def call(cmd, cwd, stream, limit=None):
+    """Runs a command to its end or the limit. Returns its exit code (124 at the limit) and the
+    user and system seconds it and its children took, which the machine's load does not inflate."""
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+    timer = None
+    if limit:
+        timer = threading.Timer(limit, lambda: (expired.set(), proc.kill()))
+        timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    if timer:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return 124 if expired.is_set() else proc.returncode, usage.ru_utime + usage.ru_stime
+
+
 def build(root, out, bench, defines, variant, build_jobs):
     obj = out / "obj" / variant
     shutil.rmtree(obj, ignore_errors=True)
@@ -114,7 +133,7 @@ def build(root, out, bench, defines, variant, build_jobs):
     with open(log, "w") as stream:
         stream.write(" ".join(cmd) + "\n")
         stream.flush()
-        rc = subprocess.call(cmd, cwd=root, stdout=stream, stderr=subprocess.STDOUT)
+        rc, cpu = call(cmd, root, stream)
         if rc == 0:
             rules = [OPT_RULES]
             for source in sorted(obj.glob("*.cpp")):
@@ -129,9 +148,12 @@ def build(root, out, bench, defines, variant, build_jobs):
             cmd += ["-f", "opt.mk"]
             stream.write(" ".join(cmd) + "\n")
             stream.flush()
-            rc = subprocess.call(cmd, cwd=root, stdout=stream, stderr=subprocess.STDOUT)
+            rc, make_cpu = call(cmd, root, stream)
+            cpu += make_cpu
     ok = rc == 0 and (obj / "Vtb").is_file()
-    print(f"{'BUILT' if ok else 'BUILD FAILED'} {variant} {time.time() - start:.0f}s", flush=True)
+    print(f"{'BUILT' if ok else 'BUILD FAILED'} {variant} {time.time() - start:.0f}s {cpu:.0f}s CPU",
+          flush=True)
+    (out / "logs" / f"build_{variant}.cpu").write_text(f"{cpu:.0f}\n")
     return variant, ok
 
 
@@ -148,15 +170,10 @@ def run_test(root, out, test, limit):
     cmd += test.plusargs
 
     start = time.time()
-    try:
-        with open(log, "w") as stream:
-            stream.write(" ".join(cmd) + "\n")
-            stream.flush()
-            rc = subprocess.call(
-                cmd, cwd=root, stdout=stream, stderr=subprocess.STDOUT, timeout=limit
-            )
-    except subprocess.TimeoutExpired:
-        rc = 124
+    with open(log, "w") as stream:
+        stream.write(" ".join(cmd) + "\n")
+        stream.flush()
+        rc, test.cpu = call(cmd, root, stream, limit)
     test.seconds = time.time() - start
 
     text = log.read_text(errors="replace")
@@ -169,7 +186,8 @@ def run_test(root, out, test, limit):
     if not data.is_file():
         test.verdict = "FAIL" if test.verdict == "PASS" else test.verdict
         print(f"no coverage data from {test.bench.name}.{test.name}", flush=True)
-    print(f"{test.verdict:7} {test.bench.name}.{test.name} {test.seconds:.0f}s", flush=True)
+    print(f"{test.verdict:7} {test.bench.name}.{test.name} {test.seconds:.0f}s {test.cpu:.0f}s CPU",
+          flush=True)
     return test
 
 
@@ -183,6 +201,7 @@ def main():
                         " own and the one of failures seen only in the coverage build)")
     parser.add_argument("--bench", action="append", help="only these benches (top or a unit)")
     parser.add_argument("--test", action="append", help="only these tests")
+    parser.add_argument("--list", help="only the tests of this list, 'bench test' a line")
     args = parser.parse_args()
 
     root = Path(__file__).resolve().parents[2]
@@ -193,11 +212,23 @@ def main():
         stale.unlink()
 
     benches = find_benches(root)
+    listed = {(t.bench.name, t.name) for b in benches for t in b.tests}
     if args.bench:
         benches = [b for b in benches if b.name in args.bench]
     tests = [t for b in benches for t in b.tests]
     if args.test:
         tests = [t for t in tests if t.name in args.test]
+    if args.list:
+        chosen = set()
+        for line in (root / args.list).read_text().splitlines():
+            fields = line.split("#")[0].split()
+            if fields:
+                chosen.add((fields[0], fields[1]))
+        missing = chosen - listed
+        if missing:
+            print("not in the test lists: " + ", ".join(f"{b}.{t}" for b, t in sorted(missing)))
+            return 1
+        tests = [t for t in tests if (t.bench.name, t.name) in chosen]
     if not tests:
         print("no test selected")
         return 1
@@ -220,19 +251,20 @@ def main():
     order = sorted(variants, key=lambda v: (variants[v][0].name != "top", v))
     build_jobs = max(1, args.jobs // 2)
 
+    # CPU seconds of the last coverage run, else of the simulator's, for the order of the runs
     last_times = {}
     table = out / "tests.txt"
     if table.is_file():
         for line in table.read_text().splitlines():
             fields = line.split("\t")
-            if len(fields) == 4:
-                last_times[(fields[1], fields[2])] = float(fields[3])
+            if len(fields) >= 5:
+                last_times[fields[2]] = float(fields[4])
     durations = root / "dv/tests/durations.txt"
     if not last_times and durations.is_file():
         for line in durations.read_text().splitlines():
             fields = line.split()
             if len(fields) == 2 and not line.startswith("#"):
-                last_times[("top", fields[0])] = float(fields[1])
+                last_times[fields[0]] = float(fields[1])
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runs:
         with concurrent.futures.ThreadPoolExecutor(max_workers=min(2, args.jobs)) as builds:
@@ -248,7 +280,7 @@ def main():
                         test.verdict = "NO BUILD"
                     continue
                 # longest first, by the times of the last run
-                mine.sort(key=lambda t: -last_times.get((t.bench.name, t.name), 1e9))
+                mine.sort(key=lambda t: -last_times.get(t.name, 1e9))
                 for test in mine:
                     runs.submit(run_test, root, out, test, args.timeout)
 
@@ -276,7 +308,8 @@ def main():
     known_failed = [t for t in tests if t.verdict != "PASS" and t.name in known]
     with open(out / "tests.txt", "w") as table:
         for test in tests:
-            table.write(f"{test.verdict}\t{test.bench.name}\t{test.name}\t{test.seconds:.0f}\n")
+            table.write(f"{test.verdict}\t{test.bench.name}\t{test.name}\t{test.seconds:.0f}"
+                        f"\t{test.cpu:.0f}\n")
     for test in known_failed:
         print(f"known issue: {test.bench.name}.{test.name} {test.verdict}")
     for test in failed:
