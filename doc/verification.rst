@@ -348,7 +348,7 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        to nodes 1 and 2 (both tag pools between them), with every fabric handshake ready.
        Requests cover a random span of one block of a 64 KiB area in one or two full-width
        beats, so that the fabric's W and R channels are never the limit and reads seldom wait
-       for writes of their own partition. 10,000 cycles of warm-up, then a 40,000-cycle
+       for writes of their own partition. 10,000 cycles of warm-up, then a 20,000-cycle
        window.
      - Shaping accuracy and the burst bound (below). Each partition's backlog share is printed
        too, to tell a partition held by its bucket from one held by its tags.
@@ -368,7 +368,8 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Node 0 partitions 1 to 63 unshaped and kept at 2 writes and 2 reads of 256 bytes each.
        Nodes 1 and 2 keep 32 partitions each at 4 reads of 256 bytes from node 0, so node 0
        sends responses all the time. Partition 0 of node 0 has a 1 byte a cycle bucket and
-       sends one 256-byte read (600 bytes of charge) every 1,000 cycles, 40 in all.
+       sends one 256-byte read (600 bytes of charge) every 1,000 cycles, 20 in all (40 in
+       ``loaded_latency_long`` of ``dv/tests/long.list``).
      - ``MEASURE loaded_conforming_worst_cycles``: AR handshake of each partition 0 read to
        its element on node 0's wire, at most 1,600. Every partition sends. Response and control
        frames must take at least 45% of node 0's link while the probes run
@@ -377,7 +378,7 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Nodes 0 and 1 send each other reads, then writes, of 32, 64, 224 and 256 bytes, both
        ways at once, from 16 partitions held at 16 reads or 8 writes each (every tag of both
        pools), with every fabric and HBM handshake ready and no loss in the switch. Each size
-       has 1,000 cycles of warm-up and a 2,500-cycle window (``throughput_long`` in
+       has 1,000 cycles of warm-up and a 1,500-cycle window (``throughput_long`` in
        ``dv/tests/long.list``: 1,500 and 10,000).
      - At least 90% of the rate the wire allows (below) at each node for every size, and no
        retransmit-timer expiry. The link counters and the frames on the wire are printed for
@@ -507,7 +508,7 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - A request frame with a write from node 0 to node 1 is held in the switch. Restart commands
        come every 341 cycles, with ``RTX_TIMEOUT`` at its smallest allowed value of 1,024, at node
        0 for node 1 (``_a``: the frame's own session grows old) or at node 1 for node 0 (``_b``: the
-       session it echoes grows old), until shortly before the hold time (``+hold``, 60,000
+       session it echoes grows old), until shortly before the hold time (``+hold``, 30,000
        cycles here). Then a read waits each way until the pair has settled, and the frame is
        released.
      - The held write never executes, the restart count advances at most once per interval, and
@@ -628,7 +629,7 @@ commit on: the charge of the elements i to j must not exceed burst + rate x (t\ 
 t\ :sub:`i` + 32). The tests print the worst excess (negative when the bound holds with room).
 The bucket starts full, so the first interval includes the burst.
 
-The shaping tests in ``tests.list`` run a 40,000-cycle window. Their long versions in
+The shaping tests in ``tests.list`` run a 20,000-cycle window. Their long versions in
 ``dv/tests/long.list`` run the 200,000 cycles of the requirement and are left out of CI for
 their run time.
 
