@@ -105,7 +105,16 @@ first=$(awk '!/ [+]init=random( |$)/ { print $1; exit }' "$run_order")
 export OUT=$out ROOT=$root FILES=$files TOP=$top DUT=$dut LIMIT=$limit FIRST=$first BUILD_WAIT=600
 
 rm -f "$out"/*.result
-tr '\n' '\0' < "$run_order" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+# A testbench that does not compile fails every test as NOBUILD, without a run. The check takes
+# well under a second, so a mutant that does not build is told from one that a test kills.
+if (cd "$root" && poppy sim --lint-only -f "$files" --top "$top") > "$out/build.log" 2>&1; then
+  tr '\n' '\0' < "$run_order" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+else
+  while read -r name _; do
+    printf 'NOBUILD %s 0 0\n' "$name" > "$out/$name.result"
+  done < "$sel"
+fi
 
 # CPU seconds of each test of this run, for the next run's order
 durations_out=$out/durations.txt
@@ -123,12 +132,14 @@ while read -r name _; do
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
     printf 'PASS  %-28s %5ss %5ss CPU\n' "$name" "$secs" "$cpu"
-  elif [[ -f $known ]] && grep -Eq "^$name([[:space:]]|$)" "$known"; then
+  elif [[ $verdict != NOBUILD && -f $known ]] && grep -Eq "^$name([[:space:]]|$)" "$known"; then
     known_failed=$((known_failed + 1))
     printf 'KNOWN %-28s %5ss %5ss CPU  %s (known issue)\n' "$name" "$secs" "$cpu" "$verdict"
   else
     failed=$((failed + 1))
-    printf '%-5s %-28s %5ss %5ss CPU  log %s\n' "$verdict" "$name" "$secs" "$cpu" "$out/$name.log"
+    log=$out/$name.log
+    [[ $verdict == NOBUILD ]] && log=$out/build.log
+    printf '%-5s %-28s %5ss %5ss CPU  log %s\n' "$verdict" "$name" "$secs" "$cpu" "$log"
   fi
 done < "$sel"
 [[ $known_failed -eq 0 ]] || echo "$known_failed known issues failed"
