@@ -171,8 +171,8 @@ def prove_equivalent(root, build, row, timeout):
 def run_test(root, work, test, limit, timeout):
     """Runs one test in the work copy with the cycle watchdog bound into its testbench top.
 
-    Returns the runner's verdict (PASS, FAIL, TIMEOUT or ERROR), the cycles the test ran and
-    its log.
+    Returns the runner's verdict (PASS, FAIL, TIMEOUT, NOBUILD or ERROR), the cycles the test
+    ran and its log.
     """
     suite, line = suite_of(root, test)
     if suite is None:
@@ -198,7 +198,8 @@ def run_test(root, work, test, limit, timeout):
 
 
 def builds(work):
-    """A mutant that does not build is no kill."""
+    """A mutant that does not build is no kill. Used by --check; a run leaves the check to the
+    test runner, which asks the simulator itself."""
     check = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                             "--top-module", "hsk_top", "-f", "rtl/hsk.f"],
                            cwd=work, capture_output=True, text=True)
@@ -212,9 +213,11 @@ def run_row(root, build, limits, timeout, row):
         return row, reason, 0
     if row["test"] not in limits:
         return row, "no cycle limit", 0
-    if not builds(work):
-        return row, "build error", 0
+
+    # the test runner checks that the simulator builds the copy before it runs the test
     verdict, cycles, text = run_test(root, work, row["test"], limits[row["test"]], timeout)
+    if verdict == "NOBUILD":
+        return row, "build error", 0
     if verdict == "PASS":
         return row, "survived", cycles
     if verdict == "FAIL":
