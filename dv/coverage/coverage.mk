@@ -26,7 +26,7 @@ coverage-all:
 	  $(COVERAGE_KNOWN) || status=1; \
 	python3 dv/coverage/report.py $(COVERAGE_BUILD)-all/merged.dat --target $(COVERAGE_TARGET) \
 	  -o $(COVERAGE_BUILD)-all/report.txt || status=1; \
-	python3 dv/coverage/select.py $(COVERAGE_BUILD)-all -o $(COVERAGE_LIST) || status=1; \
+	python3 dv/coverage/choose.py $(COVERAGE_BUILD)-all -o $(COVERAGE_LIST) || status=1; \
 	exit $$status
 
 # the report alone, from the data of the last run

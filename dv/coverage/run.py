@@ -118,8 +118,11 @@ def call(cmd, cwd, stream, limit=None):
     return 124 if expired.is_set() else proc.returncode, usage.ru_utime + usage.ru_stime
 
 
-def build(root, out, bench, defines, variant, build_jobs):
+def build(root, out, bench, defines, variant, build_jobs, reuse=False):
     obj = out / "obj" / variant
+    if reuse and (obj / "Vtb").is_file():
+        print(f"REUSED {variant}", flush=True)
+        return variant, True
     shutil.rmtree(obj, ignore_errors=True)
     obj.mkdir(parents=True, exist_ok=True)
     log = out / "logs" / f"build_{variant}.log"
@@ -202,6 +205,8 @@ def main():
     parser.add_argument("--bench", action="append", help="only these benches (top or a unit)")
     parser.add_argument("--test", action="append", help="only these tests")
     parser.add_argument("--list", help="only the tests of this list, 'bench test' a line")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep a build already in the output folder instead of building anew")
     args = parser.parse_args()
 
     root = Path(__file__).resolve().parents[2]
@@ -269,7 +274,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runs:
         with concurrent.futures.ThreadPoolExecutor(max_workers=min(2, args.jobs)) as builds:
             pending = {
-                builds.submit(build, root, out, variants[v][0], variants[v][1], v, build_jobs): v
+                builds.submit(build, root, out, variants[v][0], variants[v][1], v, build_jobs,
+                              args.reuse): v
                 for v in order
             }
             for done in concurrent.futures.as_completed(pending):

@@ -83,7 +83,7 @@ def main():
     all_cpu = sum(cpu.get(t, 0) for t in points)
     lines = [
         "# Tests of make coverage: bench, test, then the points that only this test hits among",
-        "# those chosen and its CPU seconds in the coverage build. Written by dv/coverage/select.py",
+        "# those chosen and its CPU seconds in the coverage build. Written by dv/coverage/choose.py",
         "# from make coverage-all, which runs every test once: a greedy cover that takes the test",
         "# with the most new line, branch and cover-plan points per CPU second (a test needing a",
         "# build of its own pays for it) until no test adds a point, then drops any test the others",
