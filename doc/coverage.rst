@@ -3,8 +3,8 @@ Coverage
 
 We measure line and branch coverage of ``rtl/`` in Verilator, because the simulator that runs the
 regression counts neither. The top-level testbench and every unit testbench are built a second
-time in Verilator with coverage counters, every test of their lists is run with the same seed and
-plusargs as in ``make test``, and the counts of all runs are merged. The figures below are the
+time in Verilator with coverage counters, the tests of ``dv/coverage/tests.list`` are run with
+the same seed and plusargs as in ``make test``, and the counts of all runs are merged. The figures below are the
 merged result over all testbenches, since a unit testbench reaches corners that the top level
 cannot steer to. The same runs also count the test plan's cover points (Verification, Cover
 points), so there is no separate run for them.
@@ -25,7 +25,11 @@ Running it
    * - Command
      - What it does
    * - ``make coverage``
-     - Builds, runs every test (four at a time), merges and reports.
+     - Builds, runs the tests of ``dv/coverage/tests.list`` (``JOBS`` at a time), merges and
+       reports. Without the list it runs every test.
+   * - ``make coverage-all``
+     - Runs every test of every list once, outside CI, into ``build/coverage-all/``, and
+       chooses a new ``dv/coverage/tests.list`` from what each test adds (below).
    * - ``make coverage-report``
      - Reports again from the data of the last run, for instance after editing the exclusions.
    * - ``python3 dv/coverage/run.py --bench rx``

@@ -1150,8 +1150,11 @@ A row is killed when its test fails. A test that runs past the cycle limit of it
 because the runner binds a cycle watchdog (``dv/mutants/hsk_mutant_watchdog.sv``) into the
 testbench. The limits are twice the cycles of a clean run plus 20,000, kept per test in
 ``dv/mutants/cycles.tsv`` and written by ``python3 dv/mutants/run.py --calibrate``, which also
-checks that every test passes on the clean copy. A row that does not build (checked by Verilator
-lint on the copy) or runs into the wall-clock limit of 900 s is not killed.
+checks that every test passes on the clean copy. A row that does not build or runs into the
+wall-clock limit of 900 s is not killed. The test runner tells a copy that does not build, because
+it asks the simulator to compile the testbench before any run. That takes under a second, where a
+Verilator lint of each copy took about 40 CPU seconds. Every row has its own copy of the RTL and
+so its own build, and runs only its own test.
 
 A row's line number follows its statement when the RTL moves it. ``python3 dv/mutants/run.py
 --check`` finds every row's statement in the present RTL, at its own line or as the one matching
