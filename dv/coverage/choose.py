@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 from report import read_cover_points, read_points
+from run import find_benches
 
 
 def test_points(path, group):
@@ -17,33 +18,37 @@ def test_points(path, group):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("run", help="output folder of the run of every test")
+    parser.add_argument("runs", nargs="+", help="output folders of runs of every test")
     parser.add_argument("-o", "--out", default="dv/coverage/tests.list")
     parser.add_argument("--group", default="cg_plan.")
     args = parser.parse_args()
 
-    run = Path(args.run)
     cpu = {}
     variant = {}
-    for line in (run / "tests.txt").read_text().splitlines():
-        fields = line.split("\t")
-        if len(fields) >= 5:
-            cpu[(fields[1], fields[2])] = float(fields[4])
-    for log in (run / "logs").glob("*.log"):
-        if log.name.startswith("build_"):
-            continue
-        bench, _, name = log.stem.partition(".")
-        first = log.read_text(errors="replace").split("\n", 1)[0].split()
-        variant[(bench, name)] = Path(first[0]).parent.name if first else bench
     build_cpu = {}
-    for cost in (run / "logs").glob("build_*.cpu"):
-        build_cpu[cost.stem[len("build_"):]] = float(cost.read_text())
-
     points = {}
-    for data in sorted((run / "data").glob("*.dat")):
-        bench, _, name = data.stem.partition(".")
-        points[(bench, name)] = test_points(data, args.group)
+    for run in map(Path, args.runs):
+        for line in (run / "tests.txt").read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) >= 5 and fields[0] != "NOT RUN":
+                cpu[(fields[1], fields[2])] = float(fields[4])
+        for log in (run / "logs").glob("*.log"):
+            if log.name.startswith(("build_", "make_")):
+                continue
+            bench, _, name = log.stem.partition(".")
+            first = log.read_text(errors="replace").split("\n", 1)[0].split()
+            variant[(bench, name)] = Path(first[0]).parent.name if first else bench
+        for cost in (run / "logs").glob("build_*.cpu"):
+            build_cpu[cost.stem[len("build_"):]] = float(cost.read_text())
+        for data in sorted((run / "data").glob("*.dat")):
+            bench, _, name = data.stem.partition(".")
+            points[(bench, name)] = test_points(data, args.group)
     union = set().union(*points.values())
+
+    # a test without data (not run, or failed before it wrote any) stays in the list
+    root = Path(__file__).resolve().parents[2]
+    listed = [(t.bench.name, t.name) for b in find_benches(root) for t in b.tests]
+    unmeasured = [test for test in listed if test not in points]
 
     # Greedy cover: take the test with the most new points per CPU second, where a test that
     # needs a build of its own also pays for that build, until no test adds a point.
@@ -82,17 +87,16 @@ def main():
     total_cpu = sum(cpu.get(t, 0) for t in chosen)
     all_cpu = sum(cpu.get(t, 0) for t in points)
     lines = [
-        "# Tests of make coverage: bench, test, then the points that only this test hits among",
-        "# those chosen and its CPU seconds in the coverage build. Written by dv/coverage/choose.py",
-        "# from make coverage-all, which runs every test once: a greedy cover that takes the test",
-        "# with the most new line, branch and cover-plan points per CPU second (a test needing a",
-        "# build of its own pays for it) until no test adds a point, then drops any test the others",
-        "# cover. The chosen tests hit every point that the whole regression hits.",
-        f"# {len(chosen)} of {len(points)} tests, {total_cpu:.0f} of {all_cpu:.0f} CPU seconds of"
-        f" runs, {len(union)} points.",
+        "# Tests of make coverage: bench, test, and the points that only this test hits among those",
+        "# chosen, with its CPU seconds in the coverage build. Written by dv/coverage/choose.py from",
+        "# per-test data of make coverage-all (see the coverage document, Choosing the tests).",
+        f"# {len(chosen)} of {len(points)} measured tests chosen, {total_cpu:.0f} of {all_cpu:.0f}"
+        f" CPU seconds of runs, {len(union)} points; {len(unmeasured)} tests without data kept.",
     ]
     for test in sorted(chosen):
         lines.append(f"{test[0]} {test[1]}  # {only[test]} only here, {cpu.get(test, 0):.0f} s")
+    for test in unmeasured:
+        lines.append(f"{test[0]} {test[1]}  # no data")
     Path(args.out).write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 0
