@@ -196,6 +196,29 @@ slot for the empty slice ``frame_slots[1:$]``. Slot 0 of a replay carries fresh 
 so the replay looked different from its original. The testbench now copies the slots after slot 0
 one by one, and the test passes in both simulators.
 
+Choosing the tests
+------------------
+
+``make coverage`` in CI runs only the tests of ``dv/coverage/tests.list``, because the builds and a
+second run of every test cost too much on a two-core machine. ``make coverage-all`` runs every test
+once and ``dv/coverage/choose.py`` then writes the list from the per-test data. It takes, one at a
+time, the test with the most new line, branch and cover-plan points per CPU second, where a test
+that needs a build of its own (a define such as ``HSK_TB_SEQW``) also pays for that build. It stops
+when no test adds a point and then drops any chosen test whose points the others hit anyway. The
+chosen tests therefore hit every point that the whole regression hits, and the figures above stay
+as they are. A test whose data is missing from the run stays in the list, because nothing shows
+that it adds nothing. The header of the list records the run it came from.
+
+The present list comes from a partial run. All 42 unit tests passed and were measured, and the
+top level was stopped for time after 17 of its 81 tests (the cheapest, by their earlier run
+times). The 13 tests chosen from these 59 hit every point that the 59 hit together, which we
+checked by merging the data of both sets (99.0% of lines and 97.4% of branches of ``rtl/`` each,
+14 of the 22 cover points). Their runs took 217 of the 872 CPU seconds of the 59. The 64 tests
+without data stay in the list, seq_wrap_lost_ack among them, so the top-level build with
+``HSK_TB_SEQW`` stays too. The two tx builds with defines (``TB_SEQ3``, ``TB_FULL``) leave the
+coverage run, because the chosen tests hit all the points of ``tx_seq3_5`` and ``tx_full_6``. A
+full ``make coverage-all`` will shorten the list further.
+
 Exclusions
 ----------
 

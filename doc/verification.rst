@@ -1170,7 +1170,63 @@ cause is found.
 Cost of each target
 ~~~~~~~~~~~~~~~~~~~
 
-COST_TABLE
+The figures below are CPU seconds, most of them measured on the machine these targets were
+developed on, which is shared by several teams and was loaded to 70 to 90 runnable jobs on 8 cores
+throughout. That load stretched wall time up to tenfold, so no wall time here says much about a
+quiet machine, and it inflates CPU time somewhat as well. "Before" is the tree before these
+changes, "after" the present one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 14 60
+
+   * - Target
+     - Before
+     - After
+     - How the figure was taken
+   * - ``lint``
+     - 37
+     - 37
+     - ``.ci/run`` on a clean clone held to two cores (``taskset -c 0,1``). Unchanged.
+   * - ``test``
+     - about 4,600
+     - about 4,150
+     - Top-level tests only. 23 of the 85 were measured in the same ``.ci/run``, 2,492 CPU seconds
+       (the two aliasing runs with the 30,000-cycle hold that failed). The others are older run
+       times scaled to CPU seconds (``dv/tests/durations.txt``). "Before" adds back the cycles
+       removed from the shaping, loaded-latency and throughput runs. The unit tests in the
+       simulator were not measured.
+   * - ``elab``
+     - 4
+     - 4
+     - ``make elab`` in the work tree. Unchanged.
+   * - ``coverage``
+     - about 5,200
+     - about 4,300
+     - Builds: 816 measured for the unit testbenches (256 of them the two tx builds with defines,
+       which leave), 289 measured for Verilator's part of each top-level build and about 500 more
+       for its C++. Runs: 872 measured for the 59 tests of the partial run, 217 of them for the
+       13 chosen; about 1,900 estimated for the 64 top-level tests without data, which still run.
+   * - ``formal``
+     - 311
+     - 311
+     - ``make formal JOBS=2`` in the work tree, 20 tasks passed. Unchanged.
+   * - ``mutants``
+     - about 2,700
+     - about 1,300
+     - Not measured as a whole. The Verilator lint that each of the 33 rows no longer runs took
+       43 CPU seconds when measured alone, 1,420 for the table.
+
+The sum after the changes is about 10,100 CPU seconds plus the unit tests in the simulator. On two
+cores that is at least 85 minutes with perfect packing, so the aim of 90 minutes is not shown to be
+met, and with the unit tests it is likely missed. On eight cores the top-level Verilator build
+(about 13 minutes of a single process before its C++ compiles in parallel) and the longest test
+bound the run, and we expect about half an hour. ``.ci/run`` on a clean clone held to two cores
+was started but could not finish on the loaded machine in the time available, so neither figure
+is a measured wall time. The largest remaining cost is in the top-level tests themselves: their
+fixed settle and bring-up cycles and the long functional tests that have no plusarg to shorten
+them (``busy_not_down``, ``restart_count_wrap``, ``restart_burst``, ``e2e_late_read``,
+``stale_ack``). A full ``make coverage-all`` would also shorten the coverage list.
 
 Mutants
 -------
