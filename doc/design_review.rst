@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second review of the plan added the cases marked SR, and the review of the
-target's response units added those marked TR. Each row gives the failing
+target's response units added those marked TR. Rows marked SH come from the later change to the
+shaper's grant path, whose cases were worked through in the same way. Each row gives the failing
 case, its severity, the fix now in the design or the specification, and the test or run that covers
 it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
@@ -293,3 +294,28 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - ``one_way_reads``, ``throughput``, ``latency``, ``ack_sent_cycle`` (top level), tx unit
        tests, with assertions that a frame's beats stay contiguous and a hold ends within 16
        cycles
+   * - SH-01
+     - A lone backlogged partition whose deficit after a grant does not cover its next request gets
+       no grant in the next cycle, because the pick after a handshake leaves the granted partition
+       out. With 32-byte reads (376 bytes) and a quantum of 640 that is one cycle in three. In
+       ``throughput`` (32-byte reads) 4 to 25 cycles in 500 had no grant although a partition was
+       eligible in the cycle before.
+     - medium
+     - When no other partition is eligible, the granted partition's second entry is offered with
+       one more quantum, as a move to itself, which is what the pick without a handshake does a
+       cycle later. The sum (deficit plus two quanta) is made per partition ahead of the select.
+       Another partition that becomes eligible in that cycle waits one request, as it would behind
+       the pick without a handshake.
+     - ``shaping``, ``shaping_all``, ``shaping_two_node``, ``loaded_latency``, ``throughput``
+   * - SH-02
+     - A request enqueued into an idle shaper is offered two cycles after its enqueue. tx closes a
+       request run after two cycles without a grant, so while read tags come back one at a time,
+       each new read can open a frame of its own.
+     - medium
+     - An entry enqueued while no grant is offered, no pass is pending, no partition is eligible
+       and its own queue is empty goes straight into the grant flops, after the pick's checks made
+       on the entry (write data, peer, settings commit, bucket, deficit). It also becomes its
+       queue's head, so the grant is handled like any other. An entry whose partition's settings
+       are applied in that cycle, or that fails a check, takes the normal path.
+     - ``latency`` (AR to first TX beat 8 cycles), ``throughput``, ``shaping*``, and the shaper's
+       grant assertions (head, bucket, deficit, write data, peer)

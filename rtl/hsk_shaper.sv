@@ -78,6 +78,13 @@ module hsk_shaper
     return RdTagW'(qid - QidW'(MaxWrTags));
   endfunction
 
+  // Charges are whole bytes, so only the integer part of a level is compared with them.
+  function automatic logic bucket_holds(input logic enable,
+                                        input logic [LevelW-RateFracW-1:0] whole_bytes,
+                                        input logic [CostW:0] cost);
+    return !enable || (whole_bytes >= (LevelW - RateFracW)'(cost));
+  endfunction
+
   function automatic logic wdone_now(input logic [QidW-1:0] qid, input logic valid,
                                      input logic [WrTagW-1:0] wtag);
     return valid && !is_read_qid(qid) && (qid[WrTagW-1:0] == wtag);
@@ -337,10 +344,15 @@ module hsk_shaper
 
   // With a handshake: the granted partition holds the turn and may go on with its second entry,
   // judged against its bucket and deficit after this charge. Otherwise the search runs from the
-  // granted partition as above, but without it, because its next state is not known in time. A
-  // lone partition that runs out of deficit therefore waits one cycle for its next quantum.
+  // granted partition as above, but without it. When no other partition is eligible, the round
+  // comes straight back, so the granted partition is offered its second entry with its next
+  // quantum, as a move to itself. Without that, a lone partition would miss a cycle whenever it
+  // ran out of deficit.
   logic [CostW:0] pair_cost;
   logic [DeficitW-1:0] grant_deficit;
+  logic [DeficitW:0] grant_wrap_deficit;
+  logic [NumParts-1:0][DeficitW:0] wrap_deficit;
+  logic cont_wrap;
   logic cont_done;
   logic cont_bucket_ok;
   logic cont_ready;
@@ -357,14 +369,22 @@ module hsk_shaper
   assign pair_cost = (CostW + 1)'(head_q[grant_part_q].cost) +
       (CostW + 1)'(second_q[grant_part_q].cost);
   assign grant_deficit = grant_keep_q ? deficit_q[grant_part_q] : visit_deficit[grant_part_q];
+
+  // one quantum on top of the grant's deficit, added per partition ahead of the select
+  for (genvar p = 0; p < NumParts; p++) begin : gen_wrap
+    assign wrap_deficit[p] = (DeficitW + 1)'(visit_deficit[p]) + (DeficitW + 1)'(quantum_q[p]);
+  end
+
+  assign grant_wrap_deficit = grant_keep_q ? (DeficitW + 1)'(visit_deficit[grant_part_q]) :
+      wrap_deficit[grant_part_q];
   assign cont_done = second_done_q[grant_part_q] || wdone_now(
       second_q[grant_part_q].qid, wdone_valid_i, wdone_wtag_i
   );
 
   // The level is compared before this cycle's refill, which can only leave it short.
-  assign cont_bucket_ok = !bucket_enable_q[grant_part_q] ||
-      (level[grant_part_q] >= {{(LevelW - CostW - 1 - RateFracW) {1'b0}}, pair_cost,
-                               {RateFracW{1'b0}}});
+  assign cont_bucket_ok = bucket_holds(
+      bucket_enable_q[grant_part_q], level[grant_part_q][LevelW-1:RateFracW], pair_cost
+  );
 
   assign cont_ready = count_q[grant_part_q] >= CountW'(2) && cont_done &&
       !peer_blocked_i[second_q[grant_part_q].peer] && cont_bucket_ok && !committing[grant_part_q];
@@ -377,10 +397,34 @@ module hsk_shaper
   assign other_next = index_of(other_onehot);
 
   assign other_move = !cont_valid && (other_eligible != '0);
-  assign cont_pick_valid = cont_valid || (other_move && |(visit_ok & other_onehot));
+  assign cont_wrap = cont_ready && !cont_valid && (other_eligible == '0) &&
+      (grant_wrap_deficit >= (DeficitW + 1)'(pair_cost));
+  assign cont_pick_valid = cont_valid || cont_wrap || (other_move && |(visit_ok & other_onehot));
   assign cont_pass = other_move && !(|(visit_ok & other_onehot));
 
   assign grant_fire = grant_valid_q && grant_ready_i;
+
+  // Into an idle shaper, a request is offered in the cycle after its enqueue rather than a cycle
+  // later from the head flops. Idle means no grant offered, no pass and no eligible partition,
+  // and the request's own queue empty, so the pick would have found it alone. Its checks (bucket,
+  // deficit, peer) are made on the incoming entry, against the same state the pick would use.
+  logic enq_alone;
+  logic enq_bucket_ok;
+  logic enq_keep;
+  logic enq_affordable;
+  logic enq_bypass;
+
+  assign enq_alone = !grant_valid_q && !pass_pending_q && (eligible == '0) &&
+      (count_q[enq_i.part] == '0) && !committing[enq_i.part];
+  assign enq_bucket_ok = bucket_holds(
+      bucket_enable_q[enq_i.part],
+      level[enq_i.part][LevelW-1:RateFracW],
+      (CostW + 1)'(enq_entry.cost)
+  );
+  assign enq_keep = (enq_i.part == turn_q) && (deficit_q[enq_i.part] >= DeficitW'(enq_entry.cost));
+  assign enq_affordable = enq_keep || (visit_deficit[enq_i.part] >= DeficitW'(enq_entry.cost));
+  assign enq_bypass = enq_fire && enq_alone && enq_done && !peer_blocked_i[enq_i.peer] &&
+      enq_bucket_ok && enq_affordable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,9 +434,16 @@ module hsk_shaper
       grant_entry_q <= '0;
     end else if (grant_fire) begin
       grant_valid_q <= cont_pick_valid;
-      grant_keep_q  <= cont_valid;
-      grant_part_q  <= cont_valid ? grant_part_q : other_next;
-      grant_entry_q <= cont_valid ? second_q[grant_part_q] : select_head(other_onehot, head_q);
+      grant_keep_q <= cont_valid;
+      grant_part_q <= (cont_valid || cont_wrap) ? grant_part_q : other_next;
+      grant_entry_q <= (cont_valid || cont_wrap) ? second_q[grant_part_q] : select_head(
+          other_onehot, head_q
+      );
+    end else if (enq_bypass) begin
+      grant_valid_q <= 1'b1;
+      grant_keep_q  <= enq_keep;
+      grant_part_q  <= enq_i.part;
+      grant_entry_q <= enq_entry;
     end else begin
       grant_valid_q <= pick_valid && !pass_pending_q;
       grant_keep_q  <= keep;

@@ -124,7 +124,9 @@ twice, and the handshake only chooses between the two:
   charges and its deficit after this charge covers the second cost. Otherwise the search of step 2
   runs from the granted partition over the others. If that visit cannot afford its head, the turn
   passes to it as in step 2, and the granted partition keeps what is left of its deficit only if
-  its second entry could have gone.
+  its second entry could have gone. When no other partition is eligible, the round comes straight
+  back to the granted partition, so its second entry is offered with one more quantum, as a move
+  to itself. This is what the pick without a handshake does too, one cycle earlier.
 
 As an example, take partitions 3 and 7 backlogged with 256-byte reads (600 bytes) and the turn at
 3 with a deficit of 40. Partition 3 cannot afford its head, so partition 7 is offered with 0 + 640.
@@ -134,7 +136,9 @@ keeps 80 after its grant. The grants follow each other on consecutive cycles.
 
 Making the pick a cycle early has a few effects, all on the safe side:
 
-* A request enqueued into an idle shaper is offered two cycles later.
+* A request enqueued into an idle shaper would be offered two cycles later, once its head flops
+  are written. We bypass the pick for it instead (see Idle bypass below), so it is offered in the
+  cycle after the enqueue.
 * The pick sees ``peer_blocked_i`` a cycle before the grant is offered. tx checks the peer again
   and refuses a grant that has become blocked, and the pick then changes.
 * Buckets are compared before the refill of the cycle in which the pick is made, so a bucket can
@@ -142,12 +146,36 @@ Making the pick a cycle early has a few effects, all on the safe side:
   takes no part in that cycle's picks, because the commit may lower its burst or switch its bucket
   on.
 * The search after a handshake leaves the granted partition out, because its next state is not
-  known in time. A lone backlogged partition that runs out of deficit is therefore offered again
-  one cycle later, with its next quantum.
+  known in time. The granted partition's own next quantum is therefore worked out apart, per
+  partition ahead of the select (deficit plus two quanta), and compared with the cost of both
+  entries.
+
+For example, with partition 5 alone backlogged with 32-byte reads (376 bytes each) and a quantum
+of 640, the move to 5 leaves a deficit of 264. Its second read is then offered at once with
+264 + 640 = 904, and the third with 528 from the turn it holds. Without the move to itself, every
+other grant would be followed by a cycle without one.
 
 Within one round every backlogged partition sends at most one quantum plus one request, which is
 what the loaded latency budget below relies on. Over any interval in which two partitions stay
 backlogged their charged bytes differ by at most one quantum plus two maximum costs (1,904 bytes).
+
+Idle bypass
+^^^^^^^^^^^
+
+tx keeps a request run open across one cycle without a grant, but closes it after two. While
+requests trickle in (for example while the read tags are out and each returned tag brings one new
+read), a request that waited two cycles from its enqueue to its grant therefore ended the run, and
+the next request opened a new frame. So when the shaper is idle, the entry on ``enq_i`` goes
+straight into the grant flops at the enqueue edge, as well as into its queue as the head. Idle
+means that no grant is offered, no pass is pending, no partition is eligible and the entry's own
+queue is empty, so the pick of the next cycle would have found this entry alone. The checks are
+those of the pick, made on the incoming entry: write data complete (with a ``wdone`` in the same
+cycle), peer not blocked, settings not being applied, bucket holding the charge, and the deficit
+(kept when the partition holds the turn and covers the cost, otherwise a move with one quantum).
+A bypassed grant is the head of its queue from the cycle it is offered, so the handshake, the
+deficits and the queue update are the same as for any other grant. An entry that fails a check
+goes the normal way. AR accepted to the first TX beat at idle drops from 9 to 8 cycles
+(``make test``, ``latency``).
 
 Loaded latency budget
 ^^^^^^^^^^^^^^^^^^^^^
