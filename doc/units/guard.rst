@@ -110,6 +110,17 @@ behind both did not fit. The register delays a commit by one cycle, which ``busy
 guard's layout (``make pnr``) meets setup and hold at both corners, and the figures are in the
 synthesis document, section Layout.
 
+Combinational paths
+^^^^^^^^^^^^^^^^^^^
+
+One output depends on inputs in the same cycle: ``busy_o`` is the OR of the guard's own busy flops
+and of ``epoch_busy_i`` with the current epoch's bit masked, so the status that software polls
+after a commit drops in the cycle the last access of an old epoch is answered. At the block level
+the path starts at the target's epoch counters and runs through this OR and the CSR's read select
+to PRDATA. The lookup results, ``hold_o`` and everything else come from flops. A synthesis of the
+guard alone at the slow corner (``make io-paths IO_UNIT=hsk_guard``) finds this path only, from
+``epoch_busy_i`` to ``busy_o`` with 415 ps of slack against the layout constraints.
+
 Verification
 ^^^^^^^^^^^^
 

@@ -275,6 +275,35 @@ dropped, and its wdone still pulses at WLAST.
      - 64 words x 128 bits (write bits, then atomic bits)
      - partition
 
+Combinational paths
+^^^^^^^^^^^^^^^^^^^
+
+Every output of ingress comes from a flop or a RAM, except the two address READY signals, which
+select the partition's room bits by AxUSER so that a capped partition is held at its own
+handshake without a cycle of delay.
+
+.. list-table:: Input-to-output paths
+   :header-rows: 1
+
+   * - Output
+     - Inputs
+     - Reason
+   * - ``fab_rsp_o.aw_ready``
+     - ``fab_req_i.aw.user`` (partition), ``fab_req_i.aw.atop[5]``
+     - a 64-to-1 select of the registered room bits, the write room or, for a data-returning
+       atomic, the room for a write and a read
+   * - ``fab_rsp_o.ar_ready``
+     - ``fab_req_i.ar.user``, ``fab_req_i.aw_valid``, ``fab_req_i.aw.user``,
+       ``fab_req_i.aw.atop[5]``
+     - the read room selected by ARUSER, less the last read tag when a data-returning atomic of the
+       same partition is offered in the same cycle and goes first
+
+Both are one select and a few gates deep. ARREADY depending on AWVALID is unusual, but it cannot
+close a loop, because no AXI master may hold AWVALID back for ARREADY. A synthesis of ingress alone
+at the slow corner (``make io-paths IO_UNIT=hsk_ingress``) finds these two paths and no other, with
+69 ps of slack to AWREADY and 122 ps to ARREADY, both from the partition bits of AxUSER, when each
+side of the unit boundary gets 40% of the period, as in the layout constraints.
+
 Assertions
 ^^^^^^^^^^
 

@@ -264,6 +264,15 @@ whereas here a lookup would delay the first grant of an idle partition. A denied
 same local error path as an unsupported burst and never reaches our queues, so the shaper has no
 local completions of its own and ``lerr_*`` and ``fault_*`` stay at zero.
 
+Combinational paths
+^^^^^^^^^^^^^^^^^^^
+
+The shaper has no path from an input to an output. ``enq_ready_o`` is tied high, the grant and
+``peer_wanted_o`` leave from flops, and the local error and fault outputs are held at zero. Inputs
+such as ``grant_ready_i``, ``peer_blocked_i`` and ``enq_i`` end in the grant flops, the deficits and
+the queues. A synthesis of the shaper alone at the slow corner (``make io-paths
+IO_UNIT=hsk_shaper``) finds no input-to-output path.
+
 Assertions
 ^^^^^^^^^^
 
