@@ -297,9 +297,7 @@ it. A test named here that does not pass yet is listed with its reason in the RE
    * - SH-01
      - A lone backlogged partition whose deficit after a grant does not cover its next request gets
        no grant in the next cycle, because the pick after a handshake leaves the granted partition
-       out. With 32-byte reads (376 bytes) and a quantum of 640 that is one cycle in three. In
-       ``throughput`` (32-byte reads) 4 to 25 cycles in 500 had no grant although a partition was
-       eligible in the cycle before.
+       out. With 32-byte reads (376 bytes) and a quantum of 640 that is one cycle in three.
      - medium
      - When no other partition is eligible, the granted partition's second entry is offered with
        one more quantum, as a move to itself, which is what the pick without a handshake does a
