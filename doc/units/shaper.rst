@@ -308,3 +308,10 @@ results in the README. Timing comes from ``make synth``:
      - +183 ps
    * - Paths from the shaper into other units
      - none among the block's 40 worst endpoints, and no unit's worst path starts in the shaper
+
+These figures predate the lone-partition move and the idle bypass, and ``make synth`` has not been
+run since. The shaper alone was synthesized with them as in the first step of ``make pnr``: 121,925
+cells against 119,050 before, and a worst slack after synthesis of -64 ps (``peer_blocked_i`` to
+``grant_entry_q``, through the eligibility, the round-robin search and the head select of the pick)
+against -166 ps before, with the estimate of the layout meeting the clock by 29 ps. Layout, which
+took the earlier -166 ps to +642 ps at ``WC``, has not been rerun.
