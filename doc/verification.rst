@@ -1120,8 +1120,8 @@ the cost down in five ways.
   instead of once a job. A ``+init=random`` test runs two-state, which the simulator does not
   cache, and compiles on its own in about 4 CPU seconds. The coverage run builds each testbench
   once for each set of defines that its listed tests use, and all those tests share the build.
-- The longest tests first. ``dv/tests/durations.txt`` holds the CPU seconds of every test from a
-  run of ``make test``, and the runner starts the top-level and unit lists in that order, so no
+- The longest tests first. ``dv/tests/durations.txt`` holds CPU seconds per test (its header says
+  where they come from), and the runner starts the top-level and unit lists in that order, so no
   long test trails at the end. Tests without a figure go first.
 - A coverage run over the tests that add coverage, not every test a second time. How the list was
   chosen is in the coverage document (Choosing the tests).
