@@ -118,6 +118,8 @@ class tb_env;
   int hbm_slow_rd[NumNodes];
   int hbm_slow_wr[NumNodes];
   int hbm_slow_cycles[NumNodes];
+  // cycles an HBM model held ARREADY low for a read ID that has a read outstanding
+  int hbm_id_held[NumNodes];
 
   // switch paths for single tests: cut paths, control frames to drop, request frames to hold
   // until released, control frames to deliver once more after a delay
@@ -129,6 +131,9 @@ class tb_env;
   tb_frame held_frames[$];
   tb_frame late_frames[$];
   int count_cut;
+
+  // per-access stage times for the rate tests
+  tb_stages stages;
 
   // request elements on the wire, first transmissions only, while logging is on
   bit wire_log_on;
@@ -197,6 +202,7 @@ class tb_env;
     abandon_slack = 256;
     sess_trace = $test$plusargs("sess_trace");
     abandon_worst = -1;
+    stages = new();
     for (int a = 0; a < NumNodes; a++) begin
       for (int b = 0; b < NumNodes; b++) advance_min_gap[a][b] = -1;
     end
@@ -371,6 +377,7 @@ class tb_env;
     t.accept_cycle = cycle;
     predict_route(t);
     log_decerr(t);
+    stage_accept(t);
     t.exp_rdata = (t.kind == KindAtomic) && atop_returns_data(t.atop);
     if (t.exp_resp == RespOkay) expect_exec(t);
     if (t.exp_resp == RespOkay && t.race) begin
@@ -438,6 +445,7 @@ class tb_env;
     log_fab_ar[t.node].push_back(cycle);
     predict_route(t);
     log_decerr(t);
+    stage_accept(t);
     t.exp_rdata = 1;
     if (t.exp_resp == RespOkay) begin
       for (int b = 0; b < t.beats(); b++) begin
@@ -460,6 +468,17 @@ class tb_env;
     open_count[t.node]++;
     open_any_id[t.node][t.id] = open_any_id[t.node].exists(t.id) ? open_any_id[t.node][t.id] + 1 :
         1;
+  endfunction
+
+  // the remote first byte that the access's element will carry
+  function void stage_accept(tb_txn t);
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned remote;
+    int peer;
+    if (!stages.armed || t.exp_resp != RespOkay) return;
+    burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
+    if (fab_lookup(t.node, lo, peer, remote)) stages.on_accept(t, remote, cycle);
   endfunction
 
   // strobed bytes a write or atomic must leave at HBM, queued per initiator in send order
@@ -845,6 +864,7 @@ class tb_env;
     if (beat == 0) begin
       t.seen_resp = r.resp;
       note_old_end(t);
+      stages.on_done(t, cycle);
     end
     if (r.resp != t.exp_resp && !(beat != 0 && t.may_fail && r.resp == RespSlvErr)
         && !(beat == 0 && allowed_fail(t, r.resp))) begin
@@ -928,6 +948,7 @@ class tb_env;
     end
     t.b_seen = 1;
     t.seen_resp = b.resp;
+    stages.on_done(t, cycle);
     note_old_end(t);
     t.outstanding_wr = 0;
     retire(t);
@@ -989,15 +1010,6 @@ class tb_env;
   // Wire monitor
   // -----------------------------------------------------------------------
 
-  function logic [SlotW-1:0] frame_slot(tb_frame frame, int index);
-    logic [SlotW-1:0] slot;
-    slot = '0;
-    for (int k = 0; k < SlotBytes && index * SlotBytes + k < frame.data.size(); k++) begin
-      slot[k*8+:8] = frame.data[index*SlotBytes+k];
-    end
-    return slot;
-  endfunction
-
   // charge of a request element: wire bytes of it and of its response, plus two allowances
   function int elem_charge(elem_hdr_t hdr);
     int touched = int'(data_slots(hdr.first_byte, hdr.last_byte));
@@ -1018,20 +1030,6 @@ class tb_env;
       end
     endcase
     return SlotBytes * (req_slots + rsp_slots) + 2 * ChargeAllowance;
-  endfunction
-
-  function int elem_slots(elem_hdr_t hdr);
-    case (hdr.kind)
-      ElemWrReq, ElemAtReq: return 2 + int'(data_slots(hdr.first_byte, hdr.last_byte));
-      ElemRdRsp: return (hdr.status == RespOkay) ? 1 + int'(data_slots(hdr.first_byte, hdr.last_byte)) : 1;
-      ElemAtRsp: begin
-        if (hdr.status == RespOkay && atop_returns_data(hdr.atop)) begin
-          return 1 + int'(data_slots(hdr.first_byte, hdr.last_byte));
-        end
-        return 1;
-      end
-      default: return 1;
-    endcase
   endfunction
 
   function void log_responses(int node, int dst, link_hdr_t link, tb_frame frame);
@@ -1087,6 +1085,7 @@ class tb_env;
       seen.end_cycle = frame.beat_cycle[$];
       wire_frames[node].push_back(seen);
     end
+    if (link.fclass != ClassReq) stages.on_tx(node, dst, link, frame, 0);
     if (link.fclass == ClassRsp) log_responses(node, dst, link, frame);
     if (link.fclass != ClassReq) return;
 
@@ -1100,9 +1099,11 @@ class tb_env;
     if (((seq - wire_next_seq[node][dst]) & mask) >= (1 << (TbSeqW - 1))) begin
       count_replayed[node]++;
       if (wire_log_on) wire_frames[node][$].replay = 1;
+      stages.on_tx(node, dst, link, frame, 1);
       return;
     end
     wire_next_seq[node][dst] = (seq + 1) & mask;
+    stages.on_tx(node, dst, link, frame, 0);
     if (!wire_log_on) return;
 
     index = 1;

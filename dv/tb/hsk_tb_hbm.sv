@@ -21,6 +21,7 @@ module hsk_tb_hbm
     logic [1:0] resp;
     longint unsigned due;
     int beat;
+    tb_hbm_event stage;
   endclass
 
   // knobs
@@ -29,6 +30,7 @@ module hsk_tb_hbm
   int lat_min = 8;
   int lat_max = 40;
   int stray_rate = 0;
+  bit id_hold = 0;
   bit trace = 0;
   longint unsigned watch_addr = '1;
 
@@ -45,6 +47,11 @@ module hsk_tb_hbm
   int atomic_bad;
   bit stray_r_busy;
   bit stray_b_busy;
+  longint unsigned ar_first;
+  longint unsigned aw_first;
+  tb_hbm_event aw_stage[$];
+  bit hold_ar;
+  hbm_rsp_t rsp_q;
 
   initial begin
     void'($value$plusargs("hbm_ready_pct=%d", ready_pct));
@@ -53,8 +60,27 @@ module hsk_tb_hbm
     void'($value$plusargs("hbm_lat_max=%d", lat_max));
     void'($value$plusargs("hbm_stray_rate=%d", stray_rate));
     void'($value$plusargs("hbm_watch=%h", watch_addr));
+    id_hold = $test$plusargs("hbm_id_hold");
     trace = $test$plusargs("trace");
-    hbm_rsp_o = '0;
+    rsp_q = '0;
+    hold_ar = 0;
+  end
+
+  // A network may hold a second read of one ID at AR until the first has returned, which AXI
+  // allows. The decision is taken between edges, when the design's AR is stable.
+  function automatic bit read_open(logic [HbmIdW-1:0] id);
+    if (r_cur != null && !r_cur.is_atomic && r_cur.id == id) return 1;
+    return r_jobs.exists(int'(id)) && r_jobs[int'(id)].size() != 0;
+  endfunction
+
+  always @(negedge clk_i) begin
+    hold_ar = id_hold && rst_ni === 1'b1 && hbm_req_i.ar_valid === 1'b1 && read_open(hbm_req_i.ar.id);
+    if (hold_ar && rsp_q.ar_ready) env.hbm_id_held[Node]++;
+  end
+
+  always @* begin
+    hbm_rsp_o = rsp_q;
+    if (hold_ar) hbm_rsp_o.ar_ready = 1'b0;
   end
 
   function automatic bit chance(int pct);
@@ -88,6 +114,7 @@ module hsk_tb_hbm
     job.id = aw.id;
     job.resp = RespOkay;
     job.due = due_time();
+    if (aw_stage.size() != 0) job.stage = aw_stage.pop_front();
     if (env.hbm_slow_wr[Node] > 0) begin
       env.hbm_slow_wr[Node]--;
       job.due = env.cycle + env.hbm_slow_cycles[Node];
@@ -234,11 +261,11 @@ module hsk_tb_hbm
       r.id = {1'b1, 7'h5A};
       r.last = 1'b1;
       r.data = {DataW / 32{32'hDEAD_BEEF}};
-      hbm_rsp_o.r <= r;
-      hbm_rsp_o.r_valid <= 1'b1;
-      hbm_rsp_o.b.id <= '0;
-      hbm_rsp_o.b.resp <= RespOkay;
-      hbm_rsp_o.b_valid <= 1'b1;
+      rsp_q.r <= r;
+      rsp_q.r_valid <= 1'b1;
+      rsp_q.b.id <= '0;
+      rsp_q.b.resp <= RespOkay;
+      rsp_q.b_valid <= 1'b1;
       stray_r = 64;
       stray_b = 64;
     end
@@ -246,7 +273,7 @@ module hsk_tb_hbm
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hbm_rsp_o <= '0;
+      rsp_q <= '0;
       aw_q.delete();
       w_q.delete();
       r_jobs.delete();
@@ -257,10 +284,17 @@ module hsk_tb_hbm
       stray_b = 0;
       ar_seen = 0;
       aw_seen = 0;
+      aw_stage.delete();
     end else begin
       // port logs for latency
-      if (hbm_req_i.ar_valid === 1'b1 && !ar_seen) env.log_hbm_ar[Node].push_back(env.cycle);
-      if (hbm_req_i.aw_valid === 1'b1 && !aw_seen) env.log_hbm_aw[Node].push_back(env.cycle);
+      if (hbm_req_i.ar_valid === 1'b1 && !ar_seen) begin
+        env.log_hbm_ar[Node].push_back(env.cycle);
+        ar_first = env.cycle;
+      end
+      if (hbm_req_i.aw_valid === 1'b1 && !aw_seen) begin
+        env.log_hbm_aw[Node].push_back(env.cycle);
+        aw_first = env.cycle;
+      end
       ar_seen = (hbm_req_i.ar_valid === 1'b1) && !hbm_rsp_o.ar_ready;
       aw_seen = (hbm_req_i.aw_valid === 1'b1) && !hbm_rsp_o.aw_ready;
 
@@ -269,6 +303,8 @@ module hsk_tb_hbm
         check_access(1, hbm_req_i.aw.addr, hbm_req_i.aw.len, hbm_req_i.aw.size, hbm_req_i.aw.burst,
                      hbm_req_i.aw.atop, hbm_req_i.aw.user);
         aw_q.push_back(hbm_req_i.aw);
+        aw_stage.push_back(env.stages.on_hbm_request(Node, 1, hbm_req_i.aw.addr, hbm_req_i.aw.user,
+                                                     aw_first));
       end
       if (hbm_req_i.w_valid && hbm_rsp_o.w_ready) w_q.push_back(hbm_req_i.w);
       if (hbm_req_i.ar_valid && hbm_rsp_o.ar_ready) begin
@@ -280,6 +316,8 @@ module hsk_tb_hbm
         job.resp = RespOkay;
         job.due  = due_time();
         job.beat = 0;
+        job.stage = env.stages.on_hbm_request(Node, 0, hbm_req_i.ar.addr, hbm_req_i.ar.user,
+                                              ar_first);
         if (env.hbm_slow_rd[Node] > 0) begin
           env.hbm_slow_rd[Node]--;
           job.due = env.cycle + env.hbm_slow_cycles[Node];
@@ -297,7 +335,7 @@ module hsk_tb_hbm
         stray_r--;
         if (hbm_req_i.r_ready === 1'b1) env.count_stray_taken[Node]++;
         if (hbm_req_i.r_ready === 1'b1 || stray_r == 0) begin
-          hbm_rsp_o.r_valid <= 1'b0;
+          rsp_q.r_valid <= 1'b0;
           stray_r = 0;
         end
       end
@@ -305,46 +343,50 @@ module hsk_tb_hbm
         stray_b--;
         if (hbm_req_i.b_ready === 1'b1) env.count_stray_taken[Node]++;
         if (hbm_req_i.b_ready === 1'b1 || stray_b == 0) begin
-          hbm_rsp_o.b_valid <= 1'b0;
+          rsp_q.b_valid <= 1'b0;
           stray_b = 0;
         end
       end
 
       // Stray answers under traffic, per mille of idle cycles: an R beat with a write ID or a B
       // with a read ID. Neither can match anything outstanding, whatever the block has issued.
-      if (stray_rate != 0 && !stray_r_busy && r_cur == null && !hbm_rsp_o.r_valid
+      if (stray_rate != 0 && !stray_r_busy && r_cur == null && !rsp_q.r_valid
           && $urandom_range(999, 0) < stray_rate) begin
         hbm_r_t r;
         r = '0;
         r.id = {2'b00, 6'($urandom_range(63, 0))};
         r.last = 1'b1;
         r.data = {DataW / 32{32'hBAD0_57A1}};
-        hbm_rsp_o.r <= r;
-        hbm_rsp_o.r_valid <= 1'b1;
+        rsp_q.r <= r;
+        rsp_q.r_valid <= 1'b1;
         stray_r = 64;
         stray_r_busy = 1;
       end
-      if (stray_rate != 0 && !stray_b_busy && b_cur == null && !hbm_rsp_o.b_valid
+      if (stray_rate != 0 && !stray_b_busy && b_cur == null && !rsp_q.b_valid
           && $urandom_range(999, 0) < stray_rate) begin
-        hbm_rsp_o.b.id <= {1'b1, 7'($urandom_range(127, 0))};
-        hbm_rsp_o.b.resp <= RespOkay;
-        hbm_rsp_o.b_valid <= 1'b1;
+        rsp_q.b.id <= {1'b1, 7'($urandom_range(127, 0))};
+        rsp_q.b.resp <= RespOkay;
+        rsp_q.b_valid <= 1'b1;
         stray_b = 64;
         stray_b_busy = 1;
       end
 
       // response channels
-      if (!stray_r_busy && hbm_rsp_o.r_valid && hbm_req_i.r_ready) begin
-        if (hbm_rsp_o.r.last) r_cur = null;
+      env.stages.hbm_r_cycle(Node, env.cycle, !stray_r_busy && rsp_q.r_valid,
+                             hbm_req_i.r_ready === 1'b1);
+      if (!stray_r_busy && rsp_q.r_valid && hbm_req_i.r_ready) begin
+        if (rsp_q.r.last && r_cur != null) env.stages.on_hbm_answer(r_cur.stage, env.cycle);
+        if (rsp_q.r.last) r_cur = null;
         else r_cur.beat++;
-        hbm_rsp_o.r_valid <= 1'b0;
+        rsp_q.r_valid <= 1'b0;
       end
-      if (!stray_b_busy && hbm_rsp_o.b_valid && hbm_req_i.b_ready) begin
+      if (!stray_b_busy && rsp_q.b_valid && hbm_req_i.b_ready) begin
+        if (b_cur != null) env.stages.on_hbm_answer(b_cur.stage, env.cycle);
         b_cur = null;
-        hbm_rsp_o.b_valid <= 1'b0;
+        rsp_q.b_valid <= 1'b0;
       end
       if (r_cur == null) r_cur = pick(r_jobs);
-      if (!stray_r_busy && r_cur != null && !(hbm_rsp_o.r_valid && !hbm_req_i.r_ready) && chance(
+      if (!stray_r_busy && r_cur != null && !(rsp_q.r_valid && !hbm_req_i.r_ready) && chance(
               valid_pct
           )) begin
         hbm_r_t r;
@@ -352,21 +394,21 @@ module hsk_tb_hbm
         r.resp = r_cur.resp;
         r.data = r_cur.is_atomic ? r_cur.atomic_data : read_beat(r_cur);
         r.last = r_cur.is_atomic || (r_cur.beat == int'(r_cur.ar.len));
-        hbm_rsp_o.r <= r;
-        hbm_rsp_o.r_valid <= 1'b1;
+        rsp_q.r <= r;
+        rsp_q.r_valid <= 1'b1;
       end
       if (b_cur == null) b_cur = pick(b_jobs);
-      if (!stray_b_busy && b_cur != null && !(hbm_rsp_o.b_valid && !hbm_req_i.b_ready) && chance(
+      if (!stray_b_busy && b_cur != null && !(rsp_q.b_valid && !hbm_req_i.b_ready) && chance(
               valid_pct
           )) begin
-        hbm_rsp_o.b.id <= b_cur.id;
-        hbm_rsp_o.b.resp <= b_cur.resp;
-        hbm_rsp_o.b_valid <= 1'b1;
+        rsp_q.b.id <= b_cur.id;
+        rsp_q.b.resp <= b_cur.resp;
+        rsp_q.b_valid <= 1'b1;
       end
 
-      hbm_rsp_o.aw_ready <= chance(ready_pct);
-      hbm_rsp_o.w_ready  <= chance(ready_pct);
-      hbm_rsp_o.ar_ready <= chance(ready_pct);
+      rsp_q.aw_ready <= chance(ready_pct);
+      rsp_q.w_ready  <= chance(ready_pct);
+      rsp_q.ar_ready <= chance(ready_pct);
     end
   end
 

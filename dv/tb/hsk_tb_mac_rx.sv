@@ -26,6 +26,7 @@ module hsk_tb_mac_rx
   int tready_low;
   int stall_left;
   longint unsigned frame_first;
+  longint unsigned beat_cycles[$];
 
   // slot 0 of a delivered frame, for the acknowledgement checks
   function automatic void log_frame(tb_frame delivered, longint unsigned last_cycle);
@@ -131,6 +132,8 @@ module hsk_tb_mac_rx
         end
         beat.last = (remaining <= LineBytes);
         beat.user = beat.last && frame.bad;
+        if (offset == 0) beat_cycles.delete();
+        beat_cycles.push_back(env.cycle + 1);
         if (offset == 0) begin
           link_hdr_t link;
           link = unpack_link(beat.data[SlotW-1:0]);
@@ -141,6 +144,7 @@ module hsk_tb_mac_rx
         end
         if (beat.last) env.log_rx_last[Node].push_back(env.cycle + 1);
         if (beat.last && env.wire_log_on) log_frame(frame, env.cycle + 1);
+        if (beat.last) env.stages.on_rx(Node, frame, beat_cycles);
         if (beat.last && frame.copy) begin
           env.copy_end[Node].push_back(env.cycle + 1);
           env.copy_src[Node].push_back(frame.src);

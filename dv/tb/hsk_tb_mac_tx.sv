@@ -60,6 +60,7 @@ module hsk_tb_mac_tx
         env.log_tx_start[Node].push_back(env.cycle);
         env.log_tx_class[Node].push_back(link.fclass);
       end
+      env.stages.tx_cycle(Node, env.cycle, tx_req_i.tvalid !== 1'b1);
       waiting = (tx_req_i.tvalid === 1'b1) && !tx_rsp_o.tready;
       held = tx_req_i.t;
 

@@ -304,6 +304,33 @@ package hsk_tb_pkg;
     return mask;
   endfunction
 
+  // slot i of a frame as the MAC saw it, zero past its end
+  function automatic logic [SlotW-1:0] frame_slot(tb_frame frame, int index);
+    logic [SlotW-1:0] slot;
+    slot = '0;
+    for (int k = 0; k < SlotBytes && index * SlotBytes + k < frame.data.size(); k++) begin
+      slot[k*8+:8] = frame.data[index*SlotBytes+k];
+    end
+    return slot;
+  endfunction
+
+  // slots an element takes, its header included
+  function automatic int elem_slots(elem_hdr_t hdr);
+    case (hdr.kind)
+      ElemWrReq, ElemAtReq: return 2 + int'(data_slots(hdr.first_byte, hdr.last_byte));
+      ElemRdRsp: return (hdr.status == RespOkay) ? 1 + int'(data_slots(hdr.first_byte, hdr.last_byte)) : 1;
+      ElemAtRsp: begin
+        if (hdr.status == RespOkay && atop_returns_data(hdr.atop)) begin
+          return 1 + int'(data_slots(hdr.first_byte, hdr.last_byte));
+        end
+        return 1;
+      end
+      default: return 1;
+    endcase
+  endfunction
+
+  `include "hsk_tb_stages.svh"
+
   `include "hsk_tb_env.svh"
 
 tb_env env = new();

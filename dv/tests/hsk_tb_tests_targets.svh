@@ -683,6 +683,7 @@
         env.wire_log_on = 1;
         from = env.cycle + longint'(warmup);
         stop_at = from + longint'(window);
+        env.stages.start(from, stop_at);
 
         // every partition tops up to its cap each cycle
         while (env.cycle < stop_at) begin
@@ -700,6 +701,7 @@
         end
         env.wire_log_on = 0;
         wait_idle();
+        env.stages.report(name, '{0, 1});
 
         for (int node = 0; node < 2; node++) begin
           longint unsigned moved = 0;
@@ -933,6 +935,7 @@
     env.wire_log_on = 1;
     from = env.cycle + longint'(warmup);
     stop_at = from + longint'(window);
+    env.stages.start(from, stop_at);
     while (env.cycle < stop_at) begin
       for (int part = 0; part < Parts; part++) begin
         if (count_live(live[part], 1) < ReadsPerPart) begin
@@ -946,6 +949,7 @@
     end
     env.wire_log_on = 0;
     wait_idle();
+    env.stages.report($sformatf("one_way_reads_%0d", bytes), '{0, 1});
 
     foreach (sent[i]) begin
       if (sent[i].done_cycle >= from && sent[i].done_cycle < stop_at) moved += longint'(bytes);
