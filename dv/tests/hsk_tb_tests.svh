@@ -532,6 +532,7 @@
   `include "hsk_tb_tests_targets.svh"
   `include "hsk_tb_tests_review.svh"
   `include "hsk_tb_tests_sessions.svh"
+  `include "hsk_tb_tests_units.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -635,6 +636,10 @@
       "restart_alias_a": test_restart_alias(0);
       "restart_alias_b": test_restart_alias(1);
       "refused_source": test_refused_source();
+      "two_source_reads": test_two_source_reads();
+      "line0_reads": test_line0_reads();
+      "hbm_id_hold": test_hbm_id_hold();
+      "two_line_head": test_two_line_head();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
