@@ -472,7 +472,7 @@ bytes each) and a response frame holds 23 two-slot responses in 1,528 bytes (66.
 read costs 99.7 wire bytes per direction, so the link carries 75 / 99.7 = 0.753 reads a cycle, which
 is 24.1 bytes a cycle per node.
 
-.. list-table:: Rate allowed by the wire, both directions loaded
+.. list-table:: Rate allowed by the wire, both directions loaded, and measured
    :header-rows: 1
 
    * - Access
@@ -482,6 +482,7 @@ is 24.1 bytes a cycle per node.
      - Accesses a cycle
      - Bytes a cycle per node
      - Gb/s per node
+     - Measured, bytes a cycle at nodes 0 and 1
    * - 32-byte read
      - 1, 46
      - 2, 23
@@ -489,6 +490,7 @@ is 24.1 bytes a cycle per node.
      - 0.753
      - 24.1
      - 64.2
+     - 12.9 and 13.3
    * - 64-byte read
      - 1, 46
      - 3, 15
@@ -496,6 +498,7 @@ is 24.1 bytes a cycle per node.
      - 0.564
      - 36.1
      - 96.3
+     - 26.4 and 25.7
    * - 224-byte read
      - 1, 46
      - 8, 5
@@ -503,6 +506,7 @@ is 24.1 bytes a cycle per node.
      - 0.250
      - 55.9
      - 149.1
+     - 47.1 and 47.1
    * - 256-byte read
      - 1, 46
      - 9, 5
@@ -510,6 +514,7 @@ is 24.1 bytes a cycle per node.
      - 0.226
      - 57.8
      - 154.0
+     - 47.8 and 47.8
    * - 32-byte write
      - 3, 15
      - 1, 46
@@ -517,6 +522,7 @@ is 24.1 bytes a cycle per node.
      - 0.564
      - 18.0
      - 48.1
+     - 12.1 and 14.1
    * - 64-byte write
      - 4, 11
      - 1, 46
@@ -524,6 +530,7 @@ is 24.1 bytes a cycle per node.
      - 0.451
      - 28.9
      - 77.0
+     - 24.7 and 24.9
    * - 224-byte write
      - 9, 5
      - 1, 46
@@ -531,6 +538,7 @@ is 24.1 bytes a cycle per node.
      - 0.226
      - 50.5
      - 134.8
+     - 47.5 and 46.5
    * - 256-byte write
      - 10, 4
      - 1, 46
@@ -538,6 +546,12 @@ is 24.1 bytes a cycle per node.
      - 0.204
      - 52.3
      - 139.4
+     - 49.7 and 49.7
+
+A node should carry at least 90% of the wire's rate in each row. The measured column is the data
+of the accesses completed in a 2,500-cycle window, per cycle, at the fabric ports of nodes 0 and 1
+in ``throughput`` (``make test``, seed 82), on the RTL of commit 84bbbdc. Every row but the
+224-byte and 256-byte writes is below 90%.
 
 These rates need full frames. A frame keeps taking requests (or responses) for its peer while one
 is ready and fits in its 46 element slots, and it never waits for one that is not ready yet. For
@@ -554,10 +568,28 @@ the longer (12 beats against 20.4 cycles for a full frame, one beat against 1.12
 control frame). The fabric takes one request a cycle, which is more than any row needs.
 
 When one node reads and the other only answers, the response direction sets the rate. Full response
-frames of 32-byte reads carry 1.13 answers a cycle, so the fabric's one request a cycle is the limit
-(32 bytes a cycle), and with 256-byte reads full response frames give 64.2 bytes a cycle. Note that
+frames of 32-byte reads carry 1.13 answers a cycle, so the fabric's one request a cycle is the limit,
+and with 256-byte reads the full response frames are (see the table below). Note that
 a node keeps at most 256 reads outstanding, so one read a cycle also needs every read answered within
 256 cycles of its acceptance, queueing included.
+
+.. list-table:: One node reading from another, allowed and measured
+   :header-rows: 1
+
+   * - Access
+     - Limit
+     - Bytes a cycle
+     - Measured, bytes a cycle
+   * - 32-byte read
+     - one request a cycle at the fabric
+     - 32.0
+     - 27.2 (``one_way_reads``, seed 110)
+   * - 256-byte read
+     - full response frames
+     - 64.2
+     - 64.4 (``one_way_reads_256``, seed 111)
+
+Both were measured with ``make test`` over a 2,500-cycle window on the RTL of commit 84bbbdc.
 
 Where requests meet
 -------------------
