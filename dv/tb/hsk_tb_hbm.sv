@@ -258,7 +258,7 @@ module hsk_tb_hbm
     if (env.first_hbm[Node]) begin
       hbm_r_t r;
       r = '0;
-      r.id = {1'b1, 7'h5A};
+      r.id = {1'b1, (HbmIdW - 1)'('h5A)};
       r.last = 1'b1;
       r.data = {DataW / 32{32'hDEAD_BEEF}};
       rsp_q.r <= r;
@@ -354,7 +354,7 @@ module hsk_tb_hbm
           && $urandom_range(999, 0) < stray_rate) begin
         hbm_r_t r;
         r = '0;
-        r.id = {2'b00, 6'($urandom_range(63, 0))};
+        r.id = {2'b00, (HbmIdW - 2)'($urandom_range(63, 0))};
         r.last = 1'b1;
         r.data = {DataW / 32{32'hBAD0_57A1}};
         rsp_q.r <= r;
@@ -364,7 +364,7 @@ module hsk_tb_hbm
       end
       if (stray_rate != 0 && !stray_b_busy && b_cur == null && !rsp_q.b_valid
           && $urandom_range(999, 0) < stray_rate) begin
-        rsp_q.b.id <= {1'b1, 7'($urandom_range(127, 0))};
+        rsp_q.b.id <= {1'b1, (HbmIdW - 1)'($urandom_range(127, 0))};
         rsp_q.b.resp <= RespOkay;
         rsp_q.b_valid <= 1'b1;
         stray_b = 64;
