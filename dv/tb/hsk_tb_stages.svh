@@ -253,13 +253,13 @@
       return (hi > lo) ? hi - lo : 0;
     endfunction
 
-    function void add_span(ref int waiting[], input longint unsigned start,
-                           input longint unsigned stop);
+    // offsets in the window of [start, stop), clipped; empty when last is not above first
+    function void span_of(longint unsigned start, longint unsigned stop, output int first,
+                          output int last);
       longint unsigned lo = (start > from) ? start : from;
       longint unsigned hi = (stop < stop_at) ? stop : stop_at;
-      if (hi <= lo) return;
-      waiting[int'(lo-from)]++;
-      waiting[int'(hi-from)]--;
+      first = int'(lo - from);
+      last = (hi > lo) ? int'(hi - from) : first;
     endfunction
 
     function void report_stages(string label, int node, bit is_read);
@@ -304,6 +304,8 @@
       int idle_any = 0;
       int req_now = 0;
       int rsp_now = 0;
+      int first;
+      int last;
       string mix = "";
 
       // tags held from acceptance to the last response handshake
@@ -313,10 +315,19 @@
         if (r.node == node) begin
           if (r.is_read || r.txn.exp_rdata) read_tags += overlap(r.accept, stop);
           if (!r.is_read) write_tags += overlap(r.accept, stop);
-          add_span(req_wait, r.accept + StagePipeCycles, (r.tx != 0) ? r.tx : stop_at);
+          span_of(r.accept + StagePipeCycles, (r.tx != 0) ? r.tx : stop_at, first, last);
+          if (last > first) begin
+            req_wait[first] = req_wait[first] + 1;
+            req_wait[last] = req_wait[last] - 1;
+          end
         end
         if (r.target == node && r.hbm_answer != 0) begin
-          add_span(rsp_wait, r.hbm_answer + StagePipeCycles, (r.rsp_tx != 0) ? r.rsp_tx : stop_at);
+          span_of(r.hbm_answer + StagePipeCycles, (r.rsp_tx != 0) ? r.rsp_tx : stop_at, first,
+                  last);
+          if (last > first) begin
+            rsp_wait[first] = rsp_wait[first] + 1;
+            rsp_wait[last] = rsp_wait[last] - 1;
+          end
         end
       end
       $display("TAGS %s node%0d read_tags_mean=%.1f write_tags_mean=%.1f", label, node,
