@@ -36,7 +36,9 @@ Testbench
        executes is reported to the reference model, which counts executions (see below). A test
        can make the next reads or writes it accepts answer after a set number of cycles. With
        ``+hbm_stray_rate`` it puts stray answers on idle response channels: R beats with a write
-       ID and Bs with a read ID, which can match nothing the block has issued.
+       ID and Bs with a read ID, which can match nothing the block has issued. With
+       ``+hbm_id_hold`` it keeps ARREADY low while the read on AR has an ID with a read still
+       outstanding, as an HBM network may under AXI.
    * - MAC transmit
      - Paces TREADY at 200 Gb/s (75 bytes a cycle) and charges 24 bytes of FCS, preamble and gap
        per frame. It pads short frames to 60 bytes with zeros and hands whole frames to the
@@ -63,6 +65,11 @@ Testbench
        element of a new request frame with its partition, kind and charge. The charge is
        computed from the element header by the rule of the specification (Shaping), not taken
        from the design.
+   * - Stage tracker
+     - Follows every access of a rate test from the ports and the wire (see Stage figures
+       below) and prints, per node, where its cycles went, the tags in use, the frames sent by
+       class, the idle cycles of MAC TX while elements wait, the BUSY and NAK answers sent, and
+       the HBM R beats held by RREADY.
    * - Reset checker
      - While a node is in reset, every ready and valid output of its ports must be low. A test
        can force every valid and ready input of the node high during its reset to show that
@@ -534,6 +541,24 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        1,600 (the time spent in the master's own queue behind partition 20 is printed but not
        checked). The reads and writes over the cap are accepted only after a tag of their own
        pool has come back.
+   * - two_source_reads
+     - Nodes 0 and 2 read 32 bytes from node 1 with every read tag, over both lines of each
+       block, and node 1 sends nothing else. Every handshake ready, 1,000 cycles of warm-up and
+       a 2,500-cycle window. The reference load for the three tests below.
+     - Node 1's answers completed in the window use at least 90% of its link as the model's
+       full frames would carry them (``MEASURE <test>_response_link_use``), and every read
+       completes within 20,000 cycles of the end of the load. Stage figures printed.
+   * - line0_reads
+     - The two_source_reads load with every read in line 0 of its block (TR-06).
+     - As two_source_reads.
+   * - hbm_id_hold
+     - The two_source_reads load with node 1's HBM holding a read at AR while its ID has a read
+       outstanding (``+hbm_id_hold``, TR-07).
+     - As two_source_reads. The cycles in which the HBM model held a read are printed.
+   * - two_line_head
+     - The two_source_reads load where a quarter of node 0's reads are 64-byte reads at block
+       byte 96, which touch both lines and need a whole word at the target (TR-08).
+     - As two_source_reads.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -637,6 +662,57 @@ The test computes the rate that the wire allows from the frame format, as the Th
 of the interface specification does, and fails below 90% of it. Retransmit-timer expiries are
 read from the link counters, which must stay at zero on a loss-free switch.
 
+The response-unit tests (two_source_reads, line0_reads, hbm_id_hold, two_line_head) load node 1
+from two sources, so that its answers queue and its units fill. The split of node 1's link
+between the two sources is free, so the figure is node 1's response link in use: each read
+completed in the window is charged the wire bytes of its answer in full response frames (33.2
+bytes a slot, two slots for a 32-byte read and three for a two-line read), and the sum is divided
+by 75 bytes a cycle times the window. The sources offer more than the link carries, so the model
+expects 1.0 and the test fails below 0.9.
+
+Stage figures
+~~~~~~~~~~~~~
+
+``throughput``, ``one_way_reads`` and the response-unit tests print where each access of the
+window spent its cycles, measured at the ports and on the wire only. An access is found on its
+own MAC TX by peer, partition, kind and remote first byte (replayed frames are skipped), and from
+then on by its tag and generation. At the peer its HBM request is the oldest one of its source,
+partition and first line whose AxVALID rose after the last copy of its element arrived, so reads
+issued early from a frame that was then refused are not counted. The stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - From
+     - To
+   * - ``fab_to_wire``
+     - AR or AW handshake
+     - header beat of the element on the node's MAC TX
+   * - ``wire_to_axvalid`` (``rx_to_axvalid``)
+     - that beat (the header beat at the peer's MAC RX)
+     - first cycle of the peer's ARVALID or AWVALID
+   * - ``hbm``
+     - AxVALID
+     - last R beat or B taken at the peer's HBM port
+   * - ``answer_to_wire``
+     - that R beat or B
+     - header beat of the response element on the peer's MAC TX
+   * - ``wire_to_fab`` (``rx_to_fab``)
+     - that beat (its header beat at the node's MAC RX)
+     - first R beat or B at the fabric
+
+Each is printed as mean and 99th percentile (``STAGES`` lines), with the count of accesses traced
+through every stage. The switch model forwards whole frames and queues them per output, so
+``wire_to_axvalid`` includes one frame time and the queue, while ``rx_to_axvalid`` is the peer's
+own part. Per node the tests also print the mean tags in use from acceptance to the last response
+beat (``TAGS``), the frames sent by class with their mean bytes and elements and the share of the
+window the wire was busy (``FRAMEBYTES``), the cycles in which TVALID on MAC TX was low while a
+request or an answer of that node waited (``TXIDLE``), the BUSY and NAK answers sent (``ACKS``),
+and the cycles in which an HBM R beat waited for RREADY (``HBMR``). An element counts as waiting
+only from 10 cycles after its acceptance or its HBM answer, the idle latency to the wire, so that
+one passing through the pipeline does not count.
+
 Running
 -------
 
@@ -699,6 +775,16 @@ described in ``tools/``.
    * - ``+hbm_watch=ADDR``
      - off
      - print every write and atomic that changes one HBM byte (hexadecimal address)
+   * - ``+hbm_id_hold``
+     - off
+     - HBM model holds a read at AR while its ID has a read outstanding
+   * - ``+tput_warmup``, ``+tput_window``
+     - 1000, 2500
+     - warm-up and window of the rate tests, cycles (1,500 and 4,000 in write_packing and
+       class_split)
+   * - ``+two_line_pct``
+     - 25
+     - share of node 0's reads in two_line_head that touch both lines, percent
 
 Results
 -------
@@ -981,6 +1067,55 @@ Both tests were run on their own seeds and two more each, on main with the trans
        at the read's acceptance (written by a write that node 0's reset abandoned), and a later
        write settled it in the model before the R came back. With the model's fix for the same
        fault in restart_burst (a read byte open at acceptance stays unchecked) seed 273 passes.
+
+Stage figures and response-unit limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``throughput``, ``one_way_reads``, ``one_way_reads_256`` and the four response-unit tests were run
+once each on their seeds with the stage tracker, on the RTL of commit 84bbbdc. Of the other tests
+only latency, atomics, backpressure, hbm_stray and reset_hbm_stray were run with the changed
+models, and they pass. The rates of ``throughput`` per size are in the throughput table of the
+interface specification, and every access of every window was traced through all stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - throughput
+     - fails
+     - 54 to 84% of the wire's rate for reads and 67 to 95% for writes. In the phases of 32 and
+       64-byte accesses a node's elements sent plus its frames sent come to 93 to 100% of the
+       window (32-byte reads at node 0: 2,056 elements and 435 frames in 2,500 cycles), while its
+       MAC TX is idle in 20 to 59% of the cycles with elements waiting. Requests carry 5 to 7
+       elements a frame. In the 32-byte read phase answers wait 444 cycles on average (p99 755)
+       from their HBM R to the wire, against 10 from the header to ARVALID and 26 in HBM, and all
+       256 read tags stay in use. 224 and 256-byte reads keep the wire 89 to 91% busy, with 6.4
+       requests a frame and 3 to 4 BUSY answers per node.
+   * - one_way_reads, one_way_reads_256
+     - fails, passes
+     - 27.2 bytes a cycle against 32, with node 0's own MAC TX idle in 1,801 of 2,500 cycles while
+       requests wait 153 cycles from AR to the wire, 5.9 requests a frame. 64.4 against 64.2 with
+       node 1's wire 99.7% busy.
+   * - two_source_reads
+     - fails
+     - 27.4% of node 1's link, against the model's 100% and the 90% floor. Node 1 sends 18 BUSY
+       answers and each source waits 760 to 960 cycles from AR to the wire.
+   * - line0_reads, two_line_head
+     - fail
+     - 25.4% and 29.7%, as the reference load. Reads wait 35 to 40 cycles on average from their
+       header to ARVALID (p99 65), so no read waits long at the head of the queue.
+   * - hbm_id_hold
+     - fails
+     - 13.3%. The HBM model held ARREADY in 5,513 cycles for a shared ID, and reads waited 260
+       cycles on average (p99 553) from their header to ARVALID.
+
+Every access completed in all four response-unit tests. The Verilator build of the testbench with
+the stage tracker was checked with one test (``python3 dv/coverage/run.py --bench top --test
+line0_reads``): it builds, and line0_reads runs to its end there with 28.2% of the link on
+Verilator's random sequence, failing as in the simulator.
 
 Not yet covered
 ---------------
