@@ -490,7 +490,7 @@ is 24.1 bytes a cycle per node.
      - 0.753
      - 24.1
      - 64.2
-     - 12.9 and 13.3
+     - 13.6 and 13.7
    * - 64-byte read
      - 1, 46
      - 3, 15
@@ -498,7 +498,7 @@ is 24.1 bytes a cycle per node.
      - 0.564
      - 36.1
      - 96.3
-     - 26.4 and 25.7
+     - 26.1 and 27.6
    * - 224-byte read
      - 1, 46
      - 8, 5
@@ -506,7 +506,7 @@ is 24.1 bytes a cycle per node.
      - 0.250
      - 55.9
      - 149.1
-     - 47.1 and 47.1
+     - 46.2 and 46.2
    * - 256-byte read
      - 1, 46
      - 9, 5
@@ -514,7 +514,7 @@ is 24.1 bytes a cycle per node.
      - 0.226
      - 57.8
      - 154.0
-     - 47.8 and 47.8
+     - 48.6 and 48.7
    * - 32-byte write
      - 3, 15
      - 1, 46
@@ -522,7 +522,7 @@ is 24.1 bytes a cycle per node.
      - 0.564
      - 18.0
      - 48.1
-     - 12.1 and 14.1
+     - 13.1 and 13.4
    * - 64-byte write
      - 4, 11
      - 1, 46
@@ -530,7 +530,7 @@ is 24.1 bytes a cycle per node.
      - 0.451
      - 28.9
      - 77.0
-     - 24.7 and 24.9
+     - 24.7 and 24.4
    * - 224-byte write
      - 9, 5
      - 1, 46
@@ -538,7 +538,7 @@ is 24.1 bytes a cycle per node.
      - 0.226
      - 50.5
      - 134.8
-     - 47.5 and 46.5
+     - 47.3 and 47.7
    * - 256-byte write
      - 10, 4
      - 1, 46
@@ -546,11 +546,11 @@ is 24.1 bytes a cycle per node.
      - 0.204
      - 52.3
      - 139.4
-     - 49.7 and 49.7
+     - 49.2 and 49.3
 
 A node should carry at least 90% of the wire's rate in each row. The measured column is the data
 of the accesses completed in a 2,500-cycle window, per cycle, at the fabric ports of nodes 0 and 1
-in ``throughput`` (``make test``, seed 82), on the RTL of commit 84bbbdc. Every row but the
+in ``throughput`` (``make test``, seed 82), on the RTL of commit 8db62b5. Every row but the
 224-byte and 256-byte writes is below 90%.
 
 These rates need full frames. A frame keeps taking requests (or responses) for its peer while one
@@ -587,9 +587,9 @@ a node keeps at most 256 reads outstanding, so one read a cycle also needs every
    * - 256-byte read
      - full response frames
      - 64.2
-     - 64.4 (``one_way_reads_256``, seed 111)
+     - 63.4 (``one_way_reads_256``, seed 111)
 
-Both were measured with ``make test`` over a 2,500-cycle window on the RTL of commit 84bbbdc.
+Both were measured with ``make test`` over a 2,500-cycle window on the RTL of commit 8db62b5.
 
 Where requests meet
 -------------------

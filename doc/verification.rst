@@ -1071,10 +1071,11 @@ Both tests were run on their own seeds and two more each, on main with the trans
 Stage figures and response-unit limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``throughput``, ``one_way_reads``, ``one_way_reads_256`` and the four response-unit tests were run
-once each on their seeds with the stage tracker, on the RTL of commit 84bbbdc. Of the other tests
-only latency, atomics, backpressure, hbm_stray and reset_hbm_stray were run with the changed
-models, and they pass. The rates of ``throughput`` per size are in the throughput table of the
+``throughput``, ``one_way_reads`` and ``one_way_reads_256`` were run once each on their seeds with
+the stage tracker on the RTL of commit 8db62b5, and the four response-unit tests on that of
+84bbbdc, before the shaper's grant-gap change. Of the other tests only latency, atomics,
+backpressure, hbm_stray and reset_hbm_stray were run with the changed models, on 84bbbdc, and
+they pass. The rates of ``throughput`` per size are in the throughput table of the
 interface specification, and every access of every window was traced through all stages.
 
 .. list-table::
@@ -1086,19 +1087,19 @@ interface specification, and every access of every window was traced through all
      - Notes
    * - throughput
      - fails
-     - 54 to 84% of the wire's rate for reads and 67 to 95% for writes. In the phases of 32 and
+     - 57 to 84% of the wire's rate for reads and 72 to 94% for writes. In the phases of 32 and
        64-byte accesses a node's elements sent plus its frames sent come to 93 to 100% of the
-       window (32-byte reads at node 0: 2,056 elements and 435 frames in 2,500 cycles), while its
+       window (32-byte reads at node 0: 2,131 elements and 394 frames in 2,500 cycles), while its
        MAC TX is idle in 20 to 59% of the cycles with elements waiting. Requests carry 5 to 7
-       elements a frame. In the 32-byte read phase answers wait 444 cycles on average (p99 755)
-       from their HBM R to the wire, against 10 from the header to ARVALID and 26 in HBM, and all
-       256 read tags stay in use. 224 and 256-byte reads keep the wire 89 to 91% busy, with 6.4
-       requests a frame and 3 to 4 BUSY answers per node.
+       elements a frame. In the 32-byte read phase answers wait 330 cycles on average (p99 641)
+       from their HBM R to the wire, against 10 from the header to ARVALID and 27 in HBM, and all
+       256 read tags stay in use. 224 and 256-byte reads keep the wire 89 to 90% busy, with 6.0 to
+       6.3 requests a frame and 4 BUSY answers per node.
    * - one_way_reads, one_way_reads_256
      - fails, passes
-     - 27.2 bytes a cycle against 32, with node 0's own MAC TX idle in 1,801 of 2,500 cycles while
-       requests wait 153 cycles from AR to the wire, 5.9 requests a frame. 64.4 against 64.2 with
-       node 1's wire 99.7% busy.
+     - 27.2 bytes a cycle against 32, with node 0's own MAC TX idle in 1,798 of 2,500 cycles while
+       requests wait 153 cycles from AR to the wire, 5.9 requests a frame. 63.4 against 64.2 with
+       node 1's wire fully busy.
    * - two_source_reads
      - fails
      - 27.4% of node 1's link, against the model's 100% and the 90% floor. Node 1 sends 18 BUSY
