@@ -146,8 +146,10 @@ and atomic executes exactly once whatever the link did to its frames.
 
 Some requests may legally end with SLVERR where the model predicts OKAY: requests caught by the
 abandonment of a session (below), and requests that meet a guard commit before
-``GUARD_COMMIT.BUSY`` clears. For these the model accepts OKAY or SLVERR, does not require them to
-execute, and leaves the bytes they would write out of the running comparison. A later write of the
+``GUARD_COMMIT.BUSY`` clears. A request accepted while a row is being written is predicted against
+the old row and the one being written, because it can reach the target after the commit. For these
+the model accepts OKAY or SLVERR, does not require them to execute, and leaves the bytes they would
+write out of the running comparison. A later write of the
 same initiator that must succeed settles those bytes again, because the earlier one either ran
 before it or never runs. An atomic that meets such a byte cannot be predicted either, so its
 result and the old value it returns are left open as well. Tests that set a short
@@ -185,8 +187,8 @@ the minimum spacing of advances, and two advances seen closer than that are an e
 
 Every HBM access is checked as it is accepted. Its AxUSER names the source peer and partition, and
 the whole access must lie inside a relocated guard window of that partition that permits its kind.
-While a commit of that partition's row is pending the old row is allowed too, and from the cycle
-that ``GUARD_COMMIT.BUSY`` reads 0 only the new row.
+While a commit of that partition's row is pending the old row is allowed too, as is the row
+being written, and from the cycle that ``GUARD_COMMIT.BUSY`` reads 0 only the new row.
 At the end the HBM contents are compared byte for byte with the model. A byte the model expects to
 differ is an error, and so is a byte written that the model never wrote.
 

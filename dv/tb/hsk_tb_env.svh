@@ -54,6 +54,9 @@ class tb_env;
   // a guard row being replaced: the old one holds until GUARD_COMMIT.BUSY clears
   guard_win_t guard_old[NumNodes][MaxParts][GuardWindows];
   bit guard_moving[NumNodes][MaxParts];
+  // the row being written, which can take effect before the test has committed it
+  guard_win_t guard_new[NumNodes][MaxParts][GuardWindows];
+  bit guard_staged[NumNodes][MaxParts];
 
   // source ACL rows as committed by the test
   bit acl_set[NumNodes][MaxParts];
@@ -282,6 +285,20 @@ class tb_env;
     return ok;
   endfunction
 
+  function bit guard_check_new(int target, int part, txn_kind_e kind, longint unsigned lo,
+                               longint unsigned hi, output longint unsigned hbm_lo);
+    guard_win_t saved[GuardWindows];
+    bit ok;
+    if (!guard_staged[target][part]) return 0;
+    for (int w = 0; w < GuardWindows; w++) begin
+      saved[w] = guard_row[target][part][w];
+      guard_row[target][part][w] = guard_new[target][part][w];
+    end
+    ok = guard_check(target, part, kind, lo, hi, hbm_lo);
+    for (int w = 0; w < GuardWindows; w++) guard_row[target][part][w] = saved[w];
+    return ok;
+  endfunction
+
   function bit acl_allows(int node, int part, int peer, txn_kind_e kind);
     if (!acl_set[node][part]) return 1;
     case (kind)
@@ -333,7 +350,8 @@ class tb_env;
     if (guard_moving[peer][t.part]) begin
       // a window that the new row adds may already be in force; tests keep its relocation
       if (!guard_check_old(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)
-          && !guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
+          && !guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)
+          && !guard_check_new(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
         t.exp_resp = RespSlvErr;
         return;
       end
@@ -623,6 +641,7 @@ class tb_env;
     for (int p = 0; p < MaxParts; p++) begin
       acl_set[node][p] = 0;
       guard_moving[node][p] = 0;
+      guard_staged[node][p] = 0;
     end
   endfunction
 
@@ -980,6 +999,13 @@ class tb_env;
       if (win.valid && permit && lo >= win_lo && hi <= win_hi) allowed = 1;
       if (guard_moving[node][part]) begin
         win = guard_old[node][part][w];
+        win_lo = longint'(win.reloc) << WinShift;
+        win_hi = win_lo + ((longint'(win.limit) - longint'(win.base) + 1) << WinShift) - 1;
+        permit = !is_write ? win.perm_read : (atop != 0) ? win.perm_atomic : win.perm_write;
+        if (win.valid && permit && lo >= win_lo && hi <= win_hi) allowed = 1;
+      end
+      if (guard_staged[node][part]) begin
+        win = guard_new[node][part][w];
         win_lo = longint'(win.reloc) << WinShift;
         win_hi = win_lo + ((longint'(win.limit) - longint'(win.base) + 1) << WinShift) - 1;
         permit = !is_write ? win.perm_read : (atop != 0) ? win.perm_atomic : win.perm_write;

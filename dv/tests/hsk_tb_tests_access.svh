@@ -274,6 +274,17 @@
     bit need_write = env.guard_row[node][part][0].perm_write;
     guard_win_t win;
     begin_guard_change(node, part);
+
+    // a request checked before the commit below can still meet the new row at the target
+    win = '0;
+    win.valid = valid;
+    win.perm_read = valid;
+    win.perm_write = valid && write;
+    win.limit = last_byte[39:12];
+    win.reloc = reloc[39:12];
+    env.guard_new[node][part][0] = win;
+    for (int w = 1; w < GuardWindows; w++) env.guard_new[node][part][w] = '0;
+    env.guard_staged[node][part] = 1;
     apb_write(node, RegGuardBase, 32'h0);
     apb_write(node, RegGuardLimit, {4'h0, last_byte[39:12]});
     apb_write(node, RegGuardReloc, {4'h0, reloc[39:12]});
@@ -292,14 +303,10 @@
     commit_writes[part] = hbm_open(part, 1);
     $display("MEASURE guard_commit_p%0d_open_reads=%0d open_writes=%0d", part, commit_reads[part],
              commit_writes[part]);
-    win = '0;
-    win.valid = valid;
-    win.perm_read = valid;
-    win.perm_write = valid && write;
-    win.limit = last_byte[39:12];
-    win.reloc = reloc[39:12];
-    env.guard_row[node][part][0] = win;
-    for (int w = 1; w < GuardWindows; w++) env.guard_row[node][part][w] = '0;
+    for (int w = 0; w < GuardWindows; w++) begin
+      env.guard_row[node][part][w] = env.guard_new[node][part][w];
+    end
+    env.guard_staged[node][part] = 0;
   endtask
 
   // Poll GUARD_COMMIT until BUSY reads 0. Then no access at HBM that was open at its commit may
