@@ -301,7 +301,8 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - medium
      - When no other partition is eligible, the granted partition's second entry is offered with
        one more quantum, as a move to itself, which is what the pick without a handshake does a
-       cycle later. The sum (deficit plus two quanta) is made per partition ahead of the select.
+       cycle later. The sums (deficit plus one quantum after a grant that kept the turn, plus two
+       quanta after one that moved it) are made per partition ahead of the select.
        Another partition that becomes eligible in that cycle waits one request, as it would behind
        the pick without a handshake.
      - ``shaping``, ``shaping_all``, ``shaping_two_node``, ``loaded_latency``, ``throughput``

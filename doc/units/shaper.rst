@@ -147,8 +147,10 @@ Making the pick a cycle early has a few effects, all on the safe side:
   on.
 * The search after a handshake leaves the granted partition out, because its next state is not
   known in time. The granted partition's own next quantum is therefore worked out apart, per
-  partition ahead of the select (deficit plus two quanta), and compared with the cost of both
-  entries.
+  partition ahead of the select, and compared with the cost of both entries. The sum depends on
+  how the grant being handshaken was made. After a grant that kept the turn it is the deficit
+  plus one quantum, and after a grant that moved the turn it is the deficit plus two quanta,
+  because the move already added one.
 
 For example, with partition 5 alone backlogged with 32-byte reads (376 bytes each) and a quantum
 of 640, the move to 5 leaves a deficit of 264. Its second read is then offered at once with
