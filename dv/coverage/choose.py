@@ -97,6 +97,8 @@ def main():
         lines.append(f"{test[0]} {test[1]}  # {only[test]} only here, {cpu.get(test, 0):.0f} s")
     for test in unmeasured:
         lines.append(f"{test[0]} {test[1]}  # no data")
+    for test in sorted(set(points) - set(chosen)):
+        lines.append(f"!{test[0]} {test[1]}  # the chosen tests hit all its points")
     Path(args.out).write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 0

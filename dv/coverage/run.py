@@ -204,7 +204,7 @@ def main():
                         " own and the one of failures seen only in the coverage build)")
     parser.add_argument("--bench", action="append", help="only these benches (top or a unit)")
     parser.add_argument("--test", action="append", help="only these tests")
-    parser.add_argument("--list", help="only the tests of this list, 'bench test' a line")
+    parser.add_argument("--list", help="coverage list: 'bench test' runs, '!bench test' does not")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build already in the output folder instead of building anew")
     args = parser.parse_args()
@@ -224,16 +224,21 @@ def main():
     if args.test:
         tests = [t for t in tests if t.name in args.test]
     if args.list:
-        chosen = set()
+        # "bench test" runs, "!bench test" was measured and adds nothing; a test that the list
+        # does not name is newer than the list and runs
+        dropped = set()
+        named = set()
         for line in (root / args.list).read_text().splitlines():
             fields = line.split("#")[0].split()
             if fields:
-                chosen.add((fields[0], fields[1]))
-        missing = chosen - listed
+                named.add((fields[0].lstrip("!"), fields[1]))
+                if fields[0].startswith("!"):
+                    dropped.add((fields[0][1:], fields[1]))
+        missing = named - listed
         if missing:
             print("not in the test lists: " + ", ".join(f"{b}.{t}" for b, t in sorted(missing)))
             return 1
-        tests = [t for t in tests if (t.bench.name, t.name) in chosen]
+        tests = [t for t in tests if (t.bench.name, t.name) not in dropped]
     if not tests:
         print("no test selected")
         return 1

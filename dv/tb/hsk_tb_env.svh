@@ -54,6 +54,9 @@ class tb_env;
   // a guard row being replaced: the old one holds until GUARD_COMMIT.BUSY clears
   guard_win_t guard_old[NumNodes][MaxParts][GuardWindows];
   bit guard_moving[NumNodes][MaxParts];
+  // the row being written, which can take effect before the test has committed it
+  guard_win_t guard_new[NumNodes][MaxParts][GuardWindows];
+  bit guard_staged[NumNodes][MaxParts];
 
   // source ACL rows as committed by the test
   bit acl_set[NumNodes][MaxParts];
@@ -118,6 +121,8 @@ class tb_env;
   int hbm_slow_rd[NumNodes];
   int hbm_slow_wr[NumNodes];
   int hbm_slow_cycles[NumNodes];
+  // cycles an HBM model held ARREADY low for a read ID that has a read outstanding
+  int hbm_id_held[NumNodes];
 
   // switch paths for single tests: cut paths, control frames to drop, request frames to hold
   // until released, control frames to deliver once more after a delay
@@ -129,6 +134,9 @@ class tb_env;
   tb_frame held_frames[$];
   tb_frame late_frames[$];
   int count_cut;
+
+  // per-access stage times for the rate tests
+  tb_stages stages;
 
   // request elements on the wire, first transmissions only, while logging is on
   bit wire_log_on;
@@ -197,6 +205,7 @@ class tb_env;
     abandon_slack = 256;
     sess_trace = $test$plusargs("sess_trace");
     abandon_worst = -1;
+    stages = new();
     for (int a = 0; a < NumNodes; a++) begin
       for (int b = 0; b < NumNodes; b++) advance_min_gap[a][b] = -1;
     end
@@ -276,6 +285,20 @@ class tb_env;
     return ok;
   endfunction
 
+  function bit guard_check_new(int target, int part, txn_kind_e kind, longint unsigned lo,
+                               longint unsigned hi, output longint unsigned hbm_lo);
+    guard_win_t saved[GuardWindows];
+    bit ok;
+    if (!guard_staged[target][part]) return 0;
+    for (int w = 0; w < GuardWindows; w++) begin
+      saved[w] = guard_row[target][part][w];
+      guard_row[target][part][w] = guard_new[target][part][w];
+    end
+    ok = guard_check(target, part, kind, lo, hi, hbm_lo);
+    for (int w = 0; w < GuardWindows; w++) guard_row[target][part][w] = saved[w];
+    return ok;
+  endfunction
+
   function bit acl_allows(int node, int part, int peer, txn_kind_e kind);
     if (!acl_set[node][part]) return 1;
     case (kind)
@@ -327,7 +350,8 @@ class tb_env;
     if (guard_moving[peer][t.part]) begin
       // a window that the new row adds may already be in force; tests keep its relocation
       if (!guard_check_old(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)
-          && !guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
+          && !guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)
+          && !guard_check_new(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
         t.exp_resp = RespSlvErr;
         return;
       end
@@ -371,6 +395,7 @@ class tb_env;
     t.accept_cycle = cycle;
     predict_route(t);
     log_decerr(t);
+    stage_accept(t);
     t.exp_rdata = (t.kind == KindAtomic) && atop_returns_data(t.atop);
     if (t.exp_resp == RespOkay) expect_exec(t);
     if (t.exp_resp == RespOkay && t.race) begin
@@ -438,6 +463,7 @@ class tb_env;
     log_fab_ar[t.node].push_back(cycle);
     predict_route(t);
     log_decerr(t);
+    stage_accept(t);
     t.exp_rdata = 1;
     if (t.exp_resp == RespOkay) begin
       for (int b = 0; b < t.beats(); b++) begin
@@ -460,6 +486,17 @@ class tb_env;
     open_count[t.node]++;
     open_any_id[t.node][t.id] = open_any_id[t.node].exists(t.id) ? open_any_id[t.node][t.id] + 1 :
         1;
+  endfunction
+
+  // the remote first byte that the access's element will carry
+  function void stage_accept(tb_txn t);
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned remote;
+    int peer;
+    if (!stages.armed || t.exp_resp != RespOkay) return;
+    burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
+    if (fab_lookup(t.node, lo, peer, remote)) stages.on_accept(t, remote, cycle);
   endfunction
 
   // strobed bytes a write or atomic must leave at HBM, queued per initiator in send order
@@ -604,6 +641,7 @@ class tb_env;
     for (int p = 0; p < MaxParts; p++) begin
       acl_set[node][p] = 0;
       guard_moving[node][p] = 0;
+      guard_staged[node][p] = 0;
     end
   endfunction
 
@@ -845,6 +883,7 @@ class tb_env;
     if (beat == 0) begin
       t.seen_resp = r.resp;
       note_old_end(t);
+      stages.on_done(t, cycle);
     end
     if (r.resp != t.exp_resp && !(beat != 0 && t.may_fail && r.resp == RespSlvErr)
         && !(beat == 0 && allowed_fail(t, r.resp))) begin
@@ -928,6 +967,7 @@ class tb_env;
     end
     t.b_seen = 1;
     t.seen_resp = b.resp;
+    stages.on_done(t, cycle);
     note_old_end(t);
     t.outstanding_wr = 0;
     retire(t);
@@ -964,6 +1004,13 @@ class tb_env;
         permit = !is_write ? win.perm_read : (atop != 0) ? win.perm_atomic : win.perm_write;
         if (win.valid && permit && lo >= win_lo && hi <= win_hi) allowed = 1;
       end
+      if (guard_staged[node][part]) begin
+        win = guard_new[node][part][w];
+        win_lo = longint'(win.reloc) << WinShift;
+        win_hi = win_lo + ((longint'(win.limit) - longint'(win.base) + 1) << WinShift) - 1;
+        permit = !is_write ? win.perm_read : (atop != 0) ? win.perm_atomic : win.perm_write;
+        if (win.valid && permit && lo >= win_lo && hi <= win_hi) allowed = 1;
+      end
     end
     if (!allowed) begin
       error($sformatf(
@@ -989,15 +1036,6 @@ class tb_env;
   // Wire monitor
   // -----------------------------------------------------------------------
 
-  function logic [SlotW-1:0] frame_slot(tb_frame frame, int index);
-    logic [SlotW-1:0] slot;
-    slot = '0;
-    for (int k = 0; k < SlotBytes && index * SlotBytes + k < frame.data.size(); k++) begin
-      slot[k*8+:8] = frame.data[index*SlotBytes+k];
-    end
-    return slot;
-  endfunction
-
   // charge of a request element: wire bytes of it and of its response, plus two allowances
   function int elem_charge(elem_hdr_t hdr);
     int touched = int'(data_slots(hdr.first_byte, hdr.last_byte));
@@ -1018,20 +1056,6 @@ class tb_env;
       end
     endcase
     return SlotBytes * (req_slots + rsp_slots) + 2 * ChargeAllowance;
-  endfunction
-
-  function int elem_slots(elem_hdr_t hdr);
-    case (hdr.kind)
-      ElemWrReq, ElemAtReq: return 2 + int'(data_slots(hdr.first_byte, hdr.last_byte));
-      ElemRdRsp: return (hdr.status == RespOkay) ? 1 + int'(data_slots(hdr.first_byte, hdr.last_byte)) : 1;
-      ElemAtRsp: begin
-        if (hdr.status == RespOkay && atop_returns_data(hdr.atop)) begin
-          return 1 + int'(data_slots(hdr.first_byte, hdr.last_byte));
-        end
-        return 1;
-      end
-      default: return 1;
-    endcase
   endfunction
 
   function void log_responses(int node, int dst, link_hdr_t link, tb_frame frame);
@@ -1087,6 +1111,7 @@ class tb_env;
       seen.end_cycle = frame.beat_cycle[$];
       wire_frames[node].push_back(seen);
     end
+    if (link.fclass != ClassReq) stages.on_tx(node, dst, link, frame, 0);
     if (link.fclass == ClassRsp) log_responses(node, dst, link, frame);
     if (link.fclass != ClassReq) return;
 
@@ -1100,9 +1125,11 @@ class tb_env;
     if (((seq - wire_next_seq[node][dst]) & mask) >= (1 << (TbSeqW - 1))) begin
       count_replayed[node]++;
       if (wire_log_on) wire_frames[node][$].replay = 1;
+      stages.on_tx(node, dst, link, frame, 1);
       return;
     end
     wire_next_seq[node][dst] = (seq + 1) & mask;
+    stages.on_tx(node, dst, link, frame, 0);
     if (!wire_log_on) return;
 
     index = 1;
