@@ -182,6 +182,8 @@ module hsk_tx_pack
   // actions
   logic start;
   logic take;
+  logic take_open;
+  logic open_fits;
   logic pop;
   logic drop;
   logic push;
@@ -287,6 +289,9 @@ module hsk_tx_pack
   assign new_count = more ? 3'd4 : remaining[2:0];
   assign total = 4'(hold_count_q) + 4'(new_count);
 
+  // An element of up to three slots joins slot 0 in the cycle its frame opens.
+  assign open_fits = elem_valid_i && head_slots != '0 && head_slots < 4'd4;
+
   // held slots first, then slots of the head element from the current group of four
   always_comb begin
     for (int unsigned lane = 0; lane < 8; lane++) begin
@@ -305,6 +310,7 @@ module hsk_tx_pack
   always_comb begin
     start = 1'b0;
     take = 1'b0;
+    take_open = 1'b0;
     pop = 1'b0;
     drop = 1'b0;
     push = 1'b0;
@@ -344,6 +350,8 @@ module hsk_tx_pack
         rp_read  = rp_room;
       end else if (cand_ok) begin
         start = 1'b1;
+        take_open = open_fits;
+        pop = open_fits;
       end
     end else if (quad_q != '0 || (elem_valid_i && (fresh_q || !elem_first_i))) begin
       // the head element belongs to this frame
@@ -376,7 +384,9 @@ module hsk_tx_pack
         push_from_hold = 1'b1;
         close = 1'b1;
         ctrl_start = ctrl_go;
-        start = cand_ok && !(rp_valid_i && rp_wins) && !ctrl_go;
+        start = cand_ok && !(rp_valid_i && rp_wins) && !ctrl_go && !slot0_pending_q;
+        take_open = start && open_fits;
+        pop = take_open;
       end
     end else if (!fresh_q && (must_push || (!on_wire_q && !stage_follows_i)) && out_room) begin
       // nothing more for this frame in time
@@ -505,6 +515,11 @@ module hsk_tx_pack
         frame_class_q <= cand_class;
         frame_rsv_q <= '0;
         frame_beats_q <= '0;
+        if (take_open) begin
+          fresh_q <= 1'b0;
+          hold_count_q <= 3'd1 + 3'(head_slots);
+          frame_rsv_q <= 7'(elem_rsv_i);
+        end
       end
     end
   end
@@ -512,6 +527,10 @@ module hsk_tx_pack
   always_ff @(posedge clk_i) begin
     if (start || rp_start || ctrl_start) begin
       hold_q <= '0;
+      if (take_open) begin
+        for (int unsigned lane = 1; lane < SlotsPerBeat; lane++)
+        hold_q[lane] <= elem_data_i[lane-1];
+      end
       slot0_raw_q <= slot0_raw;
       crc_fixed_q <= crc_fixed;
     end else if (hold_shift) begin
@@ -699,6 +718,11 @@ module hsk_tx_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take |-> elem_peer_i == frame_peer_q && elem_class_i == frame_class_q)
   else $error("hsk_tx_pack: element packed into a frame of another stream");
+  a_open_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_open |-> start && !take && quad_q == '0 && elem_peer_i == cand_peer &&
+          elem_class_i == cand_class && 4'd1 + head_slots <= 4'd4)
+  else $error("hsk_tx_pack: element taken into an opening frame that it does not fit");
   a_ctrl_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_q |-> !open_q && !start && !rp_start && !ctrl_start && !take && !drop)
