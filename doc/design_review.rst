@@ -2,8 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
-cases through it. A second review of the plan added the cases marked SR, and the review of the
-target's response units added those marked TR. Each row gives the failing
+cases through it. A second review of the plan added the cases marked SR, the review of the
+target's response units added those marked TR, and the cases of tx's line rate are marked LR. Each row gives the failing
 case, its severity, the fix now in the design or the specification, and the test or run that covers
 it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
@@ -293,3 +293,23 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - ``one_way_reads``, ``throughput``, ``latency``, ``ack_sent_cycle`` (top level), tx unit
        tests, with assertions that a frame's beats stay contiguous and a hold ends within 16
        cycles
+   * - LR-01
+     - Every frame costs the packer an opening cycle in which no element is packed. With response
+       frames of about six answers, the fetch had no room in about one cycle in six, and
+       ``one_way_reads`` reached 27.2 bytes a cycle, although the target offered an answer in every
+       cycle.
+     - high
+     - An element of at most three slots joins slot 0 in the cycle its frame opens. A new frame
+       still never opens in the cycle after another one opened. ``one_way_reads`` now reads 28.7
+       bytes a cycle, and 32-byte reads in ``throughput`` went from 12.2 to 14.4 to 15.1 to 15.4.
+     - ``one_way_reads``, ``throughput``, ``latency``, ``ack_sent_cycle`` (top level), tx unit
+       tests, with an assertion that such an element fits beside slot 0
+   * - LR-02
+     - With both directions loaded each transfer passes tx twice (request and answer), and tx takes
+       one element a cycle, so 32-byte reads cannot exceed 16 bytes a cycle (66% of the wire's
+       rate), and 64-byte reads and 32-byte writes 89%.
+     - high
+     - None yet. It needs a front end that takes a grant and an answer in one cycle and a packer
+       that packs two small elements of a stream a cycle. Listed as a known issue, with the limit
+       per access size in the tx unit document.
+     - ``throughput`` (top level), still below its floor

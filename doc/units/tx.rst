@@ -54,10 +54,19 @@ we sample ``link_state_i`` for that peer and the stream's sequence number, and `
 pulses. The link state comes back combinationally through rx, so slot 0 is registered together
 with the CRC of all its other fields, and the link state's share of the CRC is added in the next
 cycle (the CRC is linear, so the shares combine by XOR). Every CRC-16 in tx, here and in the
-element header, is the package function ``crc16_tree``, one XOR tree per bit, which rx uses too. Slot 0 is the first slot of a hold register
-of up to four slots. Each cycle, up to four slots of the head element join the
-held slots. A full beat is pushed to the four-entry output queue only once a later slot of the frame
-exists, because until then the held slots may still have to become the last beat.
+element header, is the package function ``crc16_tree``, one XOR tree per bit, which rx uses too.
+Slot 0 is the first slot of a hold register of up to four slots. Each cycle, up to four slots of the
+head element join the held slots. A full beat is pushed to the four-entry output queue only once a
+later slot of the frame exists, because until then the held slots may still have to become the last
+beat.
+
+When the frame opens from a queued element of at most three slots (a read request, or the answer to
+a read of up to 64 bytes), that element joins slot 0 in the opening cycle, in lanes 1 to 3 of the
+hold register. A frame of small elements therefore costs the packer no cycle of its own, and the
+packer pops an element every cycle across frame boundaries. A larger element starts in the next
+cycle, because the beat that it would fill carries slot 0, which is only complete then. A new frame
+never opens in the cycle after another one opened, so every frame still takes at least two packer
+cycles.
 
 The frame ends (the held slots are pushed with TLAST) in these cases:
 
@@ -73,8 +82,8 @@ the output queue holds the beat.
 
 On its own the third rule makes frames short whenever elements come slower than the wire. Answers
 to 32-byte reads arrive at one a cycle (two slots), while the wire takes a beat of four slots a
-cycle, so a response frame ran dry after about three answers. Each new frame costs the packer its
-opening cycle, and tx then took only 0.74 answers a cycle. To avoid this, the first beat of a data
+cycle, so a response frame ran dry after about three answers. When each new frame still cost the
+packer its opening cycle, tx took only 0.74 answers a cycle. To avoid this, the first beat of a data
 frame is held back in the output queue (TVALID low) until one of these holds:
 
 * the output queue holds at least two beats, so the frame has a lead;
@@ -86,8 +95,11 @@ The first beat is marked in the queue's TUSER bit, which is cleared towards the 
 as on the wire, for the third rule, only from the cycle its first beat is shown. Until then the
 packer keeps filling it as if it had not started. Once shown, a beat stays valid until it is taken.
 A one-beat frame is never held, so an idle read, answer or control frame is as fast as before, and
-replayed frames are never held. With the hold, the response frames of ``one_way_reads`` (make test)
-carry about six answers (399 bytes on average), and the test reads 27.2 bytes a cycle.
+replayed frames are never held. With the hold and the element taken in the opening cycle, the
+response frames of ``one_way_reads`` (make test) carry about five answers (349 bytes on average), and
+the test reads 28.7 bytes a cycle. A lead of one beat (no hold) gave 28.8 with 219-byte frames and
+a lead of three beats 28.5 with 423-byte frames, so the lead is kept at two. What is left of that
+test's loss is the read tags' round trip (see Line rate).
 
 The output queue is four beats deep so that the packer can run ahead of the MAC. A 256-byte write
 takes the packer three cycles for its 2.5 beats, and the MAC takes beats in bursts when its credit
@@ -139,6 +151,89 @@ responses off the link for all of them.
 
 Control frames never pass through the element queue. The packer opens them itself at a frame
 boundary (see Sessions and control frames), and each one counts as three slots for the response side.
+
+Line rate
+^^^^^^^^^
+
+The front end takes at most one element a cycle, and the packer packs at most one element a cycle
+(up to four of its slots). With both directions loaded, each transfer of a node passes its tx twice,
+because tx sends our request and also our answer to the peer's request of the same kind. The table
+gives the rate that this allows per node, with the packer cycles an element needs (one per group of
+four slots, plus the opening cycle of a frame whose first element has four slots or more), against
+the wire's rate that ``throughput`` (make test) uses.
+
+.. list-table:: Rate limit of one element a cycle, both directions loaded
+   :header-rows: 1
+
+   * - Access
+     - Request and answer slots
+     - Packer cycles a transfer
+     - tx limit (bytes a cycle)
+     - Wire's rate (bytes a cycle)
+     - Limit against the wire
+   * - 32-byte read
+     - 1 and 2
+     - 2
+     - 16.0
+     - 24.1
+     - 66%
+   * - 64-byte read
+     - 1 and 3
+     - 2
+     - 32.0
+     - 36.1
+     - 89%
+   * - 256-byte read
+     - 1 and 9
+     - 4, and one an answer frame
+     - 64.0
+     - 57.8
+     - 111%
+   * - 32-byte write
+     - 3 and 1
+     - 2
+     - 16.0
+     - 18.0
+     - 89%
+   * - 64-byte write
+     - 4 and 1
+     - 2, and one a request frame
+     - 32.0
+     - 28.9
+     - 111%
+   * - 256-byte write
+     - 10 and 1
+     - 4, and one a request frame
+     - 64.0
+     - 52.3
+     - 122%
+
+So 32-byte and 64-byte reads and 32-byte writes cannot reach 90% of the wire's rate in
+``throughput`` while tx takes one element a cycle, whatever the shaper and the target offer. That
+needs a front end that takes a grant and an answer in the same cycle, and a packer that packs two
+small elements of one stream a cycle. Neither is built.
+
+.. list-table:: Measured with both directions loaded, ``throughput`` (make test), node 0 and node 1
+   :header-rows: 1
+
+   * - Access
+     - Before the opening cycle was removed
+     - Now
+   * - reads of 32 / 64 / 224 / 256 bytes
+     - 12.2 to 14.4 / 22.6 to 31.9 / 47.1 / 48.3 to 48.4
+     - 15.1 to 15.4 / 28.0 to 29.3 / 48.5 / 50.3 to 50.4
+   * - writes of 32 / 64 / 224 / 256 bytes
+     - 12.2 to 14.1 / 24.0 to 24.4 / 47.2 to 47.5 / 49.0 to 49.5
+     - 14.1 to 14.8 / 25.7 to 25.8 / 47.4 / 49.8 to 50.1
+
+32-byte reads now run at 94 to 97% of tx's limit. The reads of 224 and 256 bytes lose the rest to
+request frames that the peer refuses BUSY and that are replayed (24 to 28 in the window).
+
+With one node reading 32-byte blocks from the other (``one_way_reads``), the answering tx sends
+nothing but answers, and its limit of one a cycle is the test's own rate of 32 bytes a cycle. The
+test reads 28.7. What is missing is the read tags' round trip: 256 tags at 0.9 reads a cycle come
+back after about 285 cycles, and one read a cycle needs 256. A longer first-beat hold builds longer
+frames but adds to that round trip (see Packing and frame ends).
 
 Replay buffer
 ^^^^^^^^^^^^^
