@@ -11,7 +11,7 @@ only) carry acknowledgements and session state when no other frame to that peer 
 also owns the send side of sessions: it spaces our own restarts, abandons the streams with a peer and
 keeps the per-peer stream generation that tells old requests from new ones.
 
-The unit has four parts:
+The unit has these parts:
 
 .. list-table:: Parts
    :header-rows: 1
@@ -19,8 +19,14 @@ The unit has four parts:
    * - Module
      - Job
    * - ``hsk_tx``
-     - front end: what to fetch next, runs, class arbitration, control frames due, restarts,
-       abandonment and stream generations, counter events, blocked peers
+     - the unit's top, which connects the parts below
+   * - ``hsk_tx_arb``
+     - front end: what to fetch next, runs and class arbitration
+   * - ``hsk_tx_ctrl``
+     - interval ticks, control frames due and session probes
+   * - ``hsk_tx_session``
+     - restarts, peers down, abandonment and stream generations, local errors and fault reports,
+       counter events, blocked peers
    * - ``hsk_tx_fetch``
      - three-stage fetch of descriptors and data into a four-entry element queue
    * - ``hsk_tx_pack``
@@ -314,7 +320,7 @@ sessions. Probes and answers share one rate limit per peer. A free-running inter
 every ``RTX_TIMEOUT`` cycles, and a peer may get a session frame only after two ticks since its last
 frame, so two of them are always more than one interval and at most two intervals apart.
 
-The front end picks one due peer a cycle, round robin, into a register, and also registers whether
+``hsk_tx_ctrl`` picks one due peer a cycle, round robin, into a register, and also registers whether
 that peer is the only one due. A peer whose slot 0 is built in the picking cycle is still counted
 as due, because rx clears its pending acknowledgement only a cycle later. That pick is never used,
 since no frame of any kind opens in the cycle after one has opened, and leaving the packer's choice
@@ -571,7 +577,8 @@ Assertions
    * - ``hsk_tx_pack``
      - nothing else on the output inside a replayed frame or while a control frame is pushed, TVALID
        held inside a frame, beat stable while not accepted, no output overflow, frame at most 47
-       slots, lines written within the reservation, elements packed only into their own stream
+       slots, lines written within the reservation, elements packed only into their own stream, an
+       element taken in the opening cycle fits beside slot 0
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
@@ -582,11 +589,18 @@ Assertions
    * - ``hsk_tx_replay_buf``
      - free count matches the free lines, no allocation from an empty list, no line freed twice, no
        replay read of a free line
-   * - ``hsk_tx``
+   * - ``hsk_tx_arb``
      - one element taken a cycle, responses stable while not accepted (except after an
-       abandonment, when the target withdraws them), nothing taken with the link
-       disabled, runs within a frame, nothing taken for a held stream, a grant never both sent and
-       completed locally, no own restart in a cycle with a session restart, own restarts spaced
+       abandonment, when the target withdraws them), nothing taken with the link disabled, runs
+       within a frame, nothing taken for a held stream, a grant never both sent and completed
+       locally, one local error a cycle
+   * - ``hsk_tx_ctrl``
+     - the picked peer is due, a control frame opens only with a pick
+   * - ``hsk_tx_session``
+     - no own restart in a cycle with a session restart, own restarts spaced, a peer is given up
+       only while it is not down
+   * - ``hsk_tx``
+     - grants sent only to peers in session
 
 Results
 ^^^^^^^

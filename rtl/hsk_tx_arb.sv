@@ -1,0 +1,321 @@
+// Transmit front end: takes at most one grant or response a cycle for the element fetch.
+//
+// A run continues for one stream while the shaper or the target keeps offering elements for the
+// same peer. At a run boundary a deficit counter of slots splits the link between requests and the
+// response side, which wins while the counter is zero or above. Grants to a peer that is down are
+// accepted here and completed locally.
+module hsk_tx_arb
+  import hsk_pkg::*;
+#(
+    parameter hsk_cfg_t Cfg = DefaultCfg,
+    localparam int unsigned NumPeers = Cfg.NumPeers,
+    localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1,
+    localparam int unsigned NumStreams = 2 * NumPeers,
+    localparam int unsigned LineCountW = $clog2(Cfg.NumReplayLines + 1)
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       link_en_i,
+    // shaper grants
+    input  logic                                       grant_valid_i,
+    output logic                                       grant_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // kind, partition and qid go on with the descriptor or the local error
+    input  grant_t                                     grant_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // target responses
+    input  logic                                       rsp_valid_i,
+    output logic                                       rsp_ready_o,
+    input  rsp_desc_t                                  rsp_i,
+    // state of the peers and streams
+    input  logic      [  MaxPeers-1:0]                 sess_ok_i,
+    input  logic      [  NumPeers-1:0]                 down_i,
+    input  logic      [NumStreams-1:0]                 win_ok_i,
+    input  logic      [NumStreams-1:0]                 hold_i,
+    input  logic      [           1:0][LineCountW-1:0] avail_i,
+    input  logic      [  NumPeers-1:0][StreamGenW-1:0] gen_i,
+    input  logic                                       abandon_valid_i,
+    // fetch
+    input  logic                                       fetch_room_i,
+    input  logic                                       void_valid_i,
+    // link use outside the element queue
+    input  logic                                       rp_start_i,
+    input  logic                                       rp_read_i,
+    input  logic                                       rp_rsp_i,
+    input  logic                                       ctrl_start_i,
+    // element taken
+    output logic                                       take_valid_o,
+    output logic                                       take_rsp_o,
+    output fclass_e                                    take_class_o,
+    output logic                                       take_first_o,
+    output logic      [     PeerW-1:0]                 take_peer_o,
+    output logic      [           3:0]                 take_slots_o,
+    output logic      [           1:0]                 take_rsv_o,
+    output logic      [StreamGenW-1:0]                 take_gen_o,
+    output logic                                       take_lerr_o,
+    output logic                                       rsp_first_o
+);
+
+  localparam int unsigned StreamW = PeerIdxW + 1;
+  localparam int unsigned MaxRunSlots = MaxFrameSlots - 1;
+  // slot 0, FCS, preamble and gap, counted in slots
+  localparam int unsigned FrameOverheadSlots = 2;
+  localparam int signed DeficitLimit = 64;
+  // a side that is ahead by a full frame and its overhead gives way within its run
+  localparam int signed RunAhead = int'(MaxFrameSlots) + int'(FrameOverheadSlots);
+  localparam int unsigned DeficitW = 8;
+
+  logic running_q;
+  logic req_ok;
+  logic rsp_ok;
+  logic [3:0] grant_slots;
+  logic [3:0] rsp_slots;
+  logic [1:0] grant_rsv;
+  logic [1:0] rsp_rsv;
+  logic cont_req;
+  logic cont_rsp;
+  logic req_seen_q;
+  logic rsp_seen_q;
+  logic run_gap;
+  logic pick_rsp_side;
+  logic take_req;
+  logic take_rsp;
+  logic take_first;
+  logic take_valid;
+  logic take_lerr;
+
+  logic run_active_q;
+  fclass_e run_class_q;
+  logic [PeerW-1:0] run_peer_q;
+  logic [5:0] run_slots_q;
+  logic signed [DeficitW-1:0] deficit_q;
+  logic signed [DeficitW-1:0] deficit;
+  logic charge_take_q;
+  logic charge_req_q;
+  logic charge_first_q;
+  logic [3:0] charge_slots_q;
+  logic charge_rp_start_q;
+  logic charge_rp_read_q;
+  logic charge_rp_rsp_q;
+  logic charge_ctrl_q;
+
+  function automatic logic [StreamW-1:0] stream_of(input logic [PeerW-1:0] peer, input logic rsp);
+    return {PeerIdxW'(peer), rsp};
+  endfunction
+
+  function automatic logic peer_in_range(input logic [PeerW-1:0] peer);
+    return int'(peer) < NumPeers;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Candidates
+  // -------------------------------------------------------------------------
+
+  assign grant_slots = grant_i.req_slots;
+  assign grant_rsv = 2'((grant_slots + 4'd4) >> 2);
+  assign rsp_slots = rsp_i.has_data ? 4'd1 + 4'(data_slots(
+      rsp_i.first_byte, rsp_i.last_byte
+  )) : 4'd1;
+  assign rsp_rsv = 2'((rsp_slots + 4'd4) >> 2);
+
+  // Nothing is taken before the first edge after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign req_ok = running_q && grant_valid_i && link_en_i && fetch_room_i && peer_in_range(
+      grant_i.peer
+  ) && sess_ok_i[grant_i.peer] && win_ok_i[stream_of(
+      grant_i.peer, 1'b0
+  )] && !hold_i[stream_of(
+      grant_i.peer, 1'b0
+  )] && avail_i[0] >= LineCountW'(grant_rsv);
+
+  // A response to a peer that is down is taken and then dropped at the packer, which releases its
+  // data unit.
+  assign rsp_ok = running_q && rsp_valid_i && link_en_i && fetch_room_i && peer_in_range(
+      rsp_i.peer
+  ) && (sess_ok_i[rsp_i.peer] || down_i[PeerIdxW'(rsp_i.peer)]) && win_ok_i[stream_of(
+      rsp_i.peer, 1'b1
+  )] && !hold_i[stream_of(
+      rsp_i.peer, 1'b1
+  )] && avail_i[1] >= LineCountW'(rsp_rsv);
+
+  // Grants to a peer that is down complete here. They wait in a cycle in which the fetch reports a
+  // grant of an old stream generation, because both use the one local error port.
+  assign take_lerr = running_q && grant_valid_i && link_en_i && peer_in_range(
+      grant_i.peer
+  ) && down_i[PeerIdxW'(grant_i.peer)] && !void_valid_i;
+
+  // -------------------------------------------------------------------------
+  // Runs
+  // -------------------------------------------------------------------------
+
+  // A run also ends when its side is a frame ahead in the deficit and the other side waits, so that
+  // a long run of small elements, which the packer may cut into several frames, cannot keep the
+  // other side off the link.
+  assign cont_req = run_active_q && run_class_q == ClassReq && req_ok &&
+      grant_i.peer == run_peer_q && 6'(run_slots_q) + 6'(grant_slots) <= 6'(MaxRunSlots) &&
+      !(rsp_ok && deficit >= DeficitW'(RunAhead));
+  assign cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_ok &&
+      rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots) &&
+      !(req_ok && deficit <= -DeficitW'(RunAhead));
+
+  // A run waits out one cycle in which its side offers nothing, when that side offered an element
+  // for the run's peer in the cycle before. The shaper can miss a cycle between two grants, and
+  // taking a response then would end the request frame after one element.
+  assign run_gap = run_active_q &&
+      ((run_class_q == ClassReq && !grant_valid_i && req_seen_q) ||
+       (run_class_q == ClassRsp && !rsp_valid_i && rsp_seen_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_seen_q <= 1'b0;
+      rsp_seen_q <= 1'b0;
+    end else begin
+      req_seen_q <= grant_valid_i && grant_i.peer == run_peer_q;
+      rsp_seen_q <= rsp_valid_i && rsp_i.peer == run_peer_q;
+    end
+  end
+
+  // The response side wins a run boundary unless requests are behind in the deficit.
+  assign pick_rsp_side = rsp_ok && (!req_ok || deficit >= 0);
+
+  always_comb begin
+    take_req = 1'b0;
+    take_rsp = 1'b0;
+    if (cont_req) begin
+      take_req = 1'b1;
+    end else if (cont_rsp) begin
+      take_rsp = 1'b1;
+    end else if (!run_gap) begin
+      if (pick_rsp_side) take_rsp = 1'b1;
+      else if (req_ok) take_req = 1'b1;
+    end
+  end
+
+  assign take_first = !(cont_req || cont_rsp);
+  assign take_valid = take_req || take_rsp;
+
+  assign take_valid_o = take_valid;
+  assign take_rsp_o = take_rsp;
+  assign take_class_o = take_req ? ClassReq : ClassRsp;
+  assign take_first_o = take_first;
+  assign take_peer_o = take_req ? grant_i.peer : rsp_i.peer;
+  assign take_slots_o = take_req ? grant_slots : rsp_slots;
+  assign take_rsv_o = take_req ? grant_rsv : rsp_rsv;
+  assign take_gen_o = take_req ? gen_i[PeerIdxW'(grant_i.peer)] : gen_i[PeerIdxW'(rsp_i.peer)];
+  assign take_lerr_o = take_lerr;
+
+  assign grant_ready_o = take_req || take_lerr;
+  assign rsp_ready_o = take_rsp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_active_q <= 1'b0;
+      run_class_q  <= ClassReq;
+      run_peer_q   <= '0;
+      run_slots_q  <= '0;
+    end else if (take_valid) begin
+      run_active_q <= 1'b1;
+      run_class_q  <= take_class_o;
+      run_peer_q   <= take_peer_o;
+      run_slots_q  <= take_first ? 6'(take_slots_o) : run_slots_q + 6'(take_slots_o);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Class deficit
+  // -------------------------------------------------------------------------
+
+  // The charges of a cycle are registered and added at the start of the next, from flops, so the
+  // take decision and the packer's frame choice stay off the counter's adder. The sum is the same
+  // deficit as with the adder at the end of the cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_take_q <= 1'b0;
+      charge_req_q <= 1'b0;
+      charge_first_q <= 1'b0;
+      charge_slots_q <= '0;
+      charge_rp_start_q <= 1'b0;
+      charge_rp_read_q <= 1'b0;
+      charge_rp_rsp_q <= 1'b0;
+      charge_ctrl_q <= 1'b0;
+    end else begin
+      charge_take_q <= take_valid;
+      charge_req_q <= take_req;
+      charge_first_q <= take_first;
+      charge_slots_q <= take_slots_o;
+      charge_rp_start_q <= rp_start_i;
+      charge_rp_read_q <= rp_read_i;
+      charge_rp_rsp_q <= rp_rsp_i;
+      charge_ctrl_q <= ctrl_start_i;
+    end
+  end
+
+  // byte deficit in slots, positive when requests are ahead
+  always_comb begin
+    int signed cost;
+    int signed replay_cost;
+    int signed next;
+    cost = charge_take_q ?
+        int'(charge_slots_q) + (charge_first_q ? int'(FrameOverheadSlots) : 0) : 0;
+    next = charge_req_q ? int'(deficit_q) + cost : int'(deficit_q) - cost;
+    // replayed frames count for their class, a whole line at a time
+    replay_cost = (charge_rp_start_q ? int'(FrameOverheadSlots) : 0) +
+        (charge_rp_read_q ? int'(SlotsPerBeat) : 0);
+    next = charge_rp_rsp_q ? next - replay_cost : next + replay_cost;
+    if (charge_ctrl_q) next = next - 1 - int'(FrameOverheadSlots);
+    if (next > DeficitLimit) next = DeficitLimit;
+    if (next < -DeficitLimit) next = -DeficitLimit;
+    deficit = DeficitW'(next);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+    end else begin
+      deficit_q <= deficit;
+    end
+  end
+
+  assign rsp_first_o = deficit >= 0;
+
+`ifndef SYNTHESIS
+  a_one_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && take_rsp))
+  else $error("hsk_tx_arb: more than one element taken in a cycle");
+  // The target withdraws a waiting response of a peer whose streams are abandoned.
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_i && !rsp_ready_o && !abandon_valid_i |=> rsp_valid_i && $stable(
+      rsp_i
+  ))
+  else $error("hsk_tx_arb: response changed while not accepted");
+  a_no_take_link_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_valid |-> link_en_i)
+  else $error("hsk_tx_arb: element taken with the link disabled");
+  a_lerr_only_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_lerr |-> !take_req)
+  else $error("hsk_tx_arb: grant both sent and completed locally");
+  a_no_take_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && hold_i[stream_of(
+      grant_i.peer, 1'b0
+  )]) && !(take_rsp && hold_i[stream_of(
+      rsp_i.peer, 1'b1
+  )]))
+  else $error("hsk_tx_arb: element taken for a stream waiting for its replay");
+  a_one_lerr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_lerr && void_valid_i))
+  else $error("hsk_tx_arb: two local errors in one cycle");
+  a_run_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_active_q |-> int'(run_slots_q) <= int'(MaxRunSlots))
+  else $error("hsk_tx_arb: run longer than a frame");
+`endif
+
+endmodule
