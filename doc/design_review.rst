@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second review of the plan added the cases marked SR, the review of the
-target's response units added those marked TR, and the cases of tx's line rate are marked LR. Each row gives the failing
+target's response units added those marked TR, the cases of tx's line rate are marked LR, and
+those of tx's registered port paths PT. Each row gives the failing
 case, its severity, the fix now in the design or the specification, and the test or run that covers
 it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
@@ -313,3 +314,15 @@ it. A test named here that does not pass yet is listed with its reason in the RE
        that packs two small elements of a stream a cycle. Listed as a known issue, with the limit
        per access size in the tx unit document.
      - ``throughput`` (top level), still below its floor
+   * - PT-01
+     - With ``sess_restart_valid_i`` registered in tx, a data frame to p can open in the cycle of
+       rx's session restart. rx already shows the new session, while our stream still has its old
+       sequence number. At sequence 0 the peer takes the frame as the first one of the new session
+       and executes requests that complete ends with SLVERR.
+     - high
+     - The slot 0 CRC of a data or replayed frame that opened in that cycle is inverted when slot 0
+       is completed, so the peer discards the frame. An own restart still never reaches rx in the
+       cycle of a session restart, and both act in tx a cycle later.
+     - tx unit tests (the testbench requires the broken CRC on exactly those frames and checks the
+       abandonment two cycles after each restart), ``peer_restart``, ``node_reset_traffic`` (top
+       level)

@@ -167,10 +167,12 @@ module hsk_tx
   logic ctrl_valid;
   logic [PeerIdxW-1:0] ctrl_peer;
   logic ctrl_alone;
+  logic ctrl_pending;
   logic [NumPeers-1:0] probes_out;
 
   // sessions
   logic restart_valid;
+  logic rx_restart;
   logic [PeerW-1:0] restart_peer;
   logic own_restart;
   logic [PeerIdxW-1:0] own_restart_peer;
@@ -254,6 +256,7 @@ module hsk_tx
       .ctrl_valid_o      (ctrl_valid),
       .ctrl_peer_o       (ctrl_peer),
       .ctrl_alone_o      (ctrl_alone),
+      .ctrl_pending_o    (ctrl_pending),
       .probes_out_o      (probes_out)
   );
 
@@ -272,6 +275,7 @@ module hsk_tx
       .spacing_tick_i    (spacing_tick),
       .restart_valid_o   (restart_valid),
       .restart_peer_o    (restart_peer),
+      .rx_restart_o      (rx_restart),
       .own_restart_o     (own_restart),
       .own_restart_peer_o(own_restart_peer),
       .peer_down_valid_o,
@@ -361,6 +365,7 @@ module hsk_tx
       .sess_up_i       (sess_ok_wide),
       .restart_valid_i (restart_valid),
       .restart_peer_i  (restart_peer),
+      .rx_restart_i    (rx_restart),
       .elem_valid_i    (elem_valid),
       .elem_ready_o    (elem_ready),
       .elem_more_i     (elem_more),
@@ -379,6 +384,7 @@ module hsk_tx
       .ctrl_peer_i     (PeerW'(ctrl_peer)),
       .ctrl_alone_i    (ctrl_alone),
       .ctrl_start_o    (pack_ctrl_start),
+      .ctrl_pending_i  (ctrl_pending),
       .link_peer_o,
       .link_state_i,
       .ack_sent_valid_o(pack_ack_sent),

@@ -40,6 +40,7 @@ module hsk_tx_ctrl
     output logic                    ctrl_valid_o,
     output logic     [PeerIdxW-1:0] ctrl_peer_o,
     output logic                    ctrl_alone_o,
+    output logic                    ctrl_pending_o,
     // peers whose probes ran out
     output logic     [NumPeers-1:0] probes_out_o
 );
@@ -179,6 +180,7 @@ module hsk_tx_ctrl
       !(restart_valid_i && PeerIdxW'(restart_peer_i) == ctrl_pick_q);
   assign ctrl_peer_o = ctrl_pick_q;
   assign ctrl_alone_o = ctrl_alone_q;
+  assign ctrl_pending_o = ctrl_pick_valid_q;
 
 `ifndef SYNTHESIS
   a_pick_due :

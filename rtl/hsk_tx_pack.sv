@@ -28,6 +28,7 @@ module hsk_tx_pack
     input  logic        [ MaxPeers-1:0]            sess_up_i,
     input  logic                                   restart_valid_i,
     input  logic        [    PeerW-1:0]            restart_peer_i,
+    input  logic                                   rx_restart_i,
     // element queue head
     input  logic                                   elem_valid_i,
     output logic                                   elem_ready_o,
@@ -49,6 +50,7 @@ module hsk_tx_pack
     input  logic        [    PeerW-1:0]            ctrl_peer_i,
     input  logic                                   ctrl_alone_i,
     output logic                                   ctrl_start_o,
+    input  logic                                   ctrl_pending_i,
     // link state for slot 0
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
@@ -113,6 +115,8 @@ module hsk_tx_pack
   logic [2:0] hold_count_q;
   logic [SlotsPerBeat-1:0][SlotW-1:0] hold_q;
   logic slot0_pending_q;
+  logic [PeerW-1:0] slot0_peer_q;
+  logic slot0_stale;
   logic [SlotW-1:0] slot0_raw_q;
   logic [PeerW-1:0] frame_peer_q;
   logic ctrl_q;
@@ -267,7 +271,15 @@ module hsk_tx_pack
   assign crc_fixed = crc16_tree(slot0_raw & ~StateMask);
   assign crc_state = crc16_tree(slot0_raw_q & StateMask);
 
-  assign slot0_built = {crc_fixed_q ^ crc_state ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
+  // rx shows a peer's new session from the cycle of its sess_restart pulse, and our streams to it
+  // restart a cycle later. A data or replayed frame that opened for the peer in that cycle carries
+  // the new session with an old sequence number, so its slot 0 CRC is inverted and the peer
+  // discards the frame. Its lines go back like those of any frame built across a restart.
+  assign slot0_stale = rx_restart_i && restart_peer_i == slot0_peer_q && !ctrl_q;
+
+  assign slot0_built = {
+    crc_fixed_q ^ crc_state ^ ZeroCrc ^ {16{slot0_stale}}, slot0_raw_q[SlotW-17:0]
+  };
 
 
   assign link_peer_o = s0_peer;
@@ -485,9 +497,11 @@ module hsk_tx_pack
       frame_rsv_q <= '0;
       frame_beats_q <= '0;
       slot0_pending_q <= 1'b0;
+      slot0_peer_q <= '0;
       ctrl_q <= 1'b0;
     end else begin
       slot0_pending_q <= start || rp_start || ctrl_start;
+      if (start || rp_start || ctrl_start) slot0_peer_q <= s0_peer;
       if (ctrl_start) ctrl_q <= 1'b1;
       else if (ctrl_push) ctrl_q <= 1'b0;
       if (take) begin
@@ -612,11 +626,12 @@ module hsk_tx_pack
 
   // First beats of data frames are marked in TUSER inside the queue. Such a beat is held back
   // until the frame has a lead of LeadBeats in the output, or its last beat is queued, or nothing
-  // more can join it, or a control frame is due. Otherwise a frame fed slower than the wire runs
-  // dry after a few beats and must close, and every new frame costs the packer a cycle. A beat
-  // released alone counts as on the wire in that cycle, so must_push still closes the frame.
+  // more can join it, or a control frame was picked a cycle before. Otherwise a frame fed slower
+  // than the wire runs dry after a few beats and must close, and every new frame costs its framing
+  // on the wire. A beat released alone counts as on the wire in that cycle, so must_push still
+  // closes the frame. Every term comes from flops, so TVALID depends on no input of the unit.
   assign out_release = !out_head.user || out_head.last || out_shown_q ||
-      out_count >= OutCountW'(LeadBeats) || (!elem_more_i && !stage_follows_i) || ctrl_valid_i;
+      out_count >= OutCountW'(LeadBeats) || (!elem_more_i && !stage_follows_i) || ctrl_pending_i;
   assign out_show = out_valid && out_release;
 
   // the open frame's first beat is the youngest marked beat

@@ -28,6 +28,7 @@ module hsk_tx_session
     input  logic                                         spacing_tick_i,
     output logic                                         restart_valid_o,
     output logic        [     PeerW-1:0]                 restart_peer_o,
+    output logic                                         rx_restart_o,
     output logic                                         own_restart_o,
     output logic        [  PeerIdxW-1:0]                 own_restart_peer_o,
     output logic                                         peer_down_valid_o,
@@ -80,6 +81,11 @@ module hsk_tx_session
   logic [PeerIdxW-1:0] restart_cand_q;
   logic own_restart;
   logic own_down;
+  logic rx_restart_q;
+  logic [PeerW-1:0] rx_restart_peer_q;
+  logic own_restart_q;
+  logic own_down_q;
+  logic [PeerIdxW-1:0] own_restart_peer_q;
   logic restart_valid;
   logic [PeerW-1:0] restart_peer;
   logic [NumPeers-1:0][StreamGenW-1:0] gen_q;
@@ -118,8 +124,8 @@ module hsk_tx_session
 
   // A restart request that comes within an interval of the peer's last one waits in its flag until
   // the peer's spacing count is full. One restart goes a cycle, never in a cycle with a session
-  // restart from rx. The peer is chosen a cycle ahead and checked again when it goes, so the 64-way
-  // choice stays off the restart path.
+  // restart from rx, because both reset rx's receive streams. The peer is chosen a cycle ahead and
+  // checked again when it goes, so the 64-way choice stays off the restart path.
   assign down_want = (expired_i | probes_out_i) & ~down_q;
 
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_restart
@@ -157,11 +163,31 @@ module hsk_tx_session
       !sess_restart_valid_i;
   assign own_down = own_restart && down_want[restart_cand_q];
 
-  assign restart_valid = sess_restart_valid_i || own_restart;
-  assign restart_peer = sess_restart_valid_i ? sess_restart_peer_i : PeerW'(restart_cand_q);
+  // Both kinds of restart act inside tx one cycle after rx sees them, from flops, so that no path
+  // runs from sess_restart_valid_i to the frame choice and the handshakes. The spacing above keeps
+  // the two apart here too.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_restart_q <= 1'b0;
+      rx_restart_peer_q <= '0;
+      own_restart_q <= 1'b0;
+      own_down_q <= 1'b0;
+      own_restart_peer_q <= '0;
+    end else begin
+      rx_restart_q <= sess_restart_valid_i;
+      rx_restart_peer_q <= sess_restart_peer_i;
+      own_restart_q <= own_restart;
+      own_down_q <= own_down;
+      own_restart_peer_q <= restart_cand_q;
+    end
+  end
+
+  assign restart_valid = rx_restart_q || own_restart_q;
+  assign restart_peer = rx_restart_q ? rx_restart_peer_q : PeerW'(own_restart_peer_q);
 
   assign restart_valid_o = restart_valid;
   assign restart_peer_o = restart_peer;
+  assign rx_restart_o = rx_restart_q;
   assign own_restart_o = own_restart;
   assign own_restart_peer_o = restart_cand_q;
 
@@ -173,7 +199,8 @@ module hsk_tx_session
     end else begin
       up_seen_q <= sess_up_i[NumPeers-1:0];
       for (int unsigned peer = 0; peer < NumPeers; peer++) begin
-        if (own_down && restart_cand_q == PeerIdxW'(peer)) down_q[peer] <= 1'b1;
+        if (own_restart_q && own_down_q && own_restart_peer_q == PeerIdxW'(peer))
+          down_q[peer] <= 1'b1;
         else if (sess_up_i[peer] && !up_seen_q[peer]) down_q[peer] <= 1'b0;
       end
     end
@@ -232,7 +259,7 @@ module hsk_tx_session
       fault_valid_q <= restart_valid;
       if (restart_valid) begin
         fault_q <= '0;
-        fault_q.code <= own_down ? FaultPeerDown : FaultSessRestart;
+        fault_q.code <= (own_restart_q && own_down_q) ? FaultPeerDown : FaultSessRestart;
         fault_q.peer <= restart_peer;
       end
     end
@@ -309,6 +336,9 @@ module hsk_tx_session
   a_down_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_down |-> !down_q[restart_cand_q])
   else $error("hsk_tx_session: peer given up while it is down");
+  a_restarts_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_restart_q && own_restart_q))
+  else $error("hsk_tx_session: own restart and session restart reach the replay control together");
 `endif
 
 endmodule

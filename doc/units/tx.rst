@@ -95,7 +95,10 @@ frame is held back in the output queue (TVALID low) until one of these holds:
 * the output queue holds at least two beats, so the frame has a lead;
 * the beat is also the last one of its frame;
 * nothing more can join the frame (no further element queued and none following in the fetch stage);
-* a control frame is due.
+* a control frame was picked in the cycle before.
+
+Each of these comes from a flop (the last one from the pick register of Sessions and control
+frames), so TVALID depends on no input of the unit.
 
 The first beat is marked in the queue's TUSER bit, which is cleared towards the MAC. A frame counts
 as on the wire, for the third rule, only from the cycle its first beat is shown. Until then the
@@ -351,14 +354,30 @@ example, with ``RTX_TIMEOUT`` = 1,024 the tick comes every 65 cycles, so a resta
 cycles after the previous one: commands 1,100 cycles apart take effect at most five cycles late, and
 commands 341 cycles apart advance the restart count every 1,041 to 1,105 cycles. One own restart goes a cycle. The peer is chosen
 a cycle ahead (lowest index first) and checked again when it goes, and it never goes in a cycle with
-``sess_restart_valid_i``, because both share the replay control's restart port.
+``sess_restart_valid_i``, because both reset rx's receive streams and, a cycle later, share the
+replay control's restart port.
+
+Both kinds of restart act inside tx one cycle after rx sees them: the cycle after
+``sess_restart_valid_i`` or after our own ``peer_down_valid_o``. They are registered first, so that
+no path runs from ``sess_restart_valid_i`` to the frame choice, the link state port and the
+handshakes. An own restart is still never sent to rx in a cycle with ``sess_restart_valid_i``,
+which is the one combinational use of that input (to ``peer_down_valid_o``).
 
 A restart resets both streams to p to sequence 0. Frames already ended become returnable at once. A
 frame still being built carries the old session, so it is returned as soon as it ends. No frame to
-p opens in the cycle of the restart.
+p opens in the cycle the restart acts in tx.
 
-Every abandonment advances ``stream_gen_o[p]`` (eight bits) and pulses ``abandon_o`` for p, both one
-cycle after the restart. Ingress stamps each request with the generation of its peer at acceptance.
+rx shows p's new session from the cycle of its ``sess_restart_valid_i`` pulse, one cycle before our
+streams restart. A data or replayed frame that opens for p in exactly that cycle therefore samples
+the new session with a sequence number of the old stream. At sequence 0 the peer would take it as
+the first frame of the new session and execute requests that complete ends with SLVERR. To avoid
+this, the CRC of its slot 0 is inverted when slot 0 is completed in the next cycle, and the peer
+discards the frame whole. Its lines go back like those of any frame built across a restart. A
+control frame opened in that cycle is correct as it is and goes out unchanged.
+
+Every abandonment advances ``stream_gen_o[p]`` (eight bits) and pulses ``abandon_o`` for p, both two
+cycles after ``sess_restart_valid_i`` or ``peer_down_valid_o``, one cycle after the restart acts in
+tx. Ingress stamps each request with the generation of its peer at acceptance.
 A grant taken in the cycle of ``abandon_o`` or later already sees the new generation. The event
 therefore covers exactly the grants taken before it, which complete ends with SLVERR.
 
@@ -469,8 +488,9 @@ Peers down
 ^^^^^^^^^^
 
 Giving a peer up is an own restart (see Restarts and stream generations). In its cycle
-``peer_down_valid_o`` pulses, both streams to the peer are reset to sequence 0 and their lines freed,
-and a fault report with ``FaultPeerDown`` follows on the next cycle. A restart command is reported
+``peer_down_valid_o`` pulses. In the next cycle both streams to the peer are reset to sequence 0,
+their lines are freed and the peer counts as down, and a fault report with ``FaultPeerDown``
+follows on the cycle after. A restart command is reported
 as ``FaultSessRestart``, like a session restart from rx.
 
 While a peer is down:
@@ -597,10 +617,49 @@ Assertions
    * - ``hsk_tx_ctrl``
      - the picked peer is due, a control frame opens only with a pick
    * - ``hsk_tx_session``
-     - no own restart in a cycle with a session restart, own restarts spaced, a peer is given up
-       only while it is not down
+     - no own restart in a cycle with a session restart, at rx's port or at the replay control's,
+       own restarts spaced, a peer is given up only while it is not down
    * - ``hsk_tx``
      - grants sent only to peers in session
+
+Input-to-output paths
+^^^^^^^^^^^^^^^^^^^^^
+
+These combinational paths from an input to an output of ``hsk_tx`` are left. Every other output
+comes from a flop, or depends on inputs only through flops. In the layout of the unit alone each of
+them must fit the input and output delays together.
+
+.. list-table:: Combinational paths through tx
+   :header-rows: 1
+
+   * - From
+     - To
+     - Reason
+   * - ``grant_valid_i``, ``grant_i``, ``rsp_valid_i``, ``rsp_i``
+     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``desc_rd_qid_o``
+     - The front end decides in the cycle of the offer, and the descriptor is read in the accept
+       cycle. Both offers come from flops in the shaper and the target.
+   * - ``sess_up_i``
+     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``ack_sent_valid_o``,
+       ``ack_sent_peer_o``, ``link_peer_o``
+     - No element is taken and no data frame opens for a peer out of session. ``sess_up`` comes
+       from flops in rx.
+   * - ``cfg_i`` (``link_en``)
+     - the same outputs as ``sess_up_i``
+     - Nothing is taken or opened with the link disabled. The field is a CSR register.
+   * - ``desc_rd_i``
+     - ``wdb_rd_valid_o``, ``wdb_rd_wtag_o``, ``rsb_rd_valid_o``
+     - The data reads are issued in the cycle the descriptor arrives, from the request table's
+       flops.
+   * - ``sess_restart_valid_i``
+     - ``peer_down_valid_o``
+     - One gate: our own restart is never sent to rx in the cycle of rx's session restart.
+   * - ``link_state_i`` (returned for ``link_peer_o``)
+     - none
+     - Slot 0 is registered in the opening cycle, so the round trip through rx ends in a flop.
+
+The list was made from the elaborated unit by following every input through combinational cells
+to the outputs, with registers and registered RAM reads as the end points.
 
 Results
 ^^^^^^^

@@ -590,7 +590,11 @@ module tb_tx;
     int due_other;
   } sample_t;
   sample_t samples[$];
+  // the cycle from which tx's streams to a peer are restarted, and the cycle of rx's last session
+  // restart of the peer
   longint restart_at[TbPeers];
+  longint rx_restart_at[TbPeers];
+  int stale_frames = 0;
   longint command_return[TbPeers];
 
   always @(posedge clk) begin
@@ -658,14 +662,15 @@ module tb_tx;
       end
       if (sess_restart_valid) begin
         fault_t f;
-        restart_at[sess_restart_peer] = cycle;
+        restart_at[sess_restart_peer] = cycle + 1;
+        rx_restart_at[sess_restart_peer] = cycle;
         flush_acks(sess_restart_peer);
         abandon(sess_restart_peer, 0);
         f = '0;
         f.code = FaultSessRestart;
         f.peer = sess_restart_peer;
         fault_expect.push_back(f);
-        fault_expect_at.push_back(cycle);
+        fault_expect_at.push_back(cycle + 1);
       end
       if (peer_down_valid && command_left[peer_down_peer] != 0) begin
         // restart command carried out: streams abandoned, the session waits for the new echo
@@ -676,14 +681,14 @@ module tb_tx;
         if (own_restart_at[p] >= 0 && cycle - own_restart_at[p] < own_restart_gap_min)
           own_restart_gap_min = int'(cycle - own_restart_at[p]);
         own_restart_at[p] = cycle;
-        restart_at[p] = cycle;
+        restart_at[p] = cycle + 1;
         flush_acks(p);
         abandon(p, 0);
         f = '0;
         f.code = FaultSessRestart;
         f.peer = peer_down_peer;
         fault_expect.push_back(f);
-        fault_expect_at.push_back(cycle);
+        fault_expect_at.push_back(cycle + 1);
         sess_up[p] <= 1'b0;
         command_return[p] = cycle + 50;
       end else if (peer_down_valid) begin
@@ -692,14 +697,14 @@ module tb_tx;
         p = int'(peer_down_peer);
         if (p >= TbPeers || down_model[p]) fail("peer given up twice or out of range");
         own_restart_at[p] = cycle;
-        restart_at[p] = cycle;
+        restart_at[p] = cycle + 1;
         flush_acks(p);
         abandon(p, 1);
         f = '0;
         f.code = FaultPeerDown;
         f.peer = peer_down_peer;
         fault_expect.push_back(f);
-        fault_expect_at.push_back(cycle);
+        fault_expect_at.push_back(cycle + 1);
         down_model[p] <= 1'b1;
         down_clear[p] <= 1'b1;
         down_at[p] = cycle;
@@ -794,16 +799,16 @@ module tb_tx;
       if (tx_count.rtx_expire.valid) expiry_events[tx_count.rtx_expire.peer]++;
       replay_events += int'(tx_count.replay_frame.valid);
 
-      // every restart, from rx or the transmitter's own, is an abandonment on the next cycle
+      // every restart, from rx or the transmitter's own, is an abandonment two cycles later
       if (sess_restart_valid || peer_down_valid) begin
         abandon_expect.push_back(sess_restart_valid ? int'(sess_restart_peer) :
                                  int'(peer_down_peer));
         abandon_expect_at.push_back(cycle);
       end
       if (abandon_event.valid) begin
-        if (abandon_expect.size() == 0 || abandon_expect_at[0] != cycle - 1 ||
+        if (abandon_expect.size() == 0 || abandon_expect_at[0] != cycle - 2 ||
             abandon_expect[0] != int'(abandon_event.peer)) begin
-          fail($sformatf("abandonment of peer %0d not one cycle after its restart",
+          fail($sformatf("abandonment of peer %0d not two cycles after its restart",
                          abandon_event.peer));
         end else begin
           void'(abandon_expect.pop_front());
@@ -811,7 +816,7 @@ module tb_tx;
           gen_model[abandon_event.peer] = gen_model[abandon_event.peer] + 1'b1;
           abandons_seen++;
         end
-      end else if (abandon_expect.size() != 0 && abandon_expect_at[0] < cycle - 1) begin
+      end else if (abandon_expect.size() != 0 && abandon_expect_at[0] < cycle - 2) begin
         fail("abandonment event missing");
         abandon_expect.delete();
         abandon_expect_at.delete();
@@ -962,12 +967,14 @@ module tb_tx;
     int stream;
     int seq;
     int found;
+    bit crc_ok;
+    bit stale;
     eth  = unpack_eth(frame_slots[0]);
     link = unpack_link(frame_slots[0]);
     peer = link.dst_peer;
     cls  = link.fclass;
     if (frame_slots.size() > MaxFrameSlots) fail("frame too long");
-    if (link.crc != crc16_slot(frame_slots[0])) fail("slot 0 CRC");
+    crc_ok = link.crc == crc16_slot(frame_slots[0]);
     if (eth.dst != peer_mac(cfg.mac_prefix, link.dst_peer)) fail("destination MAC");
     if (eth.src != peer_mac(cfg.mac_prefix, cfg.own_peer)) fail("source MAC");
     if (eth.etype != cfg.etype) fail("EtherType");
@@ -978,6 +985,13 @@ module tb_tx;
     end
     sample = samples.pop_front();
     if (sample.peer != peer) fail($sformatf("ack_sent peer %0d, frame to %0d", sample.peer, peer));
+    // A data frame opened in the cycle of rx's session restart samples the new session with an old
+    // sequence number and must reach the far end with a broken slot 0 CRC.
+    stale = cls != ClassCtrl && sample.at == rx_restart_at[peer];
+    if (stale && crc_ok)
+      fail($sformatf("frame to peer %0d opened at its session restart is intact", peer));
+    stale_frames += int'(stale);
+    if (!stale && !crc_ok) fail("slot 0 CRC");
     if (link.src_sess != sample.state.own_sess || link.echo_sess != sample.state.peer_sess ||
         link.echo_valid != sample.state.peer_sess_valid ||
         link.req_ack_kind != sample.state.req_kind || link.req_ack_seq != sample.state.req_seq ||
@@ -1244,6 +1258,7 @@ module tb_tx;
       state_table[p].peer_sess = {16'h4321, 4'(p)};
       state_table[p].peer_sess_valid = 1'b1;
       restart_at[p] = -1;
+      rx_restart_at[p] = -1;
       last_ctrl_at[p] = -1;
       own_restart_at[p] = -1;
       command_return[p] = -1;
@@ -1701,6 +1716,7 @@ module tb_tx;
     end
 
     $display("MEASURE tx_responses_withdrawn_after_abandon=%0d", rsp_withdrawn);
+    $display("MEASURE tx_frames_opened_at_session_restart=%0d", stale_frames);
 
     // counter events against what the far end sent and what the wire shows
     $display("MEASURE tx_count_naks=%0d busys=%0d replays=%0d abandons=%0d", nak_events,
