@@ -661,6 +661,12 @@ them must fit the input and output delays together.
 The list was made from the elaborated unit by following every input through combinational cells
 to the outputs, with registers and registered RAM reads as the end points.
 
+The synthesis step of ``make pnr`` for tx alone (``PNR_UNITS=hsk_tx``, run without the layout
+stages) estimates that the laid-out unit misses 333 MHz at the slow corner by 217 ps, on the path
+from ``sess_up_i`` to ``ack_sent_valid_o``. Before these registers it estimated 312 ps, on the path
+from ``sess_restart_valid_i`` to ``ack_sent_valid_o``. The layout itself has not been run again.
+The next step is to take ``sess_up_i`` out of the frame choice as well.
+
 Results
 ^^^^^^^
 
