@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second review of the plan added the cases marked SR, and the review of the
 target's response units added those marked TR. Rows marked SH come from the later change to the
-shaper's grant path, whose cases were worked through in the same way. Each row gives the failing
+shaper's grant path, whose cases were worked through in the same way, the cases of tx's line rate
+are marked LR, and those of tx's registered port paths PT. Each row gives the failing
 case, its severity, the fix now in the design or the specification, and the test or run that covers
 it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
@@ -318,3 +319,35 @@ it. A test named here that does not pass yet is listed with its reason in the RE
        are applied in that cycle, or that fails a check, takes the normal path.
      - ``latency`` (AR to first TX beat 8 cycles), ``throughput``, ``shaping*``, and the shaper's
        grant assertions (head, bucket, deficit, write data, peer)
+   * - LR-01
+     - Every frame costs the packer an opening cycle in which no element is packed. With response
+       frames of about six answers, the fetch had no room in about one cycle in six, and
+       ``one_way_reads`` reached 27.2 bytes a cycle, although the target offered an answer in every
+       cycle.
+     - high
+     - An element of at most three slots joins slot 0 in the cycle its frame opens. A new frame
+       still never opens in the cycle after another one opened. ``one_way_reads`` now reads 28.7
+       bytes a cycle, and 32-byte reads in ``throughput`` went from 12.2 to 14.4 to 15.1 to 15.4.
+     - ``one_way_reads``, ``throughput``, ``latency``, ``ack_sent_cycle`` (top level), tx unit
+       tests, with an assertion that such an element fits beside slot 0
+   * - LR-02
+     - With both directions loaded each transfer passes tx twice (request and answer), and tx takes
+       one element a cycle, so 32-byte reads cannot exceed 16 bytes a cycle (66% of the wire's
+       rate), and 64-byte reads and 32-byte writes 89%.
+     - high
+     - None yet. It needs a front end that takes a grant and an answer in one cycle and a packer
+       that packs two small elements of a stream a cycle. Listed as a known issue, with the limit
+       per access size in the tx unit document.
+     - ``throughput`` (top level), still below its floor
+   * - PT-01
+     - With ``sess_restart_valid_i`` registered in tx, a data frame to p can open in the cycle of
+       rx's session restart. rx already shows the new session, while our stream still has its old
+       sequence number. At sequence 0 the peer takes the frame as the first one of the new session
+       and executes requests that complete ends with SLVERR.
+     - high
+     - The slot 0 CRC of a data or replayed frame that opened in that cycle is inverted when slot 0
+       is completed, so the peer discards the frame. An own restart still never reaches rx in the
+       cycle of a session restart, and both act in tx a cycle later.
+     - tx unit tests (the testbench requires the broken CRC on exactly those frames and checks the
+       abandonment two cycles after each restart), ``peer_restart``, ``node_reset_traffic`` (top
+       level)

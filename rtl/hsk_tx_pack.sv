@@ -28,6 +28,7 @@ module hsk_tx_pack
     input  logic        [ MaxPeers-1:0]            sess_up_i,
     input  logic                                   restart_valid_i,
     input  logic        [    PeerW-1:0]            restart_peer_i,
+    input  logic                                   rx_restart_i,
     // element queue head
     input  logic                                   elem_valid_i,
     output logic                                   elem_ready_o,
@@ -49,6 +50,7 @@ module hsk_tx_pack
     input  logic        [    PeerW-1:0]            ctrl_peer_i,
     input  logic                                   ctrl_alone_i,
     output logic                                   ctrl_start_o,
+    input  logic                                   ctrl_pending_i,
     // link state for slot 0
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
@@ -113,6 +115,8 @@ module hsk_tx_pack
   logic [2:0] hold_count_q;
   logic [SlotsPerBeat-1:0][SlotW-1:0] hold_q;
   logic slot0_pending_q;
+  logic [PeerW-1:0] slot0_peer_q;
+  logic slot0_stale;
   logic [SlotW-1:0] slot0_raw_q;
   logic [PeerW-1:0] frame_peer_q;
   logic ctrl_q;
@@ -182,6 +186,8 @@ module hsk_tx_pack
   // actions
   logic start;
   logic take;
+  logic take_open;
+  logic open_fits;
   logic pop;
   logic drop;
   logic push;
@@ -265,7 +271,15 @@ module hsk_tx_pack
   assign crc_fixed = crc16_tree(slot0_raw & ~StateMask);
   assign crc_state = crc16_tree(slot0_raw_q & StateMask);
 
-  assign slot0_built = {crc_fixed_q ^ crc_state ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
+  // rx shows a peer's new session from the cycle of its sess_restart pulse, and our streams to it
+  // restart a cycle later. A data or replayed frame that opened for the peer in that cycle carries
+  // the new session with an old sequence number, so its slot 0 CRC is inverted and the peer
+  // discards the frame. Its lines go back like those of any frame built across a restart.
+  assign slot0_stale = rx_restart_i && restart_peer_i == slot0_peer_q && !ctrl_q;
+
+  assign slot0_built = {
+    crc_fixed_q ^ crc_state ^ ZeroCrc ^ {16{slot0_stale}}, slot0_raw_q[SlotW-17:0]
+  };
 
 
   assign link_peer_o = s0_peer;
@@ -287,6 +301,9 @@ module hsk_tx_pack
   assign new_count = more ? 3'd4 : remaining[2:0];
   assign total = 4'(hold_count_q) + 4'(new_count);
 
+  // An element of up to three slots joins slot 0 in the cycle its frame opens.
+  assign open_fits = elem_valid_i && head_slots != '0 && head_slots < 4'd4;
+
   // held slots first, then slots of the head element from the current group of four
   always_comb begin
     for (int unsigned lane = 0; lane < 8; lane++) begin
@@ -305,6 +322,7 @@ module hsk_tx_pack
   always_comb begin
     start = 1'b0;
     take = 1'b0;
+    take_open = 1'b0;
     pop = 1'b0;
     drop = 1'b0;
     push = 1'b0;
@@ -344,6 +362,8 @@ module hsk_tx_pack
         rp_read  = rp_room;
       end else if (cand_ok) begin
         start = 1'b1;
+        take_open = open_fits;
+        pop = open_fits;
       end
     end else if (quad_q != '0 || (elem_valid_i && (fresh_q || !elem_first_i))) begin
       // the head element belongs to this frame
@@ -376,7 +396,9 @@ module hsk_tx_pack
         push_from_hold = 1'b1;
         close = 1'b1;
         ctrl_start = ctrl_go;
-        start = cand_ok && !(rp_valid_i && rp_wins) && !ctrl_go;
+        start = cand_ok && !(rp_valid_i && rp_wins) && !ctrl_go && !slot0_pending_q;
+        take_open = start && open_fits;
+        pop = take_open;
       end
     end else if (!fresh_q && (must_push || (!on_wire_q && !stage_follows_i)) && out_room) begin
       // nothing more for this frame in time
@@ -475,9 +497,11 @@ module hsk_tx_pack
       frame_rsv_q <= '0;
       frame_beats_q <= '0;
       slot0_pending_q <= 1'b0;
+      slot0_peer_q <= '0;
       ctrl_q <= 1'b0;
     end else begin
       slot0_pending_q <= start || rp_start || ctrl_start;
+      if (start || rp_start || ctrl_start) slot0_peer_q <= s0_peer;
       if (ctrl_start) ctrl_q <= 1'b1;
       else if (ctrl_push) ctrl_q <= 1'b0;
       if (take) begin
@@ -505,6 +529,11 @@ module hsk_tx_pack
         frame_class_q <= cand_class;
         frame_rsv_q <= '0;
         frame_beats_q <= '0;
+        if (take_open) begin
+          fresh_q <= 1'b0;
+          hold_count_q <= 3'd1 + 3'(head_slots);
+          frame_rsv_q <= 7'(elem_rsv_i);
+        end
       end
     end
   end
@@ -512,6 +541,10 @@ module hsk_tx_pack
   always_ff @(posedge clk_i) begin
     if (start || rp_start || ctrl_start) begin
       hold_q <= '0;
+      if (take_open) begin
+        for (int unsigned lane = 1; lane < SlotsPerBeat; lane++)
+        hold_q[lane] <= elem_data_i[lane-1];
+      end
       slot0_raw_q <= slot0_raw;
       crc_fixed_q <= crc_fixed;
     end else if (hold_shift) begin
@@ -593,11 +626,12 @@ module hsk_tx_pack
 
   // First beats of data frames are marked in TUSER inside the queue. Such a beat is held back
   // until the frame has a lead of LeadBeats in the output, or its last beat is queued, or nothing
-  // more can join it, or a control frame is due. Otherwise a frame fed slower than the wire runs
-  // dry after a few beats and must close, and every new frame costs the packer a cycle. A beat
-  // released alone counts as on the wire in that cycle, so must_push still closes the frame.
+  // more can join it, or a control frame was picked a cycle before. Otherwise a frame fed slower
+  // than the wire runs dry after a few beats and must close, and every new frame costs its framing
+  // on the wire. A beat released alone counts as on the wire in that cycle, so must_push still
+  // closes the frame. Every term comes from flops, so TVALID depends on no input of the unit.
   assign out_release = !out_head.user || out_head.last || out_shown_q ||
-      out_count >= OutCountW'(LeadBeats) || (!elem_more_i && !stage_follows_i) || ctrl_valid_i;
+      out_count >= OutCountW'(LeadBeats) || (!elem_more_i && !stage_follows_i) || ctrl_pending_i;
   assign out_show = out_valid && out_release;
 
   // the open frame's first beat is the youngest marked beat
@@ -699,6 +733,11 @@ module hsk_tx_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take |-> elem_peer_i == frame_peer_q && elem_class_i == frame_class_q)
   else $error("hsk_tx_pack: element packed into a frame of another stream");
+  a_open_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_open |-> start && !take && quad_q == '0 && elem_peer_i == cand_peer &&
+          elem_class_i == cand_class && 4'd1 + head_slots <= 4'd4)
+  else $error("hsk_tx_pack: element taken into an opening frame that it does not fit");
   a_ctrl_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_q |-> !open_q && !start && !rp_start && !ctrl_start && !take && !drop)
