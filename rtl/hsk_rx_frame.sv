@@ -65,30 +65,6 @@ module hsk_rx_frame
   localparam int unsigned NumPeers = Cfg.NumPeers;
   localparam int unsigned SeqW = Cfg.SeqW;
   localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1;
-  localparam int unsigned NumRes = 6;
-  localparam int unsigned ResW = 10;
-
-  // resources, in the order of the needs vector
-  localparam int unsigned ResEntry = 0;
-  localparam int unsigned ResUnit = 1;
-  localparam int unsigned ResHazard = 2;
-  localparam int unsigned ResRdQueue = 3;
-  localparam int unsigned ResWrQueue = 4;
-  localparam int unsigned ResUnitHigh = 5;
-
-  // A read takes a response unit in each 128-byte line it touches, and an atomic one in each line.
-  function automatic logic [NumRes-1:0] needs(input elem_kind_e kind, input line_mask_t lines);
-    logic [NumRes-1:0] unit_need;
-    unit_need = NumRes'(lines[0]) << ResUnit | NumRes'(lines[1]) << ResUnitHigh;
-    unique case (kind)
-      ElemRdReq: return NumRes'(1 << ResEntry | 1 << ResRdQueue) | unit_need;
-      ElemWrReq: return NumRes'(1 << ResEntry | 1 << ResHazard | 1 << ResWrQueue);
-      ElemAtReq:
-      return NumRes'(1 << ResEntry | 1 << ResUnit | 1 << ResHazard | 1 << ResWrQueue | 1 << ResUnitHigh);
-      default: return '0;
-    endcase
-  endfunction
-
   // -------------------------------------------------------------------------
   // Stage register
   // -------------------------------------------------------------------------
@@ -339,89 +315,37 @@ module hsk_rx_frame
   // Reservations of the beat's request elements
   // -------------------------------------------------------------------------
 
-  // rx's own reservations that the target's counts do not show yet
-  logic [NumRes-1:0][ResW-1:0] held_q;
-  logic [NumRes-1:0][ResW-1:0] free_count;
-  logic [NumRes-1:0][SlotsPerBeat:1] avail_ge;
-  // verilator lint_off UNUSEDSIGNAL
-  // frame numbers are checked against rsv_i itself
-  tgt_rsv_t rsv_view;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // counts left to this frame's source while the target holds freed resources for another one
-  assign rsv_view = rsv_for_src(rsv_i, claim_i, frame_src);
-
-  always_comb begin
-    free_count[ResEntry] = ResW'(rsv_view.rsp_entries);
-    free_count[ResUnit] = ResW'(rsv_view.rsp_units[0]);
-    free_count[ResUnitHigh] = ResW'(rsv_view.rsp_units[1]);
-    free_count[ResHazard] = ResW'(rsv_view.hazards);
-    // the target's queues are never deeper than the lanes, but the lanes must not overflow if it
-    // reports more
-    free_count[ResRdQueue] = (int'(rsv_view.rd_queue) > Cfg.RdElemDepth) ?
-        ResW'(Cfg.RdElemDepth) : ResW'(rsv_view.rd_queue);
-    free_count[ResWrQueue] = (int'(rsv_view.wr_queue) > Cfg.WrElemDepth) ?
-        ResW'(Cfg.WrElemDepth) : ResW'(rsv_view.wr_queue);
-    for (int r = 0; r < NumRes; r++) begin
-      for (int k = 1; k <= SlotsPerBeat; k++) begin
-        avail_ge[r][k] = ({1'b0, free_count[r]} >= {1'b0, held_q[r]} + (ResW + 1)'(k));
-      end
-    end
-  end
-
-  logic [SlotsPerBeat-1:0][NumRes-1:0] need;
   logic [SlotsPerBeat-1:0] bad_through;
   logic [SlotsPerBeat-1:0] reserve;
   logic refused_now;
+  logic [SlotsPerBeat-1:0][LinesPerBlock-1:0] unit_need;
+  logic frame_admit;
 
-  always_comb begin
-    logic [NumRes-1:0][2:0] count;
-    logic fits_so_far;
-    logic bad;
-    count = '0;
-    fits_so_far = 1'b1;
-    bad = frame_bad_before;
-    refused_now = 1'b0;
-    for (int j = 0; j < SlotsPerBeat; j++) begin
-      need[j] = is_req[j] ? needs(elem[j].kind, unit_lines(elem[j].first_byte, elem[j].last_byte)) :
-          '0;
-      for (int r = 0; r < NumRes; r++) begin
-        count[r] = count[r] + 3'(need[j][r]);
-        if (need[j][r] && !avail_ge[r][count[r]]) fits_so_far = 1'b0;
-      end
-      if (is_req[j] && (elem[j].line_used != '0) && !elem[j].land_ok) fits_so_far = 1'b0;
-      bad = bad || crc_bad[j];
-      bad_through[j] = bad;
-      reserve[j] = is_req[j] && frame_started && !frame_killed && !frame_refused_before &&
-          !bad && fits_so_far;
-      if (is_req[j] && !fits_so_far) refused_now = 1'b1;
-    end
-  end
+  assign frame_admit = frame_started && !frame_killed && !frame_refused_before;
 
-  // pushes leave the count in the cycle that the target's count takes them
-  logic [NumRes-1:0] rd_pushed;
-  logic [NumRes-1:0] wr_pushed;
-
-  always_comb begin
-    rd_pushed = rd_push_i ? needs(ElemRdReq, rd_push_lines_i) : '0;
-    wr_pushed = '0;
-    if (wr_push_i) wr_pushed = needs(wr_push_atomic_i ? ElemAtReq : ElemWrReq, wr_push_lines_i);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else begin
-      for (int r = 0; r < NumRes; r++) begin
-        logic [ResW-1:0] count;
-        count = held_q[r] - ResW'(rd_pushed[r]) - ResW'(wr_pushed[r]);
-        for (int j = 0; j < SlotsPerBeat; j++) begin
-          if (reserve[j] && need[j][r]) count = count + 1'b1;
-        end
-        held_q[r] <= count;
-      end
-    end
-  end
+  hsk_rx_reserve #(
+      .Cfg(Cfg)
+  ) u_reserve (
+      .clk_i,
+      .rst_ni,
+      .is_req_i(is_req),
+      .crc_bad_i(crc_bad),
+      .elem_i(elem),
+      .src_i(frame_src),
+      .admit_i(frame_admit),
+      .bad_before_i(frame_bad_before),
+      .rsv_i,
+      .claim_i,
+      .rd_push_i,
+      .rd_push_lines_i,
+      .wr_push_i,
+      .wr_push_atomic_i,
+      .wr_push_lines_i,
+      .reserve_o(reserve),
+      .bad_through_o(bad_through),
+      .refused_o(refused_now),
+      .unit_need_o(unit_need)
+  );
 
   assign req_elem_o   = is_req;
   assign reserve_o    = reserve;
@@ -494,8 +418,8 @@ module hsk_rx_frame
           ElemWrReq: frame_writes = frame_writes + 1'b1;
           default:   frame_atomics = frame_atomics + 1'b1;
         endcase
-        frame_line_units[0] = frame_line_units[0] + FrameElemW'(need[j][ResUnit]);
-        frame_line_units[1] = frame_line_units[1] + FrameElemW'(need[j][ResUnitHigh]);
+        frame_line_units[0] = frame_line_units[0] + FrameElemW'(unit_need[j][0]);
+        frame_line_units[1] = frame_line_units[1] + FrameElemW'(unit_need[j][1]);
       end
     end
   end
@@ -585,118 +509,41 @@ module hsk_rx_frame
   // Lines of writes that are not pushed
   // -------------------------------------------------------------------------
 
-  // The refused lines are registered as they stand, and packed into the free ports from the flops,
-  // because the reservations that pick them come late in the cycle. The ports change in the same
-  // cycle as before.
-  logic [SlotsPerBeat-1:0][LinesPerBlock-1:0] refused_line_q;
-  logic [SlotsPerBeat-1:0][LinesPerBlock-1:0][LandLineW-1:0] refused_line_num_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refused_line_q <= '0;
-    end else begin
-      for (int j = 0; j < SlotsPerBeat; j++) begin
-        refused_line_q[j] <= (is_req[j] && elem[j].land_ok && !reserve[j]) ? elem[j].line_used : '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < SlotsPerBeat; j++) refused_line_num_q[j] <= elem[j].line;
-  end
-
-  always_comb begin
-    logic [1:0][1:0] slot_used;
-    logic bank;
-    slot_used = '0;
-    bank = 1'b0;
-    land_free_valid_o = '0;
-    land_free_line_o = '0;
-    for (int j = 0; j < SlotsPerBeat; j++) begin
-      for (int l = 0; l < LinesPerBlock; l++) begin
-        bank = refused_line_num_q[j][l][0];
-        if (refused_line_q[j][l]) begin
-          land_free_valid_o[bank][slot_used[bank][0]] = 1'b1;
-          land_free_line_o[bank][slot_used[bank][0]] = refused_line_num_q[j][l];
-          slot_used[bank] = {slot_used[bank][0], 1'b1};
-        end
-      end
-    end
-  end
+  hsk_rx_line_return u_line_return (
+      .clk_i,
+      .rst_ni,
+      .is_req_i(is_req),
+      .reserve_i(reserve),
+      .elem_i(elem),
+      .free_valid_o(land_free_valid_o),
+      .free_line_o(land_free_line_o)
+  );
 
   // -------------------------------------------------------------------------
   // Response lane items
   // -------------------------------------------------------------------------
 
-  logic [NumPeers-1:0][ResetGenW-1:0] reset_gen_q;
-  logic [NumPeers-1:0][ResetGenW-1:0] reset_gen_d;
-
-  always_comb begin
-    reset_gen_d = reset_gen_q;
-    for (int p = 0; p < NumPeers; p++) begin
-      if (stream_reset[p]) reset_gen_d[p] = reset_gen_q[p] + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_gen_q <= '0;
-    end else begin
-      reset_gen_q <= reset_gen_d;
-    end
-  end
-
-  always_comb begin
-    reset_gen_o = '0;
-    reset_gen_o[NumPeers-1:0] = reset_gen_q;
-  end
-
-  // A frame's own session record resets its peer's streams, so its slot 0 takes the new count.
-  logic [ResetGenW-1:0] item_gen;
-
-  assign item_gen = is_start ? reset_gen_d[PeerIdxW'(frame_src)] :
-      reset_gen_q[PeerIdxW'(frame_src)];
-
-  // Slot 0 rides on the next item of its beat, if there is one, to save the lane a cycle per frame.
-  logic [SlotsPerBeat-1:0] rsp_start;
-  logic start_merged;
-
-  assign start_merged = is_start && rsp_frame && (valid_q[SlotsPerBeat-1:1] != '0);
-
-  always_comb begin
-    logic carry;
-    carry = 1'b0;
-    for (int j = 0; j < SlotsPerBeat; j++) begin
-      rsp_start[j] = item_q[j].is_start || (carry && valid_q[j]);
-      if (start_merged && j == 0) carry = 1'b1;
-      else if (valid_q[j]) carry = 1'b0;
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < SlotsPerBeat; j++) begin
-      rsp_push_o[j] = valid_q[j] && item_q[j].rsp_frame && !(start_merged && j == 0);
-      rsp_item_o[j] = '{
-          is_start: rsp_start[j],
-          is_elem: item_q[j].is_elem,
-          is_end: item_q[j].is_end,
-          send: item_q[j].is_elem && frame_take && !frame_killed && !bad_through[j],
-          accept: rsp_accept,
-          src: frame_src,
-          gen: item_gen,
-          rsp_tag: start.rsp_tag,
-          kind: elem[j].kind,
-          wtag: elem[j].wtag,
-          wgen: elem[j].wgen,
-          rtag: elem[j].rtag,
-          rgen: elem[j].rgen,
-          status: elem[j].status,
-          rot: elem[j].rot,
-          elem_idx: elem[j].elem_idx,
-          has_data: elem[j].has_data
-      };
-    end
-  end
+  hsk_rx_rsp_feed #(
+      .NumPeers(NumPeers)
+  ) u_rsp_feed (
+      .clk_i,
+      .rst_ni,
+      .valid_i(valid_q),
+      .item_i(item_q),
+      .elem_i(elem),
+      .is_start_i(is_start),
+      .rsp_frame_i(rsp_frame),
+      .rsp_tag_i(start.rsp_tag),
+      .src_i(frame_src),
+      .take_i(frame_take),
+      .killed_i(frame_killed),
+      .bad_through_i(bad_through),
+      .accept_i(rsp_accept),
+      .stream_reset_i(stream_reset),
+      .push_o(rsp_push_o),
+      .item_o(rsp_item_o),
+      .reset_gen_o
+  );
 
   // -------------------------------------------------------------------------
   // Counter events
@@ -752,9 +599,6 @@ module hsk_rx_frame
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (valid_q[SlotsPerBeat-1:1] & {item_q[3].is_start, item_q[2].is_start, item_q[1].is_start})
       == '0);
-  a_held_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(held_q[ResRdQueue]) <= Cfg.RdElemDepth && int'(held_q[ResWrQueue]) <= Cfg.WrElemDepth);
   a_one_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_frame && rsp_frame));
 `endif

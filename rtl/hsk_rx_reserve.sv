@@ -1,0 +1,158 @@
+// Reservations of one beat's request elements against the target's free counts. We keep our own
+// count of what the frame stage has reserved and the lanes have not pushed yet, because the target
+// only counts an element when it arrives. Lane by lane, an element passes when it and the elements
+// before it in the beat still fit, and nothing after the first failure or bad CRC of a frame passes.
+module hsk_rx_reserve
+  import hsk_pkg::*;
+  import hsk_rx_pkg::*;
+#(
+    parameter hsk_cfg_t Cfg = DefaultCfg
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // elements of the beat in the frame stage
+    input  logic       [SlotsPerBeat-1:0]                    is_req_i,
+    input  logic       [SlotsPerBeat-1:0]                    crc_bad_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the kind, bytes and landing lines count here
+    input  rx_elem_t   [SlotsPerBeat-1:0]                    elem_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       [       PeerW-1:0]                    src_i,
+    input  logic                                             admit_i,
+    input  logic                                             bad_before_i,
+    // target's counts
+    input  tgt_rsv_t                                         rsv_i,
+    input  tgt_claim_t                                       claim_i,
+    // pushes to the target
+    input  logic                                             rd_push_i,
+    input  line_mask_t                                       rd_push_lines_i,
+    input  logic                                             wr_push_i,
+    input  logic                                             wr_push_atomic_i,
+    input  line_mask_t                                       wr_push_lines_i,
+    // result
+    output logic       [SlotsPerBeat-1:0]                    reserve_o,
+    output logic       [SlotsPerBeat-1:0]                    bad_through_o,
+    output logic                                             refused_o,
+    output logic       [SlotsPerBeat-1:0][LinesPerBlock-1:0] unit_need_o
+);
+
+  localparam int unsigned NumRes = 6;
+  localparam int unsigned ResW = 10;
+  localparam int unsigned BeatCountW = $clog2(SlotsPerBeat + 1);
+
+  // resources, in the order of the needs vector
+  localparam int unsigned ResEntry = 0;
+  localparam int unsigned ResUnit = 1;
+  localparam int unsigned ResHazard = 2;
+  localparam int unsigned ResRdQueue = 3;
+  localparam int unsigned ResWrQueue = 4;
+  localparam int unsigned ResUnitHigh = 5;
+
+  // A read takes a response unit in each 128-byte line it touches, and an atomic one in each line.
+  function automatic logic [NumRes-1:0] needs(input elem_kind_e kind, input line_mask_t lines);
+    logic [NumRes-1:0] unit_need;
+    unit_need = NumRes'(lines[0]) << ResUnit | NumRes'(lines[1]) << ResUnitHigh;
+    unique case (kind)
+      ElemRdReq: return NumRes'(1 << ResEntry | 1 << ResRdQueue) | unit_need;
+      ElemWrReq: return NumRes'(1 << ResEntry | 1 << ResHazard | 1 << ResWrQueue);
+      ElemAtReq:
+      return NumRes'(1 << ResEntry | 1 << ResUnit | 1 << ResHazard | 1 << ResWrQueue | 1 << ResUnitHigh);
+      default: return '0;
+    endcase
+  endfunction
+
+  // free counts
+  logic [NumRes-1:0][ResW-1:0] held_q;
+  logic [NumRes-1:0][ResW-1:0] free_count;
+  logic [NumRes-1:0][2**BeatCountW-1:0] avail_ge;
+  // verilator lint_off UNUSEDSIGNAL
+  // frame numbers are checked against rsv_i itself
+  tgt_rsv_t rsv_view;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // counts left to this frame's source while the target holds freed resources for another one
+  assign rsv_view = rsv_for_src(rsv_i, claim_i, src_i);
+
+  // Entry 0 is tied high and the entries past a whole beat low, so the count of a beat indexes the
+  // table without a range check.
+  always_comb begin
+    free_count[ResEntry] = ResW'(rsv_view.rsp_entries);
+    free_count[ResUnit] = ResW'(rsv_view.rsp_units[0]);
+    free_count[ResUnitHigh] = ResW'(rsv_view.rsp_units[1]);
+    free_count[ResHazard] = ResW'(rsv_view.hazards);
+    // the target's queues are never deeper than the lanes, but the lanes must not overflow if it
+    // reports more
+    free_count[ResRdQueue] = (int'(rsv_view.rd_queue) > Cfg.RdElemDepth) ?
+        ResW'(Cfg.RdElemDepth) : ResW'(rsv_view.rd_queue);
+    free_count[ResWrQueue] = (int'(rsv_view.wr_queue) > Cfg.WrElemDepth) ?
+        ResW'(Cfg.WrElemDepth) : ResW'(rsv_view.wr_queue);
+    avail_ge = '0;
+    for (int r = 0; r < NumRes; r++) begin
+      avail_ge[r][0] = 1'b1;
+      for (int k = 1; k <= SlotsPerBeat; k++) begin
+        avail_ge[r][k] = ({1'b0, free_count[r]} >= {1'b0, held_q[r]} + (ResW + 1)'(k));
+      end
+    end
+  end
+
+  // elements of the beat, lane by lane
+  logic [SlotsPerBeat-1:0][NumRes-1:0] need;
+
+  always_comb begin
+    logic [NumRes-1:0][BeatCountW-1:0] count;
+    logic fits_so_far;
+    logic bad;
+    count = '0;
+    fits_so_far = 1'b1;
+    bad = bad_before_i;
+    refused_o = 1'b0;
+    for (int j = 0; j < SlotsPerBeat; j++) begin
+      need[j] = is_req_i[j] ?
+          needs(elem_i[j].kind, unit_lines(elem_i[j].first_byte, elem_i[j].last_byte)) : '0;
+      for (int r = 0; r < NumRes; r++) begin
+        count[r] = count[r] + BeatCountW'(need[j][r]);
+        if (need[j][r] && !avail_ge[r][count[r]]) fits_so_far = 1'b0;
+      end
+      if (is_req_i[j] && (elem_i[j].line_used != '0) && !elem_i[j].land_ok) fits_so_far = 1'b0;
+      bad = bad || crc_bad_i[j];
+      bad_through_o[j] = bad;
+      reserve_o[j] = is_req_i[j] && admit_i && !bad && fits_so_far;
+      if (is_req_i[j] && !fits_so_far) refused_o = 1'b1;
+      unit_need_o[j] = {need[j][ResUnitHigh], need[j][ResUnit]};
+    end
+  end
+
+  // pushes leave the count in the cycle that the target's count takes them
+  logic [NumRes-1:0] rd_pushed;
+  logic [NumRes-1:0] wr_pushed;
+
+  always_comb begin
+    rd_pushed = rd_push_i ? needs(ElemRdReq, rd_push_lines_i) : '0;
+    wr_pushed = '0;
+    if (wr_push_i) wr_pushed = needs(wr_push_atomic_i ? ElemAtReq : ElemWrReq, wr_push_lines_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int r = 0; r < NumRes; r++) begin
+        logic [ResW-1:0] count;
+        count = held_q[r] - ResW'(rd_pushed[r]) - ResW'(wr_pushed[r]);
+        for (int j = 0; j < SlotsPerBeat; j++) begin
+          if (reserve_o[j] && need[j][r]) count = count + 1'b1;
+        end
+        held_q[r] <= count;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_held_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(held_q[ResRdQueue]) <= Cfg.RdElemDepth && int'(held_q[ResWrQueue]) <= Cfg.WrElemDepth);
+  a_reserve_is_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reserve_o & ~is_req_i) == '0);
+`endif
+
+endmodule
