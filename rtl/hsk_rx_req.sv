@@ -176,8 +176,10 @@ module hsk_rx_req
     end
   end
 
+  // The items load for every write of the beat, reserved or not, because the reservations come
+  // too late for the enable of this wide register. Only wr_push_q makes them count.
   always_ff @(posedge clk_i) begin
-    if (wr_push != '0) wr_push_item_q <= wr_push_item;
+    if (wr_rest != '0) wr_push_item_q <= wr_push_item;
   end
 
   hsk_rx_items #(
@@ -255,9 +257,11 @@ module hsk_rx_req
     end
   end
 
+  // A direct lookup loads its item whether or not it was reserved, to keep the reservation off
+  // the enable.
   always_ff @(posedge clk_i) begin
     if (wr_from_queue) wr_s1_q <= wr_head;
-    if (wr_s1_valid) wr_s2_q <= wr_s1;
+    if (wr_s1_valid_q || direct_wr_q) wr_s2_q <= wr_s1;
   end
 
   assign wr_elem_valid_o = wr_s2_valid_q;
@@ -347,8 +351,9 @@ module hsk_rx_req
     end
   end
 
+  // loaded for every read of the beat, as in the write lane
   always_ff @(posedge clk_i) begin
-    if (rd_push != '0) rd_push_item_q <= rd_push_item;
+    if (is_read != '0) rd_push_item_q <= rd_push_item;
   end
 
   hsk_rx_items #(
