@@ -111,37 +111,12 @@ package hsk_rx_pkg;
     logic has_data;
   } rx_rsp_item_t;
 
-  // read waiting in the read lane
+  // read waiting in the read lane, with the count of writes it must not pass; the guard fields
+  // are filled in at the push
   typedef struct packed {
-    logic [FnumW-1:0] fnum;
-    logic [PeerW-1:0] src;
-    logic [PartW-1:0] part;
-    logic [RdTagW-1:0] rtag;
-    logic [GenW-1:0] rgen;
-    logic [HbmAddrW-ByteIdxW-1:0] block;
-    logic [ByteIdxW-1:0] first_byte;
-    logic [ByteIdxW-1:0] last_byte;
+    tgt_rd_elem_t elem;
     logic [WriteCountW-1:0] after_writes;
   } rx_rd_t;
-
-  // write or atomic waiting in the write lane
-  typedef struct packed {
-    logic [FnumW-1:0] fnum;
-    logic [PeerW-1:0] src;
-    logic [PartW-1:0] part;
-    logic is_atomic;
-    logic [WrTagW-1:0] wtag;
-    logic [GenW-1:0] wgen;
-    logic [RdTagW-1:0] rtag;
-    logic [GenW-1:0] rgen;
-    logic [HbmAddrW-ByteIdxW-1:0] block;
-    logic [ByteIdxW-1:0] first_byte;
-    logic [ByteIdxW-1:0] last_byte;
-    logic [5:0] atop;
-    logic [2:0] asize;
-    logic [LinesPerBlock-1:0] line_used;
-    logic [LinesPerBlock-1:0][LandLineW-1:0] line;
-  } rx_wr_t;
 
   // one stored beat of a response frame, lanes that carry response data
   typedef struct packed {

@@ -47,27 +47,31 @@ module hsk_rx_req
   localparam int unsigned PendW = 7;
 
   // verilator lint_off UNUSEDSIGNAL
-  // each lane keeps only the header fields it needs
+  // each lane keeps only the header fields it needs, and the guard fills in the rest at the push
   function automatic rx_rd_t make_rd(input rx_elem_t e, input logic [PeerW-1:0] src,
                                      input logic [FnumW-1:0] fnum,
                                      input logic [WriteCountW-1:0] after_writes);
     return
     '{
-        fnum: fnum,
-        src: src,
-        part: e.part,
-        rtag: e.rtag,
-        rgen: e.rgen,
-        block: e.block,
-        first_byte: e.first_byte,
-        last_byte: e.last_byte,
+        elem: '{
+            fnum: fnum,
+            src: src,
+            part: e.part,
+            rtag: e.rtag,
+            rgen: e.rgen,
+            block: e.block,
+            first_byte: e.first_byte,
+            last_byte: e.last_byte,
+            guard_ok: 1'b0,
+            epoch: '0
+        },
         after_writes: after_writes
     }
     ;
   endfunction
 
-  function automatic rx_wr_t make_wr(input rx_elem_t e, input logic [PeerW-1:0] src,
-                                     input logic [FnumW-1:0] fnum);
+  function automatic tgt_wr_elem_t make_wr(input rx_elem_t e, input logic [PeerW-1:0] src,
+                                           input logic [FnumW-1:0] fnum);
     return
     '{
         fnum: fnum,
@@ -83,6 +87,8 @@ module hsk_rx_req
         last_byte: e.last_byte,
         atop: e.atop,
         asize: e.asize,
+        guard_ok: 1'b0,
+        epoch: '0,
         line_used: e.line_used,
         line: e.line
     }
@@ -150,12 +156,12 @@ module hsk_rx_req
   assign wr_pending = (wr_rest != '0);
 
   logic [SlotsPerBeat-1:0] wr_push;
-  rx_wr_t [SlotsPerBeat-1:0] wr_push_item;
+  tgt_wr_elem_t [SlotsPerBeat-1:0] wr_push_item;
   logic [SlotsPerBeat-1:0] wr_push_q;
-  rx_wr_t [SlotsPerBeat-1:0] wr_push_item_q;
+  tgt_wr_elem_t [SlotsPerBeat-1:0] wr_push_item_q;
   logic wr_pop;
   logic wr_head_valid;
-  rx_wr_t wr_head;
+  tgt_wr_elem_t wr_head;
   logic [7:0] wr_free;
   logic wr_empty;
 
@@ -183,7 +189,7 @@ module hsk_rx_req
   end
 
   hsk_rx_items #(
-      .item_t(rx_wr_t),
+      .item_t(tgt_wr_elem_t),
       .Depth (WrDepth)
   ) u_wr_queue (
       .clk_i,
@@ -223,14 +229,14 @@ module hsk_rx_req
   end
 
   // second and third lookup cycles
-  logic   wr_s1_valid_q;
-  rx_wr_t wr_s1_q;
-  logic   wr_s1_valid;
-  rx_wr_t wr_s1;
-  logic   wr_s2_valid_q;
+  logic wr_s1_valid_q;
+  tgt_wr_elem_t wr_s1_q;
+  logic wr_s1_valid;
+  tgt_wr_elem_t wr_s1;
+  logic wr_s2_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   // the block is replaced by the guard's
-  rx_wr_t wr_s2_q;
+  tgt_wr_elem_t wr_s2_q;
   // verilator lint_on UNUSEDSIGNAL
 
   // a direct lookup learns in its second cycle whether the frame stage reserved it
@@ -265,25 +271,12 @@ module hsk_rx_req
   end
 
   assign wr_elem_valid_o = wr_s2_valid_q;
-  assign wr_elem_o = '{
-          fnum: wr_s2_q.fnum,
-          src: wr_s2_q.src,
-          part: wr_s2_q.part,
-          is_atomic: wr_s2_q.is_atomic,
-          wtag: wr_s2_q.wtag,
-          wgen: wr_s2_q.wgen,
-          rtag: wr_s2_q.rtag,
-          rgen: wr_s2_q.rgen,
-          block: guard_rsp_i[1].block,
-          first_byte: wr_s2_q.first_byte,
-          last_byte: wr_s2_q.last_byte,
-          atop: wr_s2_q.atop,
-          asize: wr_s2_q.asize,
-          guard_ok: guard_rsp_i[1].ok,
-          epoch: guard_rsp_i[1].epoch,
-          line_used: wr_s2_q.line_used,
-          line: wr_s2_q.line
-      };
+  always_comb begin
+    wr_elem_o = wr_s2_q;
+    wr_elem_o.block = guard_rsp_i[1].block;
+    wr_elem_o.guard_ok = guard_rsp_i[1].ok;
+    wr_elem_o.epoch = guard_rsp_i[1].epoch;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,10 +369,10 @@ module hsk_rx_req
   assign guard_req_valid_o[0] = rd_from_queue || rd_direct;
   assign guard_req_o[0] = '{
           kind: ReqRead,
-          part: rd_look.part,
-          block: rd_look.block,
-          first_byte: rd_look.first_byte,
-          last_byte: rd_look.last_byte
+          part: rd_look.elem.part,
+          block: rd_look.elem.block,
+          first_byte: rd_look.elem.first_byte,
+          last_byte: rd_look.elem.last_byte
       };
 
   logic   rd_s1_valid_q;
@@ -406,18 +399,12 @@ module hsk_rx_req
   end
 
   assign rd_elem_valid_o = rd_s2_valid_q;
-  assign rd_elem_o = '{
-          fnum: rd_s2_q.fnum,
-          src: rd_s2_q.src,
-          part: rd_s2_q.part,
-          rtag: rd_s2_q.rtag,
-          rgen: rd_s2_q.rgen,
-          block: guard_rsp_i[0].block,
-          first_byte: rd_s2_q.first_byte,
-          last_byte: rd_s2_q.last_byte,
-          guard_ok: guard_rsp_i[0].ok,
-          epoch: guard_rsp_i[0].epoch
-      };
+  always_comb begin
+    rd_elem_o = rd_s2_q.elem;
+    rd_elem_o.block = guard_rsp_i[0].block;
+    rd_elem_o.guard_ok = guard_rsp_i[0].ok;
+    rd_elem_o.epoch = guard_rsp_i[0].epoch;
+  end
 
   // -------------------------------------------------------------------------
   // Guard table swaps
