@@ -46,8 +46,20 @@ module hsk_rx_items
     end
   end
 
+  // The read goes through a view padded to a power of two with tied entries, so its index never
+  // leaves the array.
+  logic [ItemW-1:0] read_view[2**PtrW];
+
+  for (genvar e = 0; e < 2 ** PtrW; e++) begin : g_view
+    if (e < Depth) begin : g_entry
+      assign read_view[e] = {mem_high_q[e], mem_low_q[e]};
+    end else begin : g_tied
+      assign read_view[e] = '0;
+    end
+  end
+
   assign pop_valid_o = !empty || (push_valid_i != '0);
-  assign pop_item_o = empty ? push_item_i[first_lane] : item_t'({mem_high_q[rd_ptr_q], mem_low_q[rd_ptr_q]});
+  assign pop_item_o = empty ? push_item_i[first_lane] : item_t'(read_view[rd_ptr_q]);
   assign pop = pop_valid_o && pop_ready_i;
   assign through = empty && pop;
 
