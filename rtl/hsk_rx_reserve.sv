@@ -63,37 +63,55 @@ module hsk_rx_reserve
 
   // free counts
   logic [NumRes-1:0][ResW-1:0] held_q;
-  logic [NumRes-1:0][ResW-1:0] free_count;
+  logic [1:0][NumRes-1:0][ResW-1:0] free_count;
+  logic [1:0][NumRes-1:0][2**BeatCountW-1:0] fits_count;
   logic [NumRes-1:0][2**BeatCountW-1:0] avail_ge;
-  // verilator lint_off UNUSEDSIGNAL
-  // frame numbers are checked against rsv_i itself
-  tgt_rsv_t rsv_view;
-  // verilator lint_on UNUSEDSIGNAL
+  logic use_claim;
 
-  // counts left to this frame's source while the target holds freed resources for another one
-  assign rsv_view = rsv_for_src(rsv_i, claim_i, src_i);
-
-  // Entry 0 is tied high and the entries past a whole beat low, so the count of a beat indexes the
-  // table without a range check.
+  // the counts of the target and those it leaves to other sources while it holds a claim
   always_comb begin
-    free_count[ResEntry] = ResW'(rsv_view.rsp_entries);
-    free_count[ResUnit] = ResW'(rsv_view.rsp_units[0]);
-    free_count[ResUnitHigh] = ResW'(rsv_view.rsp_units[1]);
-    free_count[ResHazard] = ResW'(rsv_view.hazards);
+    free_count[0][ResEntry] = ResW'(rsv_i.rsp_entries);
+    free_count[0][ResUnit] = ResW'(rsv_i.rsp_units[0]);
+    free_count[0][ResUnitHigh] = ResW'(rsv_i.rsp_units[1]);
+    free_count[0][ResHazard] = ResW'(rsv_i.hazards);
+    free_count[0][ResRdQueue] = ResW'(rsv_i.rd_queue);
+    free_count[0][ResWrQueue] = ResW'(rsv_i.wr_queue);
+    free_count[1][ResEntry] = ResW'(claim_i.rsp_entries);
+    free_count[1][ResUnit] = ResW'(claim_i.rsp_units[0]);
+    free_count[1][ResUnitHigh] = ResW'(claim_i.rsp_units[1]);
+    free_count[1][ResHazard] = ResW'(claim_i.hazards);
+    free_count[1][ResRdQueue] = ResW'(claim_i.rd_queue);
+    free_count[1][ResWrQueue] = ResW'(claim_i.wr_queue);
     // the target's queues are never deeper than the lanes, but the lanes must not overflow if it
     // reports more
-    free_count[ResRdQueue] = (int'(rsv_view.rd_queue) > Cfg.RdElemDepth) ?
-        ResW'(Cfg.RdElemDepth) : ResW'(rsv_view.rd_queue);
-    free_count[ResWrQueue] = (int'(rsv_view.wr_queue) > Cfg.WrElemDepth) ?
-        ResW'(Cfg.WrElemDepth) : ResW'(rsv_view.wr_queue);
-    avail_ge = '0;
-    for (int r = 0; r < NumRes; r++) begin
-      avail_ge[r][0] = 1'b1;
-      for (int k = 1; k <= SlotsPerBeat; k++) begin
-        avail_ge[r][k] = ({1'b0, free_count[r]} >= {1'b0, held_q[r]} + (ResW + 1)'(k));
+    for (int v = 0; v < 2; v++) begin
+      if (int'(free_count[v][ResRdQueue]) > Cfg.RdElemDepth) begin
+        free_count[v][ResRdQueue] = ResW'(Cfg.RdElemDepth);
+      end
+      if (int'(free_count[v][ResWrQueue]) > Cfg.WrElemDepth) begin
+        free_count[v][ResWrQueue] = ResW'(Cfg.WrElemDepth);
       end
     end
   end
+
+  // Both sets of counts are compared, and the frame's source picks one afterwards, which keeps the
+  // source compare and its fan-out off the front of the reservation path. Entry 0 is tied high
+  // and the entries past a whole beat low, so the count of a beat indexes the table without a range
+  // check.
+  always_comb begin
+    fits_count = '0;
+    for (int v = 0; v < 2; v++) begin
+      for (int r = 0; r < NumRes; r++) begin
+        fits_count[v][r][0] = 1'b1;
+        for (int k = 1; k <= SlotsPerBeat; k++) begin
+          fits_count[v][r][k] = ({1'b0, free_count[v][r]} >= {1'b0, held_q[r]} + (ResW + 1)'(k));
+        end
+      end
+    end
+  end
+
+  assign use_claim = claim_i.valid && (claim_i.src != src_i);
+  assign avail_ge  = use_claim ? fits_count[1] : fits_count[0];
 
   // elements of the beat, lane by lane
   logic [SlotsPerBeat-1:0][NumRes-1:0] need;
