@@ -21,7 +21,10 @@ module hsk_rx_reserve
     input  logic                                             admit_i,
     input  logic                                             bad_before_i,
     // target's counts
+    // verilator lint_off UNUSEDSIGNAL
+    // frame numbers are checked in the frame stage
     input  tgt_rsv_t                                         rsv_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  tgt_claim_t                                       claim_i,
     // pushes to the target
     input  logic                                             rd_push_i,
