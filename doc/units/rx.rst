@@ -23,7 +23,13 @@ own guard lookup port.
    * - ``hsk_rx_parse``
      - input register, slot CRCs, slot 0 checks, element walk, landing line allocation
    * - ``hsk_rx_frame``
-     - frame stage: sessions, stream checks, frame numbers, reservations, frame decision, counters
+     - frame stage: sessions, stream checks, frame numbers, frame decision, counters
+   * - ``hsk_rx_reserve``
+     - frame stage: reservations of a beat's request elements against the target's free counts
+   * - ``hsk_rx_line_return``
+     - frame stage: landing lines of writes that are not reserved, back to the free lists
+   * - ``hsk_rx_rsp_feed``
+     - frame stage: response lane items and the per-peer stream reset counts
    * - ``hsk_rx_req``
      - read and write lanes, guard lookups, pushes to the target, frame ends
    * - ``hsk_rx_items``
@@ -74,10 +80,10 @@ the target's claim, the frame needs two such numbers, because one is kept for th
 frame without a number is refused BUSY.
 
 Every request element of the beat is then checked against the free counts that the target exports
-in ``rsv_i``, all four at once. A read needs a response entry, a read-queue slot and a response unit
-in each 128-byte line of the block that it touches, counted per line. A write needs an entry, a
-hazard entry and a write-queue slot, and an atomic a unit in each line and the rest as a write. Writes also
-need their landing lines, which the parser has already taken. The target's counts only see an
+in ``rsv_i``, all four at once (``hsk_rx_reserve``). A read needs a response entry, a read-queue
+slot and a response unit in each 128-byte line of the block that it touches, counted per line. A
+write needs an entry, a hazard entry and a write-queue slot, and an atomic a unit in each line and
+the rest as a write. Writes also need their landing lines, which the parser has already taken. The target's counts only see an
 element when it is pushed, so the frame stage keeps its own count of elements that it has reserved
 and not yet pushed, per resource, and takes them off. Lane by lane, an element passes when the
 elements before it in the beat and itself still fit. Once one element of a frame fails, or has a bad
@@ -110,7 +116,9 @@ queue is empty, and from the queue otherwise. A write is looked up in cycle 1, s
 parser, when its lane is idle (the queue is empty and cycle 2 holds no write that still needs a
 lookup). The lookup of a write in cycle 1 is made before its CRC and reservation are known. If the
 frame stage then refuses it, the result is thrown away. Neither lane looks up in a cycle with
-``guard_hold_i``, in which the guard writes a row.
+``guard_hold_i``, in which the guard writes a row. The queues hold the target's element types
+(``tgt_rd_elem_t`` with the read's count of older writes, and ``tgt_wr_elem_t``), whose guard fields
+are filled in at the push.
 
 Both lanes push in arrival order. A read is looked up only once every older write has been looked up
 in an earlier cycle, so it is pushed after them and the target's hazard table already holds them. A
@@ -295,6 +303,39 @@ reason only, the first that applies in the order of the table.
    * - ``nak_tx``, ``busy_tx``
      - per peer, tx takes acknowledgement state with a NAK or BUSY for a frame (once a frame)
 
+Refusals under load
+^^^^^^^^^^^^^^^^^^^
+
+Under load the reservation that runs out is the target's response units. In ``throughput`` (``make
+test``), with both nodes reading from each other at every tag, we traced every refusal with a
+monitor on the reservation check, which is not part of the testbench. Every one failed on response
+units, never on entries, hazards, queue slots, frame numbers, landing lines or the claim:
+
+.. list-table:: Refusals in ``throughput``, seed 82
+   :header-rows: 1
+
+   * - Reads
+     - Refusals (both nodes)
+     - Free units of line 0 / line 1 at the refusal
+   * - 32 bytes
+     - 2
+     - 3 / 26 and 15 / 2
+   * - 64 bytes
+     - 3
+     - 10 / 21, 11 / 21 and 11 / 35
+   * - 224 and 256 bytes
+     - 26
+     - 0 to 12 in both lines, most of them already reserved by reads not yet pushed
+
+A one-line read needs a unit of its own line, and each line has 128. About 230 of the 256 units are
+held while answers wait for tx, and the reads fall on the two lines at random, so one line runs dry
+while the other still has room for the whole frame. Reads of both lines take a whole word, and the
+128 words cannot hold the 256 reads that one source may have open. The first case goes away when a
+one-line answer may use either half of a word (a lane swap on tx's read port, a pooled count in
+``rsv_i`` and charges of up to two units an element here), which needs the target and tx to change
+with rx. The second needs a larger response data buffer, or it stays as the BUSY pacing of large
+reads.
+
 Latency and limits
 ^^^^^^^^^^^^^^^^^^
 
@@ -333,13 +374,51 @@ nothing heavy follows them. The frames' pending counts add a beat's reservations
 and the frame decision adds that registered count itself, so the frame end stays in its cycle. The
 count of reserved writes selects among sums formed from its own flop. The lines of refused writes
 are registered as they stand and packed into the landing free ports after the flops, which change
-in the same cycle as before.
+in the same cycle as before. The lanes' item registers (the four push items of each lane and the
+last stage of a write's lookup) load for every element of the beat whether or not it was reserved,
+so the reservations drive only the registered push valids and never the enable of a wide register.
+The reservations are compared against both the target's counts and those its claim leaves to other
+sources, and the frame's source picks among the results, so the source compare does not sit in front
+of the compares.
 
-In the whole-block synthesis at the slow corner (``make synth``) rx's worst path meets the 3.0 ns
-clock with 77 ps to spare. It runs from the parser's frame state into the pops of a landing free
-list. Before these changes rx's worst path moved between +49 ps and -186 ps over five runs of the
-merged tree, through the reservation compares into ``u_req.pending_q``, ``u_req.writes_reserved_q``
-and ``land_free_line_o``.
+In the whole-block synthesis at the slow corner (``make synth``, eight threads) rx's worst path has
+161 ps to spare. It runs from the frame stage's items through the reservation compares into the
+held counts (``u_frame.u_reserve.held_q``). The same script gave a slack of -152 ps on the tree
+before these changes, from the frame stage's items through the reservations into the enable of
+``u_req.wr_push_item_q``. Note that the same RTL moves by up to 300 ps from one synthesis run to the
+next.
+
+Combinational paths
+^^^^^^^^^^^^^^^^^^^
+
+Every other output of rx comes from a flop. The list below comes from a search of rx's flattened RTL
+netlist from every input bit to every output bit through logic alone.
+
+.. list-table:: Input to output paths through logic alone
+   :header-rows: 1
+
+   * - From
+     - To
+     - Reason
+   * - ``rst_ni``
+     - ``mac_rx_rsp_o`` (TREADY)
+     - TREADY is low in reset and high from the first cycle after it, so no beat is taken in reset
+       and the first beat after it is.
+   * - ``link_peer_i``
+     - ``link_state_o``
+     - tx reads the acknowledgement and session state of the peer whose slot 0 it builds in the same
+       cycle. The state comes from flops and only the peer select is in the path.
+   * - ``guard_rsp_i``
+     - ``rd_elem_o``, ``wr_elem_o``
+     - The guard's relocated block, verdict and epoch join the element in the cycle it is pushed,
+       which saves a cycle of read latency.
+   * - ``guard_hold_i``
+     - ``guard_req_valid_o``, ``guard_req_o``
+     - No lookup starts in a cycle in which the guard writes a row, and the hold picks between the
+       queue head and the direct lookup.
+   * - ``land_rd_valid_i``, ``land_rd_line_i``
+     - ``land_rd_ready_o``
+     - A landing line read is granted unless the parser writes the same bank in that cycle.
 
 Verification
 ^^^^^^^^^^^^
