@@ -391,8 +391,10 @@ next.
 Combinational paths
 ^^^^^^^^^^^^^^^^^^^
 
-Every other output of rx comes from a flop. The list below comes from a search of rx's flattened RTL
-netlist from every input bit to every output bit through logic alone.
+Every other output of rx comes from a flop. A synthesis of rx alone at the slow corner (``make
+io-paths IO_UNIT=hsk_rx``) finds these paths and no others. Against the layout constraints two of
+them have negative slack, ``guard_hold_i`` to ``guard_req_o`` (-123 ps) and ``link_peer_i`` to
+``link_state_o`` (-28 ps), and the rest have 272 ps or more.
 
 .. list-table:: Input to output paths through logic alone
    :header-rows: 1
