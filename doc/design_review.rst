@@ -230,9 +230,10 @@ it. A test named here that does not pass yet is listed with its reason in the RE
    * - TR-02
      - Two units share a data word and so an HBM read ID; a beat is written into the wrong unit.
      - high
-     - R of one ID returns in issue order. Per word the target counts reads outstanding and keeps
-       the line of the older one.
-     - target unit tests (HBM reorders across IDs and keeps order within one)
+     - Every unit has a read ID of its own ({1, unit}, 9-bit HBM IDs), so a beat's ID names its
+       unit and no two reads at HBM share an ID (TR-07).
+     - target unit tests (HBM reorders across IDs, and the testbench fails a read ID issued while
+       a read with it is outstanding)
    * - TR-03
      - A read of both lines finds a unit free in each line but no word with both, although rx has
        reserved its units.
@@ -263,16 +264,18 @@ it. A test named here that does not pass yet is listed with its reason in the RE
        only 128 units, the figure TR-01 started from.
      - medium
      - None yet. Moving a one-line answer to the other half of a word needs a lane swap on tx's read
-       port and two-unit charges in rx. Stated as a limit in the target's document.
-     - no test; the testbench spreads reads over both lines
+       port and counts of free halves and whole words in rx and the claim. Stated as a limit in the
+       target's document, where ``throughput`` shows it as the cause of BUSY for 32 and 64-byte
+       reads.
+     - ``target_line0`` (unit, every read in line 0, no hang); the rate is a known issue
    * - TR-07
      - Two reads on one HBM read ID: an HBM network that holds the second read until the first has
        returned stalls every later read behind the one AR register.
      - medium
-     - One-line units go first to words whose other unit has no read at HBM, so an ID is shared only
-       when no such word is left. The requirement on the HBM network is stated as a limit; wider
-       read IDs would remove it.
-     - no test; the testbench's HBM accepts same-ID reads at once
+     - The HBM ID is 9 bits and a read uses {1, response unit}, so no two reads at HBM share an ID.
+       With an HBM that holds same-ID reads, 32-byte reads ran at 0.17 AR a cycle with 162 of 200
+       frames refused before the change and at 0.81, the rate of the test's frames, after it.
+     - ``target_id_hold`` (unit)
    * - TR-08
      - A read of both lines that waits for a whole word at the head of the read queue holds back the
        reads of every source, although one-line units are free, and rd_queue can run out.

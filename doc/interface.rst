@@ -52,7 +52,7 @@ The port structs are type parameters of ``hsk_top`` (``fab_req_t``, ``fab_rsp_t`
    * - ``hbm_req_o``, ``hbm_rsp_i``
      - master
      - AXI5
-     - 1024-bit data, 40-bit address, 8-bit ID, AWATOP, AxUSER[11:0] = {source peer, partition}
+     - 1024-bit data, 40-bit address, 9-bit ID, AWATOP, AxUSER[11:0] = {source peer, partition}
    * - ``mac_tx_req_o``, ``mac_tx_rsp_i``
      - master
      - AXI4-Stream
@@ -397,9 +397,9 @@ its 64-byte lines is still held or outstanding; then it waits for that write's B
 later discarded, the read's data is dropped and it is not answered. Writes and atomics are issued only
 after their frame has been accepted, in frame order per source.
 
-All writes from one source peer use HBM ID {2'b00, source}, atomics use {2'b01, source}, and reads use
-{1'b1, response data word}. Up to two reads can be outstanding with one read ID, and the block relies
-on HBM returning their R beats in issue order, as AXI requires for one ID. An atomic waits until its source has no write outstanding, and later writes
+All writes from one source peer use HBM ID {3'b000, source}, atomics use {3'b010, source}, and reads
+use {1'b1, response unit}. No two reads outstanding at HBM share an ID, so the HBM network may return
+reads in any order and may hold a read of an ID until an earlier one has returned. An atomic waits until its source has no write outstanding, and later writes
 from that source wait for the atomic's B. Every HBM request has AxUSER = {source peer, partition} and
 burst INCR. Reads and writes have size 128 bytes and one or two beats covering the lines the access
 touches, and writes carry byte strobes for exactly the touched bytes. An atomic is one beat with the

@@ -25,7 +25,8 @@ package hsk_pkg;
 
   // HBM port
   localparam int unsigned HbmAddrW = 40;
-  localparam int unsigned HbmIdW = 8;
+  // one read ID per response unit, so no two reads at HBM share an ID
+  localparam int unsigned HbmIdW = 9;
   localparam int unsigned HbmUserW = 12;
 
   // APB port

@@ -119,7 +119,6 @@ module hsk_target
   alloc_t rd_alloc;
   logic [RspUnitW-1:0] alloc_unit;
   logic [RspUnitW-1:0] atomic_unit_next;
-  logic [RspWords-1:0] word_at_hbm;
   logic rd_done_valid;
   logic rd_done_ready;
   done_t rd_done;
@@ -460,8 +459,7 @@ module hsk_target
       .r_stray_o           (r_stray),
       .rsb_rd_valid_i,
       .rsb_rd_unit_i,
-      .rsb_rd_data_o,
-      .word_at_hbm_o       (word_at_hbm)
+      .rsb_rd_data_o
   );
 
   // Write side
@@ -545,7 +543,6 @@ module hsk_target
       .read_alloc_i        (rd_alloc),
       .read_unit_o         (alloc_unit),
       .atomic_unit_o       (atomic_unit_next),
-      .word_at_hbm_i       (word_at_hbm),
       .rd_done_valid_i     (rd_done_valid),
       .rd_done_ready_o     (rd_done_ready),
       .rd_done_i           (rd_done),

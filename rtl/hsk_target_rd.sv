@@ -69,9 +69,7 @@ module hsk_target_rd
     // response data buffer, tx side
     input  logic     [SlotsPerBlock-1:0]                  rsb_rd_valid_i,
     input  logic     [SlotsPerBlock-1:0][   RspUnitW-1:0] rsb_rd_unit_i,
-    output logic     [SlotsPerBlock-1:0][      SlotW-1:0] rsb_rd_data_o,
-    // response data words with a read at HBM
-    output logic     [     RspWords-1:0]                  word_at_hbm_o
+    output logic     [SlotsPerBlock-1:0][      SlotW-1:0] rsb_rd_data_o
 );
 
   localparam int unsigned ParkSlots = 4;
@@ -113,12 +111,7 @@ module hsk_target_rd
   logic [Units-1:0][EpochW-1:0] unit_epoch_q;
   logic [Units-1:0] unit_busy_q;
 
-  // reads outstanding at HBM per response data word, and the line of the oldest
-  logic [RspWords-1:0][1:0] word_count_q;
-  logic [RspWords-1:0] word_head_q;
-
   // R path
-  logic [RspWordW-1:0] r_word;
   logic r_head_valid;
   hbm_r_t r_head;
   logic r_head_pop;
@@ -264,7 +257,7 @@ module hsk_target_rd
       if (do_issue) begin
         ar_valid_q <= 1'b1;
         ar_q <= '0;
-        ar_q.id <= {1'b1, (HbmIdW - 1)'(alloc_unit_i[RspWordW-1:0])};
+        ar_q.id <= {1'b1, (HbmIdW - 1)'(alloc_unit_i)};
         ar_q.addr <= {cand.block, first_line, 7'b0};
         ar_q.len <= 8'(last_line) - 8'(first_line);
         ar_q.size <= 3'd7;
@@ -297,8 +290,7 @@ module hsk_target_rd
   // The response data buffer macros give tx priority, so a beat waits while tx reads any of its lanes.
   assign r_is_read = r_head.id[HbmIdW-1];
   assign r_is_atomic = (r_head.id[HbmIdW-1-:2] == 2'b01);
-  assign r_word = r_head.id[RspWordW-1:0];
-  assign r_unit = r_is_read ? {word_head_q[r_word], r_word} : atomic_unit_i[r_head.id[PeerW-1:0]];
+  assign r_unit = r_is_read ? r_head.id[RspUnitW-1:0] : atomic_unit_i[r_head.id[PeerW-1:0]];
   // Only the touched slots of the line are written, as they are all that tx will read, and the
   // fewer lanes a beat needs, the less often it waits for tx.
   assign r_line = unit_first_q[r_unit][SlotIdxW-1] ^ unit_beat_q[r_unit];
@@ -392,37 +384,6 @@ module hsk_target_rd
     if (do_issue) unit_epoch_q[alloc_unit_i] <= cand.epoch;
   end
 
-  // Word order
-  // The two units of a word share the HBM ID {1, word}, so their R beats return in issue order.
-  // Only reads of one line each share a word, so when the older one finishes the other is next.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_count_q <= '0;
-      word_head_q  <= '0;
-    end else begin
-      for (int w = 0; w < RspWords; w++) begin
-        logic [1:0] count;
-        logic head;
-        count = word_count_q[w];
-        head  = word_head_q[w];
-        if (r_write && r_is_read && r_head.last && (r_word == RspWordW'(w))) begin
-          count = count - 1'b1;
-          head  = !head;
-        end
-        if (do_issue && (alloc_unit_i[RspWordW-1:0] == RspWordW'(w))) begin
-          if (count == '0) head = alloc_unit_i[RspUnitW-1];
-          count = count + 1'b1;
-        end
-        word_count_q[w] <= count;
-        word_head_q[w]  <= head;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < RspWords; w++) word_at_hbm_o[w] = (word_count_q[w] != '0);
-  end
-
   // Response data buffer
   // Both units of a word use its lanes, the unit of line 1 only lanes 4 to 7.
   logic [RspWordW-1:0] r_word_of_unit;
@@ -466,13 +427,6 @@ module hsk_target_rd
   a_issue_unit_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_issue |-> !unit_busy_q[alloc_unit_i])
   else $error("hsk_target_rd: unit issued twice");
-
-  a_word_two_reads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      do_issue |-> word_count_q[alloc_unit_i[RspWordW-1:0]] != 2'd2 &&
-                   (word_count_q[alloc_unit_i[RspWordW-1:0]] == '0 ||
-                    word_head_q[alloc_unit_i[RspWordW-1:0]] != alloc_unit_i[RspUnitW-1]))
-  else $error("hsk_target_rd: third read on a response data word");
 
   a_r_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_ready_o == (int'(r_count) < RDepth));

@@ -29,7 +29,6 @@ module hsk_target_rsp
     input  alloc_t                             read_alloc_i,
     output logic      [     RspUnitW-1:0]      read_unit_o,
     output logic      [     RspUnitW-1:0]      atomic_unit_o,
-    input  logic      [     RspWords-1:0]      word_at_hbm_i,
     // completions
     input  logic                               rd_done_valid_i,
     output logic                               rd_done_ready_o,
@@ -72,6 +71,7 @@ module hsk_target_rsp
   localparam int unsigned WordBankDepth = RspWords / 2;
   // unit kinds: line 0 only, line 1 only, both lines of a word
   localparam int unsigned NumKinds = 3;
+  localparam int unsigned NumTiers = 2;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned PopBurst = 32;
 
@@ -598,9 +598,8 @@ module hsk_target_rsp
 
   // Read units are candidates a cycle ahead: for each kind and bank the best and the worst word with
   // the lines free, found from the flops, so that last cycle's allocation can take at most one of
-  // them. A one-line unit goes first into a word whose other unit is taken and has no read at HBM,
-  // then next to a read at HBM, and only then into a free word. That keeps whole words for reads of
-  // both lines, and two reads share an HBM ID only when no better word is left.
+  // them. A one-line unit goes first into a word whose other unit is taken, and only then into a
+  // free word, which keeps whole words for reads of both lines.
   function automatic logic [1:0] word_tier(input logic [LinesPerBlock-1:0] lines,
                                            input logic [RspWordW-1:0] word);
     logic mine;
@@ -609,8 +608,7 @@ module hsk_target_rsp
     mine  = lines[0] ? line_avail[0][word] : line_avail[1][word];
     other = lines[0] ? line_avail[1][word] : line_avail[0][word];
     if (!mine) return 2'd3;
-    if (other) return 2'd2;
-    return word_at_hbm_i[word] ? 2'd1 : 2'd0;
+    return other ? 2'd1 : 2'd0;
   endfunction
 
   // An atomic's unit leaves the free flags a cycle late, which keeps the write side's release out
@@ -680,7 +678,7 @@ module hsk_target_rsp
           lo = '0;
           hi = '0;
           // the lowest and highest word of each tier, then the best two words
-          for (int t = 2; t >= 0; t--) begin
+          for (int t = NumTiers - 1; t >= 0; t--) begin
             logic t_valid;
             logic [RspWordW-1:0] t_lo;
             logic [RspWordW-1:0] t_hi;

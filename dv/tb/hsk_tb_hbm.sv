@@ -231,7 +231,7 @@ module hsk_tb_hbm
     if (env.first_hbm[Node]) begin
       hbm_r_t r;
       r = '0;
-      r.id = {1'b1, 7'h5A};
+      r.id = {1'b1, (HbmIdW - 1)'('h5A)};
       r.last = 1'b1;
       r.data = {DataW / 32{32'hDEAD_BEEF}};
       hbm_rsp_o.r <= r;
@@ -316,7 +316,7 @@ module hsk_tb_hbm
           && $urandom_range(999, 0) < stray_rate) begin
         hbm_r_t r;
         r = '0;
-        r.id = {2'b00, 6'($urandom_range(63, 0))};
+        r.id = {2'b00, (HbmIdW - 2)'($urandom_range(63, 0))};
         r.last = 1'b1;
         r.data = {DataW / 32{32'hBAD0_57A1}};
         hbm_rsp_o.r <= r;
@@ -326,7 +326,7 @@ module hsk_tb_hbm
       end
       if (stray_rate != 0 && !stray_b_busy && b_cur == null && !hbm_rsp_o.b_valid
           && $urandom_range(999, 0) < stray_rate) begin
-        hbm_rsp_o.b.id <= {1'b1, 7'($urandom_range(127, 0))};
+        hbm_rsp_o.b.id <= {1'b1, (HbmIdW - 1)'($urandom_range(255, 0))};
         hbm_rsp_o.b.resp <= RespOkay;
         hbm_rsp_o.b_valid <= 1'b1;
         stray_b = 64;

@@ -30,6 +30,8 @@ module tb_target;
   int unsigned gap_pct = 25;
   int unsigned tx_lane_pct = 60;
   bit small_only = 0;
+  int read_line = -1;
+  bit hbm_id_hold = 0;
   int unsigned num_sources = 4;
   int reset_at = -1;
   bit hbm_stray = 0;
@@ -350,6 +352,12 @@ module tb_target;
       if ($urandom_range(3) == 0) e.last_byte = e.first_byte;
       // small accesses stay within one slot
       if (small_only) e.last_byte = e.first_byte | (SlotBytes - 1);
+      // reads confined to one line of their blocks
+      if (read_line >= 0 && e.kind == ReqRead) begin
+        e.first_byte = read_line * StrbW + (e.first_byte % StrbW);
+        e.last_byte = read_line * StrbW + (e.last_byte % StrbW);
+        if (e.last_byte < e.first_byte) e.last_byte = e.first_byte;
+      end
     end
     for (int i = 0; i < BlockBytes; i++) begin
       e.data[i] = 8'($urandom);
@@ -817,12 +825,12 @@ module tb_target;
           expect_ar[k]--;
           check_epoch({"R", k});
         end
-        // the two units of a response data word share an ID
+        // every response unit has a read ID of its own
         begin
           int same_id;
           same_id = 0;
           foreach (r_inflight[i]) if (r_inflight[i].id == int'(ar.id)) same_id++;
-          if (same_id >= LinesPerBlock) begin
+          if (same_id != 0) begin
             $error("tb: HBM read ID %0h issued with %0d reads outstanding", ar.id, same_id);
             errors++;
           end
@@ -896,6 +904,12 @@ module tb_target;
 
     #(Skew);
     hbm_rsp.ar_ready = ($urandom_range(99) < hbm_ready_pct);
+    // an HBM network that holds a read until the last read of its ID has returned
+    if (hbm_id_hold && hbm_req.ar_valid) begin
+      foreach (r_inflight[i]) begin
+        if (r_inflight[i].id == int'(hbm_req.ar.id)) hbm_rsp.ar_ready = 1'b0;
+      end
+    end
     hbm_rsp.aw_ready = ($urandom_range(99) < hbm_ready_pct);
     hbm_rsp.w_ready  = ($urandom_range(99) < hbm_ready_pct);
 
@@ -1550,6 +1564,8 @@ module tb_target;
     void'($value$plusargs("TX_LANE_PCT=%d", tx_lane_pct));
     void'($value$plusargs("TX_DUMMY_PCT=%d", tx_dummy_pct));
     small_only = $test$plusargs("SMALL");
+    void'($value$plusargs("LINE=%d", read_line));
+    hbm_id_hold = $test$plusargs("HBM_ID_HOLD");
     debug = $test$plusargs("DEBUG");
 
     rd_elem_valid = 1'b0;
