@@ -91,16 +91,16 @@ front of every read issue. Later reads pass a parked one. When all four slots ar
 blocked head waits.
 
 A read that may go takes a free response unit of the lines it touches (see Responses), which is also
-its response entry. The AR register is loaded in the same cycle with ID {1, word}, where the word is
-the unit's response data word, the first touched 128-byte line of the block, INCR, size 7 and one or
-two beats. A read that the guard refused takes a unit too and
+its response entry. The AR register is loaded in the same cycle with ID {1, unit}, the first
+touched 128-byte line of the block, INCR, size 7 and one or two beats. A read that the guard refused takes a unit too and
 is answered with SLVERR without reaching HBM. A read whose frame has been discarded by the time it
 reaches the head is dropped, and its reservation is returned then.
 
-The two units of a word share that ID, so HBM may hold two reads with one ID, and AXI returns them in
-issue order. Per word we keep the number of reads outstanding at HBM (at most two) and the line of
-the older one, which names the unit of an arriving beat. When the older read's last beat is taken
-the other line's read is next, because two reads share a word only if each has one line.
+Every unit has a read ID of its own, and a unit is reused only after tx has read its data, so HBM
+never holds two reads with one ID. An R beat's ID names its unit directly. The HBM ID is 9 bits wide
+for this reason. With 8 bits the two units of a word shared an ID, and an HBM network that holds a
+second read of an ID until the first has returned then stalled every later read behind the one AR
+register (``target_id_hold`` went from 0.81 to 0.17 AR a cycle, with 162 of 200 frames refused).
 
 R beats pass a two-beat buffer, so RREADY comes from a flop. A beat is written into the response
 data buffer lanes of its line that the access touches, in the word of its unit. Writing only those
@@ -207,9 +207,7 @@ the flops a cycle ahead. Last cycle's allocation can take at most one of the two
 always good when two exist, and an allocation never waits on this cycle's frees. An atomic takes a
 whole word, so that its unit and its ready come from flops and not from the line that the write
 side's pick turns out to need. A one-line unit goes first into a word whose other unit is
-taken and has no read at HBM, then next to a read at HBM, and only then into a free word. That keeps
-whole words free for reads of both lines, and two reads share an HBM ID only when no better word is
-left.
+taken, and only then into a free word. That keeps whole words free for reads of both lines.
 
 Units are sized by Little's law: a unit is held from the push of its read until tx has read its
 data, which is the HBM latency (8 to 40 cycles in the testbench), the wait for the frame's end, the
@@ -320,6 +318,38 @@ descriptor in the next cycle and lands in a four-entry output buffer that drives
 marked dropped are freed when they are popped instead of being shown. A write-class entry is freed
 at the tx handshake. A unit is freed at the handshake when its answer has no data, and otherwise at
 ``rsp_release``.
+
+The output hands tx one answer a cycle. To see whether that is what limits small accesses, we
+counted per 500-cycle interval how often it offers an answer, how often tx takes one and how many
+answers wait behind it, with a monitor bound into the unit for those runs only (``make test``
+runs of ``one_way_reads`` and ``throughput``, the tree before the 9-bit read IDs):
+
+.. list-table:: Answers offered to tx, per 500 cycles in steady state
+   :header-rows: 1
+
+   * - Test and node
+     - Offered
+     - Taken by tx
+     - Answers waiting (mean)
+     - Cycles with answers waiting and none offered
+   * - ``one_way_reads``, the responding node
+     - 500
+     - 421 to 426
+     - 30
+     - 0
+   * - ``throughput``, 32-byte reads, each node
+     - 500
+     - 132 to 333
+     - 160 to 213
+     - 0
+
+The output never runs dry while answers wait, so the loss lies in how fast tx takes them. tx takes
+one element a cycle from either class, and a 32-byte answer fills half a beat. In
+``one_way_reads`` tx's runs of answers held 22 to 24 answers, but its frames only about 5.3, and
+each of the 74 to 79 frames per interval cost a cycle in which tx took nothing. With both
+directions loaded, 32-byte reads at 90% of the wire's rate need 0.68 requests and 0.68 answers a
+cycle, 1.36 elements, and 32-byte writes need 1.02. One element a cycle cannot carry either. A
+second answer a cycle from the target only helps once tx can take two.
 
 A guard refusal is logged as its answer reaches the output buffer, which is after its frame was
 accepted, with the address {block, first byte}.
@@ -454,14 +484,14 @@ Reset and stray answers
 
 HBM is not reset with us, so after a reset it can still return R beats and B responses to requests
 issued before it. We take every such answer whose ID has nothing outstanding and drop it. An R beat
-counts as known when its word has a read outstanding, or when it carries an atomic ID and that source's atomic
+counts as known when its unit has a read outstanding, or when it carries an atomic ID and that source's atomic
 still waits for its R. A B counts as known when its source has a write outstanding, or when it
 carries an atomic ID and that source's atomic still waits for its B. Anything else, including an R
 with a write ID and a B with a read ID, is counted on ``count_o`` and popped from its buffer without touching the response
 data buffer, the hazard table, the epoch counts or the completions.
 
 For example, an R with ID {1, 0x5A} offered in the first cycle after reset is taken one cycle later,
-because RREADY is held low until the first edge after reset, and it is dropped since word 0x5A has
+because RREADY is held low until the first edge after reset, and it is dropped since unit 0x5A has
 no read outstanding. A late answer to an ID that has been issued again since the reset would be taken as the new
 request's answer, which is why the link must stay disabled until HBM has answered everything from
 before the reset.
@@ -547,14 +577,20 @@ Limits
   the 16 numbers, and the claim then keeps one number for the claimant.
 * A unit sits in the lanes of its line, because tx reads block slot s from lane s. A stream of
   reads that all touch the same line of their blocks therefore sees 128 units, as before units
-  were split by line.
+  were split by line. Random reads meet the same limit under load. In ``throughput`` (``make
+  test``, with a monitor added for that run) a unit is held 330 to 440 cycles waiting for tx, and
+  the 1 to 2 BUSY answers per node in the 32 and 64-byte read phases were all refused on one line
+  with 21 to 35 units free in the other. Letting
+  a one-line read take either half of a word needs a lane swap on tx's read port and counts of
+  free halves and whole words in place of the counts per line, which rx and the claim must take
+  over at the same time.
+* Reads of 224 and 256 bytes take whole words, and the 128 words are fewer than the initiator's
+  256 read tags. Under ``throughput`` every word is taken, and BUSY (3 to 4 answers per phase)
+  paces the reads. Only a larger response data buffer removes that.
 * A read of both lines that finds no whole word waits at the head of the read queue, and later
   reads of every source wait behind it even where one-line units are free. A guard-refused read of
   both lines waits the same way, although its answer carries no data. A waiting read whose frame is
   discarded is dropped at once, because the head is decided again every cycle.
-* Two reads share an HBM read ID when no better word is left. An HBM network that holds a read
-  until an earlier read with its ID has returned would stall every later read behind it in the one
-  AR register. The testbench's HBM accepts such reads at once.
 * A read is treated as younger than any write whose sequence number lies less than 32,768 writes
   before its mark, so a write must not stay outstanding while 32,768 later writes are pushed. Should
   that happen, a read only waits longer than needed.
@@ -577,7 +613,8 @@ slots a cycle like tx itself, and also reads other lanes to collide with R.
 The model keeps memory as the accepted writes leave it, in push order, and works out each read's
 data when the read is pushed, from memory and the earlier writes of its own frame. To keep that
 exact, the testbench never writes a block that has a read outstanding from the same source. It
-checks every field of every answer and its data, that no more than two reads share an HBM ID, that
+checks every field of every answer and its data, that no read ID is issued while a read with it is
+outstanding, that
 each accepted write reaches HBM exactly once
 with the right ID, user, strobes and atomic opcode, that no read reaches HBM without a pushed
 element, that every access reaching HBM is counted under its guard epoch, the guard fault reports,
@@ -612,6 +649,12 @@ still held at a reset.
      - source 0 sends frames of 32 reads and replays a refused one after ``BUSY_BACKOFF``, while 7
        other sources keep the units nearly full with frames of 1 to 4 reads and tx takes answers in
        15 % of the cycles
+   * - ``target_id_hold``
+     - ``target_rate_reads`` with an HBM that holds a read until the last read of its ID has
+       returned (0.81 AR a cycle, as without the hold)
+   * - ``target_line0``
+     - every read in line 0 of its block, 8 sources, frames of up to 32 elements, tx ready in
+       25 % of the cycles
 
 The testbench counts free units per line as rx does and prints how many cycles a read of both lines
 waited for a whole word while each line had a unit free (195 in ``target_claim``, none in the other
@@ -626,7 +669,7 @@ longer, and that abandoning the claimant ends its claim. In its run with units p
 frames of source 0 were accepted after at most 5 tries and 905 cycles from their first refusal.
 Without the hold, source 0 was refused 16 times in a row (a run with whole-block units).
 
-All thirteen pass in the simulator, each in under ten seconds. The first eleven also passed when the
+All fifteen pass in the simulator, each in under ten seconds. The first eleven also passed when the
 testbench was built with Verilator, before atomics went to HBM at their own size, before stray
 answers were dropped and before the claim and the early decision. Run there with line coverage, they
 reached every line and every branch point of the target's RTL at that time. The Verilator runs have
