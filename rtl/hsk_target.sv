@@ -2,7 +2,8 @@
 // Reads issue as soon as rx pushes them, unless an older overlapping write from the same source is
 // still held or outstanding, while writes and atomics wait for their frame to be accepted. Each
 // request frame number keeps a state and a count of elements that have not taken a response entry
-// yet, which decide when answers may be shown to tx and when rx may reuse the number.
+// yet, which decide when answers may be shown to tx and when rx may reuse the number. The frame
+// numbers and the exported counts are modules of their own.
 module hsk_target
   import hsk_pkg::*;
   import hsk_target_pkg::*;
@@ -55,37 +56,17 @@ module hsk_target
     output tgt_count_t                                     count_o
 );
 
-  localparam int unsigned WrEntries = Cfg.NumRspEntries - Cfg.NumRspUnits;
   localparam int unsigned HazEntries = Cfg.NumHazardEntries;
   localparam int unsigned HazIdxW = $clog2(HazEntries);
   localparam int unsigned NumEpochs = 2 ** EpochW;
-  localparam int unsigned ElemCountW = 7;
   localparam int unsigned EpochCountW = 10;
 
-  function automatic logic [8:0] left_over(input logic [8:0] free,
-                                           input logic [FrameElemW-1:0] need);
-    return (free > 9'(need)) ? free - 9'(need) : '0;
-  endfunction
-
-  typedef enum logic [1:0] {
-    FnumIdle,
-    FnumOpen,
-    FnumAccepted,
-    FnumDiscarded
-  } fnum_state_e;
-
   // frame numbers
-  fnum_state_e [NumFnums-1:0] fnum_state_q;
-  fnum_state_e [NumFnums-1:0] fnum_state_d;
-  logic [NumFnums-1:0][ElemCountW-1:0] fnum_count_q;
-  logic [NumFnums-1:0][ElemCountW-1:0] fnum_count_d;
   logic [NumFnums-1:0] fnum_accept;
   logic [NumFnums-1:0] fnum_discard;
   logic [NumFnums-1:0] fnum_open;
   logic [NumFnums-1:0] splice_busy;
-  logic [NumFnums-1:0][PeerW-1:0] fnum_src_q;
-  logic [NumFnums-1:0] early_accept_q;
-  logic [NumFnums-1:0] early_discard_q;
+  logic [NumFnums-1:0] fnum_busy;
 
   // out of reset
   logic active_q;
@@ -155,11 +136,8 @@ module hsk_target
   logic wr_fail_ready;
   done_t wr_fail;
   logic wr_remove;
-  logic wr_remove_q;
   logic wr_drop_valid;
   logic [FnumW-1:0] wr_drop_fnum;
-  logic wr_drop_valid_q;
-  logic [FnumW-1:0] wr_drop_fnum_q;
   logic wr_drop_entry;
   logic wr_drop_unit;
   logic [LinesPerBlock-1:0] wr_drop_unit_lines;
@@ -171,29 +149,17 @@ module hsk_target
   logic [2:0][EpochW-1:0] wr_epoch_done_q;
 
   // responses
-  logic rd_taken_q;
-  logic [FnumW-1:0] rd_taken_fnum_q;
-  logic wr_taken_q;
-  logic [FnumW-1:0] wr_taken_fnum_q;
   logic [1:0] entries_freed;
   logic [LinesPerBlock-1:0][1:0] units_freed;
 
   // free counts
-  logic [RspEntryW:0] free_entries_q;
-  logic [LinesPerBlock-1:0][RspUnitW-1:0] free_units_q;
-  logic [7:0] free_rd_queue_q;
-  logic [7:0] free_wr_queue_q;
-  logic [NumFnums-1:0] fnum_busy_q;
+  logic [RspEntryW:0] free_entries;
+  logic [LinesPerBlock-1:0][RspUnitW-1:0] free_units;
+  logic [7:0] free_rd_queue;
+  logic [7:0] free_wr_queue;
   logic [NumEpochs-1:0][EpochCountW-1:0] epoch_count_q;
-  logic push_wr_entry;
   logic push_wr_unit;
   logic [LinesPerBlock-1:0] push_rd_lines;
-  logic [LinesPerBlock-1:0] push_wr_lines;
-  logic [RspEntryW:0] free_entries_d;
-  logic [LinesPerBlock-1:0][RspUnitW-1:0] free_units_d;
-  logic [7:0] free_rd_queue_d;
-  logic [7:0] free_wr_queue_d;
-  logic [HazIdxW:0] free_hazards_d;
 
   // refused-source claim
   logic accept_valid;
@@ -202,123 +168,46 @@ module hsk_target
   logic claim_valid;
   logic [PeerW-1:0] claim_src;
   rsv_need_t claim_need;
-  logic [RspEntryW:0] other_entries_q;
-  logic [LinesPerBlock-1:0][RspUnitW-1:0] other_units_q;
-  logic [7:0] other_rd_queue_q;
-  logic [7:0] other_wr_queue_q;
-  logic [HazIdxW:0] other_hazards_q;
+  logic [RspEntryW:0] other_entries;
+  logic [LinesPerBlock-1:0][RspUnitW-1:0] other_units;
+  logic [7:0] other_rd_queue;
+  logic [7:0] other_wr_queue;
+  logic [HazIdxW:0] other_hazards;
 
   // stray HBM answers
   logic r_stray;
   logic b_stray;
 
-  // Frame state, this cycle's acceptance included
-  // The decision can come before the last elements of its frame are pushed. It releases writes and
-  // drops reads, while the frame end after the last push still drives the state below. A discard
-  // is seen a cycle later, which keeps the frame decision out of the read and write picks; a read
-  // issued in that cycle is marked to be dropped at the frame end like any other.
-  always_comb begin
-    for (int f = 0; f < NumFnums; f++) begin
-      logic ends_now;
-      logic decided_now;
-      ends_now = fend_valid_i && (fend_i.fnum == FnumW'(f));
-      decided_now = fdec_valid_i && (fdec_i.fnum == FnumW'(f));
-      fnum_accept[f] = (fnum_state_q[f] == FnumAccepted) || early_accept_q[f] ||
-          (decided_now && fdec_i.accept) || (ends_now && fend_i.accept);
-      fnum_discard[f] = (fnum_state_q[f] == FnumDiscarded) || early_discard_q[f];
-      fnum_open[f] = (fnum_state_q[f] == FnumOpen);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      early_accept_q  <= '0;
-      early_discard_q <= '0;
-    end else begin
-      for (int f = 0; f < NumFnums; f++) begin
-        if (fend_valid_i && (fend_i.fnum == FnumW'(f))) begin
-          early_accept_q[f]  <= 1'b0;
-          early_discard_q[f] <= 1'b0;
-        end else if (fdec_valid_i && (fdec_i.fnum == FnumW'(f))) begin
-          early_accept_q[f]  <= fdec_i.accept;
-          early_discard_q[f] <= !fdec_i.accept;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int f = 0; f < NumFnums; f++) begin
-      fnum_count_d[f] = fnum_count_q[f] +
-          ElemCountW'(rd_elem_valid_i && (rd_elem_i.fnum == FnumW'(f))) +
-          ElemCountW'(wr_elem_valid_i && (wr_elem_i.fnum == FnumW'(f))) -
-          ElemCountW'(rd_drop_valid && (rd_drop_fnum == FnumW'(f))) -
-          ElemCountW'(wr_drop_valid_q && (wr_drop_fnum_q == FnumW'(f))) -
-          ElemCountW'(rd_taken_q && (rd_taken_fnum_q == FnumW'(f))) -
-          ElemCountW'(wr_taken_q && (wr_taken_fnum_q == FnumW'(f)));
-      fnum_state_d[f] = fnum_state_q[f];
-      if ((rd_elem_valid_i && (rd_elem_i.fnum == FnumW'(f))) ||
-          (wr_elem_valid_i && (wr_elem_i.fnum == FnumW'(f)))) begin
-        fnum_state_d[f] = FnumOpen;
-      end
-      if (fend_valid_i && (fend_i.fnum == FnumW'(f))) begin
-        fnum_state_d[f] = fend_i.accept ? FnumAccepted : FnumDiscarded;
-      end
-      if ((fnum_state_d[f] inside {FnumAccepted, FnumDiscarded}) && (fnum_count_d[f] == '0) &&
-          !splice_busy[f]) begin
-        fnum_state_d[f] = FnumIdle;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fnum_state_q <= {NumFnums{FnumIdle}};
-      fnum_count_q <= '0;
-      fnum_busy_q  <= '0;
-    end else begin
-      fnum_state_q <= fnum_state_d;
-      fnum_count_q <= fnum_count_d;
-      for (int f = 0; f < NumFnums; f++) fnum_busy_q[f] <= (fnum_state_d[f] != FnumIdle);
-    end
-  end
-
-  // An element leaves its frame's count when it takes its response entry, or when it is dropped,
-  // because from then on only its entry says which frame it belongs to. A frame number is free
-  // again once its frame has ended, every element has left and its list has been spliced, so HBM
-  // latency no longer holds numbers. Dropped writes and entries taken leave the count a cycle
-  // late, which keeps the read and write picks out of the frame state.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_drop_valid_q <= 1'b0;
-      wr_drop_fnum_q <= '0;
-      rd_taken_q <= 1'b0;
-      rd_taken_fnum_q <= '0;
-      wr_taken_q <= 1'b0;
-      wr_taken_fnum_q <= '0;
-    end else begin
-      wr_drop_valid_q <= wr_drop_valid;
-      wr_drop_fnum_q <= wr_drop_fnum;
-      rd_taken_q <= rd_alloc_valid && rd_alloc_ready;
-      rd_taken_fnum_q <= rd_alloc.fnum;
-      wr_taken_q <= (walloc_valid && walloc_ready) || (wr_ralloc_valid && wr_ralloc_ready);
-      wr_taken_fnum_q <= wr_alloc.fnum;
-    end
-  end
-
-  // Source of each open frame, from its first push
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fnum_src_q <= '0;
-    end else begin
-      if (rd_elem_valid_i && (fnum_state_q[rd_elem_i.fnum] == FnumIdle)) begin
-        fnum_src_q[rd_elem_i.fnum] <= rd_elem_i.src;
-      end
-      if (wr_elem_valid_i && (fnum_state_q[wr_elem_i.fnum] == FnumIdle)) begin
-        fnum_src_q[wr_elem_i.fnum] <= wr_elem_i.src;
-      end
-    end
-  end
+  // Frame numbers
+  hsk_target_frames u_frames (
+      .clk_i,
+      .rst_ni,
+      .rd_push_i      (rd_elem_valid_i),
+      .rd_push_fnum_i (rd_elem_i.fnum),
+      .rd_push_src_i  (rd_elem_i.src),
+      .wr_push_i      (wr_elem_valid_i),
+      .wr_push_fnum_i (wr_elem_i.fnum),
+      .wr_push_src_i  (wr_elem_i.src),
+      .fdec_valid_i,
+      .fdec_i,
+      .fend_valid_i,
+      .fend_i,
+      .rd_drop_i      (rd_drop_valid),
+      .rd_drop_fnum_i (rd_drop_fnum),
+      .wr_drop_i      (wr_drop_valid),
+      .wr_drop_fnum_i (wr_drop_fnum),
+      .rd_taken_i     (rd_alloc_valid && rd_alloc_ready),
+      .rd_taken_fnum_i(rd_alloc.fnum),
+      .wr_taken_i     ((walloc_valid && walloc_ready) || (wr_ralloc_valid && wr_ralloc_ready)),
+      .wr_taken_fnum_i(wr_alloc.fnum),
+      .splice_busy_i  (splice_busy),
+      .accept_o       (fnum_accept),
+      .discard_o      (fnum_discard),
+      .open_o         (fnum_open),
+      .busy_o         (fnum_busy),
+      .accept_valid_o (accept_valid),
+      .accept_src_o   (accept_src)
+  );
 
   // R and B are refused until the first edge after reset, as the buffers behind them would take
   // a beat while still held in reset.
@@ -573,54 +462,45 @@ module hsk_target
   );
 
   // Free counts for rx
-  // A read or data-returning atomic answers from its response unit and takes no write-class entry,
-  // so the entry count covers writes and AtomicStore only.
   assign push_wr_unit = wr_elem_valid_i && wr_elem_i.is_atomic && (wr_elem_i.atop[5:4] != AtopStore);
-  assign push_wr_entry = wr_elem_valid_i && !push_wr_unit;
-
-  assign free_entries_d = free_entries_q + (RspEntryW + 1)'(entries_freed) +
-      (RspEntryW + 1)'(wr_drop_entry) - (RspEntryW + 1)'(push_wr_entry);
-  // Units are counted per line of the block. A read of both lines and an atomic take one of each.
   assign push_rd_lines = rd_elem_valid_i ? unit_lines(
       rd_elem_i.first_byte, rd_elem_i.last_byte
   ) : '0;
-  assign push_wr_lines = push_wr_unit ? 2'b11 : '0;
 
-  always_comb begin
-    for (int h = 0; h < LinesPerBlock; h++) begin
-      free_units_d[h] = free_units_q[h] + RspUnitW'(units_freed[h]) +
-          RspUnitW'(rd_drop_valid && rd_drop_lines[h]) +
-          RspUnitW'(wr_drop_unit && wr_drop_unit_lines[h]) - RspUnitW'(push_rd_lines[h]) -
-          RspUnitW'(push_wr_lines[h]);
-    end
-  end
-  assign free_rd_queue_d = free_rd_queue_q + 8'(rdq_pop) - 8'(rd_elem_valid_i);
-  // A write queue slot is counted free a cycle after it is, when the queue's next free slot can
-  // see it.
-  assign free_wr_queue_d = free_wr_queue_q + 8'(wr_remove_q) - 8'(wr_elem_valid_i);
-  assign free_hazards_d = hazard_count + (HazIdxW + 1)'(hazard_free_num_q) -
-      (HazIdxW + 1)'(wr_elem_valid_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_entries_q <= (RspEntryW + 1)'(WrEntries);
-      free_units_q <= {LinesPerBlock{RspUnitW'(RspWords)}};
-      free_rd_queue_q <= 8'(Cfg.RdElemDepth);
-      free_wr_queue_q <= 8'(Cfg.WrElemDepth);
-      wr_remove_q <= 1'b0;
-    end else begin
-      wr_remove_q <= wr_remove;
-      free_entries_q <= free_entries_d;
-      free_units_q <= free_units_d;
-      free_rd_queue_q <= free_rd_queue_d;
-      free_wr_queue_q <= free_wr_queue_d;
-    end
-  end
+  hsk_target_counts #(
+      .Cfg(Cfg)
+  ) u_counts (
+      .clk_i,
+      .rst_ni,
+      .rd_push_i           (rd_elem_valid_i),
+      .rd_push_lines_i     (push_rd_lines),
+      .wr_push_i           (wr_elem_valid_i),
+      .wr_push_unit_i      (push_wr_unit),
+      .entries_freed_i     (entries_freed),
+      .units_freed_i       (units_freed),
+      .rd_drop_i           (rd_drop_valid),
+      .rd_drop_lines_i     (rd_drop_lines),
+      .wr_drop_entry_i     (wr_drop_entry),
+      .wr_drop_unit_i      (wr_drop_unit),
+      .wr_drop_unit_lines_i(wr_drop_unit_lines),
+      .rdq_pop_i           (rdq_pop),
+      .wr_remove_i         (wr_remove),
+      .hazard_count_i      (hazard_count),
+      .hazard_free_num_i   (hazard_free_num_q),
+      .claim_need_i        (claim_need),
+      .free_entries_o      (free_entries),
+      .free_units_o        (free_units),
+      .free_rd_queue_o     (free_rd_queue),
+      .free_wr_queue_o     (free_wr_queue),
+      .other_entries_o     (other_entries),
+      .other_units_o       (other_units),
+      .other_rd_queue_o    (other_rd_queue),
+      .other_wr_queue_o    (other_wr_queue),
+      .other_hazards_o     (other_hazards)
+  );
 
   // Refused-source claim
   // A frame counts as accepted for the claim at its frame end, under the source of its first push.
-  assign accept_valid = fend_valid_i && fend_i.accept && (fnum_state_q[fend_i.fnum] != FnumIdle);
-  assign accept_src   = fnum_src_q[fend_i.fnum];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) claim_timeout_q <= '0;
@@ -640,44 +520,24 @@ module hsk_target
       .need_o        (claim_need)
   );
 
-  // Other sources see the counts less the claimant's need. The need is a cycle behind the counts,
-  // which only delays the hold by a cycle when a claim is taken.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      other_entries_q <= (RspEntryW + 1)'(WrEntries);
-      other_units_q <= {LinesPerBlock{RspUnitW'(RspWords)}};
-      other_rd_queue_q <= 8'(Cfg.RdElemDepth);
-      other_wr_queue_q <= 8'(Cfg.WrElemDepth);
-      other_hazards_q <= (HazIdxW + 1)'(HazEntries);
-    end else begin
-      other_entries_q <= (RspEntryW + 1)'(left_over(9'(free_entries_d), claim_need.rsp_entries));
-      for (int h = 0; h < LinesPerBlock; h++) begin
-        other_units_q[h] <= RspUnitW'(left_over(9'(free_units_d[h]), claim_need.rsp_units[h]));
-      end
-      other_rd_queue_q <= 8'(left_over(9'(free_rd_queue_d), claim_need.rd_queue));
-      other_wr_queue_q <= 8'(left_over(9'(free_wr_queue_d), claim_need.wr_queue));
-      other_hazards_q  <= (HazIdxW + 1)'(left_over(9'(free_hazards_d), claim_need.hazards));
-    end
-  end
-
   always_comb begin
     rsv_o = '0;
-    rsv_o.rsp_entries = free_entries_q;
-    rsv_o.rsp_units = free_units_q;
+    rsv_o.rsp_entries = free_entries;
+    rsv_o.rsp_units = free_units;
     rsv_o.hazards = ($clog2(HazardEntries) + 1)'(hazard_count);
-    rsv_o.rd_queue = free_rd_queue_q;
-    rsv_o.wr_queue = free_wr_queue_q;
-    rsv_o.fnum_busy = fnum_busy_q;
+    rsv_o.rd_queue = free_rd_queue;
+    rsv_o.wr_queue = free_wr_queue;
+    rsv_o.fnum_busy = fnum_busy;
   end
 
   assign claim_o = '{
           valid: claim_valid,
           src: claim_src,
-          rsp_entries: other_entries_q,
-          rsp_units: other_units_q,
-          hazards: ($clog2(HazardEntries) + 1)'(other_hazards_q),
-          rd_queue: other_rd_queue_q,
-          wr_queue: other_wr_queue_q
+          rsp_entries: other_entries,
+          rsp_units: other_units,
+          hazards: ($clog2(HazardEntries) + 1)'(other_hazards),
+          rd_queue: other_rd_queue,
+          wr_queue: other_wr_queue
       };
 
   // Stray HBM answers
@@ -728,36 +588,9 @@ module hsk_target
   end
 
 `ifndef SYNTHESIS
-  a_rd_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_elem_valid_i |-> free_rd_queue_q != '0 &&
-                          (!push_rd_lines[0] || free_units_q[0] != '0) &&
-                          (!push_rd_lines[1] || free_units_q[1] != '0))
-  else $error("hsk_target: read pushed without a reservation");
-
-  a_wr_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_elem_valid_i |-> free_wr_queue_q != '0 && hazard_next_valid &&
-                          (push_wr_unit ? free_units_q[0] != '0 && free_units_q[1] != '0 :
-                                          free_entries_q != '0))
-  else $error("hsk_target: write pushed without a reservation");
-
-  a_push_open_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_elem_valid_i |-> fnum_state_q[rd_elem_i.fnum] inside {FnumIdle, FnumOpen})
-  else $error("hsk_target: element pushed into a frame that has ended");
-
-  a_decision_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fend_valid_i |-> !(early_accept_q[fend_i.fnum] && !fend_i.accept) &&
-                       !(early_discard_q[fend_i.fnum] && fend_i.accept))
-  else $error("hsk_target: frame end disagrees with the decision");
-
-  a_counts_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(free_entries_q) <= WrEntries && int'(free_units_q[0]) <= RspWords &&
-      int'(free_units_q[1]) <= RspWords &&
-      int'(free_rd_queue_q) <= Cfg.RdElemDepth && int'(free_wr_queue_q) <= Cfg.WrElemDepth);
+  a_wr_push_hazard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_elem_valid_i |-> hazard_next_valid)
+  else $error("hsk_target: write pushed without a hazard entry");
 
   a_epoch_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

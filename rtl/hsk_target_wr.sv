@@ -85,36 +85,18 @@ module hsk_target_wr
     output logic                                              b_stray_o
 );
 
-  localparam int unsigned JobDepth = 4;
-  localparam int unsigned WDepth = 3;
   localparam int unsigned BDepth = 2;
-  localparam int unsigned QueueIdxW = $clog2(Depth);
   localparam int unsigned OutstandingW = HazIdxW + 1;
 
-  typedef struct packed {
-    logic [LinesPerBlock-1:0][LandLineW-1:0] line;
-    logic [LinesPerBlock-1:0] used;
-    logic discard;
-  } job_t;
-
   // queue
-  tgt_wr_elem_t [Depth-1:0] q_elem_q;
-  logic [Depth-1:0][HazIdxW-1:0] q_hazard_q;
-  logic [Depth-1:0][RestartGenW-1:0] q_gen_q;
+  tgt_wr_elem_t [Depth-1:0] q_elem;
+  logic [Depth-1:0][HazIdxW-1:0] q_hazard;
+  logic [Depth-1:0][RestartGenW-1:0] q_gen;
   logic [Depth-1:0] q_valid;
-  logic [Depth-1:0] q_valid_d;
-  logic [Depth-1:0][Depth-1:0] older_q;
-  logic [Depth-1:0][Depth-1:0] older_src_q;
+  logic [Depth-1:0][Depth-1:0] older;
+  logic [Depth-1:0][Depth-1:0] older_src;
   logic [Depth-1:0] older_same_src;
   logic [Depth-1:0] q_pick;
-  logic [QueueIdxW-1:0] free_slot;
-  logic free_valid;
-  logic [QueueIdxW-1:0] free_lo_q;
-  logic [QueueIdxW-1:0] free_hi_q;
-  logic free_lo_valid_q;
-  logic free_hi_valid_q;
-  logic took_q;
-  logic [QueueIdxW-1:0] took_slot_q;
   logic [Depth-1:0] push_src_match;
   logic [Depth-1:0] eligible;
   logic sel_valid;
@@ -184,28 +166,7 @@ module hsk_target_wr
   logic aw_free;
   logic job_room;
   entry_t new_entry;
-  logic [LinesPerBlock-1:0] pick_lines;
 
-  // W drain
-  logic job_push;
-  logic job_push_ready;
-  job_t job_push_data;
-  logic job_valid;
-  job_t job_head;
-  logic job_pop;
-  logic [$clog2(JobDepth+1)-1:0] job_count;
-  logic drain_second_q;
-  logic drain_line_sel;
-  logic drain_last;
-  logic drain_room;
-  logic land_fire;
-  logic inflight_q;
-  logic inflight_last_q;
-  logic inflight_discard_q;
-  logic w_push;
-  logic w_push_ready;
-  hbm_w_t w_push_data;
-  logic [$clog2(WDepth+1)-1:0] w_count;
 
   // AW
   logic aw_valid_q;
@@ -275,10 +236,10 @@ module hsk_target_wr
   // of the same source in the last cycle.
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      q_source_ok[k] = (q_elem_q[k].is_atomic ? atomic_ok_q[q_elem_q[k].src] :
-          write_ok_q[q_elem_q[k].src]) && !(released_q && (released_src_q == q_elem_q[k].src) &&
-          (released_atomic_q || q_elem_q[k].is_atomic)) && !(released2_q &&
-          (released2_src_q == q_elem_q[k].src) && (released2_atomic_q || q_elem_q[k].is_atomic));
+      q_source_ok[k] = (q_elem[k].is_atomic ? atomic_ok_q[q_elem[k].src] :
+          write_ok_q[q_elem[k].src]) && !(released_q && (released_src_q == q_elem[k].src) &&
+          (released_atomic_q || q_elem[k].is_atomic)) && !(released2_q &&
+          (released2_src_q == q_elem[k].src) && (released2_atomic_q || q_elem[k].is_atomic));
     end
   end
 
@@ -292,18 +253,13 @@ module hsk_target_wr
   // decision for a frame counts in its own cycle, so the AW register loads at the next edge.
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      older_same_src[k] = ((older_src_q[k] & q_valid) != '0);
-      q_discard[k] = fnum_discard_i[q_elem_q[k].fnum];
-      q_stale[k] = (q_gen_q[k] != restart_gen_i[q_elem_q[k].src]);
-      q_decided[k] = q_discard[k] || fnum_accept_i[q_elem_q[k].fnum];
-      q_source_free[k] = fnum_discard_i[q_elem_q[k].fnum] || !q_elem_q[k].guard_ok ||
-          q_source_ok[k];
+      older_same_src[k] = ((older_src[k] & q_valid) != '0);
+      q_discard[k] = fnum_discard_i[q_elem[k].fnum];
+      q_stale[k] = (q_gen[k] != restart_gen_i[q_elem[k].src]);
+      q_decided[k] = q_discard[k] || fnum_accept_i[q_elem[k].fnum];
+      q_source_free[k] = fnum_discard_i[q_elem[k].fnum] || !q_elem[k].guard_ok || q_source_ok[k];
       eligible[k] = q_valid[k] && !older_same_src[k] && q_decided[k] && q_source_free[k];
     end
-  end
-
-  always_comb begin
-    for (int k = 0; k < Depth; k++) push_src_match[k] = (q_elem_q[k].src == push_elem_i.src);
   end
 
   assign push_older_queued = ((push_src_match & q_valid) != '0);
@@ -314,14 +270,13 @@ module hsk_target_wr
        push_source_ok);
 
   assign aw_free = !aw_valid_q || aw_ready_i;
-  assign job_room = (job_count < ($clog2(JobDepth + 1))'(JobDepth));
 
   // Pick
   // The oldest eligible queue entry goes first, and the element pushed in this cycle only when no
   // queue entry is eligible. Entries stay in their slots and an age matrix orders them, so a pick
   // never moves the others.
   always_comb begin
-    for (int k = 0; k < Depth; k++) q_pick[k] = eligible[k] && ((eligible & older_q[k]) == '0);
+    for (int k = 0; k < Depth; k++) q_pick[k] = eligible[k] && ((eligible & older[k]) == '0);
   end
 
   assign sel_valid = (eligible != '0);
@@ -331,8 +286,8 @@ module hsk_target_wr
     pick_hazard = '0;
     for (int k = 0; k < Depth; k++) begin
       if (q_pick[k]) begin
-        pick = pick | q_elem_q[k];
-        pick_hazard = pick_hazard | q_hazard_q[k];
+        pick = pick | q_elem[k];
+        pick_hazard = pick_hazard | q_hazard[k];
       end
     end
     if (!sel_valid) begin
@@ -359,7 +314,6 @@ module hsk_target_wr
   assign act = do_drop || do_fail || do_release;
   assign remove = act && pick_queued;
   assign bypass = act && !pick_queued;
-  assign pick_lines = pick.line_used;
 
   // A data-returning atomic that lost its unit to a read asks for the next one, so that a stream
   // of reads cannot hold it off. Reads see the request from a flop, which keeps the read and
@@ -413,90 +367,26 @@ module hsk_target_wr
   assign atomic_r_wait_o = atomic_out_q & atomic_data_q & ~atomic_r_q;
 
   // Queue slots
-  // A pushed element takes a free slot found a cycle ahead from the valid flops alone: the lowest
-  // one, or the highest when last cycle's push took the lowest. A slot freed in this cycle is seen a
-  // cycle later, which rx's reservations allow for, since a push comes a cycle or more after its
-  // reservation. The pushed element is younger than every entry held, and older than none, so its
-  // own row of the age matrix is written and its column cleared.
-  always_comb begin
-    if (took_q && (free_lo_q == took_slot_q)) begin
-      free_valid = free_hi_valid_q;
-      free_slot  = free_hi_q;
-    end else begin
-      free_valid = free_lo_valid_q;
-      free_slot  = free_lo_q;
-    end
-  end
-
-  logic free_lo_found;
-  logic free_hi_found;
-  logic [QueueIdxW-1:0] free_lo;
-  logic [QueueIdxW-1:0] free_hi;
-
-  always_comb begin
-    free_lo_found = 1'b0;
-    free_hi_found = 1'b0;
-    free_lo = '0;
-    free_hi = '0;
-    for (int k = Depth - 1; k >= 0; k--) begin
-      if (!q_valid[k]) begin
-        free_lo_found = 1'b1;
-        free_lo = QueueIdxW'(k);
-      end
-    end
-    for (int k = 0; k < Depth; k++) begin
-      if (!q_valid[k]) begin
-        free_hi_found = 1'b1;
-        free_hi = QueueIdxW'(k);
-      end
-    end
-  end
-
-  always_comb begin
-    q_valid_d = q_valid;
-    if (remove) q_valid_d = q_valid_d & ~q_pick;
-    if (push_i && !bypass) q_valid_d[free_slot] = 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      q_valid <= '0;
-      older_q <= '0;
-      older_src_q <= '0;
-      free_lo_valid_q <= 1'b1;
-      free_lo_q <= '0;
-      free_hi_valid_q <= 1'b1;
-      free_hi_q <= QueueIdxW'(Depth - 1);
-      took_q <= 1'b0;
-      took_slot_q <= '0;
-    end else begin
-      q_valid <= q_valid_d;
-      // A push that is released at once still writes its slot, which stays invalid, so these
-      // writes do not wait for the pick.
-      if (push_i && free_valid) begin
-        for (int k = 0; k < Depth; k++) begin
-          older_q[k][free_slot] <= 1'b0;
-          older_src_q[k][free_slot] <= 1'b0;
-        end
-        older_q[free_slot] <= q_valid;
-        older_src_q[free_slot] <= q_valid & push_src_match;
-      end
-      took_q <= push_i && !bypass;
-      took_slot_q <= free_slot;
-      free_lo_valid_q <= free_lo_found;
-      free_lo_q <= free_lo;
-      free_hi_valid_q <= free_hi_found && (free_hi != free_lo);
-      free_hi_q <= free_hi;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push_i && free_valid) begin
-      q_elem_q[free_slot] <= push_elem_i;
-      q_hazard_q[free_slot] <= push_hazard_i;
-      q_gen_q[free_slot] <= push_restart_gen_i;
-    end
-  end
+  hsk_target_wr_slots #(
+      .Cfg(Cfg)
+  ) u_slots (
+      .clk_i,
+      .rst_ni,
+      .push_i,
+      .push_elem_i,
+      .push_hazard_i,
+      .push_restart_gen_i,
+      .bypass_i        (bypass),
+      .remove_i        (remove),
+      .remove_slot_i   (q_pick),
+      .valid_o         (q_valid),
+      .elem_o          (q_elem),
+      .hazard_o        (q_hazard),
+      .restart_gen_o   (q_gen),
+      .older_o         (older),
+      .older_src_o     (older_src),
+      .push_src_match_o(push_src_match)
+  );
 
   // AW register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -530,74 +420,24 @@ module hsk_target_wr
   assign aw_valid_o = aw_valid_q;
   assign aw_o = aw_q;
 
-  // Landing line jobs
-  // Dropped and refused writes still read their lines, because a granted read is what frees a line.
-  assign job_push = act;
-  assign job_push_data = '{line: pick.line, used: pick_lines, discard: !do_release};
-
-  hsk_fifo #(
-      .data_t(job_t),
-      .Depth (JobDepth)
-  ) u_job_fifo (
+  // Landing line jobs and W
+  hsk_target_wr_drain #(
+      .hbm_w_t(hbm_w_t)
+  ) u_drain (
       .clk_i,
       .rst_ni,
-      .push_valid_i(job_push),
-      .push_ready_o(job_push_ready),
-      .push_data_i (job_push_data),
-      .pop_valid_o (job_valid),
-      .pop_ready_i (job_pop),
-      .pop_data_o  (job_head),
-      .count_o     (job_count)
-  );
-
-  always_comb begin
-    if (drain_second_q || !job_head.used[0]) drain_line_sel = 1'b1;
-    else drain_line_sel = 1'b0;
-  end
-
-  assign drain_last = drain_line_sel || !job_head.used[1];
-  assign drain_room = job_head.discard || (int'(w_count) + int'(inflight_q) < WDepth);
-  assign land_rd_valid_o = job_valid && (job_head.used != '0) && drain_room;
-  assign land_rd_line_o = job_head.line[drain_line_sel];
-  assign land_fire = land_rd_valid_o && land_rd_ready_i;
-  assign job_pop = job_valid && ((job_head.used == '0) || (land_fire && drain_last));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_second_q <= 1'b0;
-      inflight_q <= 1'b0;
-      inflight_last_q <= 1'b0;
-      inflight_discard_q <= 1'b0;
-    end else begin
-      if (job_pop) drain_second_q <= 1'b0;
-      else if (land_fire) drain_second_q <= 1'b1;
-      inflight_q <= land_fire;
-      inflight_last_q <= drain_last;
-      inflight_discard_q <= job_head.discard;
-    end
-  end
-
-  // W buffer
-  assign w_push = inflight_q && !inflight_discard_q;
-  assign w_push_data = '{
-          data: land_rd_data_i.data,
-          strb: land_rd_data_i.strb,
-          last: inflight_last_q
-      };
-
-  hsk_fifo #(
-      .data_t(hbm_w_t),
-      .Depth (WDepth)
-  ) u_w_fifo (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(w_push),
-      .push_ready_o(w_push_ready),
-      .push_data_i (w_push_data),
-      .pop_valid_o (w_valid_o),
-      .pop_ready_i (w_ready_i),
-      .pop_data_o  (w_o),
-      .count_o     (w_count)
+      .job_push_i   (act),
+      .job_lines_i  (pick.line),
+      .job_used_i   (pick.line_used),
+      .job_discard_i(!do_release),
+      .job_room_o   (job_room),
+      .land_rd_valid_o,
+      .land_rd_line_o,
+      .land_rd_ready_i,
+      .land_rd_data_i,
+      .w_valid_o,
+      .w_o,
+      .w_ready_i
   );
 
   // B buffer
@@ -776,16 +616,6 @@ module hsk_target_wr
       aw_o
   ));
 
-  a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
-      w_o
-  ));
-
-  a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_valid || bypass)
-  else $error("hsk_target_wr: write queue overflow");
-
   a_one_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       q_pick
@@ -796,15 +626,8 @@ module hsk_target_wr
       act && !pick_queued |-> !push_older_queued)
   else $error("hsk_target_wr: pushed element passed an older one of its source");
 
-  a_job_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_push_ready);
-
   a_b_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_ready_o == (int'(b_count) < BDepth));
-
-  a_w_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> w_push_ready)
-  else $error("hsk_target_wr: W buffer overflow");
 
   a_b_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

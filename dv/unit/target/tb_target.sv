@@ -202,7 +202,7 @@ module tb_target;
       if (dut.u_rd.r_head_valid && !dut.u_rd.r_head_pop) cover_r_stall++;
       if (dut.u_rd.do_drop) cover_drained_reads++;
       // a frame number opened again while entries of its last frame are still at HBM
-      if (rd_elem_valid && dut.fnum_state_q[rd_elem.fnum] == 0) begin
+      if (rd_elem_valid && dut.u_frames.state_q[rd_elem.fnum] == 0) begin
         for (int e = 0; e < $size(dut.u_rsp.used_q); e++) begin
           if (dut.u_rsp.used_q[e] && dut.u_rsp.live_q[e] && dut.u_rsp.ended_q[e] &&
               dut.u_rsp.fnum_q[e] == rd_elem.fnum) begin
@@ -213,11 +213,11 @@ module tb_target;
       end
       // a read of both lines waits for a whole word while each line has a unit free
       if (dut.u_rd.alloc_valid_o && !dut.u_rd.alloc_ready_i && !dut.u_rsp.atomic_alloc_wait_i &&
-          dut.u_rsp.read_kind == 2'd2 && dut.u_rsp.kind_ready[0] && dut.u_rsp.kind_ready[1]) begin
+          dut.u_rsp.u_pool.read_kind == 2'd2 && dut.u_rsp.u_pool.kind_ready[0] && dut.u_rsp.u_pool.kind_ready[1]) begin
         cover_whole_wait++;
       end
-      if (dut.u_wr.q_valid[0] && dut.u_wr.q_elem_q[0].is_atomic && !dut.u_wr.eligible[0] &&
-          dut.u_wr.fnum_accept_i[dut.u_wr.q_elem_q[0].fnum]) begin
+      if (dut.u_wr.q_valid[0] && dut.u_wr.q_elem[0].is_atomic && !dut.u_wr.eligible[0] &&
+          dut.u_wr.fnum_accept_i[dut.u_wr.q_elem[0].fnum]) begin
         cover_atomic_wait++;
       end
     end
