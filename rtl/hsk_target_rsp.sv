@@ -345,6 +345,20 @@ module hsk_target_rsp
   end
 
   // Per-entry state
+  // One set-up serves the write entry, the read unit and the atomic's unit a cycle after release.
+  task automatic set_up(input entry_t entry, input logic drop, input logic ended, input logic fail,
+                        input logic [FnumW-1:0] fnum, input logic [PeerW-1:0] peer);
+    used_q[entry] <= 1'b1;
+    live_q[entry] <= 1'b1;
+    in_flist_q[entry] <= 1'b0;
+    drop_q[entry] <= drop;
+    ended_q[entry] <= ended;
+    fail_q[entry] <= fail;
+    status_q[entry] <= RespOkay;
+    fnum_q[entry] <= fnum;
+    peer_q[entry] <= peer;
+  endtask
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
@@ -422,44 +436,25 @@ module hsk_target_rsp
       // write pick and the frame lookup off the flags. The flag is cleared at allocation so that
       // the frame-end loop still sees the entry in between, and a completion then is bypassed.
       if (walloc_valid_i && walloc_ready_o) begin
-        used_q[walloc_entry] <= 1'b1;
-        live_q[walloc_entry] <= 1'b1;
-        in_flist_q[walloc_entry] <= 1'b0;
-        drop_q[walloc_entry] <= walloc_i.stale;
-        ended_q[walloc_entry] <= 1'b0;
-        fail_q[walloc_entry] <= walloc_i.guard_fail;
-        status_q[walloc_entry] <= RespOkay;
-        fnum_q[walloc_entry] <= walloc_i.fnum;
-        peer_q[walloc_entry] <= walloc_i.info.peer;
+        set_up(walloc_entry, walloc_i.stale, 1'b0, walloc_i.guard_fail, walloc_i.fnum,
+               walloc_i.info.peer);
       end
       if (wpend_q) ended_q[wpend_entry_q] <= !fnum_open_i[wpend_fnum_q];
       // A read and an atomic never take a unit in the same cycle. Each writes its entry from its
       // own unit number, so the atomic's late release does not steer the read's entry.
       if (read_fire) begin
-        used_q[read_entry] <= 1'b1;
-        live_q[read_entry] <= 1'b1;
-        in_flist_q[read_entry] <= 1'b0;
-        drop_q[read_entry] <= read_alloc_i.stale;
-        ended_q[read_entry] <= !fnum_open_i[read_alloc_i.fnum];
-        fail_q[read_entry] <= read_alloc_i.guard_fail;
-        status_q[read_entry] <= RespOkay;
-        fnum_q[read_entry] <= read_alloc_i.fnum;
-        peer_q[read_entry] <= read_alloc_i.info.peer;
+        set_up(read_entry, read_alloc_i.stale, !fnum_open_i[read_alloc_i.fnum],
+               read_alloc_i.guard_fail, read_alloc_i.fnum, read_alloc_i.info.peer);
       end
       // An atomic's entry is written a cycle after its release, from a register, which keeps the
       // write side's pick out of the entry flops. A restart in between is applied here, and the
       // frame state is read here too, because the loops above do not see the entry yet.
       if (atomic_pend_q) begin
-        used_q[atomic_pend_entry_q] <= 1'b1;
-        live_q[atomic_pend_entry_q] <= 1'b1;
-        in_flist_q[atomic_pend_entry_q] <= 1'b0;
-        drop_q[atomic_pend_entry_q] <= atomic_pend_stale_q ||
-            (sess_restart_valid_i && (sess_restart_peer_i == atomic_pend_peer_q));
-        ended_q[atomic_pend_entry_q] <= !fnum_open_i[atomic_pend_fnum_q];
-        fail_q[atomic_pend_entry_q] <= atomic_pend_fail_q;
-        status_q[atomic_pend_entry_q] <= RespOkay;
-        fnum_q[atomic_pend_entry_q] <= atomic_pend_fnum_q;
-        peer_q[atomic_pend_entry_q] <= atomic_pend_peer_q;
+        set_up(atomic_pend_entry_q,
+               atomic_pend_stale_q ||
+                   (sess_restart_valid_i && (sess_restart_peer_i == atomic_pend_peer_q)),
+               !fnum_open_i[atomic_pend_fnum_q], atomic_pend_fail_q, atomic_pend_fnum_q,
+               atomic_pend_peer_q);
       end
     end
   end
