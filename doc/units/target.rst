@@ -11,8 +11,13 @@ has been accepted, because an early read can finish before its frame is discarde
 
 The unit is split into a read side (``hsk_target_rd`` with its queue ``hsk_target_rdq``), a write
 side (``hsk_target_wr``), the hazard table (``hsk_target_hazard``), the response manager
-(``hsk_target_rsp``) and the claim of refused sources (``hsk_target_claim``). The top module keeps
-the frame states, the free counts exported to rx and the per-epoch access counts.
+(``hsk_target_rsp``), the frame numbers (``hsk_target_frames``), the counts exported to rx
+(``hsk_target_counts``) and the claim of refused sources (``hsk_target_claim``). The top module
+keeps the write sequence, the restart counts per source and the per-epoch access counts. The write
+side keeps its queue slots and age matrices in ``hsk_target_wr_slots`` and the landing line jobs
+with the W buffer in ``hsk_target_wr_drain``. The response manager keeps the per-entry state and
+routes completions, with its free pools in ``hsk_target_rsp_pool``, the frame and peer lists in
+``hsk_target_rsp_lists`` and the descriptor RAMs and output buffer in ``hsk_target_rsp_out``.
 
 .. list-table:: Ports of hsk_target
    :header-rows: 1
@@ -549,6 +554,13 @@ cycle, again the rate at which they arrive.
 
 At the top level, ``make test`` (``latency``) measures good FCS to AWVALID at 4 cycles, both for a
 write whose header came two beats before the last and for one whose header is in the last beat.
+
+No output of ``hsk_target`` depends combinationally on one of its inputs. Every output comes from a
+register, the count or head of a FIFO, or the read data of a RAM, which is registered. We checked
+this on the elaborated RTL with Yosys, by taking the input cone of every output port, stopped at
+registers and RAMs, and it reaches no input port. Inside the unit the submodules have such paths
+(tx's ``rsp_ready_i``, for example, frees an entry in the same cycle), but each ends in a register
+before it reaches an output of the unit.
 
 In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
 has about 195,000 cells and 42,300 um2 with units per line, against 147,000 and 34,700 before, most
