@@ -558,7 +558,8 @@ write whose header came two beats before the last and for one whose header is in
 No output of ``hsk_target`` depends combinationally on one of its inputs. Every output comes from a
 register, the count or head of a FIFO, or the read data of a RAM, which is registered. We checked
 this on the elaborated RTL with Yosys, by taking the input cone of every output port, stopped at
-registers and RAMs, and it reaches no input port. Inside the unit the submodules have such paths
+registers and RAMs, and it reaches no input port. ``make io-paths IO_UNIT=hsk_target``, which
+synthesizes the unit alone, finds no path either. Inside the unit the submodules have such paths
 (tx's ``rsp_ready_i``, for example, frees an entry in the same cycle), but each ends in a register
 before it reaches an output of the unit.
 
