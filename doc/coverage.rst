@@ -3,8 +3,8 @@ Coverage
 
 We measure line and branch coverage of ``rtl/`` in Verilator, because the simulator that runs the
 regression counts neither. The top-level testbench and every unit testbench are built a second
-time in Verilator with coverage counters, every test of their lists is run with the same seed and
-plusargs as in ``make test``, and the counts of all runs are merged. The figures below are the
+time in Verilator with coverage counters, the tests of ``dv/coverage/tests.list`` are run with
+the same seed and plusargs as in ``make test``, and the counts of all runs are merged. The figures below are the
 merged result over all testbenches, since a unit testbench reaches corners that the top level
 cannot steer to. The same runs also count the test plan's cover points (Verification, Cover
 points), so there is no separate run for them.
@@ -25,7 +25,11 @@ Running it
    * - Command
      - What it does
    * - ``make coverage``
-     - Builds, runs every test (four at a time), merges and reports.
+     - Builds, runs the tests of ``dv/coverage/tests.list`` (``JOBS`` at a time), merges and
+       reports. Without the list it runs every test.
+   * - ``make coverage-all``
+     - Runs every test of every list once, outside CI, into ``build/coverage-all/``, and
+       chooses a new ``dv/coverage/tests.list`` from what each test adds (below).
    * - ``make coverage-report``
      - Reports again from the data of the last run, for instance after editing the exclusions.
    * - ``python3 dv/coverage/run.py --bench rx``
@@ -191,6 +195,31 @@ whose elements were all skipped after a restart carries slot 0 alone, and Verila
 slot for the empty slice ``frame_slots[1:$]``. Slot 0 of a replay carries fresh acknowledgements,
 so the replay looked different from its original. The testbench now copies the slots after slot 0
 one by one, and the test passes in both simulators.
+
+Choosing the tests
+------------------
+
+``make coverage`` in CI runs only the tests of ``dv/coverage/tests.list``, because the builds and a
+second run of every test cost too much on a two-core machine. ``make coverage-all`` runs every test
+once and ``dv/coverage/choose.py`` then writes the list from the per-test data. It takes, one at a
+time, the test with the most new line, branch and cover-plan points per CPU second, where a test
+that needs a build of its own (a define such as ``HSK_TB_SEQW``) also pays for that build. It stops
+when no test adds a point and then drops any chosen test whose points the others hit anyway. The
+chosen tests therefore hit every point that the whole regression hits, and the figures above stay
+as they are. The list names each dropped test with a leading ``!``. A test whose data is missing
+from the run stays, because nothing shows that it adds nothing, and so does a test added after the
+list was written, which the list does not name. The header of the list records the run it came
+from.
+
+The present list comes from a partial run. All 42 unit tests passed and were measured, and the
+top level was stopped for time after 17 of its 81 tests (the cheapest, by their earlier run
+times). The 13 tests chosen from these 59 hit every point that the 59 hit together, which we
+checked by merging the data of both sets (99.0% of lines and 97.4% of branches of ``rtl/`` each,
+14 of the 22 cover points). Their runs took 217 of the 872 CPU seconds of the 59. The 68 tests
+without data stay in the list, seq_wrap_lost_ack among them, so the top-level build with
+``HSK_TB_SEQW`` stays too. The two tx builds with defines (``TB_SEQ3``, ``TB_FULL``) leave the
+coverage run, because the chosen tests hit all the points of ``tx_seq3_5`` and ``tx_full_6``. A
+full ``make coverage-all`` will shorten the list further.
 
 Exclusions
 ----------
