@@ -664,7 +664,7 @@ module tb_complete;
       bit   ended;
       r = live[i];
       if (!r.abandoned || r.ended_seen) continue;
-      ended = (r.wtag >= 0) ? !dut.wr_await_q[r.wtag] : !dut.rd_await_q[r.rtag];
+      ended = (r.wtag >= 0) ? !dut.wr_await[r.wtag] : !dut.rd_await[r.rtag];
       if (ended) begin
         r.ended_seen = 1;
         if (cycle - r.abandon_cycle > abandon_end_max) abandon_end_max = cycle - r.abandon_cycle;
