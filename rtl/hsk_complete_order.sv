@@ -35,7 +35,8 @@ module hsk_complete_order #(
   logic [NumTags-1:0] has_next_q;
   logic [TagW-1:0] tail_q[NumIds];
   logic [NumIds-1:0] busy_q;
-  logic [NumTags-1:0] rr_mask_q;
+  logic [TagW-1:0] rr_tag_q;
+  logic [NumTags-1:0] rr_mask;
 
   // registered pick and a copy of its link
   logic pick_valid_q;
@@ -87,14 +88,6 @@ module hsk_complete_order #(
       if (onehot[i]) index |= TagW'(i);
     end
     return index;
-  endfunction
-
-  // tags above a one-hot position
-  function automatic logic [NumTags-1:0] above(input logic [NumTags-1:0] onehot);
-    logic [NumTags-1:0] mask;
-    mask = onehot << 1;
-    for (int shift = 1; shift < NumTags; shift *= 2) mask |= mask << shift;
-    return mask;
   endfunction
 
   assign pick_valid_o = pick_valid_q;
@@ -201,9 +194,14 @@ module hsk_complete_order #(
     end
   end
 
-  // The round-robin pointer is kept as a mask of the tags above the current pick. The one-hot
-  // choice selects the new pick's ID and link directly.
-  assign new_onehot = after_onehot(candidates, rr_mask_q);
+  // The round-robin pointer is the last tag picked, and the mask of the tags above it is decoded
+  // from that register. Registering the mask itself put a second prefix tree behind the pick.
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) rr_mask[t] = (TagW'(t) > rr_tag_q);
+  end
+
+  // The one-hot choice selects the new pick's ID and link directly.
+  assign new_onehot = after_onehot(candidates, rr_mask);
   assign new_valid = |candidates;
   assign new_tag = index_of(new_onehot);
   assign load = !pick_valid_q || pick_fire;
@@ -226,14 +224,14 @@ module hsk_complete_order #(
       pick_id_q <= '0;
       pick_has_next_q <= 1'b0;
       pick_next_q <= '0;
-      rr_mask_q <= '1;
+      rr_tag_q <= TagW'(NumTags - 1);
     end else if (load) begin
       pick_valid_q <= new_valid;
       pick_tag_q <= new_tag;
       pick_id_q <= new_id;
       pick_has_next_q <= new_has_next;
       pick_next_q <= new_next;
-      if (new_valid) rr_mask_q <= above(new_onehot);
+      if (new_valid) rr_tag_q <= new_tag;
     end else begin
       pick_has_next_q <= has_next_d[pick_tag_q];
       pick_next_q <= next_d[pick_tag_q];
