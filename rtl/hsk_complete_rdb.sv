@@ -1,8 +1,9 @@
 // Read-data buffer and R beat assembly.
-// Eight one-port banks hold one 32-byte block slot of every read tag each; rx writes them at
-// frame slot index mod 8 and always wins the bank. Every bank is read on its own for the lanes
-// a beat needs, starting in the cycle the beat is accepted, and two beats are gathered at once,
-// so a beat that rx holds off one bank half finishes a cycle later without stopping the stream.
+// Eight one-port banks hold one 32-byte block slot of every read tag each, and rx writes them at
+// frame slot index mod 8 and always wins the bank. Every bank is read on its own for the lanes a
+// beat needs, starting in the cycle the beat is accepted, and three beats are gathered at once, so
+// a beat that rx holds off one bank half finishes later without stopping the stream. Read data is
+// kept by bank pair (banks p and p + 4) and rotated into the R lanes only as the beat leaves.
 module hsk_complete_rdb
   import hsk_pkg::*;
   import hsk_complete_pkg::*;
@@ -26,6 +27,7 @@ module hsk_complete_rdb
 
   localparam int unsigned Banks = SlotsPerBlock;
   localparam int unsigned Lanes = SlotsPerBeat;
+  localparam int unsigned Pairs = Lanes;
   localparam int unsigned BankAddrW = $clog2(NumRdTags);
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned CountW = $clog2(Entries + 1);
@@ -35,7 +37,7 @@ module hsk_complete_rdb
   cpl_beat_t beat_q[Entries];
   logic [Lanes-1:0] need_q[Entries];
   logic [Lanes-1:0] inflight_q[Entries];
-  logic [Lanes-1:0][SlotW-1:0] data_q[Entries];
+  logic [Pairs-1:0][SlotW-1:0] data_q[Entries];
   logic [EntryW-1:0] head_q;
   logic [CountW-1:0] count_q;
 
@@ -45,6 +47,9 @@ module hsk_complete_rdb
   logic [Banks-1:0] bank_grant[Entries];
   logic [Lanes-1:0] lane_issue[Entries];
   logic [SlotIdxW-1:0] lane_bank[Entries][Lanes];
+  logic [Pairs-1:0] pair_inflight[Entries];
+  logic [Pairs-1:0] pair_high[Entries];
+  logic [Pairs-1:0][SlotW-1:0] pair_rdata[Entries];
   logic [Lanes-1:0] new_need;
   logic [SlotIdxW-1:0] new_lane_bank[Lanes];
   logic [Banks-1:0] new_request;
@@ -62,6 +67,8 @@ module hsk_complete_rdb
   logic head_valid;
   logic [Lanes-1:0] head_need;
   cpl_beat_t head_beat;
+  logic [SlotIdxW-1:0] head_lane_bank[Lanes];
+  logic [Pairs-1:0][SlotW-1:0] head_pairs;
   logic [Lanes-1:0][SlotW-1:0] head_lanes;
   logic [DataW-1:0] out_mask;
   cpl_rbeat_t out_beat;
@@ -79,6 +86,24 @@ module hsk_complete_rdb
     for (int unsigned e = 0; e < Entries; e++) begin
       for (int unsigned j = 0; j < Lanes; j++) begin
         lane_bank[e][j] = {beat_q[e].line, LaneIdxW'(j)} + beat_q[e].rot;
+      end
+    end
+  end
+
+  // Bank pairs
+  // The four lanes of a beat read four consecutive banks mod 8, so they use exactly one bank of
+  // every pair. Each pair's read data therefore needs a 2:1 choice of half, and every bank output
+  // fans out to one pair register per entry and the head bypass, never to all the lanes.
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      pair_inflight[e] = '0;
+      pair_high[e] = '0;
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        pair_inflight[e][lane_bank[e][j][LaneIdxW-1:0]] = inflight_q[e][j];
+        pair_high[e][lane_bank[e][j][LaneIdxW-1:0]] = lane_bank[e][j][SlotIdxW-1];
+      end
+      for (int unsigned p = 0; p < Pairs; p++) begin
+        pair_rdata[e][p] = pair_high[e][p] ? bank_rdata[p+Pairs] : bank_rdata[p];
       end
     end
   end
@@ -159,16 +184,25 @@ module hsk_complete_rdb
     head_valid = 1'b0;
     head_need  = '0;
     head_beat  = '0;
-    for (int unsigned j = 0; j < Lanes; j++) head_lanes[j] = '0;
+    for (int unsigned j = 0; j < Lanes; j++) head_lane_bank[j] = '0;
+    for (int unsigned p = 0; p < Pairs; p++) head_pairs[p] = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       if (head_q == EntryW'(e)) begin
         head_valid = valid_q[e];
         head_need  = need_q[e];
         head_beat  = beat_q[e];
-        for (int unsigned j = 0; j < Lanes; j++) begin
-          head_lanes[j] = inflight_q[e][j] ? bank_rdata[lane_bank[e][j]] : data_q[e][j];
+        for (int unsigned j = 0; j < Lanes; j++) head_lane_bank[j] = lane_bank[e][j];
+        for (int unsigned p = 0; p < Pairs; p++) begin
+          head_pairs[p] = pair_inflight[e][p] ? pair_rdata[e][p] : data_q[e][p];
         end
       end
+    end
+  end
+
+  // rotation into the R lanes
+  always_comb begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      head_lanes[j] = head_pairs[head_lane_bank[j][LaneIdxW-1:0]];
     end
   end
 
@@ -225,11 +259,11 @@ module hsk_complete_rdb
     end
   end
 
-  // gathered lanes
+  // gathered data, by bank pair
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        if (inflight_q[e][j]) data_q[e][j] <= bank_rdata[lane_bank[e][j]];
+      for (int unsigned p = 0; p < Pairs; p++) begin
+        if (pair_inflight[e][p]) data_q[e][p] <= pair_rdata[e][p];
       end
     end
   end
@@ -250,6 +284,10 @@ module hsk_complete_rdb
       .count_o     (unused_out_count)
   );
 
+  if (Banks != 2 * Lanes) begin : gen_pair_check
+    $error("hsk_complete_rdb: the bank pairs need twice as many banks as R lanes");
+  end
+
 `ifndef SYNTHESIS
   a_rx_banks_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
@@ -267,6 +305,15 @@ module hsk_complete_rdb
       r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       r_o
   ));
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_checks
+    a_one_read_per_pair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        pair_inflight[e]
+    ) == $countones(
+        inflight_q[e]
+    ));
+  end
 `endif
 
 endmodule
