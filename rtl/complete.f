@@ -1,4 +1,5 @@
 rtl/hsk_complete_pkg.sv
+rtl/hsk_onehot_index.sv
 rtl/hsk_complete_order.sv
 rtl/hsk_complete_pending.sv
 rtl/hsk_complete_match.sv

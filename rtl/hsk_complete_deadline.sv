@@ -63,6 +63,7 @@ module hsk_complete_deadline
   logic free_valid_q;
   logic [TagW-1:0] free_tag_q;
   logic [NumTags-1:0] free_pick;
+  logic [TagW-1:0] free_index;
   logic [NumTags-1:0] report_pick;
 
   // lowest set bit through a prefix OR tree, since a priority loop becomes a chain of muxes
@@ -71,15 +72,6 @@ module hsk_complete_deadline
     below = bits << 1;
     for (int shift = 1; shift < NumTags; shift *= 2) below |= below << shift;
     return bits & ~below;
-  endfunction
-
-  function automatic logic [TagW-1:0] index_of(input logic [NumTags-1:0] onehot);
-    logic [TagW-1:0] index;
-    index = '0;
-    for (int i = 0; i < NumTags; i++) begin
-      if (onehot[i]) index |= TagW'(i);
-    end
-    return index;
   endfunction
 
   // expiry, stale marks and what clears them
@@ -156,13 +148,20 @@ module hsk_complete_deadline
   assign releasable = finished_q & ~hold;
   assign free_pick  = lowest_onehot(releasable);
 
+  hsk_onehot_index #(
+      .Width(NumTags)
+  ) u_free_index (
+      .onehot_i(free_pick),
+      .index_o (free_index)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
       free_tag_q   <= '0;
     end else begin
       free_valid_q <= |releasable;
-      if (|releasable) free_tag_q <= index_of(free_pick);
+      if (|releasable) free_tag_q <= free_index;
     end
   end
 

@@ -81,15 +81,6 @@ module hsk_complete_order #(
     return first[NumTags-1:0] | first[2*NumTags-1:NumTags];
   endfunction
 
-  function automatic logic [TagW-1:0] index_of(input logic [NumTags-1:0] onehot);
-    logic [TagW-1:0] index;
-    index = '0;
-    for (int i = 0; i < NumTags; i++) begin
-      if (onehot[i]) index |= TagW'(i);
-    end
-    return index;
-  endfunction
-
   assign pick_valid_o = pick_valid_q;
   assign pick_tag_o = pick_tag_q;
   assign pick_id_o = pick_id_q;
@@ -202,8 +193,15 @@ module hsk_complete_order #(
 
   // The one-hot choice selects the new pick's ID and link directly.
   assign new_onehot = after_onehot(candidates, rr_mask);
-  assign new_valid = |candidates;
-  assign new_tag = index_of(new_onehot);
+  assign new_valid  = |candidates;
+
+  hsk_onehot_index #(
+      .Width(NumTags)
+  ) u_new_index (
+      .onehot_i(new_onehot),
+      .index_o (new_tag)
+  );
+
   assign load = !pick_valid_q || pick_fire;
 
   always_comb begin
