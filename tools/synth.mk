@@ -2,13 +2,15 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_DIR ?= build/synth
+# a unit name synthesizes that unit alone
+SYNTH_TOP ?= hsk_top
 
 export FLOW_HOME
 
 .PHONY: synth
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
+	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR) $(SYNTH_TOP) > $(SYNTH_DIR)/synth.log 2>&1 || \
 		{ tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -q '^#### end' $(SYNTH_DIR)/synth.log || { echo "synth: reports incomplete"; exit 1; }
 	@grep -E '^Note: \[FLOW-04[06]\]' $(SYNTH_DIR)/synth.log || true

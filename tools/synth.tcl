@@ -1,7 +1,9 @@
 # Whole-block synthesis with gatesyn on ASAP7 at the slow corner
-# Usage: gatesyn tools/synth.tcl OUT_DIR (from the repository root, FLOW_HOME set)
+# Usage: gatesyn tools/synth.tcl OUT_DIR [TOP] (from the repository root, FLOW_HOME set)
+# A unit given as TOP is synthesized alone, under the same constraints and options.
 
 set out_dir [lindex $argv 0]
+set top [expr {[llength $argv] > 1 ? [lindex $argv 1] : "hsk_top"}]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set units {hsk_csr hsk_ingress hsk_shaper hsk_tx hsk_rx hsk_guard hsk_target hsk_complete}
 
@@ -11,15 +13,17 @@ read_asap7_slow $platform
 # Design
 set_thread_count 8
 set_design_rules -same_polarity
-set_keep_hierarchy {*}$units
-read_rtl -top hsk_top -define HSK_RAM_MACROS {*}[read_file_list rtl/hsk.f]
-link_design hsk_top
+if {$top eq "hsk_top"} {
+  set_keep_hierarchy {*}$units
+}
+read_rtl -top $top -define HSK_RAM_MACROS {*}[read_file_list rtl/hsk.f]
+link_design $top
 read_sdc -read_dir syn syn/hsk_top.sdc
 
 synthesize -effort medium
 
 # Reports
-write_netlist $out_dir/hsk_top.v
+write_netlist $out_dir/$top.v
 puts "#### results"
 report_results
 puts "#### cells"
@@ -28,10 +32,14 @@ puts "#### estimate"
 report_estimate
 puts "#### worst endpoints"
 report_checks -path_count 40 -format end
-foreach instance {u_csr u_ingress u_shaper u_tx u_rx u_guard u_target u_complete} {
-  puts "#### worst path to $instance"
-  report_checks -to "$instance/*"
+if {$top eq "hsk_top"} {
+  foreach instance {u_csr u_ingress u_shaper u_tx u_rx u_guard u_target u_complete} {
+    puts "#### worst path to $instance"
+    report_checks -to "$instance/*"
+  }
 }
 puts "#### worst path to an output"
 report_checks -to [all_outputs]
+puts "#### input to output paths"
+report_checks -from [all_inputs] -to [all_outputs] -path_count 20 -format end
 puts "#### end"
