@@ -98,17 +98,6 @@ module hsk_csr
 
   assign unused_bits = ^{apb_req_i.pprot, wdata[31:6]};
 
-  function automatic logic [ApbDataW-1:0] merge(input logic [ApbDataW-1:0] old_value,
-                                                input logic [ApbDataW-1:0] new_value,
-                                                input logic [ApbDataW-1:0] mask);
-    return (old_value & ~mask) | (new_value & mask);
-  endfunction
-
-  function automatic logic write_to(input logic enable, input word_addr_t address,
-                                    input word_addr_t target);
-    return enable && (address == target);
-  endfunction
-
   // -------------------------------------------------------------------------
   // Configuration registers
   // -------------------------------------------------------------------------

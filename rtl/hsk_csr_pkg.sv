@@ -139,4 +139,17 @@ package hsk_csr_pkg;
   typedef logic [NumReadRegs-1:0] read_sel_t;
   typedef logic [GuardWords-1:0] guard_sel_t;
 
+  // register write with byte strobes, limited to the implemented bits in mask
+  function automatic logic [ApbDataW-1:0] merge(input logic [ApbDataW-1:0] old_value,
+                                                input logic [ApbDataW-1:0] new_value,
+                                                input logic [ApbDataW-1:0] mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  // write select of one register
+  function automatic logic write_to(input logic enable, input word_addr_t address,
+                                    input word_addr_t target);
+    return enable && (address == target);
+  endfunction
+
 endpackage

@@ -48,17 +48,6 @@ module hsk_csr_staging
   logic [GuardWinIdxW-1:0] write_window;
   logic [1:0] write_field;
 
-  function automatic logic [ApbDataW-1:0] merge(input logic [ApbDataW-1:0] old_value,
-                                                input logic [ApbDataW-1:0] new_value,
-                                                input logic [ApbDataW-1:0] mask);
-    return (old_value & ~mask) | (new_value & mask);
-  endfunction
-
-  function automatic logic write_to(input logic enable, input word_addr_t address,
-                                    input word_addr_t target);
-    return enable && (address == target);
-  endfunction
-
   assign write_window = write_addr_i[GuardFieldW+:GuardWinIdxW];
   assign write_field  = write_addr_i[GuardFieldW-1:0];
 
