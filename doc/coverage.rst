@@ -212,12 +212,11 @@ names any exclusion that no longer matches.
        (``hsk_tx_pack``)
      - These functions run at elaboration only, to compute parameters (the CRC XOR trees and a
        slot 0 mask), and never during simulation.
-   * - The ``else`` of the tag range checks on ``hdr_view`` and ``walk_view`` in
-       ``hsk_complete``
+   * - The ``else`` of the tag range checks of the two row lookups in ``hsk_complete_match``
      - At full size every tag value is below the tag count, so the check never fails. It matters
        only in a reduced configuration.
    * - Case arms whose whole body is ``return`` (``rsp_matches``, ``pend_kind`` and ``elem_kind``
-       in ``hsk_complete``, and their like elsewhere)
+       in ``hsk_complete_match``, and their like elsewhere)
      - Not measurable. Verilator never counts such an arm, even when it is taken. The function
        around the arm is counted.
 
@@ -237,7 +236,7 @@ latest run is the reference.
 
    * - Where
      - What is missed
-   * - ``hsk_csr`` (decode)
+   * - ``hsk_csr`` and ``hsk_csr_decode``
      - Writes of the EtherType, ``IRQ_ENABLE``, the counter peer select and the restart command,
        and reads of ``IRQ_STATUS``, the upper session-up word and the link counters.
    * - ``hsk_csr_counters``

@@ -7,19 +7,41 @@ R and B in acceptance order per AXI ID. Read data never passes through complete'
 in: rx writes it straight into the read-data buffer, and complete only reads it back out when the
 tag's turn comes on R.
 
-The unit is split into six files. ``hsk_complete`` holds the tag tables and the B channel,
-``hsk_complete_order`` the per-ID lists (one instance for reads, one for writes),
-``hsk_complete_pending`` the matched headers of frames that have not ended yet, ``hsk_complete_rseq``
-the R burst sequencer, ``hsk_complete_rdb`` the read-data buffer with the R beat assembly, and
-``hsk_complete_deadline`` the end-to-end deadline and the return of tags (one instance per pool).
+The unit is built from these modules, one per file:
+
+.. list-table:: Modules of complete
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hsk_complete``
+     - the wiring of the others, the B output queue, the epoch counter and the timeout reports
+   * - ``hsk_complete_tags``
+     - the read and write tag tables, with the local errors applied to them
+   * - ``hsk_complete_match``
+     - the response header match and the commit of walked headers
+   * - ``hsk_complete_pending``
+     - the matched headers of frames that have not ended yet
+   * - ``hsk_complete_order``
+     - the per-ID lists (one instance for reads, one for writes)
+   * - ``hsk_complete_rseq``
+     - the R burst sequencer
+   * - ``hsk_complete_rdb``
+     - the read-data buffer with the R beat assembly
+   * - ``hsk_complete_deadline``
+     - the end-to-end deadline and the return of tags (one instance per pool)
+   * - ``hsk_complete_sweep``
+     - the abandonment sweep
+   * - ``hsk_onehot_index``
+     - the index of a one-hot pick, shared by the order lists and the deadline
 
 Tag tables
 ^^^^^^^^^^
 
-Each tag has one row, written by the allocation record from ingress and cleared when the tag goes
-back. The rows are flops, because in one cycle an allocation, a header check, a commit, two local
-errors, expiries and a return can all touch different rows, and the header check must see the row
-at once.
+Each tag has one row in ``hsk_complete_tags``, written by the allocation record from ingress and
+cleared when the tag goes back. The rows are flops, because in one cycle an allocation, a header
+check, a commit, two local errors, expiries and a return can all touch different rows, and the
+header check must see the row at once.
 
 .. list-table:: Row of a tag
    :header-rows: 1
@@ -102,6 +124,13 @@ cycle, so one ID can still be served on consecutive cycles. A pick that is not t
 is. This relies on a done bit never falling while its tag is listed, which holds because done is
 only cleared when the R or B goes out.
 
+The round-robin pointer is the last tag picked (``rr_tag_q``), and the pick looks first at the tags
+above it, then wraps to the lowest candidate. The mask of the tags above the pointer is decoded
+from that register in the next cycle, beside the candidates. We used to register the mask itself,
+which put a second 256-bit prefix tree behind the pick and missed the clock by 81 ps in
+``make synth``. The pointer resets to the highest tag, which makes the first pick the lowest
+candidate, as the old mask did.
+
 The read lists take two appends a cycle. A data-returning atomic puts its read tag on the read list
 of its AWID, ahead of an AR accepted in the same cycle, which is the acceptance order across the two
 channels. Both appends can land in the same list, and either can land in a list whose only tag is
@@ -170,6 +199,15 @@ on its own, only for the lanes the beat needs. A beat starts reading in the cycl
 and three beats are gathered at once, with the oldest beat served first. The oldest beat leaves in
 the cycle its last reads return, taking that data straight from the banks, into a two-entry R
 output queue. Bytes outside a beat's active lanes, and every byte of an error beat, are zero.
+
+The four lanes of a beat read four consecutive banks mod 8, so a beat uses exactly one bank of each
+pair (b, b + 4). The assembly therefore keeps the gathered data of an entry by pair, not by lane:
+pair p of an entry takes bank p or bank p + 4 through a 2:1 choice, and only the leaving beat is
+rotated into its R lanes, by a 4:1 choice per lane. In the example above, the first beat's lanes 1
+to 3 read banks 2, 3 and 4, so pairs 2, 3 and 0 (bank 4) hold them, and the rotation puts pair 2 on
+lane 1. A bank output now feeds one 2:1 choice per entry, where it used to feed an 8:1 choice in
+every lane of every entry. The pairs change no cycle of the assembly, only the wiring between the
+banks and the lanes.
 
 .. list-table:: Idle latency from a frame end to R
    :header-rows: 1
@@ -251,14 +289,15 @@ sent is set when the stamp equals the peer's current generation, that is, when t
 in the stream the request belongs to. A grant from an old stream leaves sent clear, because tx ends
 that request with a local error a few cycles later.
 
-Every ``abandon_i`` starts a full pass of a sweep that visits one read tag and one write tag a cycle
-(the write tags twice per pass). A visited tag is ended when it still awaits a response, is sent,
-and its stamp differs from the current generation of its peer. The decision is registered and
-applied in the next cycle, only if the tag still awaits. Ending sets done and the status SLVERR,
-like an expiry, but it marks no stale generation and reports no fault, because no answer from the
-old streams can arrive any more. The R or B then goes out in its turn in the ID order, and a B never
-before its wdone. An abandonment during a pass restarts the count, so every tag is visited within
-256 cycles of the last abandonment, well within the 1,024 cycles that the specification allows.
+Every ``abandon_i`` starts a full pass of a sweep (``hsk_complete_sweep``) that visits one read tag
+and one write tag a cycle (the write tags twice per pass). A visited tag is ended when it still
+awaits a response, is sent, and its stamp differs from the current generation of its peer. The
+decision is registered and applied in the next cycle, only if the tag still awaits. Ending sets done
+and the status SLVERR, like an expiry, but it marks no stale generation and reports no fault,
+because no answer from the old streams can arrive any more. The R or B then goes out in its turn in
+the ID order, and a B never before its wdone. An abandonment during a pass restarts the count, so
+every tag is visited within 256 cycles of the last abandonment, well within the 1,024 cycles that
+the specification allows.
 
 For example, peer 9 is abandoned while read tag 17 (sent, stamp 4) awaits data and read tag 30
 (stamp 4) waits in the shaper. tx moves peer 9 to generation 5. The sweep reaches tag 17 within 256
@@ -276,6 +315,14 @@ timeout report waits, because the report reads the tag's peer from the row. A da
 returns each of its tags when its own channel is done with it. The row stays live until the return,
 so a tag is never allocated while complete still holds it.
 
+Paths from inputs to outputs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Complete has no combinational path from an input to an output. Every output comes from a flop:
+R and B from their two-entry output queues, ``rsp_hdr_ok_o`` from the match register, the tag
+returns from the deadline's return registers and ``fault_o`` from the report register. The
+unit-alone synthesis (``make synth SYNTH_TOP=hsk_complete``) finds no input-to-output path.
+
 Checks
 ^^^^^^
 
@@ -284,8 +331,10 @@ tag that is still live, a return of a tag that is not live or still awaits, a re
 generation, a second wdone, a B before wdone, a local error or grant for a tag that awaits nothing,
 the per-ID lists (every head is listed, every successor is in the same list, every tail is listed
 and last, one head per busy list, the pick register holds a ready head with its own ID and link, and
-a pick not taken stays), the bank grants (never on a bank rx writes), and overflow of the
-header store and the frame marks.
+a pick not taken stays), the bank grants (never on a bank rx writes), one read per bank pair and
+entry, an answer only after a header, a commit only for a tag that awaits, a one-hot pick into
+``hsk_onehot_index``, no sweep decision outside a pass, and overflow of the header store and the
+frame marks.
 
 Verification
 ^^^^^^^^^^^^
@@ -392,22 +441,48 @@ a tag while its timeout report still waits.
 Synthesis
 ^^^^^^^^^
 
-The unit alone was synthesized at the slow corner of the ASAP7 RVT libraries with a 3.0 ns clock
-and the eight banks as black boxes, before the pick register and the sweep were added. This is a
-check of the unit, not the project's synthesis run, which gives the unit's current paths.
+The figures below come from the project's synthesis script at the slow corner, with a 3.0 ns ideal
+clock and the block's port budgets (40% of the period on each side of a port). The whole-block run
+(``make synth``) is the one that decides. The unit-alone run (``make synth SYNTH_TOP=hsk_complete``)
+is a quicker check, but it gives every input of complete the full input budget of a block port, so
+its worst paths start at the unit's inputs.
 
-.. list-table:: Unit synthesis
+.. list-table:: Worst setup slack into complete, slow corner, 3,000 ps
    :header-rows: 1
 
-   * - Cells
-     - Registers
-     - Area (um2)
-     - Slack estimate
-   * - 217,801
-     - 43,450
-     - 33,555
-     - +98 ps
+   * - Run
+     - Tree
+     - Worst slack
+     - Worst path
+   * - ``make synth``
+     - 84bbbdc, before the order list and crossbar changes
+     - -81 ps
+     - ``u_rd_order.pick_tag_q`` to ``u_rd_order.rr_mask_q``
+   * - ``make synth``
+     - 18155c4
+     - +250 ps
+     - ingress's allocation register to ``u_rd_order.pick_next_q``
+   * - ``make synth SYNTH_TOP=hsk_complete``
+     - 84bbbdc
+     - -279 ps (TNS -22,266 ps)
+     - ``rd_alloc_i`` to ``u_rd_order.pick_next_q``
+   * - ``make synth SYNTH_TOP=hsk_complete``
+     - 58fd8d9, the RTL of complete as in 18155c4
+     - -225 ps (TNS -74,488 ps)
+     - ``grant_i`` to ``u_sweep.rd_sent_q``
 
-Most of the area is the per-tag state in flops and the two order-list instances with their
-256-way round-robin picks. The critical paths run through a pick into the tag state: the list pick
-into the successor's head bit, and the return pick into the deadline's armed bit.
+A change of text anywhere in the block makes synthesis draw every unit's cells anew, so a figure
+moves by tens of picoseconds, and sometimes far more, without a change in the unit itself. rx's
+worst path, for example, went from -152 to -223 ps between the two whole-block runs above,
+with the same rx RTL.
+
+Under the unit's own port budgets, which the layout of complete alone also uses, the paths from
+``grant_i``, ``rd_alloc_i`` and ``wr_alloc_i`` into the sent bits, the tag rows and the order lists
+miss the clock by up to 225 ps. In the whole block they meet it, because they arrive well before the
+input budget runs out. A register on the grant and allocation inputs would take them out at a cycle
+of latency, and it has not been done.
+
+In the unit-alone netlists the bank pairs of the read-data buffer cut the combinational cells
+between the bank outputs and the registers they feed from 15,400 to 8,224, and the loads on a bank
+output bit from 6.0 to 4.5 on average. The unit has 232,140 cells and 46,615 registers alone, most
+of them the per-tag state of the tag tables, the order lists and the deadline.

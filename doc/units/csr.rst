@@ -6,6 +6,24 @@ fabric window table, the guard table, the source ACL, the token buckets and the 
 counters, the restart command, the fault log and the interrupt. The register map itself is in the
 interface specification.
 
+.. list-table:: Modules of the CSR unit
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hsk_csr``
+     - the configuration registers, the restart command, the interrupt and the read data
+   * - ``hsk_csr_decode``
+     - PREADY, the address decode of the setup phase and the registered selects and PSLVERR
+   * - ``hsk_csr_staging``
+     - the staging registers of the tables and their commit pulses
+   * - ``hsk_csr_counters``
+     - the link counters
+   * - ``hsk_csr_fault_log``
+     - the fault log
+   * - ``hsk_csr_pkg``
+     - the word offsets and the read select numbering, shared by the modules above
+
 Every transfer completes in its access cycle (PREADY high). Because PREADY is never low outside
 reset, the cycle after a setup phase is always its access, with the same address, direction and
 strobes. We therefore decode the address in the setup phase and register what the access needs: a
@@ -136,13 +154,46 @@ together, the ingress and guard reports are stored and the tx report is counted.
 clears it with the log empty, so a single clear after draining the log is enough. ``OVERFLOW`` is
 set when a report is dropped and stays set until cleared.
 
+Paths from inputs to outputs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Two inputs reach an output without a flop, both through the read data. Every other output comes
+from a flop, and no APB input reaches the APB response in the same cycle. The unit-alone synthesis
+(``make synth SYNTH_TOP=hsk_csr``) lists exactly these two, with 362 ps of slack at worst under the
+block's port budgets.
+
+.. list-table:: Input-to-output paths of the CSR unit
+   :header-rows: 1
+
+   * - Input
+     - Output
+     - Reason
+   * - ``sess_up_i``
+     - ``apb_rsp_o.prdata`` (``SESS_UP_LO``, ``SESS_UP_HI``)
+     - Registers are read in the access cycle, so a read returns the session flags of that cycle.
+       The flags leave flops in rx, and the path is one AND-OR of the read data.
+   * - ``guard_busy_i``
+     - ``apb_rsp_o.prdata`` (``GUARD_COMMIT.BUSY``)
+     - BUSY must never show the old table as retired. A register on the flag would leave a one-cycle
+       gap after the two cycles that the commit pulse covers, so the flag is read as it comes from
+       the guard, a few gates behind its flops.
+
+Synthesis
+^^^^^^^^^
+
+In the whole-block run (``make synth``) of 18155c4 the worst path into the CSR unit has 840 ps of
+slack, from one link counter event to its count. The tree before the unit was split into its
+modules (84bbbdc) gave 707 ps on the same path. The difference comes from synthesis drawing the whole block anew, because
+the unit-alone netlists of the two trees differ only in the names of their registers.
+
 Assertions
 ^^^^^^^^^^
 
 In simulation the unit checks the APB protocol (PENABLE only after a setup cycle with PSEL, address,
 direction, data and strobes stable into the access phase, PENABLE only with PSEL), that a registered
 write select and a registered response only appear in an access phase of the same address, that the
-commit pulses follow commit writes, and that the log's count stays within its depth. The fault log checks
+commit pulses follow commit writes, that ``GUARD_COMMIT.BUSY`` is set in the cycle after a guard
+commit pulse, and that the log's count stays within its depth. The fault log checks
 that its pointers agree with its count, that the count moves by exactly the accepted reports minus
 the pop, and that reports are dropped only when the log is full. The counters check that a per-node
 kind other than ``HBM_STRAY`` never gets two events at once, that a saturated count stays put, and
