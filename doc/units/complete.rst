@@ -459,7 +459,7 @@ its worst paths start at the unit's inputs.
      - -81 ps
      - ``u_rd_order.pick_tag_q`` to ``u_rd_order.rr_mask_q``
    * - ``make synth``
-     - 18155c4
+     - e81b6ef
      - +250 ps
      - ingress's allocation register to ``u_rd_order.pick_next_q``
    * - ``make synth SYNTH_TOP=hsk_complete``
@@ -467,7 +467,7 @@ its worst paths start at the unit's inputs.
      - -279 ps (TNS -22,266 ps)
      - ``rd_alloc_i`` to ``u_rd_order.pick_next_q``
    * - ``make synth SYNTH_TOP=hsk_complete``
-     - 58fd8d9, the RTL of complete as in 18155c4
+     - 58fd8d9, the RTL of complete as in e81b6ef
      - -225 ps (TNS -74,488 ps)
      - ``grant_i`` to ``u_sweep.rd_sent_q``
 

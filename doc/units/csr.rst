@@ -181,10 +181,10 @@ block's port budgets.
 Synthesis
 ^^^^^^^^^
 
-In the whole-block run (``make synth``) of 18155c4 the worst path into the CSR unit has 840 ps of
-slack, from one link counter event to its count. The tree before the unit was split into its
-modules (84bbbdc) gave 707 ps on the same path. The difference comes from synthesis drawing the whole block anew, because
-the unit-alone netlists of the two trees differ only in the names of their registers.
+In the whole-block run (``make synth``) of e81b6ef the worst path into the CSR unit has 840 ps of
+slack, from one link counter event to its count. The tree before the unit was split into its modules
+(84bbbdc) gave 707 ps on the same path. The difference comes from synthesis drawing the whole block
+anew, because the unit-alone netlists of the two trees differ only in the names of their registers.
 
 Assertions
 ^^^^^^^^^^
