@@ -5,7 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 cases through it. A second review of the plan added the cases marked SR, and the review of the
 target's response units added those marked TR. Rows marked SH come from the later change to the
 shaper's grant path, whose cases were worked through in the same way, the cases of tx's line rate
-are marked LR, and those of tx's registered port paths PT. Each row gives the failing
+are marked LR, and those of tx's registered port paths PT. The changes of the latest round (the
+shaper's grant path, tx's opening take, the HBM read IDs, the complete unit's bank pairs, and the
+plans for pooled response units and for a tx front end of two elements a cycle) were reviewed
+again from the requirements and the plan alone, and that review's cases are marked RV. Each row gives the failing
 case, its severity, the fix now in the design or the specification, and the test or run that covers
 it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
@@ -265,10 +268,13 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - Units are bound to the line of the block, so reads that all touch line 0 of their blocks see
        only 128 units, the figure TR-01 started from.
      - medium
-     - None yet. Moving a one-line answer to the other half of a word needs a lane swap on tx's read
-       port and counts of free halves and whole words in rx and the claim. Stated as a limit in the
-       target's document, where ``throughput`` shows it as the cause of BUSY for 32 and 64-byte
-       reads.
+     - None in this tree. The fix that was worked out lets a one-line read take a unit of either
+       half of a word (tx reads the block slot from the swapped lane, with the swap bit carried by
+       the answer), and has the target report free halves and free whole words, which rx and the
+       claim charge 1/0 for a one-line read and 2/1 for a read of both lines or an atomic. It
+       removed every BUSY answer from the 32 and 64-byte read phases of ``throughput``, but it is
+       not in this tree, because the claim's unit test failed on it and RV-02 is open. Stated as a
+       limit in the target's document.
      - ``target_line0`` (unit, every read in line 0, no hang); the rate is a known issue
    * - TR-07
      - Two reads on one HBM read ID: an HBM network that holds the second read until the first has
@@ -354,3 +360,46 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - tx unit tests (the testbench requires the broken CRC on exactly those frames and checks the
        abandonment two cycles after each restart), ``peer_restart``, ``node_reset_traffic`` (top
        level)
+   * - RV-01
+     - The shaper document and SH-01 gave the move to itself as one sum, the deficit plus two quanta.
+       Written that way, partition 9 alone with a 256-byte write, a 32-byte read and a second write
+       (quantum 500, deficit 30) would be offered the second write with 398 + 1,000 against 1,008,
+       although 22 + 500 does not cover 632.
+     - medium
+     - The RTL already picks the sum by how the handshaken grant was made (deficit plus one quantum
+       after a kept turn, plus two after a move), so the documents were wrong, not the design. Both
+       now state the two sums.
+     - the shaper's grant assertion on the deficit, in every shaping and throughput run. No test
+       mixes sizes in one lone partition with a quantum below the largest cost.
+   * - RV-02
+     - Pooled response units: the target picks units from candidates found a cycle ahead, which do
+       not see this cycle's frees. Word X full, word Y free, every other word full, a one-line read
+       queued. tx frees a unit of X in cycle c, the read breaks Y in c+1, and the counts of c+2 show
+       two halves and one word, so rx reserves a read of both lines that finds no whole word and
+       waits at the head of the read queue.
+     - medium
+     - Take the free halves, whole words and half-taken count from the allocator's own view, or
+       count a one-line allocation by the word it took before the counts are registered. The pooled
+       units are not in this tree (TR-06), so nothing is built yet.
+     - a target unit test that frees a unit of a full word in the cycle before a one-line read
+       allocates, with an assertion that a reserved read of both lines never waits for a word
+   * - RV-03
+     - The plan for LR-02 (a grant and an answer taken in one cycle, each into a staging queue of
+       four, and two elements packed a cycle): answers and grants still arrive at one a cycle (64
+       and 32 bytes) against the wire's 75, so a frame closes once its two-beat lead drains. About
+       5.3 answers and 11 reads a frame give 111.7 wire bytes a read each way and 21.5 bytes a cycle
+       against the floor of 21.7.
+     - medium
+     - Stage at least eight elements per class, so that a class fills during the other class's
+       frame (twelve answers staged fill a response frame), and state the frame size that the rate
+       depends on. LR-02 is not built, so this is a condition on its design.
+     - ``throughput`` (32-byte read phase), whose stage figures report elements a frame per class
+   * - RV-04
+     - With 9-bit HBM IDs the specification gives writes {3'b000, source} and atomics
+       {3'b010, source}, while the target document still wrote {00, source} and {01, source}, which
+       in nine bits reads as {3'b001, source}. A test written from the target document would expect
+       AWID 0x065 for an atomic of source 0x25, not 0x0A5.
+     - low
+     - The target document now uses the specification's form.
+     - none. The top-level HBM model answers on whatever ID it is given and does not check the IDs
+       against the specification.

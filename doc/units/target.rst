@@ -111,7 +111,7 @@ R beats pass a two-beat buffer, so RREADY comes from a flop. A beat is written i
 data buffer lanes of its line that the access touches, in the word of its unit. Writing only those
 lanes matters: a beat that wrote all four lanes of its line waited for tx in about a third of the
 cycles with single-slot reads. R beats of atomics carry the
-atomic's write ID {01, source}, and go to the unit of the atomic that source has outstanding. tx
+atomic's write ID {3'b010, source}, and go to the unit of the atomic that source has outstanding. tx
 reads of the buffer win every lane, so a beat whose lanes are being read waits. The unit keeps the
 first error status of its beats, and the last beat posts the completion.
 
@@ -147,10 +147,10 @@ order while the other sources pass a blocked one. What the pick needs depends on
      - landing lines thrown away, hazard entry freed, answered SLVERR
    * - accepted write
      - a response entry, the AW register, no atomic outstanding for the source
-     - AW with ID {00, source}, lines drained into W, joins the source's B order list
+     - AW with ID {3'b000, source}, lines drained into W, joins the source's B order list
    * - accepted atomic
      - as a write, and no write outstanding for the source
-     - AW with ID {01, source} and AWATOP, later writes of the source wait for its B
+     - AW with ID {3'b010, source} and AWATOP, later writes of the source wait for its B
 
 The pick loads AW, pushes the landing job and allocates the response entry. The source's B order
 list and atomic state are updated from a release register a cycle later, and whether a source is
