@@ -3,7 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. A second review of the plan added the cases marked SR, and the review of the
-target's response units added those marked TR. Each row gives the failing
+target's response units added those marked TR. Rows marked SH come from the later change to the
+shaper's grant path, whose cases were worked through in the same way, the cases of tx's line rate
+are marked LR, and those of tx's registered port paths PT. The changes of the latest round (the
+shaper's grant path, tx's opening take, the HBM read IDs, the complete unit's bank pairs, and the
+plans for pooled response units and for a tx front end of two elements a cycle) were reviewed
+again from the requirements and the plan alone, and that review's cases are marked RV. Each row gives the failing
 case, its severity, the fix now in the design or the specification, and the test or run that covers
 it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
@@ -230,9 +235,10 @@ it. A test named here that does not pass yet is listed with its reason in the RE
    * - TR-02
      - Two units share a data word and so an HBM read ID; a beat is written into the wrong unit.
      - high
-     - R of one ID returns in issue order. Per word the target counts reads outstanding and keeps
-       the line of the older one.
-     - target unit tests (HBM reorders across IDs and keeps order within one)
+     - Every unit has a read ID of its own ({1, unit}, 9-bit HBM IDs), so a beat's ID names its
+       unit and no two reads at HBM share an ID (TR-07).
+     - target unit tests (HBM reorders across IDs, and the testbench fails a read ID issued while
+       a read with it is outstanding)
    * - TR-03
      - A read of both lines finds a unit free in each line but no word with both, although rx has
        reserved its units.
@@ -262,17 +268,22 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - Units are bound to the line of the block, so reads that all touch line 0 of their blocks see
        only 128 units, the figure TR-01 started from.
      - medium
-     - None yet. Moving a one-line answer to the other half of a word needs a lane swap on tx's read
-       port and two-unit charges in rx. Stated as a limit in the target's document.
-     - no test; the testbench spreads reads over both lines
+     - None in this tree. The fix that was worked out lets a one-line read take a unit of either
+       half of a word (tx reads the block slot from the swapped lane, with the swap bit carried by
+       the answer), and has the target report free halves and free whole words, which rx and the
+       claim charge 1/0 for a one-line read and 2/1 for a read of both lines or an atomic. It
+       removed every BUSY answer from the 32 and 64-byte read phases of ``throughput``, but it is
+       not in this tree, because the claim's unit test failed on it and RV-02 is open. Stated as a
+       limit in the target's document.
+     - ``target_line0`` (unit, every read in line 0, no hang); the rate is a known issue
    * - TR-07
      - Two reads on one HBM read ID: an HBM network that holds the second read until the first has
        returned stalls every later read behind the one AR register.
      - medium
-     - One-line units go first to words whose other unit has no read at HBM, so an ID is shared only
-       when no such word is left. The requirement on the HBM network is stated as a limit; wider
-       read IDs would remove it.
-     - no test; the testbench's HBM accepts same-ID reads at once
+     - The HBM ID is 9 bits and a read uses {1, response unit}, so no two reads at HBM share an ID.
+       With an HBM that holds same-ID reads, 32-byte reads ran at 0.17 AR a cycle with 162 of 200
+       frames refused before the change and at 0.81, the rate of the test's frames, after it.
+     - ``target_id_hold`` (unit)
    * - TR-08
      - A read of both lines that waits for a whole word at the head of the read queue holds back the
        reads of every source, although one-line units are free, and rd_queue can run out.
@@ -293,3 +304,102 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - ``one_way_reads``, ``throughput``, ``latency``, ``ack_sent_cycle`` (top level), tx unit
        tests, with assertions that a frame's beats stay contiguous and a hold ends within 16
        cycles
+   * - SH-01
+     - A lone backlogged partition whose deficit after a grant does not cover its next request gets
+       no grant in the next cycle, because the pick after a handshake leaves the granted partition
+       out. With 32-byte reads (376 bytes) and a quantum of 640 that is one cycle in three.
+     - medium
+     - When no other partition is eligible, the granted partition's second entry is offered with
+       one more quantum, as a move to itself, which is what the pick without a handshake does a
+       cycle later. The sums (deficit plus one quantum after a grant that kept the turn, plus two
+       quanta after one that moved it) are made per partition ahead of the select.
+       Another partition that becomes eligible in that cycle waits one request, as it would behind
+       the pick without a handshake.
+     - ``shaping``, ``shaping_all``, ``shaping_two_node``, ``loaded_latency``, ``throughput``
+   * - SH-02
+     - A request enqueued into an idle shaper is offered two cycles after its enqueue. tx closes a
+       request run after two cycles without a grant, so while read tags come back one at a time,
+       each new read can open a frame of its own.
+     - medium
+     - An entry enqueued while no grant is offered, no pass is pending, no partition is eligible
+       and its own queue is empty goes straight into the grant flops, after the pick's checks made
+       on the entry (write data, peer, settings commit, bucket, deficit). It also becomes its
+       queue's head, so the grant is handled like any other. An entry whose partition's settings
+       are applied in that cycle, or that fails a check, takes the normal path.
+     - ``latency`` (AR to first TX beat 8 cycles), ``throughput``, ``shaping*``, and the shaper's
+       grant assertions (head, bucket, deficit, write data, peer)
+   * - LR-01
+     - Every frame costs the packer an opening cycle in which no element is packed. With response
+       frames of about six answers, the fetch had no room in about one cycle in six, and
+       ``one_way_reads`` reached 27.2 bytes a cycle, although the target offered an answer in every
+       cycle.
+     - high
+     - An element of at most three slots joins slot 0 in the cycle its frame opens. A new frame
+       still never opens in the cycle after another one opened. ``one_way_reads`` now reads 28.7
+       bytes a cycle, and 32-byte reads in ``throughput`` went from 12.2 to 14.4 to 15.1 to 15.4.
+     - ``one_way_reads``, ``throughput``, ``latency``, ``ack_sent_cycle`` (top level), tx unit
+       tests, with an assertion that such an element fits beside slot 0
+   * - LR-02
+     - With both directions loaded each transfer passes tx twice (request and answer), and tx takes
+       one element a cycle, so 32-byte reads cannot exceed 16 bytes a cycle (66% of the wire's
+       rate), and 64-byte reads and 32-byte writes 89%.
+     - high
+     - None yet. It needs a front end that takes a grant and an answer in one cycle and a packer
+       that packs two small elements of a stream a cycle. Listed as a known issue, with the limit
+       per access size in the tx unit document.
+     - ``throughput`` (top level), still below its floor
+   * - PT-01
+     - With ``sess_restart_valid_i`` registered in tx, a data frame to p can open in the cycle of
+       rx's session restart. rx already shows the new session, while our stream still has its old
+       sequence number. At sequence 0 the peer takes the frame as the first one of the new session
+       and executes requests that complete ends with SLVERR.
+     - high
+     - The slot 0 CRC of a data or replayed frame that opened in that cycle is inverted when slot 0
+       is completed, so the peer discards the frame. An own restart still never reaches rx in the
+       cycle of a session restart, and both act in tx a cycle later.
+     - tx unit tests (the testbench requires the broken CRC on exactly those frames and checks the
+       abandonment two cycles after each restart), ``peer_restart``, ``node_reset_traffic`` (top
+       level)
+   * - RV-01
+     - The shaper document and SH-01 gave the move to itself as one sum, the deficit plus two quanta.
+       Written that way, partition 9 alone with a 256-byte write, a 32-byte read and a second write
+       (quantum 500, deficit 30) would be offered the second write with 398 + 1,000 against 1,008,
+       although 22 + 500 does not cover 632.
+     - medium
+     - The RTL already picks the sum by how the handshaken grant was made (deficit plus one quantum
+       after a kept turn, plus two after a move), so the documents were wrong, not the design. Both
+       now state the two sums.
+     - the shaper's grant assertion on the deficit, in every shaping and throughput run. No test
+       mixes sizes in one lone partition with a quantum below the largest cost.
+   * - RV-02
+     - Pooled response units: the target picks units from candidates found a cycle ahead, which do
+       not see this cycle's frees. Word X full, word Y free, every other word full, a one-line read
+       queued. tx frees a unit of X in cycle c, the read breaks Y in c+1, and the counts of c+2 show
+       two halves and one word, so rx reserves a read of both lines that finds no whole word and
+       waits at the head of the read queue.
+     - medium
+     - Take the free halves, whole words and half-taken count from the allocator's own view, or
+       count a one-line allocation by the word it took before the counts are registered. The pooled
+       units are not in this tree (TR-06), so nothing is built yet.
+     - a target unit test that frees a unit of a full word in the cycle before a one-line read
+       allocates, with an assertion that a reserved read of both lines never waits for a word
+   * - RV-03
+     - The plan for LR-02 (a grant and an answer taken in one cycle, each into a staging queue of
+       four, and two elements packed a cycle): answers and grants still arrive at one a cycle (64
+       and 32 bytes) against the wire's 75, so a frame closes once its two-beat lead drains. About
+       5.3 answers and 11 reads a frame give 111.7 wire bytes a read each way and 21.5 bytes a cycle
+       against the floor of 21.7.
+     - medium
+     - Stage at least eight elements per class, so that a class fills during the other class's
+       frame (twelve answers staged fill a response frame), and state the frame size that the rate
+       depends on. LR-02 is not built, so this is a condition on its design.
+     - ``throughput`` (32-byte read phase), whose stage figures report elements a frame per class
+   * - RV-04
+     - With 9-bit HBM IDs the specification gives writes {3'b000, source} and atomics
+       {3'b010, source}, while the target document still wrote {00, source} and {01, source}, which
+       in nine bits reads as {3'b001, source}. A test written from the target document would expect
+       AWID 0x065 for an atomic of source 0x25, not 0x0A5.
+     - low
+     - The target document now uses the specification's form.
+     - none. The top-level HBM model answers on whatever ID it is given and does not check the IDs
+       against the specification.

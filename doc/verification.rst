@@ -36,7 +36,9 @@ Testbench
        executes is reported to the reference model, which counts executions (see below). A test
        can make the next reads or writes it accepts answer after a set number of cycles. With
        ``+hbm_stray_rate`` it puts stray answers on idle response channels: R beats with a write
-       ID and Bs with a read ID, which can match nothing the block has issued.
+       ID and Bs with a read ID, which can match nothing the block has issued. With
+       ``+hbm_id_hold`` it keeps ARREADY low while the read on AR has an ID with a read still
+       outstanding, as an HBM network may under AXI.
    * - MAC transmit
      - Paces TREADY at 200 Gb/s (75 bytes a cycle) and charges 24 bytes of FCS, preamble and gap
        per frame. It pads short frames to 60 bytes with zeros and hands whole frames to the
@@ -63,6 +65,11 @@ Testbench
        element of a new request frame with its partition, kind and charge. The charge is
        computed from the element header by the rule of the specification (Shaping), not taken
        from the design.
+   * - Stage tracker
+     - Follows every access of a rate test from the ports and the wire (see Stage figures
+       below) and prints, per node, where its cycles went, the tags in use, the frames sent by
+       class, the idle cycles of MAC TX while elements wait, the BUSY and NAK answers sent, and
+       the HBM R beats held by RREADY.
    * - Reset checker
      - While a node is in reset, every ready and valid output of its ports must be low. A test
        can force every valid and ready input of the node high during its reset to show that
@@ -139,8 +146,10 @@ and atomic executes exactly once whatever the link did to its frames.
 
 Some requests may legally end with SLVERR where the model predicts OKAY: requests caught by the
 abandonment of a session (below), and requests that meet a guard commit before
-``GUARD_COMMIT.BUSY`` clears. For these the model accepts OKAY or SLVERR, does not require them to
-execute, and leaves the bytes they would write out of the running comparison. A later write of the
+``GUARD_COMMIT.BUSY`` clears. A request accepted while a row is being written is predicted against
+the old row and the one being written, because it can reach the target after the commit. For these
+the model accepts OKAY or SLVERR, does not require them to execute, and leaves the bytes they would
+write out of the running comparison. A later write of the
 same initiator that must succeed settles those bytes again, because the earlier one either ran
 before it or never runs. An atomic that meets such a byte cannot be predicted either, so its
 result and the old value it returns are left open as well. Tests that set a short
@@ -178,8 +187,8 @@ the minimum spacing of advances, and two advances seen closer than that are an e
 
 Every HBM access is checked as it is accepted. Its AxUSER names the source peer and partition, and
 the whole access must lie inside a relocated guard window of that partition that permits its kind.
-While a commit of that partition's row is pending the old row is allowed too, and from the cycle
-that ``GUARD_COMMIT.BUSY`` reads 0 only the new row.
+While a commit of that partition's row is pending the old row is allowed too, as is the row
+being written, and from the cycle that ``GUARD_COMMIT.BUSY`` reads 0 only the new row.
 At the end the HBM contents are compared byte for byte with the model. A byte the model expects to
 differ is an error, and so is a byte written that the model never wrote.
 
@@ -348,7 +357,7 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        to nodes 1 and 2 (both tag pools between them), with every fabric handshake ready.
        Requests cover a random span of one block of a 64 KiB area in one or two full-width
        beats, so that the fabric's W and R channels are never the limit and reads seldom wait
-       for writes of their own partition. 10,000 cycles of warm-up, then a 40,000-cycle
+       for writes of their own partition. 10,000 cycles of warm-up, then a 20,000-cycle
        window.
      - Shaping accuracy and the burst bound (below). Each partition's backlog share is printed
        too, to tell a partition held by its bucket from one held by its tags.
@@ -368,7 +377,8 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Node 0 partitions 1 to 63 unshaped and kept at 2 writes and 2 reads of 256 bytes each.
        Nodes 1 and 2 keep 32 partitions each at 4 reads of 256 bytes from node 0, so node 0
        sends responses all the time. Partition 0 of node 0 has a 1 byte a cycle bucket and
-       sends one 256-byte read (600 bytes of charge) every 1,000 cycles, 40 in all.
+       sends one 256-byte read (600 bytes of charge) every 1,000 cycles, 20 in all (40 in
+       ``loaded_latency_long`` of ``dv/tests/long.list``).
      - ``MEASURE loaded_conforming_worst_cycles``: AR handshake of each partition 0 read to
        its element on node 0's wire, at most 1,600. Every partition sends. Response and control
        frames must take at least 45% of node 0's link while the probes run
@@ -377,7 +387,7 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Nodes 0 and 1 send each other reads, then writes, of 32, 64, 224 and 256 bytes, both
        ways at once, from 16 partitions held at 16 reads or 8 writes each (every tag of both
        pools), with every fabric and HBM handshake ready and no loss in the switch. Each size
-       has 1,000 cycles of warm-up and a 2,500-cycle window (``throughput_long`` in
+       has 1,000 cycles of warm-up and a 1,500-cycle window (``throughput_long`` in
        ``dv/tests/long.list``: 1,500 and 10,000).
      - At least 90% of the rate the wire allows (below) at each node for every size, and no
        retransmit-timer expiry. The link counters and the frames on the wire are printed for
@@ -534,6 +544,24 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        1,600 (the time spent in the master's own queue behind partition 20 is printed but not
        checked). The reads and writes over the cap are accepted only after a tag of their own
        pool has come back.
+   * - two_source_reads
+     - Nodes 0 and 2 read 32 bytes from node 1 with every read tag, over both lines of each
+       block, and node 1 sends nothing else. Every handshake ready, 1,000 cycles of warm-up and
+       a 2,500-cycle window. The reference load for the three tests below.
+     - Node 1's answers completed in the window use at least 90% of its link as the model's
+       full frames would carry them (``MEASURE <test>_response_link_use``), and every read
+       completes within 20,000 cycles of the end of the load. Stage figures printed.
+   * - line0_reads
+     - The two_source_reads load with every read in line 0 of its block (TR-06).
+     - As two_source_reads.
+   * - hbm_id_hold
+     - The two_source_reads load with node 1's HBM holding a read at AR while its ID has a read
+       outstanding (``+hbm_id_hold``, TR-07).
+     - As two_source_reads. The cycles in which the HBM model held a read are printed.
+   * - two_line_head
+     - The two_source_reads load where a quarter of node 0's reads are 64-byte reads at block
+       byte 96, which touch both lines and need a whole word at the target (TR-08).
+     - As two_source_reads.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -628,7 +656,7 @@ commit on: the charge of the elements i to j must not exceed burst + rate x (t\ 
 t\ :sub:`i` + 32). The tests print the worst excess (negative when the bound holds with room).
 The bucket starts full, so the first interval includes the burst.
 
-The shaping tests in ``tests.list`` run a 40,000-cycle window. Their long versions in
+The shaping tests in ``tests.list`` run a 20,000-cycle window. Their long versions in
 ``dv/tests/long.list`` run the 200,000 cycles of the requirement and are left out of CI for
 their run time.
 
@@ -636,6 +664,57 @@ Throughput is the data of the requests completed in the window, per cycle, at ea
 The test computes the rate that the wire allows from the frame format, as the Throughput section
 of the interface specification does, and fails below 90% of it. Retransmit-timer expiries are
 read from the link counters, which must stay at zero on a loss-free switch.
+
+The response-unit tests (two_source_reads, line0_reads, hbm_id_hold, two_line_head) load node 1
+from two sources, so that its answers queue and its units fill. The split of node 1's link
+between the two sources is free, so the figure is node 1's response link in use: each read
+completed in the window is charged the wire bytes of its answer in full response frames (33.2
+bytes a slot, two slots for a 32-byte read and three for a two-line read), and the sum is divided
+by 75 bytes a cycle times the window. The sources offer more than the link carries, so the model
+expects 1.0 and the test fails below 0.9.
+
+Stage figures
+~~~~~~~~~~~~~
+
+``throughput``, ``one_way_reads`` and the response-unit tests print where each access of the
+window spent its cycles, measured at the ports and on the wire only. An access is found on its
+own MAC TX by peer, partition, kind and remote first byte (replayed frames are skipped), and from
+then on by its tag and generation. At the peer its HBM request is the oldest one of its source,
+partition and first line whose AxVALID rose after the last copy of its element arrived, so reads
+issued early from a frame that was then refused are not counted. The stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - From
+     - To
+   * - ``fab_to_wire``
+     - AR or AW handshake
+     - header beat of the element on the node's MAC TX
+   * - ``wire_to_axvalid`` (``rx_to_axvalid``)
+     - that beat (the header beat at the peer's MAC RX)
+     - first cycle of the peer's ARVALID or AWVALID
+   * - ``hbm``
+     - AxVALID
+     - last R beat or B taken at the peer's HBM port
+   * - ``answer_to_wire``
+     - that R beat or B
+     - header beat of the response element on the peer's MAC TX
+   * - ``wire_to_fab`` (``rx_to_fab``)
+     - that beat (its header beat at the node's MAC RX)
+     - first R beat or B at the fabric
+
+Each is printed as mean and 99th percentile (``STAGES`` lines), with the count of accesses traced
+through every stage. The switch model forwards whole frames and queues them per output, so
+``wire_to_axvalid`` includes one frame time and the queue, while ``rx_to_axvalid`` is the peer's
+own part. Per node the tests also print the mean tags in use from acceptance to the last response
+beat (``TAGS``), the frames sent by class with their mean bytes and elements and the share of the
+window the wire was busy (``FRAMEBYTES``), the cycles in which TVALID on MAC TX was low while a
+request or an answer of that node waited (``TXIDLE``), the BUSY and NAK answers sent (``ACKS``),
+and the cycles in which an HBM R beat waited for RREADY (``HBMR``). An element counts as waiting
+only from 10 cycles after its acceptance or its HBM answer, the idle latency to the wire, so that
+one passing through the pipeline does not count.
 
 Running
 -------
@@ -699,6 +778,16 @@ described in ``tools/``.
    * - ``+hbm_watch=ADDR``
      - off
      - print every write and atomic that changes one HBM byte (hexadecimal address)
+   * - ``+hbm_id_hold``
+     - off
+     - HBM model holds a read at AR while its ID has a read outstanding
+   * - ``+tput_warmup``, ``+tput_window``
+     - 1000, 2500
+     - warm-up and window of the rate tests, cycles (1,500 and 4,000 in write_packing and
+       class_split)
+   * - ``+two_line_pct``
+     - 25
+     - share of node 0's reads in two_line_head that touch both lines, percent
 
 Results
 -------
@@ -982,6 +1071,56 @@ Both tests were run on their own seeds and two more each, on main with the trans
        write settled it in the model before the R came back. With the model's fix for the same
        fault in restart_burst (a read byte open at acceptance stays unchecked) seed 273 passes.
 
+Stage figures and response-unit limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``throughput``, ``one_way_reads`` and ``one_way_reads_256`` were run once each on their seeds with
+the stage tracker on the RTL of commit 8db62b5, and the four response-unit tests on that of
+84bbbdc, before the shaper's grant-gap change. Of the other tests only latency, atomics,
+backpressure, hbm_stray and reset_hbm_stray were run with the changed models, on 84bbbdc, and
+they pass. The rates of ``throughput`` per size are in the throughput table of the
+interface specification, and every access of every window was traced through all stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - throughput
+     - fails
+     - 57 to 84% of the wire's rate for reads and 72 to 94% for writes. In the phases of 32 and
+       64-byte accesses a node's elements sent plus its frames sent come to 93 to 100% of the
+       window (32-byte reads at node 0: 2,131 elements and 394 frames in 2,500 cycles), while its
+       MAC TX is idle in 20 to 59% of the cycles with elements waiting. Requests carry 5 to 7
+       elements a frame. In the 32-byte read phase answers wait 330 cycles on average (p99 641)
+       from their HBM R to the wire, against 10 from the header to ARVALID and 27 in HBM, and all
+       256 read tags stay in use. 224 and 256-byte reads keep the wire 89 to 90% busy, with 6.0 to
+       6.3 requests a frame and 4 BUSY answers per node.
+   * - one_way_reads, one_way_reads_256
+     - fails, passes
+     - 27.2 bytes a cycle against 32, with node 0's own MAC TX idle in 1,798 of 2,500 cycles while
+       requests wait 153 cycles from AR to the wire, 5.9 requests a frame. 63.4 against 64.2 with
+       node 1's wire fully busy.
+   * - two_source_reads
+     - fails
+     - 27.4% of node 1's link, against the model's 100% and the 90% floor. Node 1 sends 18 BUSY
+       answers and each source waits 760 to 960 cycles from AR to the wire.
+   * - line0_reads, two_line_head
+     - fail
+     - 25.4% and 29.7%, as the reference load. Reads wait 35 to 40 cycles on average from their
+       header to ARVALID (p99 65), so no read waits long at the head of the queue.
+   * - hbm_id_hold
+     - fails
+     - 13.3%. The HBM model held ARREADY in 5,513 cycles for a shared ID, and reads waited 260
+       cycles on average (p99 553) from their header to ARVALID.
+
+Every access completed in all four response-unit tests. The Verilator build of the testbench with
+the stage tracker was checked with one test (``python3 dv/coverage/run.py --bench top --test
+line0_reads``): it builds, and line0_reads runs to its end there with 28.2% of the link on
+Verilator's random sequence, failing as in the simulator.
+
 Not yet covered
 ---------------
 
@@ -1075,8 +1214,12 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs six targets in this order, and ``.ci/run`` runs them one by one on a clean clone
-with all cores, printing the time each took. A failing target does not stop the later ones, and
-CI fails when any of them fails.
+with all cores. For every target it prints the wall time and the CPU time, which is the user and
+system time of everything the target ran, and at the end both for the whole run. CI must end within
+120 minutes on the machine it lands on, which may have only two cores, so we budget in CPU seconds:
+a run on two cores takes at least half its CPU seconds. We aim at about half an hour on eight cores
+and under 90 minutes on two. A failing target does not stop the later ones, and CI fails when any
+of them fails.
 
 .. list-table::
    :header-rows: 1
@@ -1088,54 +1231,140 @@ CI fails when any of them fails.
      - Verilator ``-Wall`` and slang on the shipped build, with the waivers of
        ``rtl/lint/verilator.vlt``.
    * - ``test``
-     - Every test of ``dv/tests/tests.list`` and of the unit lists, in the simulator, slowest
-       first (by ``dv/tests/durations.txt``). The properties of ``formal/sim.f`` and the cover
-       points are bound into the top-level testbench.
+     - Every test of ``dv/tests/tests.list`` and of the unit lists, in the simulator, the
+       longest first. The properties of ``formal/sim.f`` and the cover points are bound into the
+       top-level testbench.
    * - ``elab``
      - Synthesis reads the whole design and finds no latch, combinational loop, undriven or
        multiply driven net (see ``tools/``).
    * - ``coverage``
-     - Line and branch coverage of ``rtl/`` and the cover points above, in Verilator
-       (Coverage, in the design documents).
+     - Line and branch coverage of ``rtl/`` and the cover points above, in Verilator, over the
+       tests of ``dv/coverage/tests.list`` (Coverage, in the design documents).
    * - ``formal``
      - Every SymbiYosys task, several at a time (Formal verification, in the design documents).
    * - ``mutants``
      - Every row of the mutant table against its own test (below).
 
-No run of the whole of ``make ci`` has been timed. The machine these targets ran on is shared by
-several teams and was loaded to 60 to 80 runnable jobs on 8 cores throughout, so the times below
-are of single targets under that load and say little about a quiet 8-core or 2-core machine.
+Keeping CI short
+~~~~~~~~~~~~~~~~
+
+Most of the CPU time goes to the top-level tests in the simulator, where three nodes with 1024-bit
+datapaths cost several milliseconds a simulated cycle, so a test costs roughly its cycles. We keep
+the cost down in five ways.
+
+- One build per testbench. The test runner gives every test of a list one cache folder, and the
+  simulator keys its build on the sources and options, not on the seed or the plusargs. The first
+  test of the run order compiles and the others wait for its image, so a list compiles once
+  instead of once a job. A ``+init=random`` test runs two-state, which the simulator does not
+  cache, and compiles on its own in about 4 CPU seconds. The coverage run builds each testbench
+  once for each set of defines that its listed tests use, and all those tests share the build.
+- The longest tests first. ``dv/tests/durations.txt`` holds CPU seconds per test (its header says
+  where they come from), and the runner starts the top-level and unit lists in that order, so no
+  long test trails at the end. Tests without a figure go first.
+- A coverage run over the tests that add coverage, not every test a second time. How the list was
+  chosen is in the coverage document (Choosing the tests).
+- A cheaper build check for mutants. The test runner asks the simulator to compile the copy before
+  the run, which takes under a second, instead of a Verilator lint of every copy (about 40 CPU
+  seconds a row).
+- Shorter runs of the long measurements in CI, with the full length in ``make long`` (below).
+
+Every test of CI keeps all its checks, and every target that the requirements set is still
+measured by a target named in the README. The measurements that need long runs are in ``make
+long``, which runs ``dv/tests/long.list`` outside CI and gives each test two hours. The figures
+that the README credits to ``make long`` come from there.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 30 55
+   :widths: 22 22 22 34
+
+   * - Test
+     - In CI (``make test``)
+     - In ``make long``
+     - Reason
+   * - shaping, shaping_all, shaping_two_node
+     - 10,000 cycles of warm-up, 20,000-cycle window
+     - ``*_long``: 20,000 and 200,000, the requirement's window
+     - The rate is measured between a partition's first and last element in the window, so the
+       bucket level at either end stays out of it. At 20,000 cycles the slowest partition (0.78
+       bytes a cycle) still has over 30 elements, and the worst error was 0.053% against 1%. The
+       burst bound is checked on every interval in both.
+   * - loaded_latency
+     - 20 probes
+     - ``loaded_latency_long``: 40 probes
+     - Each probe costs 1,000 cycles of full load. Twenty still measure the worst wait with
+       responses above 45% of the link, and the response share is checked the same way.
+   * - throughput
+     - 1,500-cycle window for each of the eight sizes
+     - ``throughput_long``: 1,500 of warm-up and 10,000
+     - Eight phases of full load in both directions make it the longest test. The 90% floor and
+       the counter checks stay in every phase.
+
+The restart aliasing tests keep their hold of 60,000 cycles in CI. With a hold of 30,000 both
+failed. Reads caught by the abandonment ended with SLVERR 1,364 to 1,378 cycles after the pair
+settled, where the model allows 1,280. These runs are in ``make long`` as
+``restart_alias_a_hold30k`` and ``restart_alias_b_hold30k`` and in the known-issues list until the
+cause is found.
+
+Cost of each target
+~~~~~~~~~~~~~~~~~~~
+
+The figures below are CPU seconds, most of them measured on the machine these targets were
+developed on, which is shared by several teams and was loaded to 70 to 90 runnable jobs on 8 cores
+throughout. That load stretched wall time up to tenfold, so no wall time here says much about a
+quiet machine, and it inflates CPU time somewhat as well. "Before" is the tree before these
+changes, "after" the present one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 14 60
 
    * - Target
-     - Time measured
-     - Run
-   * - ``lint``, ``elab``
-     - not measured
-     - not run here
+     - Before
+     - After
+     - How the figure was taken
+   * - ``lint``
+     - 37
+     - 37
+     - ``.ci/run`` on a clean clone held to two cores (``taskset -c 0,1``). Unchanged.
    * - ``test``
-     - not measured as a whole
-     - 61 top-level tests of a full run with 8 jobs took 8,848 s of test time, the longest 807 s
-       (``throughput``). The unit tests take seconds each.
+     - about 4,600
+     - about 4,150
+     - Top-level tests only. 23 of the 85 were measured in the same ``.ci/run``, 2,492 CPU seconds
+       (the two aliasing runs with the 30,000-cycle hold that failed). The others are older run
+       times scaled to CPU seconds (``dv/tests/durations.txt``). "Before" adds back the cycles
+       removed from the shaping, loaded-latency and throughput runs. The unit tests in the
+       simulator were not measured.
+   * - ``elab``
+     - 4
+     - 4
+     - ``make elab`` in the work tree. Unchanged.
    * - ``coverage``
-     - about 80 min
-     - two jobs, 104 tests, with two top-level builds of 19 min each
+     - about 5,200
+     - about 4,300
+     - Builds: 816 measured for the unit testbenches (256 of them the two tx builds with defines,
+       which leave), 289 measured for Verilator's part of each top-level build and about 500 more
+       for its C++. Runs: 872 measured for the 59 tests of the partial run, 217 of them for the
+       13 chosen; about 1,900 estimated for the 68 top-level tests without data, which still run.
    * - ``formal``
-     - 109 s
-     - ``make formal JOBS=2``, 20 tasks
+     - 311
+     - 311
+     - ``make formal JOBS=2`` in the work tree, 20 tasks passed. Unchanged.
    * - ``mutants``
-     - not measured as a whole
-     - 16 rows run one or two at a time: top-level rows 1 to 2.5 min each, unit rows under 1 min,
-       calibration of the 12 tests about 5 min
+     - about 2,700
+     - about 1,300
+     - Not measured as a whole. The Verilator lint that each of the 33 rows no longer runs took
+       43 CPU seconds when measured alone, 1,420 for the table.
 
-The measurements that need long runs are outside CI in ``make long``, which runs
-``dv/tests/long.list`` (the three 200,000-cycle shaping runs, the 10,000-cycle throughput window
-and the two restart aliasing runs at the frame lifetime). The figures they give are the ones the
-README credits to ``make long``, which gives each test two hours. The two aliasing runs and the
-two long shaping runs of the results below took 4 to 13 minutes each.
+The sum after the changes is about 10,100 CPU seconds plus the unit tests in the simulator. On two
+cores that is at least 85 minutes with perfect packing, so the aim of 90 minutes is not shown to be
+met, and with the unit tests it is likely missed. On eight cores the top-level Verilator build
+(about 13 minutes of a single process before its C++ compiles in parallel) and the longest test
+bound the run, and we expect about half an hour. ``.ci/run`` on a clean clone held to two cores
+was started but could not finish on the loaded machine in the time available, so neither figure
+is a measured wall time. The largest remaining cost is in the top-level tests themselves: their
+fixed settle and bring-up cycles and the long functional tests that have no plusarg to shorten
+them (``busy_not_down``, ``restart_count_wrap``, ``restart_burst``, ``e2e_late_read``,
+``stale_ack``). A full ``make coverage-all`` would also shorten the coverage list.
 
 Mutants
 -------
@@ -1149,8 +1378,11 @@ A row is killed when its test fails. A test that runs past the cycle limit of it
 because the runner binds a cycle watchdog (``dv/mutants/hsk_mutant_watchdog.sv``) into the
 testbench. The limits are twice the cycles of a clean run plus 20,000, kept per test in
 ``dv/mutants/cycles.tsv`` and written by ``python3 dv/mutants/run.py --calibrate``, which also
-checks that every test passes on the clean copy. A row that does not build (checked by Verilator
-lint on the copy) or runs into the wall-clock limit of 900 s is not killed.
+checks that every test passes on the clean copy. A row that does not build or runs into the
+wall-clock limit of 900 s is not killed. The test runner tells a copy that does not build, because
+it asks the simulator to compile the testbench before any run. That takes under a second, where a
+Verilator lint of each copy took about 40 CPU seconds. Every row has its own copy of the RTL and
+so its own build, and runs only its own test.
 
 A row's line number follows its statement when the RTL moves it. ``python3 dv/mutants/run.py
 --check`` finds every row's statement in the present RTL, at its own line or as the one matching

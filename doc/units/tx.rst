@@ -11,7 +11,7 @@ only) carry acknowledgements and session state when no other frame to that peer 
 also owns the send side of sessions: it spaces our own restarts, abandons the streams with a peer and
 keeps the per-peer stream generation that tells old requests from new ones.
 
-The unit has four parts:
+The unit has these parts:
 
 .. list-table:: Parts
    :header-rows: 1
@@ -19,8 +19,14 @@ The unit has four parts:
    * - Module
      - Job
    * - ``hsk_tx``
-     - front end: what to fetch next, runs, class arbitration, control frames due, restarts,
-       abandonment and stream generations, counter events, blocked peers
+     - the unit's top, which connects the parts below
+   * - ``hsk_tx_arb``
+     - front end: what to fetch next, runs and class arbitration
+   * - ``hsk_tx_ctrl``
+     - interval ticks, control frames due and session probes
+   * - ``hsk_tx_session``
+     - restarts, peers down, abandonment and stream generations, local errors and fault reports,
+       counter events, blocked peers
    * - ``hsk_tx_fetch``
      - three-stage fetch of descriptors and data into a four-entry element queue
    * - ``hsk_tx_pack``
@@ -54,10 +60,19 @@ we sample ``link_state_i`` for that peer and the stream's sequence number, and `
 pulses. The link state comes back combinationally through rx, so slot 0 is registered together
 with the CRC of all its other fields, and the link state's share of the CRC is added in the next
 cycle (the CRC is linear, so the shares combine by XOR). Every CRC-16 in tx, here and in the
-element header, is the package function ``crc16_tree``, one XOR tree per bit, which rx uses too. Slot 0 is the first slot of a hold register
-of up to four slots. Each cycle, up to four slots of the head element join the
-held slots. A full beat is pushed to the four-entry output queue only once a later slot of the frame
-exists, because until then the held slots may still have to become the last beat.
+element header, is the package function ``crc16_tree``, one XOR tree per bit, which rx uses too.
+Slot 0 is the first slot of a hold register of up to four slots. Each cycle, up to four slots of the
+head element join the held slots. A full beat is pushed to the four-entry output queue only once a
+later slot of the frame exists, because until then the held slots may still have to become the last
+beat.
+
+When the frame opens from a queued element of at most three slots (a read request, or the answer to
+a read of up to 64 bytes), that element joins slot 0 in the opening cycle, in lanes 1 to 3 of the
+hold register. A frame of small elements therefore costs the packer no cycle of its own, and the
+packer pops an element every cycle across frame boundaries. A larger element starts in the next
+cycle, because the beat that it would fill carries slot 0, which is only complete then. A new frame
+never opens in the cycle after another one opened, so every frame still takes at least two packer
+cycles.
 
 The frame ends (the held slots are pushed with TLAST) in these cases:
 
@@ -73,21 +88,27 @@ the output queue holds the beat.
 
 On its own the third rule makes frames short whenever elements come slower than the wire. Answers
 to 32-byte reads arrive at one a cycle (two slots), while the wire takes a beat of four slots a
-cycle, so a response frame ran dry after about three answers. Each new frame costs the packer its
-opening cycle, and tx then took only 0.74 answers a cycle. To avoid this, the first beat of a data
+cycle, so a response frame ran dry after about three answers. When each new frame still cost the
+packer its opening cycle, tx took only 0.74 answers a cycle. To avoid this, the first beat of a data
 frame is held back in the output queue (TVALID low) until one of these holds:
 
 * the output queue holds at least two beats, so the frame has a lead;
 * the beat is also the last one of its frame;
 * nothing more can join the frame (no further element queued and none following in the fetch stage);
-* a control frame is due.
+* a control frame was picked in the cycle before.
+
+Each of these comes from a flop (the last one from the pick register of Sessions and control
+frames), so TVALID depends on no input of the unit.
 
 The first beat is marked in the queue's TUSER bit, which is cleared towards the MAC. A frame counts
 as on the wire, for the third rule, only from the cycle its first beat is shown. Until then the
 packer keeps filling it as if it had not started. Once shown, a beat stays valid until it is taken.
 A one-beat frame is never held, so an idle read, answer or control frame is as fast as before, and
-replayed frames are never held. With the hold, the response frames of ``one_way_reads`` (make test)
-carry about six answers (399 bytes on average), and the test reads 27.2 bytes a cycle.
+replayed frames are never held. With the hold and the element taken in the opening cycle, the
+response frames of ``one_way_reads`` (make test) carry about five answers (349 bytes on average), and
+the test reads 28.7 bytes a cycle. A lead of one beat (no hold) gave 28.8 with 219-byte frames and
+a lead of three beats 28.5 with 423-byte frames, so the lead is kept at two. What is left of that
+test's loss is the read tags' round trip (see Line rate).
 
 The output queue is four beats deep so that the packer can run ahead of the MAC. A 256-byte write
 takes the packer three cycles for its 2.5 beats, and the MAC takes beats in bursts when its credit
@@ -139,6 +160,89 @@ responses off the link for all of them.
 
 Control frames never pass through the element queue. The packer opens them itself at a frame
 boundary (see Sessions and control frames), and each one counts as three slots for the response side.
+
+Line rate
+^^^^^^^^^
+
+The front end takes at most one element a cycle, and the packer packs at most one element a cycle
+(up to four of its slots). With both directions loaded, each transfer of a node passes its tx twice,
+because tx sends our request and also our answer to the peer's request of the same kind. The table
+gives the rate that this allows per node, with the packer cycles an element needs (one per group of
+four slots, plus the opening cycle of a frame whose first element has four slots or more), against
+the wire's rate that ``throughput`` (make test) uses.
+
+.. list-table:: Rate limit of one element a cycle, both directions loaded
+   :header-rows: 1
+
+   * - Access
+     - Request and answer slots
+     - Packer cycles a transfer
+     - tx limit (bytes a cycle)
+     - Wire's rate (bytes a cycle)
+     - Limit against the wire
+   * - 32-byte read
+     - 1 and 2
+     - 2
+     - 16.0
+     - 24.1
+     - 66%
+   * - 64-byte read
+     - 1 and 3
+     - 2
+     - 32.0
+     - 36.1
+     - 89%
+   * - 256-byte read
+     - 1 and 9
+     - 4, and one an answer frame
+     - 64.0
+     - 57.8
+     - 111%
+   * - 32-byte write
+     - 3 and 1
+     - 2
+     - 16.0
+     - 18.0
+     - 89%
+   * - 64-byte write
+     - 4 and 1
+     - 2, and one a request frame
+     - 32.0
+     - 28.9
+     - 111%
+   * - 256-byte write
+     - 10 and 1
+     - 4, and one a request frame
+     - 64.0
+     - 52.3
+     - 122%
+
+So 32-byte and 64-byte reads and 32-byte writes cannot reach 90% of the wire's rate in
+``throughput`` while tx takes one element a cycle, whatever the shaper and the target offer. That
+needs a front end that takes a grant and an answer in the same cycle, and a packer that packs two
+small elements of one stream a cycle. Neither is built.
+
+.. list-table:: Measured with both directions loaded, ``throughput`` (make test), node 0 and node 1
+   :header-rows: 1
+
+   * - Access
+     - Before the opening cycle was removed
+     - Now
+   * - reads of 32 / 64 / 224 / 256 bytes
+     - 12.2 to 14.4 / 22.6 to 31.9 / 47.1 / 48.3 to 48.4
+     - 15.1 to 15.4 / 28.0 to 29.3 / 48.5 / 50.3 to 50.4
+   * - writes of 32 / 64 / 224 / 256 bytes
+     - 12.2 to 14.1 / 24.0 to 24.4 / 47.2 to 47.5 / 49.0 to 49.5
+     - 14.1 to 14.8 / 25.7 to 25.8 / 47.4 / 49.8 to 50.1
+
+32-byte reads now run at 94 to 97% of tx's limit. The reads of 224 and 256 bytes lose the rest to
+request frames that the peer refuses BUSY and that are replayed (24 to 28 in the window).
+
+With one node reading 32-byte blocks from the other (``one_way_reads``), the answering tx sends
+nothing but answers, and its limit of one a cycle is the test's own rate of 32 bytes a cycle. The
+test reads 28.7. What is missing is the read tags' round trip: 256 tags at 0.9 reads a cycle come
+back after about 285 cycles, and one read a cycle needs 256. A longer first-beat hold builds longer
+frames but adds to that round trip (see Packing and frame ends).
 
 Replay buffer
 ^^^^^^^^^^^^^
@@ -219,7 +323,7 @@ sessions. Probes and answers share one rate limit per peer. A free-running inter
 every ``RTX_TIMEOUT`` cycles, and a peer may get a session frame only after two ticks since its last
 frame, so two of them are always more than one interval and at most two intervals apart.
 
-The front end picks one due peer a cycle, round robin, into a register, and also registers whether
+``hsk_tx_ctrl`` picks one due peer a cycle, round robin, into a register, and also registers whether
 that peer is the only one due. A peer whose slot 0 is built in the picking cycle is still counted
 as due, because rx clears its pending acknowledgement only a cycle later. That pick is never used,
 since no frame of any kind opens in the cycle after one has opened, and leaving the packer's choice
@@ -250,14 +354,30 @@ example, with ``RTX_TIMEOUT`` = 1,024 the tick comes every 65 cycles, so a resta
 cycles after the previous one: commands 1,100 cycles apart take effect at most five cycles late, and
 commands 341 cycles apart advance the restart count every 1,041 to 1,105 cycles. One own restart goes a cycle. The peer is chosen
 a cycle ahead (lowest index first) and checked again when it goes, and it never goes in a cycle with
-``sess_restart_valid_i``, because both share the replay control's restart port.
+``sess_restart_valid_i``, because both reset rx's receive streams and, a cycle later, share the
+replay control's restart port.
+
+Both kinds of restart act inside tx one cycle after rx sees them: the cycle after
+``sess_restart_valid_i`` or after our own ``peer_down_valid_o``. They are registered first, so that
+no path runs from ``sess_restart_valid_i`` to the frame choice, the link state port and the
+handshakes. An own restart is still never sent to rx in a cycle with ``sess_restart_valid_i``,
+which is the one combinational use of that input (to ``peer_down_valid_o``).
 
 A restart resets both streams to p to sequence 0. Frames already ended become returnable at once. A
 frame still being built carries the old session, so it is returned as soon as it ends. No frame to
-p opens in the cycle of the restart.
+p opens in the cycle the restart acts in tx.
 
-Every abandonment advances ``stream_gen_o[p]`` (eight bits) and pulses ``abandon_o`` for p, both one
-cycle after the restart. Ingress stamps each request with the generation of its peer at acceptance.
+rx shows p's new session from the cycle of its ``sess_restart_valid_i`` pulse, one cycle before our
+streams restart. A data or replayed frame that opens for p in exactly that cycle therefore samples
+the new session with a sequence number of the old stream. At sequence 0 the peer would take it as
+the first frame of the new session and execute requests that complete ends with SLVERR. To avoid
+this, the CRC of its slot 0 is inverted when slot 0 is completed in the next cycle, and the peer
+discards the frame whole. Its lines go back like those of any frame built across a restart. A
+control frame opened in that cycle is correct as it is and goes out unchanged.
+
+Every abandonment advances ``stream_gen_o[p]`` (eight bits) and pulses ``abandon_o`` for p, both two
+cycles after ``sess_restart_valid_i`` or ``peer_down_valid_o``, one cycle after the restart acts in
+tx. Ingress stamps each request with the generation of its peer at acceptance.
 A grant taken in the cycle of ``abandon_o`` or later already sees the new generation. The event
 therefore covers exactly the grants taken before it, which complete ends with SLVERR.
 
@@ -368,8 +488,9 @@ Peers down
 ^^^^^^^^^^
 
 Giving a peer up is an own restart (see Restarts and stream generations). In its cycle
-``peer_down_valid_o`` pulses, both streams to the peer are reset to sequence 0 and their lines freed,
-and a fault report with ``FaultPeerDown`` follows on the next cycle. A restart command is reported
+``peer_down_valid_o`` pulses. In the next cycle both streams to the peer are reset to sequence 0,
+their lines are freed and the peer counts as down, and a fault report with ``FaultPeerDown``
+follows on the cycle after. A restart command is reported
 as ``FaultSessRestart``, like a session restart from rx.
 
 While a peer is down:
@@ -476,7 +597,8 @@ Assertions
    * - ``hsk_tx_pack``
      - nothing else on the output inside a replayed frame or while a control frame is pushed, TVALID
        held inside a frame, beat stable while not accepted, no output overflow, frame at most 47
-       slots, lines written within the reservation, elements packed only into their own stream
+       slots, lines written within the reservation, elements packed only into their own stream, an
+       element taken in the opening cycle fits beside slot 0
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
@@ -487,11 +609,63 @@ Assertions
    * - ``hsk_tx_replay_buf``
      - free count matches the free lines, no allocation from an empty list, no line freed twice, no
        replay read of a free line
-   * - ``hsk_tx``
+   * - ``hsk_tx_arb``
      - one element taken a cycle, responses stable while not accepted (except after an
-       abandonment, when the target withdraws them), nothing taken with the link
-       disabled, runs within a frame, nothing taken for a held stream, a grant never both sent and
-       completed locally, no own restart in a cycle with a session restart, own restarts spaced
+       abandonment, when the target withdraws them), nothing taken with the link disabled, runs
+       within a frame, nothing taken for a held stream, a grant never both sent and completed
+       locally, one local error a cycle
+   * - ``hsk_tx_ctrl``
+     - the picked peer is due, a control frame opens only with a pick
+   * - ``hsk_tx_session``
+     - no own restart in a cycle with a session restart, at rx's port or at the replay control's,
+       own restarts spaced, a peer is given up only while it is not down
+   * - ``hsk_tx``
+     - grants sent only to peers in session
+
+Input-to-output paths
+^^^^^^^^^^^^^^^^^^^^^
+
+These combinational paths from an input to an output of ``hsk_tx`` are left. Every other output
+comes from a flop, or depends on inputs only through flops. In the layout of the unit alone each of
+them must fit the input and output delays together.
+
+.. list-table:: Combinational paths through tx
+   :header-rows: 1
+
+   * - From
+     - To
+     - Reason
+   * - ``grant_valid_i``, ``grant_i``, ``rsp_valid_i``, ``rsp_i``
+     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``desc_rd_qid_o``
+     - The front end decides in the cycle of the offer, and the descriptor is read in the accept
+       cycle. Both offers come from flops in the shaper and the target.
+   * - ``sess_up_i``
+     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``ack_sent_valid_o``,
+       ``ack_sent_peer_o``, ``link_peer_o``
+     - No element is taken and no data frame opens for a peer out of session. ``sess_up`` comes
+       from flops in rx.
+   * - ``cfg_i`` (``link_en``)
+     - the same outputs as ``sess_up_i``
+     - Nothing is taken or opened with the link disabled. The field is a CSR register.
+   * - ``desc_rd_i``
+     - ``wdb_rd_valid_o``, ``wdb_rd_wtag_o``, ``rsb_rd_valid_o``
+     - The data reads are issued in the cycle the descriptor arrives, from the request table's
+       flops.
+   * - ``sess_restart_valid_i``
+     - ``peer_down_valid_o``
+     - One gate: our own restart is never sent to rx in the cycle of rx's session restart.
+   * - ``link_state_i`` (returned for ``link_peer_o``)
+     - none
+     - Slot 0 is registered in the opening cycle, so the round trip through rx ends in a flop.
+
+The list was made from the elaborated unit by following every input through combinational cells
+to the outputs, with registers and registered RAM reads as the end points.
+
+The synthesis step of ``make pnr`` for tx alone (``PNR_UNITS=hsk_tx``, run without the layout
+stages) estimates that the laid-out unit misses 333 MHz at the slow corner by 217 ps, on the path
+from ``sess_up_i`` to ``ack_sent_valid_o``. Before these registers it estimated 312 ps, on the path
+from ``sess_restart_valid_i`` to ``ack_sent_valid_o``. The layout itself has not been run again.
+The next step is to take ``sess_up_i`` out of the frame choice as well.
 
 Results
 ^^^^^^^
