@@ -25,7 +25,9 @@ gate:
 	@grep -q '^module gate_hsk_top(' $(GATE_DIR)/hsk_top_netlist.v \
 	  || { echo "gate: no hsk_top in $(GATE_NETLIST)"; exit 1; }
 	@{ echo "netlist $(GATE_NETLIST) of $$(date -r $(GATE_NETLIST) '+%F %T')"; \
-	  echo "tree $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl || echo ' with RTL changes')"; \
+	  if [ -f $(dir $(GATE_NETLIST))tree.txt ]; then echo "netlist of $$(head -1 $(dir $(GATE_NETLIST))tree.txt)"; \
+	  else echo "netlist of an unrecorded tree"; fi; \
+	  echo "testbench tree $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- dv || echo ' with changes')"; \
 	} | tee $(GATE_DIR)/netlist.txt
 
 	@# The kit's cell models run without their timing, so the simulation has zero delay.
