@@ -1559,12 +1559,13 @@ with the load at 70 to 100 runnable jobs on its eight cores:
        its HBM.
      - 413 s
    * - ``reset_from_random``
-     - GATE_RANDOM_RESET
-     - The simulator runs a two-state part of a design at its plain pace, and this one took
-       minutes of CPU where the four-state run took under one.
-     - GATE_RANDOM_RESET_TIME
+     - no verdict (``TIMEOUT``)
+     - Stopped by the limit after about 9 minutes of CPU. The simulator runs a two-state part at
+       its plain pace, far slower than the four-state run. A run by hand with its fast two-state
+       forms was stopped after 23 minutes (688 s of CPU), also without a verdict.
+     - 3,606 s
    * - ``atomics_from_random``, node 0 as the netlist
-     - GATE_RANDOM_ATOMICS
-     -
-     - GATE_RANDOM_ATOMICS_TIME
+     - no verdict
+     - Stopped by hand after 646 s of CPU, to leave the machine to other runs.
+     - 999 s
 
