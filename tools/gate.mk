@@ -5,6 +5,8 @@ GATE_DIR     ?= $(BUILD)/gate
 GATE_TIMEOUT ?= 3600
 # nodes of the top-level testbench that run as the netlist, one bit each
 GATE_NODES   ?= 7
+# test names to run from both lists, all when empty
+GATE_TESTS   ?=
 GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_GROUPS  := AO INVBUF OA SEQ SIMPLE
 
@@ -40,7 +42,7 @@ gate:
 
 	@status=0; \
 	$(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -o $(GATE_DIR)/reset -f $(GATE_DIR)/reset.f \
-	  -t hsk_gate_reset_tb -m gate_hsk_top dv/gate/reset_tests.list || status=1; \
+	  -t hsk_gate_reset_tb -m gate_hsk_top dv/gate/reset_tests.list $(GATE_TESTS) || status=1; \
 	$(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -o $(GATE_DIR)/top -f $(GATE_DIR)/node.f \
-	  -t hsk_tb -m gate_hsk_top dv/gate/top_tests.list || status=1; \
+	  -t hsk_tb -m gate_hsk_top dv/gate/top_tests.list $(GATE_TESTS) || status=1; \
 	exit $$status
