@@ -500,12 +500,13 @@ Layouts after the change
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 The runs below were made with ``make pnr PNR_UNITS=<unit> PNR_CORES=4`` on a machine whose load
-stayed between 70 and 100 runnable jobs on its eight cores, so their run times are several times
+stayed between 30 and 100 runnable jobs on its eight cores, so their run times are several times
 those of a quiet machine. Synthesis for layout now keeps the registers of the RTL by name, which
 left complete with 240,526 cells in place of 241,773. Every run below used the RTL of 84bbbdc, and
 the commit named in the table is that of the layout scripts and constraints (the skew limit and the
 100 ps credit are in every one but the first guard run). All proofs below ran under
-``golden_x: free``.
+``golden_x: free``. The complete and CSR split and the target split were merged after these runs,
+so the layout of complete is that of its RTL before the split.
 
 .. list-table:: Unit layouts with the skew limit
    :header-rows: 1
