@@ -417,6 +417,52 @@ moved because the text changed. A unit's slack in a run of its own branch is the
 with a spread of about 100 ps, and a unit should keep that much margin until the merged tree is
 run.
 
+Merged tree
+^^^^^^^^^^^
+
+After the complete and CSR split and the target split were merged, one ``make synth`` run of
+commit 4262d35 gave 1,117,984 cells (223,083 registers), -154.5 ps of worst slack, -3,370 ps of
+total negative slack and a layout estimate that meets the clock by 5 ps (netlist sum
+389415b936854937). It was run once, so its repeatability rests on the two runs above.
+
+.. list-table:: Worst path ending in each unit, commit 4262d35
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Endpoint
+   * - csr
+     - +586.6
+     - ``u_fault_log.entry_q``
+   * - ingress
+     - +49.0
+     - ``u_caps.rd_open_q``
+   * - shaper
+     - +130.0
+     - ``second_q``
+   * - tx
+     - +84.6
+     - ``u_replay.returnable_q``
+   * - rx
+     - -144.4
+     - ``u_frame.u_reserve.held_q`` (from ``u_frame.valid_q``)
+   * - guard
+     - +265.2
+     - ``g_port[1].s1_copy_q``
+   * - target
+     - -154.5
+     - ``u_counts.other_entries_o`` (from ``u_rsp.u_lists.cur_peer_q``)
+   * - complete
+     - +66.9
+     - ``u_rd_order.pick_next_q``
+   * - outputs
+     - +50.6
+     - ``fab_rsp_o``
+
+Complete now meets the clock. rx and target miss it. In rx the frame stage's valid fans out to
+about 100 loads within the first 500 ps. In target a peer compare of fan-out 43 and an inverter of
+fan-out 101 feed the entry counts late in the cycle.
+
 Not covered here
 ----------------
 

@@ -1569,3 +1569,7 @@ with the load at 70 to 100 runnable jobs on its eight cores:
      - Stopped by hand after 646 s of CPU, to leave the machine to other runs.
      - 999 s
 
+On the netlist of the merged commit ``4262d35`` (1,117,984 cells), with ``GATE_NODES=1`` and
+``GATE_TESTS="reset_from_x atomics"``, ``reset_from_x`` passed in 10 s and ``atomics`` passed in 76 s.
+The runs from random start values were not repeated on this netlist.
+
