@@ -550,8 +550,8 @@ stayed between 30 and 100 runnable jobs on its eight cores, so their run times a
 those of a quiet machine. Synthesis for layout now keeps the registers of the RTL by name, which
 left complete with 240,526 cells in place of 241,773. Every run below used the RTL of 84bbbdc, and
 the commit named in the table is that of the layout scripts and constraints (the skew limit and the
-100 ps credit are in every one but the first guard run). All proofs below ran under
-``golden_x: free``. The complete and CSR split and the target split were merged after these runs,
+100 ps credit are in every one but the first guard run). All proofs below required the netlist to
+agree for every value of an x in the RTL. The complete and CSR split and the target split were merged after these runs,
 so the layout of complete is that of its RTL before the split.
 
 .. list-table:: Unit layouts with the skew limit
@@ -885,8 +885,8 @@ of rx's synthesized netlist (registers kept by name, the hints of synthesis, thr
 1,800 s) used 643 s of CPU and ran out of time while it was still reading the hints. The larger
 cause is in the RTL. Both units have reads that can pass the end of an array (``hsk_rx_items.sv``
 line 50 on 48 entries, ``hsk_rx_frame.sv`` line 390, and the three-entry ``hsk_fifo`` in target),
-which give x in the RTL and any value in the netlist. Under ``golden_x: free`` the proof has to
-show that the netlist agrees for every value of such an x, and it did not get there. Complete and
+which give x in the RTL and any value in the netlist. With x taken as free, the proof has to show
+that the netlist agrees for every value of such an x, and it did not get there. Complete and
 the guard have no such read, and complete, with 47,046 registers, was proved in 21 minutes.
 
 We proved rx's and target's synthesized netlists against their RTL with the layout's own synthesis
@@ -897,7 +897,7 @@ We proved rx's and target's synthesized netlists against their RTL with the layo
 
    * - Unit
      - Registers (RTL / netlist)
-     - ``golden_x``
+     - x in the RTL
      - Threads, budget
      - Result
    * - rx
@@ -917,19 +917,19 @@ We proved rx's and target's synthesized netlists against their RTL with the layo
      - no answer after 65 minutes and 1,052 s of CPU, stopped
    * - rx
      - 45,930 / 45,415
-     - dont_care
+     - don't care
      - 4, 1,500 s
      - proved in 245 s (352 s of CPU)
    * - target
      - 43,780 / 41,574
-     - dont_care
+     - don't care
      - 4, 1,500 s
      - proved in 233 s (347 s of CPU)
 
-``dont_care`` lets an x of the RTL take whatever value the netlist has, which is a weaker claim,
+Taking x as don't care lets an x of the RTL take whatever value the netlist has, a weaker claim,
 and the proof's verdict says so. ``tools/pnr_eqcheck.sh`` uses it only for a unit whose reference
 reports such a read. With 2^n entries, or an index that cannot pass the end, rx and target could be
-proved under ``free`` like the other units.
+proved with x taken as free, like the other units.
 
 The proof of a routed netlist is the same job with ``6_final.v`` in place of the synthesized one,
 and layout adds buffers and resizes cells but does not move or merge registers. rx and target were
