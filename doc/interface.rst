@@ -490,7 +490,7 @@ is 24.1 bytes a cycle per node.
      - 0.753
      - 24.1
      - 64.2
-     - 13.6 and 13.7
+     - 15.2 and 15.6
    * - 64-byte read
      - 1, 46
      - 3, 15
@@ -498,7 +498,7 @@ is 24.1 bytes a cycle per node.
      - 0.564
      - 36.1
      - 96.3
-     - 26.1 and 27.6
+     - 29.4 and 28.0
    * - 224-byte read
      - 1, 46
      - 8, 5
@@ -506,7 +506,7 @@ is 24.1 bytes a cycle per node.
      - 0.250
      - 55.9
      - 149.1
-     - 46.2 and 46.2
+     - 48.7 and 48.7
    * - 256-byte read
      - 1, 46
      - 9, 5
@@ -514,7 +514,7 @@ is 24.1 bytes a cycle per node.
      - 0.226
      - 57.8
      - 154.0
-     - 48.6 and 48.7
+     - 50.2 and 50.5
    * - 32-byte write
      - 3, 15
      - 1, 46
@@ -522,7 +522,7 @@ is 24.1 bytes a cycle per node.
      - 0.564
      - 18.0
      - 48.1
-     - 13.1 and 13.4
+     - 14.5 and 14.5
    * - 64-byte write
      - 4, 11
      - 1, 46
@@ -530,7 +530,7 @@ is 24.1 bytes a cycle per node.
      - 0.451
      - 28.9
      - 77.0
-     - 24.7 and 24.4
+     - 25.5 and 25.9
    * - 224-byte write
      - 9, 5
      - 1, 46
@@ -538,7 +538,7 @@ is 24.1 bytes a cycle per node.
      - 0.226
      - 50.5
      - 134.8
-     - 47.3 and 47.7
+     - 47.5 and 47.5
    * - 256-byte write
      - 10, 4
      - 1, 46
@@ -546,11 +546,11 @@ is 24.1 bytes a cycle per node.
      - 0.204
      - 52.3
      - 139.4
-     - 49.2 and 49.3
+     - 49.3 and 50.9
 
 A node should carry at least 90% of the wire's rate in each row. The measured column is the data
-of the accesses completed in a 2,500-cycle window, per cycle, at the fabric ports of nodes 0 and 1
-in ``throughput`` (``make test``, seed 82), on the RTL of commit 8db62b5. Every row but the
+of the accesses completed in a 1,500-cycle window, per cycle, at the fabric ports of nodes 0 and 1
+in ``throughput`` (``make test``, seed 82), on the RTL of commit 890ddc3. Every row but the
 224-byte and 256-byte writes is below 90%.
 
 These rates need full frames. A frame keeps taking requests (or responses) for its peer while one
@@ -583,13 +583,13 @@ a node keeps at most 256 reads outstanding, so one read a cycle also needs every
    * - 32-byte read
      - one request a cycle at the fabric
      - 32.0
-     - 27.2 (``one_way_reads``, seed 110)
+     - 28.9 (``one_way_reads``, seed 110)
    * - 256-byte read
      - full response frames
      - 64.2
-     - 63.4 (``one_way_reads_256``, seed 111)
+     - 63.0 (``one_way_reads_256``, seed 111)
 
-Both were measured with ``make test`` over a 2,500-cycle window on the RTL of commit 8db62b5.
+Both were measured with ``make test`` over a 2,500-cycle window on the RTL of commit 890ddc3.
 
 Where requests meet
 -------------------
