@@ -924,7 +924,7 @@ units were still being fixed. Tests not in the table below have not been run yet
        261), with responses and control frames at 49.3%.
    * - latency
      - passes
-     - AR to the first TX beat 9 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
+     - AR to the first TX beat 8 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
        for a write whose header came in an earlier beat and 4 for one whose header is in the
        last beat. Before rx's frame-end path landed the last two were 5 and 6.
    * - ack_sent_cycle
