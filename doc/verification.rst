@@ -1355,6 +1355,12 @@ changes, "after" the present one.
      - Not measured as a whole. The Verilator lint that each of the 33 rows no longer runs took
        43 CPU seconds when measured alone, 1,420 for the table.
 
+A later clean-clone ``.ci/run`` of 890ddc3 on eight cores measured lint 39, test 8,629 (unit
+lists included), elab 2, coverage 6,063 and formal 281 CPU seconds, and 177 s of wall time for the
+mutants, about 43 minutes of wall time in all. That is about 16,000 CPU seconds, well above the
+estimate below, so on two cores CI would take at least 133 minutes, which is more than CI's limit.
+The estimate as it was made before that run follows.
+
 The sum after the changes is about 10,100 CPU seconds plus the unit tests in the simulator. On two
 cores that is at least 85 minutes with perfect packing, so the aim of 90 minutes is not shown to be
 met, and with the unit tests it is likely missed. On eight cores the top-level Verilator build
