@@ -1,5 +1,4 @@
 rtl/hsk_complete_pkg.sv
-rtl/hsk_onehot_index.sv
 rtl/hsk_complete_order.sv
 rtl/hsk_complete_pending.sv
 rtl/hsk_complete_match.sv

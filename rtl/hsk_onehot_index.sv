@@ -1,7 +1,7 @@
 // Index of the set bit of a one-hot vector
 module hsk_onehot_index #(
     parameter  int unsigned Width  = 256,
-    localparam int unsigned IndexW = $clog2(Width)
+    localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1
 ) (
     input  logic [ Width-1:0] onehot_i,
     output logic [IndexW-1:0] index_o

@@ -66,16 +66,6 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] ctrl_lowest;
   logic [PeerIdxW-1:0] ctrl_pick;
 
-  // lowest set bit as an index
-  function automatic logic [PeerIdxW-1:0] index_of(input logic [NumPeers-1:0] onehot);
-    logic [PeerIdxW-1:0] index;
-    index = '0;
-    for (int unsigned peer = 0; peer < NumPeers; peer++) begin
-      if (onehot[peer]) index = index | PeerIdxW'(peer);
-    end
-    return index;
-  endfunction
-
   // -------------------------------------------------------------------------
   // Ticks
   // -------------------------------------------------------------------------
@@ -160,7 +150,12 @@ module hsk_tx_ctrl
     else ctrl_lowest = ctrl_due & (~ctrl_due + 1'b1);
   end
 
-  assign ctrl_pick = index_of(ctrl_lowest);
+  hsk_onehot_index #(
+      .Width(NumPeers)
+  ) u_pick_index (
+      .onehot_i(ctrl_lowest),
+      .index_o (ctrl_pick)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

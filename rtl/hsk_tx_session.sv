@@ -97,6 +97,8 @@ module hsk_tx_session
   logic [NumPeers-1:0] expiry_pend_q;
   logic [NumPeers-1:0] expiry_first;
   logic [PeerIdxW-1:0] expiry_peer;
+  logic [NumPeers-1:0] restart_first;
+  logic [PeerIdxW-1:0] restart_first_peer;
   tx_count_t count_q;
   logic [MaxPeers-1:0] peer_blocked_q;
 
@@ -106,16 +108,6 @@ module hsk_tx_session
 
   function automatic logic peer_in_range(input logic [PeerW-1:0] peer);
     return int'(peer) < NumPeers;
-  endfunction
-
-  // lowest set bit as an index
-  function automatic logic [PeerIdxW-1:0] index_of(input logic [NumPeers-1:0] onehot);
-    logic [PeerIdxW-1:0] index;
-    index = '0;
-    for (int unsigned peer = 0; peer < NumPeers; peer++) begin
-      if (onehot[peer]) index = index | PeerIdxW'(peer);
-    end
-    return index;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -149,13 +141,22 @@ module hsk_tx_session
     end
   end
 
+  assign restart_first = restart_want & (~restart_want + 1'b1);
+
+  hsk_onehot_index #(
+      .Width(NumPeers)
+  ) u_restart_index (
+      .onehot_i(restart_first),
+      .index_o (restart_first_peer)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_cand_valid_q <= 1'b0;
       restart_cand_q <= '0;
     end else begin
       restart_cand_valid_q <= restart_want != '0;
-      restart_cand_q <= index_of(restart_want & (~restart_want + 1'b1));
+      restart_cand_q <= restart_first_peer;
     end
   end
 
@@ -277,7 +278,13 @@ module hsk_tx_session
   // Expiries come on the shared quarter tick, so several peers can expire in one cycle. They are
   // kept per peer and reported one a cycle, well within the next tick.
   assign expiry_first = expiry_pend_q & (~expiry_pend_q + 1'b1);
-  assign expiry_peer = index_of(expiry_first);
+
+  hsk_onehot_index #(
+      .Width(NumPeers)
+  ) u_expiry_index (
+      .onehot_i(expiry_first),
+      .index_o (expiry_peer)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,5 +1,6 @@
 rtl/hsk_pkg.sv
 rtl/hsk_fifo.sv
 rtl/hsk_ram_1p.sv
+rtl/hsk_onehot_index.sv
 -f rtl/tx.f
 dv/unit/tx/tb_tx.sv
