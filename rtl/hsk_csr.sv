@@ -119,8 +119,6 @@ module hsk_csr
   localparam logic [ApbDataW-1:0] CtrlBits = 32'h0000_0001;
   localparam logic [ApbDataW-1:0] PeerBits = 32'h0000_003F;
   localparam logic [ApbDataW-1:0] MacLoBits = 32'hFFFF_FFC0;
-  localparam logic [ApbDataW-1:0] Bits16 = 32'h0000_FFFF;
-  localparam logic [ApbDataW-1:0] Bits24 = 32'h00FF_FFFF;
   localparam logic [ApbDataW-1:0] RetryBits = 32'h0000_000F;
   localparam logic [ApbDataW-1:0] IrqBits = 32'h0000_0003;
 

@@ -139,6 +139,10 @@ package hsk_csr_pkg;
   typedef logic [NumReadRegs-1:0] read_sel_t;
   typedef logic [GuardWords-1:0] guard_sel_t;
 
+  // implemented bits of the 16 and 24-bit registers
+  localparam logic [ApbDataW-1:0] Bits16 = 32'h0000_FFFF;
+  localparam logic [ApbDataW-1:0] Bits24 = 32'h00FF_FFFF;
+
   // register write with byte strobes, limited to the implemented bits in mask
   function automatic logic [ApbDataW-1:0] merge(input logic [ApbDataW-1:0] old_value,
                                                 input logic [ApbDataW-1:0] new_value,

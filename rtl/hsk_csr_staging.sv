@@ -34,8 +34,6 @@ module hsk_csr_staging
 
   // implemented bits of each register
   localparam logic [ApbDataW-1:0] AllBits = '1;
-  localparam logic [ApbDataW-1:0] Bits16 = 32'h0000_FFFF;
-  localparam logic [ApbDataW-1:0] Bits24 = 32'h00FF_FFFF;
   localparam logic [ApbDataW-1:0] PageLoBits = 32'hFFFF_F000;
   localparam logic [ApbDataW-1:0] RemoteHiBits = 32'h0000_00FF;
   localparam logic [ApbDataW-1:0] GuardPageBits = 32'h0FFF_FFFF;
