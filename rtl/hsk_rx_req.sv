@@ -205,11 +205,14 @@ module hsk_rx_req
   assign wr_empty = (wr_free == 8'(WrDepth)) && (wr_push_q == '0);
 
   // lookup from the queue, or straight from the parser when the lane is idle
+  logic wr_queued;
   logic wr_from_queue;
   logic wr_direct;
 
-  // no lookup while the guard writes a row
-  assign wr_from_queue = (wr_free != 8'(WrDepth)) && !guard_hold_i;
+  // No lookup while the guard writes a row. The hold gates only the valid, so that it stays off
+  // the request select and the lookup fields, which have little of the cycle left at the port.
+  assign wr_queued = (wr_free != 8'(WrDepth));
+  assign wr_from_queue = wr_queued && !guard_hold_i;
   assign wr_direct = wr_empty && !wr_pending && wr_look_valid_i && !guard_hold_i;
   assign wr_pop = wr_from_queue;
 
@@ -217,7 +220,7 @@ module hsk_rx_req
 
   always_comb begin
     guard_req_o[1] = wr_look_i;
-    if (wr_from_queue) begin
+    if (wr_queued) begin
       guard_req_o[1] = '{
           kind: wr_head.is_atomic ? ReqAtomic : ReqWrite,
           part: wr_head.part,
@@ -313,6 +316,7 @@ module hsk_rx_req
   logic [7:0] rd_free;
   logic rd_empty;
   logic rd_head_ready;
+  logic rd_queued;
   logic rd_from_queue;
   logic rd_direct;
   logic [SlotsPerBeat-1:0] rd_push;
@@ -324,7 +328,8 @@ module hsk_rx_req
   assign rd_empty = (rd_free == 8'(RdDepth)) && (rd_push_q == '0);
   assign rd_head_wait = rd_head.after_writes - writes_looked_q;
   assign rd_head_ready = (rd_head_wait == '0) || rd_head_wait[WriteCountW-1];
-  assign rd_from_queue = (rd_free != 8'(RdDepth)) && rd_head_ready && !guard_hold_i;
+  assign rd_queued = (rd_free != 8'(RdDepth)) && rd_head_ready;
+  assign rd_from_queue = rd_queued && !guard_hold_i;
   assign rd_direct = rd_empty && rd_first_valid && !write_ahead[rd_first_lane] &&
       (writes_looked_q == writes_reserved_q) && !guard_hold_i;
   assign rd_pop = rd_from_queue;
@@ -365,7 +370,8 @@ module hsk_rx_req
 
   rx_rd_t rd_look;
 
-  assign rd_look = rd_from_queue ? rd_head : rd_push_item[rd_first_lane];
+  // selected without the hold, as in the write lane
+  assign rd_look = rd_queued ? rd_head : rd_push_item[rd_first_lane];
   assign guard_req_valid_o[0] = rd_from_queue || rd_direct;
   assign guard_req_o[0] = '{
           kind: ReqRead,
@@ -519,6 +525,8 @@ module hsk_rx_req
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_elem_valid_o |-> guard_rsp_valid_i[0]);
   a_wr_guard_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_elem_valid_o |-> guard_rsp_valid_i[1]);
+  a_no_lookup_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) guard_hold_i |-> guard_req_valid_o == '0);
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fnum_alloc_i |-> !open_q[elem_fnum_i]);
   a_read_after_writes :
