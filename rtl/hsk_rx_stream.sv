@@ -153,11 +153,53 @@ module hsk_rx_stream #(
     end
   end
 
-  // acknowledgement fields
-  assign ack_req_kind_o = stream_q[ack_peer_i][0].kind;
-  assign ack_req_seq_o  = stream_q[ack_peer_i][0].expected;
-  assign ack_rsp_kind_o = stream_q[ack_peer_i][1].kind;
-  assign ack_rsp_seq_o  = stream_q[ack_peer_i][1].expected;
+  // Acknowledgement fields
+  // tx names its peer late in the cycle and reads the fields at once. We pick them in two AND-OR
+  // levels, on one-hot halves of the peer number, because one 64-way decode loads each of its
+  // lines with every field bit and left the port path too long.
+  typedef struct packed {
+    ack_kind_e req_kind;
+    logic [SeqW-1:0] req_seq;
+    ack_kind_e rsp_kind;
+    logic [SeqW-1:0] rsp_seq;
+  } ack_view_t;
+
+  localparam int unsigned LowW = PeerIdxW / 2;
+  localparam int unsigned GroupPeers = 2 ** LowW;
+  localparam int unsigned NumGroups = (NumPeers + GroupPeers - 1) / GroupPeers;
+  localparam logic [PeerIdxW-1:0] LowMask = PeerIdxW'(GroupPeers - 1);
+
+  logic [GroupPeers-1:0] ack_low;
+  logic [NumGroups-1:0] ack_high;
+  ack_view_t [NumGroups-1:0] ack_group;
+  ack_view_t ack_view;
+
+  always_comb begin
+    for (int g = 0; g < GroupPeers; g++) ack_low[g] = ((ack_peer_i & LowMask) == PeerIdxW'(g));
+    for (int h = 0; h < NumGroups; h++) ack_high[h] = ((ack_peer_i >> LowW) == PeerIdxW'(h));
+
+    for (int h = 0; h < NumGroups; h++) begin
+      ack_group[h] = '0;
+      for (int g = 0; g < GroupPeers; g++) begin
+        if (h * GroupPeers + g < NumPeers) begin
+          ack_group[h] = ack_group[h] |
+              ({$bits(ack_view_t) {ack_low[g]}} &
+               {stream_q[h*GroupPeers+g][0].kind, stream_q[h*GroupPeers+g][0].expected,
+                stream_q[h*GroupPeers+g][1].kind, stream_q[h*GroupPeers+g][1].expected});
+        end
+      end
+    end
+
+    ack_view = '0;
+    for (int h = 0; h < NumGroups; h++) begin
+      ack_view = ack_view | ({$bits(ack_view_t) {ack_high[h]}} & ack_group[h]);
+    end
+  end
+
+  assign ack_req_kind_o = ack_view.req_kind;
+  assign ack_req_seq_o  = ack_view.req_seq;
+  assign ack_rsp_kind_o = ack_view.rsp_kind;
+  assign ack_rsp_seq_o  = ack_view.rsp_seq;
 
   always_comb begin
     for (int p = 0; p < NumPeers; p++) begin
