@@ -4,6 +4,7 @@
 // generation and peer, held until their frame is accepted and matched again then. Per-ID lists
 // return R and B in acceptance order, and R data is gathered from the read-data buffer at one
 // beat a cycle. After an abandonment a sweep ends every tag sent in an old stream with SLVERR.
+// Allocations, grants, local errors and abandonments are registered on the way in.
 module hsk_complete
   import hsk_pkg::*;
   import hsk_complete_pkg::*;
@@ -62,6 +63,20 @@ module hsk_complete
   localparam int unsigned NumIds = 2 ** FabIdW;
   localparam int unsigned EpochCountW = 4;
 
+  // input register
+  logic rd_alloc_valid_q;
+  cpl_alloc_t rd_alloc_q;
+  logic wr_alloc_valid_q;
+  cpl_alloc_t wr_alloc_q;
+  logic grant_fire_q;
+  grant_t grant_q;
+  stream_gen_t grant_gen_q;
+  logic shaper_lerr_valid_q;
+  cpl_lerr_t shaper_lerr_q;
+  logic tx_lerr_valid_q;
+  cpl_lerr_t tx_lerr_q;
+  logic abandon_q;
+
   // tag rows
   logic [NumRd-1:0] rd_await;
   logic [NumRd-1:0] rd_done;
@@ -114,6 +129,7 @@ module hsk_complete
   logic [TimerW-1:0] epoch_cycles;
   logic [TimerW-1:0] epoch_count_q;
   logic [EpochCountW-1:0] epoch_q;
+  logic [EpochCountW-1:0] grant_epoch_q;
   logic grant_is_wr;
   logic grant_wr;
   logic [WrTagW-1:0] grant_wtag;
@@ -140,7 +156,46 @@ module hsk_complete
   logic wr_abandon;
   logic [WrTagW-1:0] wr_abandon_tag;
 
-  assign atomic_alloc = wr_alloc_valid_i && (wr_alloc_i.kind == ReqAtomic);
+  // -------------------------------------------------------------------------
+  // Input register
+  // -------------------------------------------------------------------------
+
+  // These inputs fan out to every tag row and list, so they are registered, all in one stage to
+  // keep their order. A grant keeps its peer's stream generation and the epoch of its own cycle,
+  // which the sent bit and the deadline would have seen without the register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_alloc_valid_q <= 1'b0;
+      rd_alloc_q <= '0;
+      wr_alloc_valid_q <= 1'b0;
+      wr_alloc_q <= '0;
+      grant_fire_q <= 1'b0;
+      grant_q <= '0;
+      grant_gen_q <= '0;
+      grant_epoch_q <= '0;
+      shaper_lerr_valid_q <= 1'b0;
+      shaper_lerr_q <= '0;
+      tx_lerr_valid_q <= 1'b0;
+      tx_lerr_q <= '0;
+      abandon_q <= 1'b0;
+    end else begin
+      rd_alloc_valid_q <= rd_alloc_valid_i;
+      rd_alloc_q <= rd_alloc_i;
+      wr_alloc_valid_q <= wr_alloc_valid_i;
+      wr_alloc_q <= wr_alloc_i;
+      grant_fire_q <= grant_fire_i;
+      grant_q <= grant_i;
+      grant_gen_q <= stream_gen_i[grant_i.peer];
+      grant_epoch_q <= epoch_q;
+      shaper_lerr_valid_q <= shaper_lerr_valid_i;
+      shaper_lerr_q <= shaper_lerr_i;
+      tx_lerr_valid_q <= tx_lerr_valid_i;
+      tx_lerr_q <= tx_lerr_i;
+      abandon_q <= abandon_i.valid;
+    end
+  end
+
+  assign atomic_alloc = wr_alloc_valid_q && (wr_alloc_q.kind == ReqAtomic);
   assign r_fire = r_valid && fab_req_i.r_ready;
   assign b_fire = b_valid && fab_req_i.b_ready;
 
@@ -154,51 +209,51 @@ module hsk_complete
   ) u_tags (
       .clk_i,
       .rst_ni,
-      .rd_alloc_valid_i,
-      .rd_alloc_i,
-      .wr_alloc_valid_i,
-      .wr_alloc_i,
+      .rd_alloc_valid_i   (rd_alloc_valid_q),
+      .rd_alloc_i         (rd_alloc_q),
+      .wr_alloc_valid_i   (wr_alloc_valid_q),
+      .wr_alloc_i         (wr_alloc_q),
       .wdone_valid_i,
       .wdone_wtag_i,
-      .commit_rd_i       (commit_rd),
-      .commit_wr_i       (commit_wr),
-      .commit_i          (commit),
-      .shaper_lerr_valid_i,
-      .shaper_lerr_i,
-      .tx_lerr_valid_i,
-      .tx_lerr_i,
-      .rd_expire_i       (rd_expire),
-      .wr_expire_i       (wr_expire),
-      .rd_abandon_valid_i(rd_abandon),
-      .rd_abandon_tag_i  (rd_abandon_tag),
-      .wr_abandon_valid_i(wr_abandon),
-      .wr_abandon_tag_i  (wr_abandon_tag),
-      .rd_finish_valid_i (r_fire && r_beat.last),
-      .rd_finish_tag_i   (r_beat.rtag),
-      .wr_finish_valid_i (b_fire),
-      .wr_finish_tag_i   (b_resp.wtag),
-      .rd_free_valid_i   (tag_free_rd_valid_o),
-      .rd_free_tag_i     (tag_free_rd_tag_o),
-      .wr_free_valid_i   (tag_free_wr_valid_o),
-      .wr_free_tag_i     (tag_free_wr_tag_o),
-      .rd_await_o        (rd_await),
-      .rd_done_o         (rd_done),
-      .rd_atomic_o       (rd_atomic),
-      .rd_gen_o          (rd_gen),
-      .rd_peer_o         (rd_peer),
-      .rd_stream_o       (rd_stream),
-      .wr_await_o        (wr_await),
-      .wr_done_o         (wr_done),
-      .wr_wdone_o        (wr_wdone),
-      .wr_atomic_o       (wr_atomic),
-      .wr_gen_o          (wr_gen),
-      .wr_peer_o         (wr_peer),
-      .wr_rtag_o         (wr_rtag),
-      .wr_stream_o       (wr_stream),
-      .shape_tag_i       (shape_tag),
-      .shape_o           (shape),
-      .bresp_tag_i       (wr_pick_tag),
-      .bresp_o           (b_push.resp)
+      .commit_rd_i        (commit_rd),
+      .commit_wr_i        (commit_wr),
+      .commit_i           (commit),
+      .shaper_lerr_valid_i(shaper_lerr_valid_q),
+      .shaper_lerr_i      (shaper_lerr_q),
+      .tx_lerr_valid_i    (tx_lerr_valid_q),
+      .tx_lerr_i          (tx_lerr_q),
+      .rd_expire_i        (rd_expire),
+      .wr_expire_i        (wr_expire),
+      .rd_abandon_valid_i (rd_abandon),
+      .rd_abandon_tag_i   (rd_abandon_tag),
+      .wr_abandon_valid_i (wr_abandon),
+      .wr_abandon_tag_i   (wr_abandon_tag),
+      .rd_finish_valid_i  (r_fire && r_beat.last),
+      .rd_finish_tag_i    (r_beat.rtag),
+      .wr_finish_valid_i  (b_fire),
+      .wr_finish_tag_i    (b_resp.wtag),
+      .rd_free_valid_i    (tag_free_rd_valid_o),
+      .rd_free_tag_i      (tag_free_rd_tag_o),
+      .wr_free_valid_i    (tag_free_wr_valid_o),
+      .wr_free_tag_i      (tag_free_wr_tag_o),
+      .rd_await_o         (rd_await),
+      .rd_done_o          (rd_done),
+      .rd_atomic_o        (rd_atomic),
+      .rd_gen_o           (rd_gen),
+      .rd_peer_o          (rd_peer),
+      .rd_stream_o        (rd_stream),
+      .wr_await_o         (wr_await),
+      .wr_done_o          (wr_done),
+      .wr_wdone_o         (wr_wdone),
+      .wr_atomic_o        (wr_atomic),
+      .wr_gen_o           (wr_gen),
+      .wr_peer_o          (wr_peer),
+      .wr_rtag_o          (wr_rtag),
+      .wr_stream_o        (wr_stream),
+      .shape_tag_i        (shape_tag),
+      .shape_o            (shape),
+      .bresp_tag_i        (wr_pick_tag),
+      .bresp_o            (b_push.resp)
   );
 
   hsk_complete_match #(
@@ -241,11 +296,11 @@ module hsk_complete
       .clk_i,
       .rst_ni,
       .a_valid_i   (atomic_alloc),
-      .a_id_i      (wr_alloc_i.id),
-      .a_tag_i     (wr_alloc_i.rtag),
-      .b_valid_i   (rd_alloc_valid_i),
-      .b_id_i      (rd_alloc_i.id),
-      .b_tag_i     (rd_alloc_i.rtag),
+      .a_id_i      (wr_alloc_q.id),
+      .a_tag_i     (wr_alloc_q.rtag),
+      .b_valid_i   (rd_alloc_valid_q),
+      .b_id_i      (rd_alloc_q.id),
+      .b_tag_i     (rd_alloc_q.rtag),
       .ready_i     (rd_done),
       .pick_valid_o(rd_pick_valid),
       .pick_ready_i(rd_pick_ready),
@@ -293,9 +348,9 @@ module hsk_complete
   ) u_wr_order (
       .clk_i,
       .rst_ni,
-      .a_valid_i   (wr_alloc_valid_i),
-      .a_id_i      (wr_alloc_i.id),
-      .a_tag_i     (wr_alloc_i.wtag),
+      .a_valid_i   (wr_alloc_valid_q),
+      .a_id_i      (wr_alloc_q.id),
+      .a_tag_i     (wr_alloc_q.wtag),
       .b_valid_i   (1'b0),
       .b_id_i      ('0),
       .b_tag_i     ('0),
@@ -345,12 +400,11 @@ module hsk_complete
   end
 
   // A data-returning atomic is granted by its write tag, and its read tag runs the same deadline.
-  // The handshake comes late from tx, so it only enables what the grant's fields select.
-  assign grant_wtag = WrTagW'(grant_i.qid);
-  assign grant_is_wr = (grant_i.qid < QidW'(MaxWrTags));
-  assign grant_wr = grant_fire_i && grant_is_wr;
-  assign grant_rd = grant_fire_i && (grant_is_wr ? wr_atomic[grant_wtag] : 1'b1);
-  assign grant_rtag = grant_is_wr ? wr_rtag[grant_wtag] : RdTagW'(grant_i.qid - QidW'(MaxWrTags));
+  assign grant_wtag = WrTagW'(grant_q.qid);
+  assign grant_is_wr = (grant_q.qid < QidW'(MaxWrTags));
+  assign grant_wr = grant_fire_q && grant_is_wr;
+  assign grant_rd = grant_fire_q && (grant_is_wr ? wr_atomic[grant_wtag] : 1'b1);
+  assign grant_rtag = grant_is_wr ? wr_rtag[grant_wtag] : RdTagW'(grant_q.qid - QidW'(MaxWrTags));
 
   assign rd_late = rsp_hdr_valid_i && ((rsp_hdr_i.kind == ElemRdRsp) || (rsp_hdr_i.kind == ElemAtRsp));
   assign wr_late = rsp_hdr_valid_i && ((rsp_hdr_i.kind == ElemWrRsp) || (rsp_hdr_i.kind == ElemAtRsp));
@@ -365,8 +419,9 @@ module hsk_complete
       .enable_i       (deadline_on),
       .epoch_i        (epoch_q),
       .arm_valid_i    (grant_rd),
+      .arm_epoch_i    (grant_epoch_q),
       .arm_tag_i      (grant_rtag),
-      .arm_part_i     (grant_i.part),
+      .arm_part_i     (grant_q.part),
       .await_i        (rd_await),
       .quiet_i        (rd_atomic),
       .gen_i          (rd_gen),
@@ -398,8 +453,9 @@ module hsk_complete
       .enable_i       (deadline_on),
       .epoch_i        (epoch_q),
       .arm_valid_i    (grant_wr),
+      .arm_epoch_i    (grant_epoch_q),
       .arm_tag_i      (grant_wtag),
-      .arm_part_i     (grant_i.part),
+      .arm_part_i     (grant_q.part),
       .await_i        (wr_await),
       .quiet_i        ('0),
       .gen_i          (wr_gen),
@@ -456,25 +512,25 @@ module hsk_complete
   ) u_sweep (
       .clk_i,
       .rst_ni,
-      .rd_alloc_valid_i,
-      .rd_alloc_tag_i    (rd_alloc_i.rtag),
+      .rd_alloc_valid_i  (rd_alloc_valid_q),
+      .rd_alloc_tag_i    (rd_alloc_q.rtag),
       .at_alloc_valid_i  (atomic_alloc),
-      .at_alloc_tag_i    (wr_alloc_i.rtag),
-      .wr_alloc_valid_i,
-      .wr_alloc_tag_i    (wr_alloc_i.wtag),
+      .at_alloc_tag_i    (wr_alloc_q.rtag),
+      .wr_alloc_valid_i  (wr_alloc_valid_q),
+      .wr_alloc_tag_i    (wr_alloc_q.wtag),
       .grant_rd_i        (grant_rd),
       .grant_rtag_i      (grant_rtag),
       .grant_wr_i        (grant_wr),
       .grant_wtag_i      (grant_wtag),
       .grant_is_wr_i     (grant_is_wr),
-      .grant_peer_i      (grant_i.peer),
+      .grant_gen_i       (grant_gen_q),
       .rd_await_i        (rd_await),
       .rd_peer_i         (rd_peer),
       .rd_stream_i       (rd_stream),
       .wr_await_i        (wr_await),
       .wr_peer_i         (wr_peer),
       .wr_stream_i       (wr_stream),
-      .abandon_valid_i   (abandon_i.valid),
+      .abandon_valid_i   (abandon_q),
       .stream_gen_i,
       .rd_abandon_valid_o(rd_abandon),
       .rd_abandon_tag_o  (rd_abandon_tag),
@@ -499,7 +555,7 @@ module hsk_complete
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, fab_req_i, grant_i, unused_b_count, abandon_i.peer};
+  assign unused_inputs = ^{cfg_i, fab_req_i, grant_q, unused_b_count, abandon_i.peer};
 
 `ifndef SYNTHESIS
   a_r_stable :
@@ -518,7 +574,27 @@ module hsk_complete
   a_grant_awaits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!grant_wr || wr_await[grant_wtag]) && (!grant_rd || rd_await[grant_rtag]))
-  else $error("hsk_complete: grant of qid %0d that awaits nothing", grant_i.qid);
+  else $error("hsk_complete: grant of qid %0d that awaits nothing", grant_q.qid);
+  // Nothing may name a tag while its allocation is still in the input register.
+  a_grant_after_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(grant_wr && wr_alloc_valid_q && wr_alloc_q.wtag == grant_wtag)
+      && !(grant_rd && rd_alloc_valid_q && rd_alloc_q.rtag == grant_rtag)
+      && !(grant_rd && atomic_alloc && wr_alloc_q.rtag == grant_rtag))
+  else $error("hsk_complete: grant of qid %0d before its allocation", grant_q.qid);
+  a_lerr_after_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(shaper_lerr_valid_q && wr_alloc_valid_q && shaper_lerr_q.qid == QidW'(wr_alloc_q.wtag))
+      && !(tx_lerr_valid_q && wr_alloc_valid_q && tx_lerr_q.qid == QidW'(wr_alloc_q.wtag))
+      && !(shaper_lerr_valid_q && rd_alloc_valid_q
+      && shaper_lerr_q.qid == QidW'(MaxWrTags) + QidW'(rd_alloc_q.rtag))
+      && !(tx_lerr_valid_q && rd_alloc_valid_q
+      && tx_lerr_q.qid == QidW'(MaxWrTags) + QidW'(rd_alloc_q.rtag)));
+  a_free_after_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(tag_free_rd_valid_o && rd_alloc_valid_q && rd_alloc_q.rtag == tag_free_rd_tag_o)
+      && !(tag_free_rd_valid_o && atomic_alloc && wr_alloc_q.rtag == tag_free_rd_tag_o)
+      && !(tag_free_wr_valid_o && wr_alloc_valid_q && wr_alloc_q.wtag == tag_free_wr_tag_o));
   a_fault_timeout_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_valid_o |-> fault_o.code == FaultTimeout);
 `endif

@@ -17,6 +17,7 @@ module hsk_complete_deadline
     input  logic [   AgeW-1:0] epoch_i,
     // grant
     input  logic               arm_valid_i,
+    input  logic [   AgeW-1:0] arm_epoch_i,
     input  logic [   TagW-1:0] arm_tag_i,
     input  logic [  PartW-1:0] arm_part_i,
     // tag rows
@@ -109,7 +110,7 @@ module hsk_complete_deadline
       for (int unsigned t = 0; t < NumTags; t++) begin
         if (arm_valid_i && (arm_tag_i == TagW'(t))) begin
           armed_q[t] <= 1'b1;
-          start_q[t] <= epoch_i;
+          start_q[t] <= arm_epoch_i;
           part_q[t]  <= arm_part_i;
         end
 

@@ -24,7 +24,7 @@ module hsk_complete_sweep
     input  logic                       grant_wr_i,
     input  logic        [  WrTagW-1:0] grant_wtag_i,
     input  logic                       grant_is_wr_i,
-    input  logic        [   PeerW-1:0] grant_peer_i,
+    input  stream_gen_t                grant_gen_i,
     // tag rows
     input  logic        [   NumRd-1:0] rd_await_i,
     input  logic        [   PeerW-1:0] rd_peer_i         [NumRd],
@@ -56,10 +56,10 @@ module hsk_complete_sweep
   logic [WrTagW-1:0] wr_abandon_tag_q;
 
   // Sent bits
-  // A tag granted from an old stream is ended by tx itself, so its sent bit stays clear.
+  // A tag granted from an old stream is ended by tx itself, so its sent bit stays clear. The
+  // grant comes with the generation its peer had in the cycle tx took it.
   assign grant_in_stream = grant_is_wr_i ?
-      (wr_stream_i[grant_wtag_i] == stream_gen_i[grant_peer_i]) :
-      (rd_stream_i[grant_rtag_i] == stream_gen_i[grant_peer_i]);
+      (wr_stream_i[grant_wtag_i] == grant_gen_i) : (rd_stream_i[grant_rtag_i] == grant_gen_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,6 +117,9 @@ module hsk_complete_sweep
   a_sweep_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(sweep_left_q) <= NumRd && int'(sweep_tag_q) < NumRd);
+  a_grant_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!grant_rd_i || !rd_sent_q[grant_rtag_i]) && (!grant_wr_i || !wr_sent_q[grant_wtag_i]));
   a_idle_ends_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sweep_left_q == '0 |=> !rd_abandon_valid_o && !wr_abandon_valid_o);
