@@ -116,9 +116,11 @@ queue is empty, and from the queue otherwise. A write is looked up in cycle 1, s
 parser, when its lane is idle (the queue is empty and cycle 2 holds no write that still needs a
 lookup). The lookup of a write in cycle 1 is made before its CRC and reservation are known. If the
 frame stage then refuses it, the result is thrown away. Neither lane looks up in a cycle with
-``guard_hold_i``, in which the guard writes a row. The queues hold the target's element types
-(``tgt_rd_elem_t`` with the read's count of older writes, and ``tgt_wr_elem_t``), whose guard fields
-are filled in at the push.
+``guard_hold_i``, in which the guard writes a row. The hold only clears ``guard_req_valid_o``.
+Which element is offered (queue head or direct lookup) is chosen without it, so the lookup fields do
+not wait for the hold, and the guard ignores them in that cycle anyway. The queues hold the target's
+element types (``tgt_rd_elem_t`` with the read's count of older writes, and ``tgt_wr_elem_t``),
+whose guard fields are filled in at the push.
 
 Both lanes push in arrival order. A read is looked up only once every older write has been looked up
 in an earlier cycle, so it is pushed after them and the target's hazard table already holds them. A
@@ -220,9 +222,29 @@ the peer, resets its streams and takes the session down, and a frame of that pee
 then refused. Response frames are never refused BUSY. A response frame that finds the response lane
 full is discarded (overrun), and the gap NAK or the retransmit timer brings it back.
 
-The acknowledgement state of the peer that tx asks about (``link_peer_i``) is read from flops in the
-same cycle. ``ack_sent_valid_i`` clears the pending bits of that peer and turns a NAK or BUSY back
-into an ACK with the same number, unless a frame end of that same cycle brings news.
+The acknowledgement and session state of the peer that tx asks about (``link_peer_i``) is read from
+flops in the same cycle. The acknowledgement fields are picked in two AND-OR levels, first by the
+low half of the peer number within groups of eight peers and then by the high half among the
+groups, to keep the path from the port short (see Combinational paths).
+``ack_sent_valid_i`` clears the pending bits of that peer and turns a NAK or BUSY back into an ACK
+with the same number, unless a frame end of that same cycle brings news.
+
+What tx stamps into slot 0 is therefore the registered state, which is a cycle behind the frame
+stage: a frame that ends in the cycle tx opens slot 0 for its source is not in it yet. This is safe
+for acknowledgements and sessions:
+
+- The expected sequence number only moves forward, so an acknowledgement a cycle old is still
+  true. It covers fewer frames, and the newer value goes out with a later frame.
+- A frame end in the same cycle as ``ack_sent_valid_i`` for its source sets the pending bit again
+  (and its NAK or BUSY, if any), because the frame end is applied after the clear. The news is
+  therefore sent with the next frame to that peer.
+- A new session of the peer is recorded at its slot 0 and reaches tx a cycle later, in the cycle
+  of ``sess_restart``. A frame that tx opens in between still echoes the old session, so the peer
+  drops it as a wrong echo and answers with its session, as it does for a frame that crossed the
+  change on the wire.
+
+At the top level, ``peer_restart``, ``restart_lost_reads``, ``seq_wrap_lost_ack``,
+``ack_sent_cycle`` and ``node_reset_traffic`` (``make test``) run these cases.
 
 Response lane
 ^^^^^^^^^^^^^
@@ -392,35 +414,50 @@ Combinational paths
 ^^^^^^^^^^^^^^^^^^^
 
 Every other output of rx comes from a flop. A synthesis of rx alone at the slow corner (``make
-io-paths IO_UNIT=hsk_rx``) finds these paths and no others. Against the layout constraints two of
-them have negative slack, ``guard_hold_i`` to ``guard_req_o`` (-123 ps) and ``link_peer_i`` to
-``link_state_o`` (-28 ps), and the rest have 272 ps or more.
+io-paths IO_UNIT=hsk_rx``) finds these paths and no others, and every one of them meets the layout
+constraints' port budgets. The table gives the worst slack of each.
 
 .. list-table:: Input to output paths through logic alone
    :header-rows: 1
 
    * - From
      - To
+     - Slack
      - Reason
    * - ``rst_ni``
      - ``mac_rx_rsp_o`` (TREADY)
+     - +296 ps
      - TREADY is low in reset and high from the first cycle after it, so no beat is taken in reset
        and the first beat after it is.
    * - ``link_peer_i``
      - ``link_state_o``
+     - +49 ps
      - tx reads the acknowledgement and session state of the peer whose slot 0 it builds in the same
        cycle. The state comes from flops and only the peer select is in the path.
    * - ``guard_rsp_i``
      - ``rd_elem_o``, ``wr_elem_o``
+     - +508 ps
      - The guard's relocated block, verdict and epoch join the element in the cycle it is pushed,
        which saves a cycle of read latency.
    * - ``guard_hold_i``
-     - ``guard_req_valid_o``, ``guard_req_o``
-     - No lookup starts in a cycle in which the guard writes a row, and the hold picks between the
-       queue head and the direct lookup.
+     - ``guard_req_valid_o``
+     - +218 ps
+     - No lookup starts in a cycle in which the guard writes a row.
    * - ``land_rd_valid_i``, ``land_rd_line_i``
      - ``land_rd_ready_o``
+     - +427 ps
      - A landing line read is granted unless the parser writes the same bank in that cycle.
+
+Before these changes two paths missed their budgets. ``guard_hold_i`` reached ``guard_req_o``
+(-123 ps), because the hold also chose between the queue head and the direct lookup, which
+steered every field of the request. The choice no longer looks at the hold (see Request lanes).
+``link_peer_i`` to ``link_state_o`` missed by 28 ps on the acknowledgement fields. Picked in two
+levels, those fields now have +84 ps, and the worst bit of the path is a session field at +49 ps.
+This path keeps little margin, and the synthesis draws it anew whenever any text of rx changes. A
+variant that also picked the session fields in two levels gave only +10 ps, so we kept the plain
+select for them. The path would go away if rx registered the state of the peer it was asked for and
+tx took it a cycle after it opens slot 0. tx already adds the link state's share of the slot 0 CRC
+in that later cycle, but the change is in tx and has not been made.
 
 Verification
 ^^^^^^^^^^^^
