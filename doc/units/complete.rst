@@ -15,7 +15,8 @@ The unit is built from these modules, one per file:
    * - Module
      - Contents
    * - ``hsk_complete``
-     - the wiring of the others, the B output queue, the epoch counter and the timeout reports
+     - the wiring of the others, the input register, the B output queue, the epoch counter and the
+       timeout reports
    * - ``hsk_complete_tags``
      - the read and write tag tables, with the local errors applied to them
    * - ``hsk_complete_match``
@@ -35,11 +36,47 @@ The unit is built from these modules, one per file:
    * - ``hsk_onehot_index``
      - the index of a one-hot pick, shared by the order lists and the deadline
 
+Input register
+^^^^^^^^^^^^^^
+
+The allocation records (``rd_alloc_i``, ``wr_alloc_i``), the grants (``grant_i``), the local errors
+of the shaper and tx and ``abandon_i`` are registered as they enter complete, all in the same stage.
+Each of them fans out to every tag row, the order lists or the sent bits, which took more of the
+cycle than the unit's input budget leaves (see Synthesis). Registering them together keeps their
+order, so the rest of complete sees the same sequence of events as before, one cycle later. Response
+headers, ``wdone_valid_i``, the fabric's ready signals and the session restarts are not delayed,
+because rx expects the match answer in the next cycle and the others meet their budgets.
+
+A cycle of delay opens a few hazards, and this is how each is handled:
+
+- A grant or a local error names a tag whose allocation is still in the register. Both are
+  registered too, so they reach the row no earlier than the allocation does. In the block a grant
+  follows its allocation by several cycles anyway. Assertions check that neither a grant nor a local
+  error meets its own allocation in the register.
+- A tag is returned and allocated again. The return clears the row, and the new allocation writes
+  it a cycle later than before. In between the row awaits nothing, so a late header of the old
+  generation is still dropped, and the grant, errors and response of the new request all come after
+  the allocation. An assertion checks that a returned tag is never the one in the allocation
+  register.
+- The sent bit. It compares the request's stream stamp with the generation its peer has in the
+  cycle of the grant. We register that generation with the grant, so the sent bit is set as it was
+  before even when ``stream_gen_i`` moves in the next cycle.
+- The sweep and the abandonment. The sweep starts from the registered ``abandon_i``, so a grant taken
+  in the cycle of an abandonment has set its sent bit by the time the sweep first reads it. Without
+  that, a request sent in the old stream in that cycle could be missed by the sweep and end only at
+  its deadline, or never with the deadline off.
+  An assertion checks that a tag is never granted while its sent bit is set.
+- The deadline. The grant is armed with the epoch of its own cycle, which is registered with it, so
+  a request still expires between ``E2E_TIMEOUT`` and 9/8 of it after the grant.
+
+A request that fails in ingress reaches R or B one cycle later than before. Nothing else in the
+latency of complete changes, because a response can only arrive a round trip after its grant.
+
 Tag tables
 ^^^^^^^^^^
 
-Each tag has one row in ``hsk_complete_tags``, written by the allocation record from ingress and
-cleared when the tag goes back. The rows are flops, because in one cycle an allocation, a header
+Each tag has one row in ``hsk_complete_tags``, written by the allocation record from ingress (a cycle
+after it is on the port) and cleared when the tag goes back. The rows are flops, because in one cycle an allocation, a header
 check, a commit, two local errors, expiries and a return can all touch different rows, and the
 header check must see the row at once.
 
@@ -331,8 +368,9 @@ tag that is still live, a return of a tag that is not live or still awaits, a re
 generation, a second wdone, a B before wdone, a local error or grant for a tag that awaits nothing,
 the per-ID lists (every head is listed, every successor is in the same list, every tail is listed
 and last, one head per busy list, the pick register holds a ready head with its own ID and link, and
-a pick not taken stays), the bank grants (never on a bank rx writes), one read per bank pair and
-entry, an answer only after a header, a commit only for a tag that awaits, a one-hot pick into
+a pick not taken stays), a grant, local error or tag return that meets its own allocation in the
+input register, a grant of a tag that is already sent, the bank grants (never on a bank rx writes),
+one read per bank pair and entry, an answer only after a header, a commit only for a tag that awaits, a one-hot pick into
 ``hsk_onehot_index``, no sweep decision outside a pass, and overflow of the header store and the
 frame marks.
 
@@ -470,6 +508,14 @@ its worst paths start at the unit's inputs.
      - 58fd8d9, the RTL of complete as in e81b6ef
      - -225 ps (TNS -74,488 ps)
      - ``grant_i`` to ``u_sweep.rd_sent_q``
+   * - ``make synth SYNTH_TOP=hsk_complete``
+     - 6a18753, the same RTL of complete
+     - -225 ps (TNS -74,488 ps)
+     - ``grant_i`` to ``u_sweep.rd_sent_q``
+   * - ``make synth SYNTH_TOP=hsk_complete``
+     - with the input register
+     - +220 ps (no negative slack)
+     - ``cfg_i`` (``e2e_timeout``) to ``epoch_q``
 
 A change of text anywhere in the block makes synthesis draw every unit's cells anew, so a figure
 moves by tens of picoseconds, and sometimes far more, without a change in the unit itself. rx's
@@ -478,11 +524,14 @@ with the same rx RTL.
 
 Under the unit's own port budgets, which the layout of complete alone also uses, the paths from
 ``grant_i``, ``rd_alloc_i`` and ``wr_alloc_i`` into the sent bits, the tag rows and the order lists
-miss the clock by up to 225 ps. In the whole block they meet it, because they arrive well before the
-input budget runs out. A register on the grant and allocation inputs would take them out at a cycle
-of latency, and it has not been done.
+missed the clock by up to 225 ps. In the whole block they met it, because they arrive well before
+the input budget runs out. They now start at the input register (see Input register). In the
+unit-alone run the worst path with an ideal clock is the epoch counter's compare with the
+configured timeout, at +220 ps, then the header match from ``rsp_hdr_i`` at +376 ps. The estimate
+of the layout meets the clock with 64 ps to spare (19 ps before), on the path from ``wr_alloc_q``
+to ``u_rd_order.pick_next_q``. The register adds 176 flops.
 
 In the unit-alone netlists the bank pairs of the read-data buffer cut the combinational cells
 between the bank outputs and the registers they feed from 15,400 to 8,224, and the loads on a bank
-output bit from 6.0 to 4.5 on average. The unit has 232,140 cells and 46,615 registers alone, most
+output bit from 6.0 to 4.5 on average. The unit has 233,547 cells and 46,791 registers alone, most
 of them the per-tag state of the tag tables, the order lists and the deadline.
