@@ -7,6 +7,8 @@ GATE_TIMEOUT ?= 3600
 GATE_NODES   ?= 7
 # test names to run from both lists, all when empty
 GATE_TESTS   ?=
+# how +init=random starts the netlist: tables (four states, random cell flops) or two-state
+GATE_RANDOM  ?= tables
 GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_GROUPS  := AO INVBUF OA SEQ SIMPLE
 
@@ -38,11 +40,19 @@ gate:
 	  echo $(GATE_DIR)/hsk_top_netlist.v; } > $(GATE_DIR)/netlist.f
 	@{ cat $(GATE_DIR)/netlist.f; echo -f dv/gate/reset_tb.f; } > $(GATE_DIR)/reset.f
 	@{ cat $(GATE_DIR)/netlist.f; echo +define+HSK_GATE_NODES=$(GATE_NODES); \
-	  echo -f dv/gate/node_tb.f; } > $(GATE_DIR)/node.f
+	  echo -f dv/gate/node_tb.f; } > $(GATE_DIR)/top.f
 
-	@status=0; \
-	$(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -o $(GATE_DIR)/reset -f $(GATE_DIR)/reset.f \
-	  -t hsk_gate_reset_tb -m gate_hsk_top dv/gate/reset_tests.list $(GATE_TESTS) || status=1; \
-	$(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -o $(GATE_DIR)/top -f $(GATE_DIR)/node.f \
-	  -t hsk_tb -m gate_hsk_top dv/gate/top_tests.list $(GATE_TESTS) || status=1; \
+	@# A list none of whose tests GATE_TESTS names is left out, but some test must run.
+	@status=0; ran=0; \
+	for list in reset top; do \
+	  if [ -n "$(GATE_TESTS)" ] && ! awk -v want=" $(GATE_TESTS) " \
+	    '$$1 !~ /^#/ && index(want, " " $$1 " ") { found = 1 } END { exit !found }' \
+	    dv/gate/$${list}_tests.list; then continue; fi; \
+	  if [ $$list = reset ]; then top=hsk_gate_reset_tb; else top=hsk_tb; fi; \
+	  ran=1; \
+	  $(RUN_TESTS) -j 1 -s $(GATE_TIMEOUT) -r $(GATE_RANDOM) -o $(GATE_DIR)/$$list \
+	    -f $(GATE_DIR)/$$list.f -t $$top -m gate_hsk_top dv/gate/$${list}_tests.list $(GATE_TESTS) \
+	    || status=1; \
+	done; \
+	[ $$ran = 1 ] || { echo "gate: GATE_TESTS names no test of dv/gate"; exit 1; }; \
 	exit $$status

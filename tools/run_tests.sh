@@ -4,7 +4,7 @@ set -euo pipefail
 
 usage() {
   echo "usage: $0 [-j jobs] [-C root] [-o outdir] [-k known_issues] [-s timeout_s]" \
-    "[-T durations] -f filelist -t top [-m dut_module] list [name...]" >&2
+    "[-T durations] [-r two-state|tables] -f filelist -t top [-m dut_module] list [name...]" >&2
   exit 2
 }
 
@@ -17,7 +17,8 @@ files=
 top=
 dut=
 durations=
-while getopts "j:C:o:k:s:f:t:m:T:" opt; do
+random_start=two-state
+while getopts "j:C:o:k:s:f:t:m:T:r:" opt; do
   case $opt in
     j) jobs=$OPTARG ;;
     C) root=$OPTARG ;;
@@ -28,11 +29,13 @@ while getopts "j:C:o:k:s:f:t:m:T:" opt; do
     t) top=$OPTARG ;;
     m) dut=$OPTARG ;;
     T) durations=$OPTARG ;;
+    r) random_start=$OPTARG ;;
     *) usage ;;
   esac
 done
 shift $((OPTIND - 1))
 [[ $# -ge 1 && -n $files && -n $top ]] || usage
+[[ $random_start == two-state || $random_start == tables ]] || usage
 list=$1
 shift
 wanted=" $* "
@@ -65,18 +68,25 @@ else
 fi
 
 run_one() {
-  local name seed rest log extra=()
+  local name seed rest log extra=() own_build=0
   read -r name seed rest <<< "$1"
   log=$OUT/$name.log
-  # +init=random starts the design under test from random register and memory contents
-  if [[ " $rest " == *" +init=random "* && -n $DUT ]]; then
-    extra=(--two-state="random:$seed" --two-state-module "$DUT")
+  # +init=random starts the design under test from random register and memory contents. With
+  # -r tables only the sequential tables of a netlist's cell models start random, in four states
+  # and from the shared build. Memories are left to the testbench.
+  if [[ " $rest " == *" +init=random "* ]]; then
+    if [[ $RANDOM_START == tables ]]; then
+      extra=(-initreg "random:$seed")
+    elif [[ -n $DUT ]]; then
+      extra=(--two-state="random:$seed" --two-state-module "$DUT")
+      own_build=1
+    fi
   fi
 
   # Every test of the list shares one build in the cache. The first test of the run order builds
   # it, and the others wait for its image so that the first wave does not compile once a job.
   # A two-state run does not use the cache and builds its own.
-  if [[ -n $FIRST && $name != "$FIRST" && ${#extra[@]} -eq 0 ]]; then
+  if [[ -n $FIRST && $name != "$FIRST" && $own_build -eq 0 ]]; then
     local waited=0
     while ! compgen -G "$OUT/cache/*.image" > /dev/null && [[ ! -f $OUT/$FIRST.result ]] \
       && [[ $waited -lt $BUILD_WAIT ]]; do
@@ -101,8 +111,13 @@ run_one() {
   printf '%s %s %d %d\n' "$verdict" "$name" $((SECONDS - start)) "$cpu" > "$OUT/$name.result"
 }
 export -f run_one
-first=$(awk '!/ [+]init=random( |$)/ { print $1; exit }' "$run_order")
+if [[ $random_start == tables ]]; then
+  first=$(awk '{ print $1; exit }' "$run_order")
+else
+  first=$(awk '!/ [+]init=random( |$)/ { print $1; exit }' "$run_order")
+fi
 export OUT=$out ROOT=$root FILES=$files TOP=$top DUT=$dut LIMIT=$limit FIRST=$first BUILD_WAIT=600
+export RANDOM_START=$random_start
 
 rm -f "$out"/*.result
 
