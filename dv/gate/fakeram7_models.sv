@@ -16,6 +16,24 @@ module hsk_gate_fakeram #(
 
   logic [Width-1:0] mem[Depth];
 
+  // Random start
+  // The simulator starts only the cell flops random, so the arrays and the read port get random
+  // contents here, as a macro has after power-up.
+  initial begin
+    if ($test$plusargs("init=random")) begin
+      for (int unsigned word = 0; word < Depth; word++) mem[word] = random_word();
+      rd_out = random_word();
+    end
+  end
+
+  function automatic logic [Width-1:0] random_word();
+    logic [Width-1:0] value = '0;
+    for (int unsigned bit_index = 0; bit_index < Width; bit_index += 32) begin
+      value = (value << 32) | Width'($urandom);
+    end
+    return value;
+  endfunction
+
   // A write leaves rd_out alone, as the RAM wrapper's own model does. An access with an unknown
   // enable or address spoils every word it might have written and the read port, so that it
   // cannot pass for a clean one further on.

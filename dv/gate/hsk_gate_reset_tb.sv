@@ -27,6 +27,7 @@ module hsk_gate_reset_tb;
   int cycle;
   int failures;
   int waited;
+  bit random_start;
 
   // 333 MHz
   initial clk = 1'b0;
@@ -133,10 +134,13 @@ module hsk_gate_reset_tb;
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("check_cycles=%d", check_cycles));
 
-    // Two cycles with reset unknown, to show that the run starts from X
-    rst_n = 1'bx;
+    // From X, reset is unknown for two cycles to show that the outputs start X. From random
+    // values, the netlist runs for two cycles out of reset first, as it may at power-up.
+    random_start = $test$plusargs("init=random");
+    rst_n = random_start ? 1'b1 : 1'bx;
     repeat (2) @(negedge clk);
     $display("before reset: %0d control outputs unknown", unknown_controls(1'b0));
+    $display("before reset: %0d AXI valids high", idle_valids(1'b0));
 
     rst_n = 1'b0;
     repeat (reset_cycles) @(negedge clk);
