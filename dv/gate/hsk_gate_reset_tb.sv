@@ -5,8 +5,13 @@ module hsk_gate_reset_tb;
   import hsk_pkg::*;
 
   localparam int MaxReports = 20;
-  localparam logic [ApbAddrW-1:0] RegId = 16'h000;
-  localparam logic [ApbDataW-1:0] BlockId = 32'h48534B01;
+  localparam int ApbWaitLimit = 16;
+
+  typedef struct {
+    logic [ApbAddrW-1:0] addr;
+    logic [ApbDataW-1:0] value;
+    string name;
+  } reg_reset_t;
 
   logic clk;
   logic rst_n;
@@ -26,8 +31,8 @@ module hsk_gate_reset_tb;
   int check_cycles = 500;
   int cycle;
   int failures;
-  int waited;
   bit random_start;
+  reg_reset_t reset_values[$];
 
   // 333 MHz
   initial clk = 1'b0;
@@ -130,6 +135,95 @@ module hsk_gate_reset_tb;
     return count;
   endfunction
 
+  // Reset values of every readable register, from the register map. Write-only registers are
+  // left out.
+  function automatic void fill_reset_values();
+    reset_values = '{
+        '{16'h000, 32'h48534B01, "ID"},
+        '{16'h004, 32'h0, "CTRL"},
+        '{16'h008, 32'h0, "OWN_PEER"},
+        '{16'h00C, 32'h0, "MAC_LO"},
+        '{16'h010, 32'h200, "MAC_HI"},
+        '{16'h014, 32'h88B5, "ETYPE"},
+        '{16'h018, 32'h0, "INCARNATION"},
+        '{16'h01C, 32'd2048, "RTX_TIMEOUT"},
+        '{16'h020, 32'd8, "RETRY_LIMIT"},
+        '{16'h024, 32'd256, "BUSY_BACKOFF"},
+        '{16'h028, 32'd1048576, "E2E_TIMEOUT"},
+        '{16'h040, 32'h0, "IRQ_STATUS"},
+        '{16'h044, 32'h0, "IRQ_ENABLE"},
+        '{16'h050, 32'h0, "FAULT_STATUS"},
+        '{16'h054, 32'h0, "FAULT_INFO"},
+        '{16'h058, 32'h0, "FAULT_ADDR_LO"},
+        '{16'h05C, 32'h0, "FAULT_ADDR_HI"},
+        '{16'h080, 32'h0, "WIN_BASE_LO"},
+        '{16'h084, 32'h0, "WIN_BASE_HI"},
+        '{16'h088, 32'h0, "WIN_LIMIT_LO"},
+        '{16'h08C, 32'h0, "WIN_LIMIT_HI"},
+        '{16'h090, 32'h0, "WIN_REMOTE_LO"},
+        '{16'h094, 32'h0, "WIN_REMOTE_HI"},
+        '{16'h180, 32'h0, "GUARD_COMMIT"},
+        '{16'h200, 32'h0, "SESS_UP_LO"},
+        '{16'h204, 32'h0, "SESS_UP_HI"},
+        '{16'h300, 32'hFFFFFFFF, "ACL_READ_LO"},
+        '{16'h304, 32'hFFFFFFFF, "ACL_READ_HI"},
+        '{16'h308, 32'hFFFFFFFF, "ACL_WRITE_LO"},
+        '{16'h30C, 32'hFFFFFFFF, "ACL_WRITE_HI"},
+        '{16'h310, 32'hFFFFFFFF, "ACL_ATOMIC_LO"},
+        '{16'h314, 32'hFFFFFFFF, "ACL_ATOMIC_HI"},
+        '{16'h340, 32'h00FFFFFF, "BUCKET_RATE"},
+        '{16'h344, 32'd65536, "BUCKET_BURST"},
+        '{16'h348, 32'd640, "DRR_QUANTUM"},
+        '{16'h380, 32'd256, "TAG_CAP_RD"},
+        '{16'h384, 32'd128, "TAG_CAP_WR"},
+        '{16'h400, 32'h0, "CNT_PEER_SEL"},
+        '{16'h410, 32'h0, "CNT_RTX_EXPIRE"},
+        '{16'h414, 32'h0, "CNT_NAK_RX"},
+        '{16'h418, 32'h0, "CNT_BUSY_RX"},
+        '{16'h41C, 32'h0, "CNT_REPLAY"},
+        '{16'h420, 32'h0, "CNT_NAK_TX"},
+        '{16'h424, 32'h0, "CNT_BUSY_TX"},
+        '{16'h440, 32'h0, "CNT_DISC_FCS"},
+        '{16'h444, 32'h0, "CNT_DISC_HDR_CRC"},
+        '{16'h448, 32'h0, "CNT_DISC_ELEM_CRC"},
+        '{16'h44C, 32'h0, "CNT_DISC_TRUNC"},
+        '{16'h450, 32'h0, "CNT_DISC_SEQ_GAP"},
+        '{16'h454, 32'h0, "CNT_DISC_DUP"},
+        '{16'h458, 32'h0, "CNT_DISC_REFUSED"},
+        '{16'h45C, 32'h0, "CNT_DISC_SESSION"},
+        '{16'h460, 32'h0, "HBM_STRAY"}
+    };
+    for (int window = 0; window < 8; window++) begin
+      logic [ApbAddrW-1:0] base = ApbAddrW'(16'h100 + 16 * window);
+      reset_values.push_back('{base, 32'h0, $sformatf("GUARD_BASE(%0d)", window)});
+      reset_values.push_back('{base + 4, 32'h0, $sformatf("GUARD_LIMIT(%0d)", window)});
+      reset_values.push_back('{base + 8, 32'h0, $sformatf("GUARD_RELOC(%0d)", window)});
+      reset_values.push_back('{base + 12, 32'h0, $sformatf("GUARD_CTRL(%0d)", window)});
+    end
+  endfunction
+
+  // One APB read, started and ended on a falling edge
+  task automatic apb_read(input logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] data,
+                          output logic error, output bit ready);
+    int waited = 0;
+    apb_req.paddr = addr;
+    apb_req.psel  = 1'b1;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #0.1;
+    while (apb_rsp.pready !== 1'b1 && waited < ApbWaitLimit) begin
+      @(negedge clk);
+      #0.1;
+      waited++;
+    end
+    ready = apb_rsp.pready === 1'b1;
+    data  = apb_rsp.prdata;
+    error = apb_rsp.pslverr;
+    @(posedge clk);
+    @(negedge clk);
+    apb_req = '0;
+  endtask
+
   initial begin
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("check_cycles=%d", check_cycles));
@@ -154,30 +248,26 @@ module hsk_gate_reset_tb;
       @(negedge clk);
     end
 
-    // A netlist that never clocks would pass the check above, so the run ends with a read of the
-    // ID register.
-    apb_req.paddr = RegId;
-    apb_req.psel  = 1'b1;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
-    #0.1;
-    while (apb_rsp.pready !== 1'b1 && waited < 16) begin
-      @(negedge clk);
-      #0.1;
-      waited++;
+    // Register reset values
+    // A netlist that never clocks would also pass the checks above. The reads show that it runs
+    // and that reset reached every register that software can see.
+    fill_reset_values();
+    foreach (reset_values[i]) begin
+      logic [ApbDataW-1:0] data;
+      logic error;
+      bit ready;
+      apb_read(reset_values[i].addr, data, error, ready);
+      if (!ready || error !== 1'b0 || data !== reset_values[i].value) begin
+        $display("ERROR %s (0x%03h) read PREADY=%b PSLVERR=%b PRDATA=%h, expected %h",
+                 reset_values[i].name, reset_values[i].addr, ready, error, data,
+                 reset_values[i].value);
+        failures++;
+      end
     end
-    if (apb_rsp.pready !== 1'b1 || apb_rsp.prdata !== BlockId) begin
-      $display("ERROR ID register read gave PREADY=%b PRDATA=%h", apb_rsp.pready, apb_rsp.prdata);
-      failures++;
-    end
-    @(posedge clk);
-    @(negedge clk);
-    apb_req = '0;
 
     if (failures == 0) begin
-      $display(
-          "reset PASSED: control outputs known and AXI valids low for %0d cycles, ID read",
-          check_cycles);
+      $display("reset PASSED: control outputs known and AXI valids low for %0d cycles, %0d %s",
+               check_cycles, reset_values.size(), "registers read their reset values");
       $finish;
     end else begin
       $display("reset FAILED: %0d errors", failures);
