@@ -1460,17 +1460,18 @@ Gate-level simulation
 ---------------------
 
 For a release we also simulate the whole-block netlist that ``make synth`` writes
-(``build/synth/hsk_top.v``). ``make gate`` runs two checks on it, after ``make synth`` and outside
-CI. The simulation has zero delay, because the cell models of the PDK are read without their
-timing, so the setup slack of the netlist does not matter here. The RAM wrappers are mapped to
-fakeram7 macros in the netlist, and these get behavioural models in
-``dv/gate/fakeram7_models.sv``, written from the macros' pin lists. A write leaves the read port
-unchanged, as in the wrapper's own model. An access with an unknown enable or address makes the
-read port unknown, and also every word if it may have been a write.
+(``build/synth/hsk_top.v``). ``make gate`` runs it after ``make synth`` and outside CI, and
+``make synth gate GATE_NODES=1`` repeats every run below on a new tree with one command. The
+simulation has zero delay, because the cell models of the PDK are read without their timing, so
+the setup slack of the netlist does not matter here. The RAM wrappers are mapped to fakeram7
+macros in the netlist, and these get behavioural models in ``dv/gate/fakeram7_models.sv``, written
+from the macros' pin lists. A write leaves the read port unchanged, as in the wrapper's own model.
+An access with an unknown enable or address makes the read port unknown, and also every word if it
+may have been a write.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 82
+   :widths: 22 78
 
    * - Check
      - What it runs
@@ -1482,18 +1483,28 @@ read port unknown, and also every word if it may have been a write.
        steer a transfer whenever their valid is high (B, the ID, response and last of R, AW and AR
        on the HBM port, WLAST, TKEEP and TLAST, PSLVERR). Data, strobes and PRDATA may stay X.
        The five AXI valids (B and R to the fabric, AW, W and AR to the HBM) must stay low, since no
-       request is made. The run ends with an APB read of ``ID``, because a netlist that never
-       clocks would also keep its outputs known.
-   * - ``reset_from_random``
-     - The same bench with the netlist started from random two-state values (``+init=random``),
-       where no output can be X and the idle valids and the ``ID`` read are what count.
+       request is made. The run then reads all 85 readable registers over APB (every register but
+       the write-only ones, with the guard's eight staged windows), and each must answer without
+       PSLVERR and with the reset value of the register map. The reads also show that the netlist
+       clocks, which the checks on known outputs alone would not.
+   * - ``reset_from_random``, ``_2``, ``_3``
+     - The same bench started from random values on seeds 7, 8 and 9. The netlist first runs for
+       2 cycles out of reset from its random state, so that reset must also stop whatever that
+       state started, and then gets the same reset and checks.
+   * - ``csr``
+     - The top-level ``csr`` test with node 0 as the netlist. After reset every node reads the
+       reset values of 13 registers, then the test checks refused writes, PSTRB, the ACL staging
+       rows and ``irq_o`` after a DECERR. The testbench's reset checker requires every port of a
+       node to stay idle while the node is in reset.
+   * - ``csr_from_random``
+     - The same test with the netlist started from random values.
    * - ``atomics``
-     - The top-level ``atomics`` test on its seed from ``tests.list``, with every node of
-       ``hsk_tb`` running as the netlist. It sends 120 atomics of every opcode, 30 reads and 30
-       writes between all three nodes, so every node starts and serves every access type. We
-       chose it over ``smoke``, which has no atomics.
+     - The top-level ``atomics`` test on its seed from ``tests.list``, with node 0 as the netlist.
+       It sends 120 atomics of every opcode, 30 reads and 30 writes between all three nodes, so the
+       netlist starts and serves every access type and the reference model checks every response
+       and the final memory.
    * - ``atomics_from_random``
-     - The same test with the netlist nodes started from random two-state values.
+     - The same test with the netlist started from random values.
 
 Nodes are swapped through ``dv/gate/node_tb.f``. It defines the node module of ``hsk_tb`` as
 ``hsk_gate_node``, which puts the netlist in place of the RTL for the nodes set in
@@ -1502,80 +1513,98 @@ renamed with a ``gate_`` prefix in the build folder so that both can sit in one 
 netlist knows only the default configuration, and ``hsk_gate_node`` stops at elaboration if the
 testbench asks for another one (``HSK_TB_SEQW``). The cover points and bound properties stay on
 the RTL nodes. ``make gate`` fails when the netlist or the cell models are missing, when a run
-fails or crashes, and when a run passes ``GATE_TIMEOUT`` (3,600 s).
+fails or crashes, and when a run passes ``GATE_TIMEOUT`` (3,600 s). ``GATE_TESTS`` picks runs by
+name.
 
-Results on the netlist of commit ``e4e0ab4`` (1,061,028 cells, of which 212,225 registers,
-worst setup slack -131 ps in ``make synth``). Wall times were taken on the shared 8-core machine
-while it carried a load of 30 to 40 runnable jobs. A whole ``make gate`` from an empty build
-folder took 4 min 35 s.
+Random start values
+~~~~~~~~~~~~~~~~~~~
+
+A run marked ``+init=random`` starts every flop of the netlist from a random 0 or 1 and then
+simulates in four states, as the runs from X do. The flops are cell models whose state lives in a
+sequential table, and the simulator can start those tables from a seed (``tools/`` names the
+option). It leaves behavioural memories alone, so the fakeram7 models fill every word and their
+read port with random values themselves when they see ``+init=random``. Nothing else starts
+random. In a top-level run the RTL nodes beside the netlist start from X, and the testbench starts
+as it always does. Because no X is left in the netlist at the start, an output that is still X
+after reset in such a run would come from the inputs or the memories alone.
+
+The earlier runs put the netlist into the simulator's two-state mode instead, with random values
+from the seed. That mode is a trial in the simulator and runs at its plain pace. On the netlist of
+``6a18753`` the reset bench in that mode, cut to 4 reset cycles and 20 checked cycles, had not
+reached its second clock cycle after 112 s of CPU (254 s wall) and 6.1 GB, and was stopped to keep
+memory free for the other runs on the machine. The whole four-state run of the same bench with
+500 checked cycles took 13 to 35 s of CPU and about 2.5 GB, build included, in eight runs from X
+and from random values. The time therefore goes to the two-state build and its first cycles, not
+to the number of cycles or to the testbench's checks, so shorter runs would not have given a
+verdict. ``GATE_RANDOM=two-state`` still selects that mode.
+
+Results
+~~~~~~~
+
+On the netlist of commit ``6a18753`` (``make synth``: 1,117,984 cells, of which 223,083 registers,
+worst setup slack -155 ps, netlist checksum ``389415b936854937``), with ``GATE_NODES=1`` and the
+testbench of ``b977948``, in one ``make gate`` run. It took 34 min of wall time and 1,566 s of CPU,
+with a peak of 3.8 GB. The machine carried a load of 60 to 80 runnable jobs on its eight cores at
+the time, which inflated the CPU seconds of one run by up to three times and the wall time by up to
+four. The first run of each list includes the build of the netlist.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 40 18
+   :widths: 24 10 44 10 12
 
    * - Check
      - Result
      - Notes
-     - Wall time
-   * - ``reset_from_x``
-     - pass
-     - All 14 always-checked outputs were X before reset, none was X in reset or in any of the 500
-       cycles after it, and ``ID`` read back 0x48534B01.
-     - 15 to 55 s
-   * - ``atomics``, all three nodes as the netlist
-     - pass
-     - 9,050 cycles, 180 responses OKAY. Node 0 answered 61 requests and executed 42 writes and
-       atomics and 6 reads at its HBM.
-     - 216 to 240 s
-   * - ``atomics``, node 0 as the netlist (``GATE_NODES=1``)
-     - pass
-     - The same cycle count and counts as above.
-     - 156 s
-   * - ``smoke``, node 0 as the netlist
-     - pass
-     - 10,264 cycles. Run by hand with the same file list, not part of ``make gate``.
-     - 70 s
-
-Both tests end on the same cycle with the same counts in the RTL alone (``atomics`` in 65 s and
-``smoke`` in 76 s, run with the test runner on ``dv/tb.f``). All figures above are from
-``make gate`` except the smoke runs. No timed (SDF) simulation was run, and no gate-level run
-started from random values rather than X. The macro models follow the wrapper's read behaviour,
-which the macros' LEF and Liberty files do not describe.
-
-Results on the netlist of commit ``84bbbdc`` (``make synth``, 1,130,304 cells), with
-``GATE_NODES=1`` to keep the memory of the run within what the shared machine had free, and
-with the load at 70 to 100 runnable jobs on its eight cores:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 12 40 18
-
-   * - Check
-     - Result
-     - Notes
-     - Wall time
+     - CPU
+     - Wall
    * - ``reset_from_x``
      - pass
      - 14 control outputs X before reset, none in reset or in the 500 cycles after it, AXI valids
-       low, ``ID`` read back.
-     - 65 s
-   * - ``atomics``, node 0 as the netlist
+       low, 85 registers read their reset values.
+     - 26 s
+     - 35 s
+   * - ``reset_from_random``, ``_2``, ``_3``
      - pass
-     - 9,085 cycles. Node 0 answered 61 requests and executed 42 writes and atomics and 6 reads at
-       its HBM.
-     - 413 s
-   * - ``reset_from_random``
-     - no verdict (``TIMEOUT``)
-     - Stopped by the limit after about 9 minutes of CPU. The simulator runs a two-state part at
-       its plain pace, far slower than the four-state run. A run by hand with its fast two-state
-       forms was stopped after 23 minutes (688 s of CPU), also without a verdict.
-     - 3,606 s
-   * - ``atomics_from_random``, node 0 as the netlist
-     - no verdict
-     - Stopped by hand after 646 s of CPU, to leave the machine to other runs.
-     - 999 s
+     - No output X at any time. Before reset 1, 2 and 3 AXI valids were high, so the random state
+       was live. After reset the same checks as from X passed.
+     - 30, 33, 30 s
+     - 47, 57, 45 s
+   * - ``atomics``
+     - pass
+     - 9,117 cycles, 180 responses OKAY. Node 0 answered 61 requests and executed 42 writes and
+       atomics and 6 reads at its HBM.
+     - 233 s
+     - 305 s
+   * - ``atomics_from_random``
+     - pass
+     - The same cycle count and counts as from X.
+     - 373 s
+     - 479 s
+   * - ``csr``
+     - pass
+     - 10,274 cycles.
+     - 373 s
+     - 450 s
+   * - ``csr_from_random``
+     - pass
+     - 10,259 cycles. The seed differs from that of ``csr``, so the traffic timing differs.
+     - 409 s
+     - 526 s
 
-On the netlist of the merged commit ``4262d35`` (1,117,984 cells), with ``GATE_NODES=1`` and
-``GATE_TESTS="reset_from_x atomics"``, ``reset_from_x`` passed in 10 s and ``atomics`` passed in 76 s.
-The runs from random start values were not repeated on this netlist.
+A baseline ``make gate`` from X on the same netlist before the random runs were changed
+(``reset_from_x`` and ``atomics`` only) took 5 min 5 s of wall time and 290 s of CPU, with a peak
+of 4.1 GB: ``reset_from_x`` passed in 26 s of CPU and ``atomics`` in 219 s (9,117 cycles). An
+earlier run of the full list, with the reset bench ending on the ``ID`` read alone, also passed
+every check.
 
+Not run on this netlist: all three nodes as the netlist (``GATE_NODES=7``), which puts three
+netlists in one simulation and was left out to spare the shared machine's memory; a timed (SDF)
+simulation; the routed netlists of ``make pnr``, which are laid out unit by unit and proved equal
+to their RTL instead; and the two-state mode to a verdict. The macro models follow the wrapper's
+read behaviour, which the macros' LEF and Liberty files do not describe.
+
+Earlier netlists passed the runs from X. On ``e4e0ab4`` (1,061,028 cells) ``reset_from_x`` and
+``atomics`` with all three nodes as the netlist passed, and ``smoke`` with node 0 as the netlist
+passed when run by hand. On ``84bbbdc`` and ``4262d35`` ``reset_from_x`` and ``atomics`` with node 0
+as the netlist passed. The runs from random values on ``84bbbdc`` used the two-state mode and gave
+no verdict (``reset_from_random`` hit the 3,600 s limit).
