@@ -513,7 +513,7 @@ its worst paths start at the unit's inputs.
      - -225 ps (TNS -74,488 ps)
      - ``grant_i`` to ``u_sweep.rd_sent_q``
    * - ``make synth SYNTH_TOP=hsk_complete``
-     - with the input register
+     - 0c4d005, with the input register
      - +220 ps (no negative slack)
      - ``cfg_i`` (``e2e_timeout``) to ``epoch_q``
 

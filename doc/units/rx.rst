@@ -414,8 +414,8 @@ Combinational paths
 ^^^^^^^^^^^^^^^^^^^
 
 Every other output of rx comes from a flop. A synthesis of rx alone at the slow corner (``make
-io-paths IO_UNIT=hsk_rx``) finds these paths and no others, and every one of them meets the layout
-constraints' port budgets. The table gives the worst slack of each.
+io-paths IO_UNIT=hsk_rx``, on 0c4d005) finds these paths and no others, and every one of them meets
+the layout constraints' port budgets. The table gives the worst slack of each.
 
 .. list-table:: Input to output paths through logic alone
    :header-rows: 1
