@@ -14,7 +14,7 @@ LAYPNR     := $(shell command -v laypnr)
 # 221 ps) and also lowers its latency.
 PNR_CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 40
 
-.PHONY: pnr pnr-credit $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-credit $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-proof-,$(PNR_ALL))
 
 # The input credit is checked against the layouts of all eight units, so it fails until each has one
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -48,3 +48,16 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  || { echo "$*: equivalence FAIL"; status=1; }; \
 	echo "$*: wall time $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start_time) )) s"; \
 	exit $$status
+
+# Proof of the unit's synthesized netlist alone, without a layout, in $(PNR_DIR)/proof/<unit>
+$(addprefix pnr-proof-,$(PNR_ALL)): pnr-proof-%:
+	@rm -rf $(PNR_DIR)/proof/$*
+	@mkdir -p $(PNR_DIR)/proof/$*/synth
+	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes')" \
+		> $(PNR_DIR)/proof/$*/commit
+
+	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/proof/$*/synth $* $(PNR_SDC) \
+		> $(PNR_DIR)/proof/$*/synth/synth.log 2>&1 || { tail -30 $(PNR_DIR)/proof/$*/synth/synth.log; exit 1; }
+	@grep -q '^#### end' $(PNR_DIR)/proof/$*/synth/synth.log || { echo "pnr: synthesis of $* incomplete"; exit 1; }
+
+	tools/pnr_eqcheck.sh $(PNR_DIR)/proof/$* $* $(PNR_CORES) $(PNR_DIR)/proof/$*/synth/$*.v

@@ -1,11 +1,12 @@
 #!/bin/bash
 # Routed netlist of one unit against its RTL
-# tools/pnr_eqcheck.sh WORK_DIR UNIT [THREADS] (from the repository root, FLOW_HOME set)
+# tools/pnr_eqcheck.sh WORK_DIR UNIT [THREADS] [NETLIST] (from the repository root, FLOW_HOME set)
 set -euo pipefail
 
 work=$(realpath "$1")
 unit=$2
 threads=${3:-1}
+netlist=${4:-$work/results/asap7/$unit/base/6_final.v}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 check_dir=$work/eqcheck
 
@@ -21,20 +22,23 @@ libs+=($(ls "$lib_dir"/fakeram7_*.lib | sort))
 rm -rf "$check_dir"
 mkdir -p "$check_dir/in"
 cp -r "$work/synth/hints" "$check_dir/in/hints"
-cp "$work/results/asap7/$unit/base/6_final.v" "$check_dir/in/net.v"
+cp "$netlist" "$check_dir/in/net.v"
 
 TMPDIR=/tmp gatesyn ref --top "$unit" $(printf -- '--lib %s ' "${libs[@]}") -D HSK_RAM_MACROS \
   --findings "$check_dir/in/findings.txt" -o "$check_dir/in/ref.v" -f rtl/hsk.f \
   > "$check_dir/ref.log" 2>&1
 
-# A read past the end of an array gives x in the RTL and any value in the netlist. Under
-# golden_x: free the proof has to show that the netlist agrees for every value of that x, and on rx
-# and target it gave no answer, so units whose findings report such a read are proved with
-# dont_care, and the log says so. Other units keep the stronger claim.
-golden_x=free
+# A read past the end of an array gives x in the RTL and any value in the netlist. The proof keeps
+# golden_x: free, so the netlist has to agree for every value of that x, and a unit with such a
+# read may get no answer, which fails. PNR_GOLDEN_X=dont_care runs the weaker claim for a look, and
+# fails even when it passes.
+golden_x=${PNR_GOLDEN_X:-free}
 if grep -q 'simulation gives x' "$check_dir/in/findings.txt"; then
-  golden_x=dont_care
-  echo "$unit: a read past an array end in the RTL, proved with golden_x: dont_care"
+  echo "$unit: the RTL reads past an array end:"
+  grep 'simulation gives x' "$check_dir/in/findings.txt" | sed 's/^/  /'
+fi
+if [ "$golden_x" != free ]; then
+  echo "$unit: golden_x: $golden_x, a weaker claim than equality"
 fi
 
 {
@@ -60,3 +64,4 @@ fi
 cd "$check_dir"
 eqcheck --config job.yaml > eqcheck.log 2>&1 || { tail -20 eqcheck.log; exit 1; }
 tail -5 eqcheck.log
+[ "$golden_x" = free ] || { echo "$unit: passed with golden_x: $golden_x only"; exit 1; }
