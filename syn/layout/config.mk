@@ -33,5 +33,12 @@ export PLACE_DENSITY    = 0.60
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 10
 
+# Ingress addresses its write-data macros straight from its ports, across the core. On the worst of
+# those wires the routed parasitics left 17 ps less hold than global routing had estimated, so the
+# repair after global routing keeps 40 ps of hold margin in ingress. The earlier repairs keep 10 ps.
+ifeq ($(LAYOUT_UNIT),hsk_ingress)
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(LAYOUT_DIR)grt_hold_margin.tcl)
+endif
+
 # Per-corner slack for the report check
 export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_DIR)corner_slack.tcl)
