@@ -536,11 +536,105 @@ set in ``tools/``. The RAM macros are placed in columns at the left and right ed
 in name order and with their pins towards the middle (``syn/layout/macro_place.tcl``), which keeps
 the banks of one buffer together and leaves the middle of the core in one piece for the tree.
 
-Every input still needs hold padding of about the ``WC`` latency less the credit, because the
-credit is one figure for both corners and is bounded by the ``BC`` latency. The guard has the
-smallest tree, with its earliest register 113.6 ps after the edge at ``BC``, so the credit is now
-100 ps in place of 200 ps. Registering wide inputs in the RTL would move that padding to other
-paths, not remove it.
+Every input still needs hold padding of about the ``WC`` latency less the credit, because the credit
+is one figure for both corners and is bounded by the ``BC`` latency. The guard's earliest register,
+113.6 ps after the edge at ``BC``, set the credit to 100 ps in place of 200 ps. The CSR's tree is
+now the smallest, at 102.9 ps (section Layouts of 6a18753). Registering wide inputs in the RTL would
+move that padding to other paths, not remove it.
+
+Layouts of 6a18753
+^^^^^^^^^^^^^^^^^^
+
+CSR and ingress were laid out on main at 6a18753 with the configuration above (skew limit, macro
+columns, 100 ps credit), by ``make pnr PNR_UNITS=<unit> PNR_CORES=4``. Their RTL has not changed
+since the complete and CSR split. The RTL of rx, tx, target and complete was changing on other
+branches at the time, so those units were left for later. The machine ran at a load of about 50
+runnable jobs on its eight cores, so the run times are several times those of a quiet machine.
+
+.. list-table:: Unit layouts on 6a18753
+   :header-rows: 1
+
+   * - Measure
+     - ``hsk_csr``
+     - ``hsk_ingress`` (first)
+     - ``hsk_ingress`` (second)
+   * - Commit of the RTL, of the layout configuration
+     - 6a18753, 6a18753
+     - 6a18753, 6a18753
+     - 6a18753, 42b24a9 from global routing on
+   * - Cells after synthesis
+     - 42,114
+     - 103,741
+     - 103,741
+   * - Registers
+     - 10,090
+     - 22,140
+     - 22,140
+   * - Macros
+     - none
+     - 49
+     - 49
+   * - Worst slack after synthesis (ps)
+     - 262.0
+     - -132.1
+     - -132.1
+   * - Utilization of the core
+     - 44%
+     - 44%
+     - 45%
+   * - Clock tree at ``WC`` (ps)
+     - latency 215.8 to 217.6, skew 1.8
+     - latency 339.6 to 351.4, skew 11.8
+     - the same tree
+   * - Earliest clock latency at ``BC`` (ps)
+     - 102.9
+     - 161.7
+     - 162.5
+   * - Hold buffers after the tree, after global routing
+     - 1,022, 536
+     - 17,552, 2,878
+     - 17,552, 11,065
+   * - Every net routed
+     - yes
+     - yes
+     - yes
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+   * - Setup slack at ``WC`` / ``BC`` (ps)
+     - 298.9 / 425.4
+     - 56.1 / 291.1
+     - 53.0 / 289.8
+   * - Hold slack at ``WC`` / ``BC`` (ps)
+     - 58.6 / 42.6
+     - -7.1 (fails) / 10.0
+     - 30.8 / 25.6
+   * - Routed netlist equal to the RTL (x free)
+     - proved in 193 s (54 s of CPU)
+     - proved in 515 s (197 s of CPU)
+     - proved in 203 s (189 s of CPU)
+   * - Run time
+     - 10 minutes to the reports, 17 with the proof
+     - 53 minutes to the reports, 67 with the proof
+     - 11 minutes from global routing to the reports, 20 with the proof
+
+Slacks are those of the clock's path group. The reset pins (the asynchronous group) have more
+slack at every corner. CSR passes every check of ``make pnr``. Its earliest register sees the clock
+102.9 ps after the edge at ``BC``, the smallest tree of any unit layout so far, so the 100 ps credit
+holds with 2.9 ps to spare (the guard's earliest register is at 115.4 ps).
+
+The first layout of ingress failed hold at ``WC`` by 7.1 ps, on the path from ``wdb_rd_wtag_i[2]``
+to the address pin of a write-data macro (``u_wdata.gen_macro[0]``, column 3). Ingress addresses
+its write-data macros straight from its ports, and the macros sit in the side columns, so these are
+long wires. The repair after global routing had left the path its 10 ps of margin on estimated
+wires, and the routed wires took 17 ps of it. The second attempt keeps 40 ps of hold margin in that
+repair, for ingress alone (``PRE_GLOBAL_ROUTE_TCL`` in ``syn/layout/config.mk``, commit 42b24a9),
+while the repairs after placement and after the tree keep 10 ps. The stages before global routing
+do not read the hook, so the second attempt ran the flow again from global routing on the first
+attempt's placement and tree. The repair then added 11,065 hold buffers in place of 2,878, and
+ingress passes every layout check with 30.8 ps of hold slack at ``WC``. The earliest register of
+ingress sees the clock at 162.5 ps at ``BC``, well above the credit.
 
 Layouts after the change
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -879,57 +973,56 @@ the tree, and global routing converged (section Layouts after the change).
 Proofs
 ^^^^^^
 
-The proofs of rx and target gave no answer in the runs above. Two things stood in the way. The
-proof's budget is wall time, and on this machine a proof gets a small share of the CPU: the proof
-of rx's synthesized netlist (registers kept by name, the hints of synthesis, three threads,
-1,800 s) used 643 s of CPU and ran out of time while it was still reading the hints. The larger
-cause is in the RTL. Both units have reads that can pass the end of an array (``hsk_rx_items.sv``
-line 50 on 48 entries, ``hsk_rx_frame.sv`` line 390, and the three-entry ``hsk_fifo`` in target),
-which give x in the RTL and any value in the netlist. With x taken as free, the proof has to show
-that the netlist agrees for every value of such an x, and it did not get there. Complete and
-the guard have no such read, and complete, with 47,046 registers, was proved in 21 minutes.
+Every proof takes the RTL's x as free, so the netlist has to agree for every value that such an x
+could take. An x comes from a read that can pass the end of an array with fewer than 2^n entries.
+It is harmless where the index never gets there, but the proof then has to find that out over the
+whole unit, and for rx and target it gave no answer. Taking x as don't care lets an x of the RTL
+take whatever value the netlist has. That is a weaker claim, so the proof script in ``tools/`` no
+longer uses it, and a proof that gives no answer fails.
 
-We proved rx's and target's synthesized netlists against their RTL with the layout's own synthesis
-(``make pnr``'s first step, RTL of 84bbbdc, registers kept by name, hints of synthesis):
+On main at 6a18753, the reference that the proof writes from the RTL reports no such read in rx.
+Its item queue now reads through a view padded to 64 entries with tied rows, and the x left in the
+reference (``writes_plus[count]`` in ``hsk_rx_req.sv``) is bounded within one cycle, since
+``count`` never exceeds the four lanes. Target has one such read left. The W FIFO of ``hsk_target_wr_drain.sv``
+has three entries of 1,153 bits (``WDepth``), and ``hsk_fifo.sv`` line 29 reads ``mem_q[rd_ptr_q]``
+with a two-bit pointer that never reaches 3. The fix belongs in ``hsk_fifo``: read through a view
+padded to 2^n entries with tied rows, as rx's item queue does. Every other ``hsk_fifo`` in the block
+has a power-of-two depth.
 
-.. list-table:: Proofs of the synthesized netlists of rx and target
+We proved the synthesized netlists of rx and target from main at 6a18753 (the layout's own
+synthesis with registers kept by name, the hints of synthesis, four threads, 7,200 s), by the
+steps that ``make pnr-proof-<unit>`` now runs. To check that the fix is enough, we also synthesized and proved
+target with the padded read in a copy of the tree, whose reference then reported no read past an
+array end.
+
+.. list-table:: Proofs of synthesized netlists, x free
    :header-rows: 1
 
    * - Unit
-     - Registers (RTL / netlist)
-     - x in the RTL
-     - Threads, budget
+     - RTL
+     - Registers in the netlist
      - Result
    * - rx
-     - 45,930 / 45,415
-     - free
-     - 3, 1,800 s
-     - no answer, 643 s of CPU
-   * - rx
-     - 45,930 / 45,415
-     - free
-     - 4, 7,000 s
-     - no answer after 80 minutes and 1,466 s of CPU, stopped
+     - 6a18753
+     - 45,415
+     - proved in 1,327 s (423 s of CPU, 4.3 GB)
    * - target
-     - 43,780 / 41,574
-     - free
-     - 3, 5,400 s
-     - no answer after 65 minutes and 1,052 s of CPU, stopped
-   * - rx
-     - 45,930 / 45,415
-     - don't care
-     - 4, 1,500 s
-     - proved in 245 s (352 s of CPU)
+     - 6a18753
+     - 41,202
+     - no answer after 65 minutes (954 s of CPU), stopped
    * - target
-     - 43,780 / 41,574
-     - don't care
-     - 4, 1,500 s
-     - proved in 233 s (347 s of CPU)
+     - 6a18753 with the padded FIFO read
+     - 41,202
+     - proved in 3,209 s (684 s of CPU, three threads at lower priority)
 
-Taking x as don't care lets an x of the RTL take whatever value the netlist has, a weaker claim,
-and the proof's verdict says so. ``tools/pnr_eqcheck.sh`` uses it only for a unit whose reference
-reports such a read. With 2^n entries, or an index that cannot pass the end, rx and target could be
-proved with x taken as free, like the other units.
+So rx's synthesized netlist is now proved equal to its RTL with the full claim. Target's is not,
+and should be once ``hsk_fifo`` reads through a padded view. The proof that gave no answer was
+stopped after 65 minutes, because it had made no progress that the log shows and the layout of
+ingress needed the CPU.
+
+The earlier rounds, on the RTL of 84bbbdc, are kept for comparison. With x free, neither rx
+(1,466 s of CPU in 80 minutes) nor target (1,052 s of CPU in 65 minutes) gave an answer. With x
+taken as don't care both were proved in about four minutes.
 
 The proof of a routed netlist is the same job with ``6_final.v`` in place of the synthesized one,
 and layout adds buffers and resizes cells but does not move or merge registers. rx and target were
@@ -938,13 +1031,16 @@ not laid out in this round, so their routed netlists were not proved.
 Not run
 ^^^^^^^
 
-* Layouts of rx, tx and target with their latest RTL, and of ingress and CSR with the skew limit
-  and the 100 ps credit. The machine allowed one layout at a time and complete took most of the
-  time. A layout of ingress was started last and did not finish in time to be recorded. CSR waits
-  for its split.
-* Proofs of rx's and target's routed netlists, because they were not laid out again. Their
-  synthesized netlists were proved (section Proofs).
-* A reduced size of any unit. Complete was run at full size.
+* Layouts of rx, tx, target and complete with their current RTL. Their RTL was changing on other
+  branches, and the last layout of complete is of its RTL before the split. Guard and shaper have
+  layouts with the current configuration from the round before (section Layouts after the change).
+  ``make pnr-credit`` reads the layout folders of the tree it runs in, so here it read CSR and
+  ingress and failed on the other six. With every earlier layout it would still fail on rx, tx,
+  target and complete.
+* Proofs of rx's and target's routed netlists, because they were not laid out. rx's synthesized
+  netlist was proved, and target's gave no answer (section Proofs).
+* A full proof of target's netlist from main. It needs the padded read in ``hsk_fifo``.
+* A reduced size of any unit. Every unit was run at full size.
 * Whole-block layout, which would give the block's own tree and so the true bound on the credit.
   Until all eight units have a layout with the current configuration, ``make pnr`` fails its
   credit check.
