@@ -1006,6 +1006,10 @@ array end.
      - 6a18753
      - 45,415
      - proved in 1,327 s (423 s of CPU, 4.3 GB)
+   * - rx, by ``make pnr-proof-hsk_rx``
+     - 433675f (the same RTL)
+     - 45,415
+     - proved in 554 s (495 s of CPU)
    * - target
      - 6a18753
      - 41,202
