@@ -23,10 +23,21 @@ module hsk_fifo #(
   logic [CountW-1:0] count_q;
   logic push;
   logic pop;
+  data_t read_view[2**PtrW];
+
+  // Reads go through a view padded to a power of two. The pointer never passes Depth - 1, but the
+  // equivalence proof of a unit with a three-entry FIFO gave no answer on the read past the end.
+  for (genvar e = 0; e < 2 ** PtrW; e++) begin : g_view
+    if (e < Depth) begin : g_entry
+      assign read_view[e] = mem_q[e];
+    end else begin : g_tied
+      assign read_view[e] = '0;
+    end
+  end
 
   assign push_ready_o = (count_q != CountW'(Depth));
   assign pop_valid_o = (count_q != '0);
-  assign pop_data_o = mem_q[rd_ptr_q];
+  assign pop_data_o = read_view[rd_ptr_q];
   assign count_o = count_q;
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
@@ -56,6 +67,8 @@ module hsk_fifo #(
 `ifndef SYNTHESIS
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
+  a_read_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_ptr_q <= PtrW'(Depth - 1));
   a_pop_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(pop_data_o));
