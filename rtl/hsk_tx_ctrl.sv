@@ -1,8 +1,8 @@
 // Transmit timers and control frames: the unit's interval ticks, which peer is owed a control frame,
 // and the count of unanswered session probes.
 //
-// An acknowledgement is due as soon as rx reports it, and a session frame once the interval has
-// ticked twice since the last frame to that peer. Any frame to the peer serves both. The due peers
+// An acknowledgement is due as soon as rx reports it, and a session frame on the fifth quarter-interval
+// tick since the last frame to that peer. Any frame to the peer serves both. The due peers
 // are picked round robin a cycle ahead of the packer, which opens the control frame at a frame
 // boundary.
 module hsk_tx_ctrl
@@ -45,16 +45,14 @@ module hsk_tx_ctrl
     output logic     [NumPeers-1:0] probes_out_o
 );
 
-  // interval ticks since a peer's last session frame
-  localparam logic [1:0] AgeReady = 2'd2;
+  // quarter-interval ticks since a peer's last session frame
+  localparam logic [2:0] AgeReady = 3'd5;
 
   logic [TimerW-1:0] rtx_quarter_q;
   logic [TimerW-1:0] backoff_quarter_q;
   logic [TimerW-1:0] spacing_count_q;
-  logic [TimerW-1:0] interval_q;
-  logic tick;
 
-  logic [NumPeers-1:0][1:0] sess_age_q;
+  logic [NumPeers-1:0][2:0] sess_age_q;
   logic [NumPeers-1:0] answer_q;
   logic [NumPeers-1:0][RetryW-1:0] probes_q;
   logic [NumPeers-1:0] probes_out_q;
@@ -70,8 +68,6 @@ module hsk_tx_ctrl
   // Ticks
   // -------------------------------------------------------------------------
 
-  assign tick = interval_q >= cfg_i.rtx_timeout;
-
   // quarter-interval ticks for the stream timers and the BUSY backoff
   assign rtx_tick_o = rtx_quarter_q >= (cfg_i.rtx_timeout >> 2);
   assign backoff_tick_o = backoff_quarter_q >= (cfg_i.busy_backoff >> 2);
@@ -82,12 +78,10 @@ module hsk_tx_ctrl
       rtx_quarter_q <= '0;
       backoff_quarter_q <= '0;
       spacing_count_q <= '0;
-      interval_q <= '0;
     end else begin
       rtx_quarter_q <= rtx_tick_o ? '0 : rtx_quarter_q + 1'b1;
       backoff_quarter_q <= backoff_tick_o ? '0 : backoff_quarter_q + 1'b1;
       spacing_count_q <= spacing_tick_o ? '0 : spacing_count_q + 1'b1;
-      interval_q <= tick ? '0 : interval_q + 1'b1;
     end
   end
 
@@ -95,7 +89,7 @@ module hsk_tx_ctrl
   // Control frames due
   // -------------------------------------------------------------------------
 
-  // Two session frames to one peer are always more than one interval apart. A peer whose frame
+  // Two session frames to one peer are more than one interval and at most five quarter ticks apart. A peer whose frame
   // opens in this cycle still counts as due here, which keeps the packer's frame choice out of the
   // pick. The pick registered from it is never used, because no frame opens in the cycle after
   // another opens.
@@ -117,7 +111,7 @@ module hsk_tx_ctrl
         answer_q[peer]   <= 1'b0;
       end else begin
         if (sent) sess_age_q[peer] <= '0;
-        else if (tick && sess_age_q[peer] != AgeReady) sess_age_q[peer] <= sess_age_q[peer] + 1'b1;
+        else if (rtx_tick_o && sess_age_q[peer] != AgeReady) sess_age_q[peer] <= sess_age_q[peer] + 1'b1;
 
         if (sess_answer_valid_i && sess_answer_peer_i == PeerW'(peer)) answer_q[peer] <= 1'b1;
         else if (sent) answer_q[peer] <= 1'b0;

@@ -319,9 +319,10 @@ A control frame is due for peer p for three reasons:
      - ``sess_answer_valid_i`` named p
 
 Any frame to p serves all three, because every slot 0 carries the current acknowledgements and
-sessions. Probes and answers share one rate limit per peer. A free-running interval counter ticks
-every ``RTX_TIMEOUT`` cycles, and a peer may get a session frame only after two ticks since its last
-frame, so two of them are always more than one interval and at most two intervals apart.
+sessions. Probes and answers share one rate limit per peer. A peer may get a session frame on the
+fifth quarter-interval tick (the stream timers' tick, every ``RTX_TIMEOUT / 4`` + 1 cycles) since
+its last frame, so two of them are always more than one interval and at most five ticks apart. With
+``RTX_TIMEOUT`` = 1,024 a probe becomes due 1,029 to 1,285 cycles after the last frame to that peer.
 
 ``hsk_tx_ctrl`` picks one due peer a cycle, round robin, into a register, and also registers whether
 that peer is the only one due. A peer whose slot 0 is built in the picking cycle is still counted
@@ -499,7 +500,7 @@ While a peer is down:
   the next cycle, so ``peer_blocked_o`` is clear for it;
 * responses to it are accepted and dropped at the packer, which releases their data units;
 * elements for it still in the fetch pipeline are dropped at the packer;
-* session probes go to it every one to two retransmit intervals, with or without
+* session probes go to it once a retransmit interval (at most five quarter ticks apart), with or without
   ``peer_wanted_i``, so that its return is seen.
 
 The peer stays down until ``sess_up_i[p]`` rises again.
@@ -706,7 +707,7 @@ tests of ``dv/unit/tx/tests.list`` (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - first frame lost to an unreachable peer to peer given up
      - 1,826 to 1,897 cycles (five expiries of 300 to 375 cycles, each after its replay)
    * - requests wait for a peer without session to peer given up
-     - 2,203 to 2,347 cycles (five probes one to two intervals apart)
+     - 1,506 to 1,519 cycles (five probes one interval to five quarter ticks apart)
    * - two restart commands 20 cycles apart, restart to restart
      - 318 to 322 cycles (interval 300, spacing tick every 19 cycles)
    * - requests of an old generation granted after a restart

@@ -1493,7 +1493,7 @@ module tb_tx;
     start = cycle;
     wait_cycles(10 * Interval);
     $display("MEASURE tx_probe_frames_in_10_intervals=%0d", ctrl_frames[TbPeers-1]);
-    if (ctrl_frames[TbPeers-1] < 4 || ctrl_frames[TbPeers-1] > 10) fail("session probe rate");
+    if (ctrl_frames[TbPeers-1] < 8 || ctrl_frames[TbPeers-1] > 10) fail("session probe rate");
     peer_wanted[TbPeers-1] = 1'b0;
     answers_on = 1;
     ctrl_frames[TbPeers-1] = 0;
