@@ -154,6 +154,8 @@
     int found;
     int overflow;
     longint unsigned next_drain;
+    int count = 600;
+    void'($value$plusargs("count=%d", count));
     apb_write(0, RegE2eTimeout, 32'(E2eShort));
     env.e2e_cycles[0] = E2eShort;
     bring_up(0, 1);
@@ -194,7 +196,7 @@
         next_drain = env.cycle + 128;
       end
     end
-    for (int i = 0; i < 600; i++) begin
+    for (int i = 0; i < count; i++) begin
       issue(random_txn(0, '{9, 1, 2, 3}, '{1, 2, 3}));
       while (env.aw_q[0].size() + env.ar_q[0].size() > 32) @(posedge clk);
       if (env.cycle >= next_drain) begin
@@ -402,6 +404,8 @@
     tb_txn sent[$];
     int downs;
     int overflow;
+    int flood_cycles = 30000;
+    void'($value$plusargs("flood_cycles=%d", flood_cycles));
     bring_up(0, 1);
     bring_up(1, 2);
     apb_write(0, RegRtxTimeout, 32'd1024);
@@ -409,7 +413,7 @@
     env.hbm_slow_cycles[1] = 1500;
     env.hbm_slow_rd[1] = 100000;
     fork
-      busy_flood(30000);
+      busy_flood(flood_cycles);
       begin
         wait_cycles(2000);
         large_read_frames(12, sent);
@@ -545,16 +549,18 @@
   // copies of node 1's control frames arrive 300 cycles late while node 0 has later frames
   // outstanding; a stale ACK must not free them, so every B is for a write executed once
   task automatic test_stale_ack();
+    int count = 400;
+    void'($value$plusargs("count=%d", count));
     bring_up(0, 1);
     env.sw_dup_delay = 300;
     fork
-      for (int i = 0; i < 400; i++) begin
+      for (int i = 0; i < count; i++) begin
         issue(random_txn(0, '{1, 2, 3}, '{0, 1, 2}, 70));
         if (i % 40 == 0) env.sw_dup_ctrl[1][0] = 4;
         if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(60, 1));
         while (env.aw_q[0].size() + env.ar_q[0].size() > 24) @(posedge clk);
       end
-      for (int i = 0; i < 100; i++) begin
+      for (int i = 0; i < count / 4; i++) begin
         issue(random_txn(1, '{1}, '{0}, 50));
         wait_cycles($urandom_range(200, 50));
       end
@@ -570,6 +576,8 @@
     localparam int Backoff = 600;
     tb_txn sent[$];
     int checked = 0;
+    int flood_cycles = 20000;
+    void'($value$plusargs("flood_cycles=%d", flood_cycles));
     apb_write(0, RegBusyBackoff, 32'(Backoff));
     bring_up(0, 1);
     bring_up(1, 2);
@@ -577,7 +585,7 @@
     env.hbm_slow_cycles[1] = 1500;
     env.hbm_slow_rd[1] = 100000;
     fork
-      busy_flood(20000);
+      busy_flood(flood_cycles);
       begin
         wait_cycles(2000);
         large_read_frames(8, sent);
@@ -621,13 +629,15 @@
   // frames from both arrive back to back; none may be NAKed or replayed
   task automatic test_back_to_back();
     int close = 0;
+    int count = 1500;
+    void'($value$plusargs("count=%d", count));
     fork
-      for (int i = 0; i < 1500; i++) begin
+      for (int i = 0; i < count; i++) begin
         issue(sized_txn(0, 1, KindRead, 32, i % 4, i % 4));
         if ($urandom_range(1, 0) == 0) wait_cycles(1);
         while (env.ar_q[0].size() > 8) @(posedge clk);
       end
-      for (int i = 0; i < 1500; i++) begin
+      for (int i = 0; i < count; i++) begin
         issue(sized_txn(2, 1, KindRead, 32, i % 4, i % 4));
         if ($urandom_range(1, 0) == 0) wait_cycles(1);
         while (env.ar_q[2].size() > 8) @(posedge clk);
