@@ -24,6 +24,7 @@ def main():
     args = parser.parse_args()
 
     cpu = {}
+    verdict = {}
     variant = {}
     build_cpu = {}
     points = {}
@@ -32,6 +33,7 @@ def main():
             fields = line.split("\t")
             if len(fields) >= 5 and fields[0] != "NOT RUN":
                 cpu[(fields[1], fields[2])] = float(fields[4])
+                verdict[(fields[1], fields[2])] = fields[0]
         for log in (run / "logs").glob("*.log"):
             if log.name.startswith(("build_", "make_")):
                 continue
@@ -45,10 +47,12 @@ def main():
             points[(bench, name)] = test_points(data, args.group)
     union = set().union(*points.values())
 
-    # a test without data (not run, or failed before it wrote any) stays in the list
+    # A test that failed in the coverage build stops before it writes its data, so it adds
+    # nothing there until it passes. A test that was not run stays in the list.
     root = Path(__file__).resolve().parents[2]
     listed = [(t.bench.name, t.name) for b in find_benches(root) for t in b.tests]
-    unmeasured = [test for test in listed if test not in points]
+    failed = [test for test in listed if test not in points and verdict.get(test, "PASS") != "PASS"]
+    unmeasured = [test for test in listed if test not in points and test not in failed]
 
     # Greedy cover: take the test with the most new points per CPU second, where a test that
     # needs a build of its own also pays for that build, until no test adds a point.
@@ -89,9 +93,11 @@ def main():
     lines = [
         "# Tests of make coverage: bench, test, and the points that only this test hits among those",
         "# chosen, with its CPU seconds in the coverage build. Written by dv/coverage/choose.py from",
-        "# per-test data of make coverage-all (see the coverage document, Choosing the tests).",
+        f"# per-test data of {len(args.runs)} run(s) of dv/coverage/run.py that together ran every test",
+        "# (see the coverage document, Choosing the tests).",
         f"# {len(chosen)} of {len(points)} measured tests chosen, {total_cpu:.0f} of {all_cpu:.0f}"
-        f" CPU seconds of runs, {len(union)} points; {len(unmeasured)} tests without data kept.",
+        f" CPU seconds of runs, {len(union)} points; {len(unmeasured)} tests without data kept,"
+        f" {len(failed)} failed.",
     ]
     for test in sorted(chosen):
         lines.append(f"{test[0]} {test[1]}  # {only[test]} only here, {cpu.get(test, 0):.0f} s")
@@ -99,6 +105,8 @@ def main():
         lines.append(f"{test[0]} {test[1]}  # no data")
     for test in sorted(set(points) - set(chosen)):
         lines.append(f"!{test[0]} {test[1]}  # the chosen tests hit all its points")
+    for test in sorted(failed):
+        lines.append(f"!{test[0]} {test[1]}  # failed in the coverage build, so no data")
     Path(args.out).write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 0
