@@ -206,20 +206,27 @@ time, the test with the most new line, branch and cover-plan points per CPU seco
 that needs a build of its own (a define such as ``HSK_TB_SEQW``) also pays for that build. It stops
 when no test adds a point and then drops any chosen test whose points the others hit anyway. The
 chosen tests therefore hit every point that the whole regression hits, and the figures above stay
-as they are. The list names each dropped test with a leading ``!``. A test whose data is missing
-from the run stays, because nothing shows that it adds nothing, and so does a test added after the
-list was written, which the list does not name. The header of the list records the run it came
-from.
+as they are. The list names each dropped test with a leading ``!``. A test that fails in the
+Verilator build is dropped as well, because the failing run stops before it writes its data, so it
+cannot add coverage in CI either. A test that was not run stays, because nothing shows that it adds
+nothing, and so does a test added after the list was written, which the list does not name. The
+header of the list records the runs it came from.
 
-The present list comes from a partial run. All 42 unit tests passed and were measured, and the
-top level was stopped for time after 17 of its 81 tests (the cheapest, by their earlier run
-times). The 13 tests chosen from these 59 hit every point that the 59 hit together, which we
-checked by merging the data of both sets (99.0% of lines and 97.4% of branches of ``rtl/`` each,
-14 of the 22 cover points). Their runs took 217 of the 872 CPU seconds of the 59. The 68 tests
-without data stay in the list, seq_wrap_lost_ack among them, so the top-level build with
-``HSK_TB_SEQW`` stays too. The two tx builds with defines (``TB_SEQ3``, ``TB_FULL``) leave the
-coverage run, because the chosen tests hit all the points of ``tx_seq3_5`` and ``tx_full_6``. A
-full ``make coverage-all`` will shorten the list further.
+The present list comes from per-test data of every test on 6a18753. A clean-clone ``make
+coverage`` measured the 83 tests that the earlier list still ran, and ``dv/coverage/run.py`` with
+``--reuse`` ran the 46 that it had dropped on the same builds. Of the 129 tests, 120 passed and
+16 of them were chosen, whose runs took 443 of the 5,214 CPU seconds of all 120. Merged, the data
+of the 16 gives the same figures as the whole regression: 4,671 of 4,677 lines (99.9%) and 1,790
+of 1,801 branches (99.4%) of ``rtl/``, and all 22 cover points. seq_wrap_lost_ack adds no point,
+so the top-level build with ``HSK_TB_SEQW`` has left the coverage run, and with it about 1,500 CPU
+seconds of build.
+
+Nine tests failed in the Verilator build and are dropped. Five are in the known-issues list
+(``throughput`` and the four response-unit rate tests). ``one_way_reads`` reads 87.5% of the link
+there against 90.3% in ``make test``, because its rate sits at the floor and the random streams of
+the two simulators differ. ``tx_small_8``, ``tx_seq3_5`` and ``tx_full_6`` stop on tx fetch's
+assertion that the descriptor matches its grant, and pass in the simulator. That is not yet
+traced. These four are in ``dv/coverage/known_failures.txt``.
 
 Exclusions
 ----------

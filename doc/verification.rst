@@ -1298,6 +1298,38 @@ that the README credits to ``make long`` come from there.
      - ``throughput_long``: 1,500 of warm-up and 10,000
      - Eight phases of full load in both directions make it the longest test. The 90% floor and
        the counter checks stay in every phase.
+   * - busy_not_down
+     - 15,000 cycles of node 2's read flood (``+flood_cycles``)
+     - ``busy_not_down_long``: 30,000
+     - Node 0's twelve rounds of large read frames still meet BUSY refusals (6 in the CI run),
+       and no peer-down entry is allowed in either. 35,440 cycles instead of 42,870.
+   * - busy_behind_gap
+     - 10,000 cycles of flood
+     - ``busy_behind_gap_long``: 20,000
+     - The eight rounds of read frames set the length, so the saving is small (30,452 cycles
+       instead of 33,275). Five BUSY refusals were followed by their replay and checked.
+   * - e2e_late_read
+     - 300 requests after the late read (``+count``)
+     - ``e2e_late_read_long``: 600
+     - The 12,000 cycles of traffic before them already reuse every read tag many times. The
+       deadline window, the dropped late response and the fault log are checked as before.
+       25,568 cycles instead of 30,112.
+   * - stale_ack
+     - 200 requests from node 0 and 50 from node 1 (``+count``)
+     - ``stale_ack_long``: 400 and 100
+     - Node 1's control frames are still copied late every 40 requests. 13,455 cycles instead
+       of 19,502.
+   * - back_to_back
+     - 750 reads from each of nodes 0 and 2 (``+count``)
+     - ``back_to_back_long``: 1,500 each
+     - 445 frame pairs still arrived back to back, with no NAK and no replay. 9,677 cycles
+       instead of 15,132.
+
+The cycle counts are those that each test prints at its end, from runs of the CI lines of
+``dv/tests/tests.list`` and of the matching lines of ``dv/tests/long.list`` in the simulator on the
+same tree. ``restart_count_wrap`` and ``restart_burst`` keep their full length. The first needs all
+17 rounds for the restart count to wrap, and the second checks that exactly seven restart commands
+advanced the count.
 
 The restart aliasing tests keep their hold of 60,000 cycles in CI. With a hold of 30,000 both
 failed. Reads caught by the abandonment ended with SLVERR 1,364 to 1,378 cycles after the pair
@@ -1308,11 +1340,12 @@ cause is found.
 Cost of each target
 ~~~~~~~~~~~~~~~~~~~
 
-The figures below are CPU seconds, most of them measured on the machine these targets were
-developed on, which is shared by several teams and was loaded to 70 to 90 runnable jobs on 8 cores
-throughout. That load stretched wall time up to tenfold, so no wall time here says much about a
-quiet machine, and it inflates CPU time somewhat as well. "Before" is the tree before these
-changes, "after" the present one.
+The figures below are CPU seconds. "Before" is the last clean-clone ``.ci/run`` of the tree
+before these changes on eight cores, which took 2,617 s of wall time and 18,478 CPU seconds and
+failed in ``coverage`` only, on ``one_way_reads`` (Coverage, in the design documents). "After" is
+the present tree. The machine was shared and loaded to 50 to 75 runnable jobs on 8 cores
+throughout, which stretched wall times up to twentyfold and inflates CPU times too, so the two
+columns compare only where they were taken under the same load.
 
 .. list-table::
    :header-rows: 1
@@ -1323,54 +1356,47 @@ changes, "after" the present one.
      - After
      - How the figure was taken
    * - ``lint``
-     - 37
-     - 37
-     - ``.ci/run`` on a clean clone held to two cores (``taskset -c 0,1``). Unchanged.
+     - 39
+     - 57
+     - ``.ci/run`` on a clean clone of 74d7301 held to two cores. Unchanged in substance.
    * - ``test``
-     - about 4,600
-     - about 4,150
-     - Top-level tests only. 23 of the 85 were measured in the same ``.ci/run``, 2,492 CPU seconds
-       (the two aliasing runs with the 30,000-cycle hold that failed). The others are older run
-       times scaled to CPU seconds (``dv/tests/durations.txt``). "Before" adds back the cycles
-       removed from the shaping, loaded-latency and throughput runs. The unit tests in the
-       simulator were not measured.
+     - 10,373
+     - about 10,000
+     - Not measured as a whole after the change. The five shortened tests run 114,592 cycles
+       instead of 140,891, and a top-level test costs roughly its cycles.
    * - ``elab``
-     - 4
-     - 4
-     - ``make elab`` in the work tree. Unchanged.
+     - 3
+     - 3
+     - Unchanged.
    * - ``coverage``
-     - about 5,200
-     - about 4,300
-     - Builds: 816 measured for the unit testbenches (256 of them the two tx builds with defines,
-       which leave), 289 measured for Verilator's part of each top-level build and about 500 more
-       for its C++. Runs: 872 measured for the 59 tests of the partial run, 217 of them for the
-       13 chosen; about 1,900 estimated for the 68 top-level tests without data, which still run.
+     - about 8,450
+     - about 2,650
+     - Before: a clean-clone ``make coverage`` of 6a18753 with ``JOBS=6``, 3,718 for six builds
+       (1,528 and 1,495 for the two top-level ones) and 4,729 for 83 runs. After: the same builds
+       without ``HSK_TB_SEQW``, 2,223, and 443 for the 16 runs of the new list, taken from those
+       runs and the ones of the missing tests. ``make coverage`` as a whole was not run on the
+       new list.
    * - ``formal``
-     - 311
-     - 311
-     - ``make formal JOBS=2`` in the work tree, 20 tasks passed. Unchanged.
+     - 281
+     - 281
+     - Unchanged.
    * - ``mutants``
-     - about 2,700
-     - about 1,300
-     - Not measured as a whole. The Verilator lint that each of the 33 rows no longer runs took
-       43 CPU seconds when measured alone, 1,420 for the table.
+     - 1,691
+     - 1,691
+     - Unchanged. Each row compiles its own copy of the RTL (about 5 CPU seconds, and needed
+       because the copy differs) and runs only its own test. Nothing else is rebuilt per row.
 
-A later clean-clone ``.ci/run`` of 890ddc3 on eight cores measured lint 39, test 8,629 (unit
-lists included), elab 2, coverage 6,063 and formal 281 CPU seconds, and 177 s of wall time for the
-mutants, about 43 minutes of wall time in all. That is about 16,000 CPU seconds, well above the
-estimate below, so on two cores CI would take at least 133 minutes, which is more than CI's limit.
-The estimate as it was made before that run follows.
+The sum after the changes is about 14,700 CPU seconds, so on two cores CI takes at least 123
+minutes. That is over CI's 120 minutes and well over the 90 aimed at, and the aim of 9,000 CPU
+seconds is not met. Nearly all of the rest is ``test``. ``.ci/run`` on a clean clone of 74d7301
+held to two cores (``taskset -c 0,1``) was started before the coverage list changed, and had not
+finished ``test`` when this was written, so no two-core wall time is measured. On eight cores no
+run after the changes was timed either.
 
-The sum after the changes is about 10,100 CPU seconds plus the unit tests in the simulator. On two
-cores that is at least 85 minutes with perfect packing, so the aim of 90 minutes is not shown to be
-met, and with the unit tests it is likely missed. On eight cores the top-level Verilator build
-(about 13 minutes of a single process before its C++ compiles in parallel) and the longest test
-bound the run, and we expect about half an hour. ``.ci/run`` on a clean clone held to two cores
-was started but could not finish on the loaded machine in the time available, so neither figure
-is a measured wall time. The largest remaining cost is in the top-level tests themselves: their
-fixed settle and bring-up cycles and the long functional tests that have no plusarg to shorten
-them (``busy_not_down``, ``restart_count_wrap``, ``restart_burst``, ``e2e_late_read``,
-``stale_ack``). A full ``make coverage-all`` would also shorten the coverage list.
+A cheaper Verilator build was tried on one design file of the top-level build. At ``-O0`` its C++
+compiled in 8 CPU seconds against 23 at ``-O1``, and the design files at ``-O1`` are about 58% of
+the generated C++. The tests would then run slower, which was not measured, so the build keeps
+``-O1``.
 
 Mutants
 -------
