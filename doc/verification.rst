@@ -1393,6 +1393,12 @@ held to two cores (``taskset -c 0,1``) was started before the coverage list chan
 finished ``test`` when this was written, so no two-core wall time is measured. On eight cores no
 run after the changes was timed either.
 
+Much of that is load. In the two-core run, whose cores the rest of the machine left alone after
+its first 15 minutes, ``busy_not_down`` took 69 CPU seconds where the same line took 221 on the
+loaded cores, and the 54 longest top-level tests took 4,182 CPU seconds in 85 minutes of wall
+time, lint included. The loaded figures above therefore overstate what a quiet two-core machine
+spends, but by how much for the whole of CI is not measured.
+
 A cheaper Verilator build was tried on one design file of the top-level build. At ``-O0`` its C++
 compiled in 8 CPU seconds against 23 at ``-O1``, and the design files at ``-O1`` are about 58% of
 the generated C++. The tests would then run slower, which was not measured, so the build keeps
