@@ -1395,8 +1395,8 @@ run after the changes was timed either.
 
 Much of that is load. In the two-core run, whose cores the rest of the machine left alone after
 its first 15 minutes, ``busy_not_down`` took 69 CPU seconds where the same line took 221 on the
-loaded cores, and the 54 longest top-level tests took 4,182 CPU seconds in 85 minutes of wall
-time, lint included. The loaded figures above therefore overstate what a quiet two-core machine
+loaded cores, and the 54 longest top-level tests took 4,182 CPU seconds in the first 60 minutes
+of its ``test``. The loaded figures above therefore overstate what a quiet two-core machine
 spends, but by how much for the whole of CI is not measured.
 
 A cheaper Verilator build was tried on one design file of the top-level build. At ``-O0`` its C++
