@@ -1394,7 +1394,7 @@ finished ``test`` when this was written, so no two-core wall time is measured. O
 run after the changes was timed either.
 
 Much of that is load. In the two-core run, whose cores the rest of the machine left alone after
-its first 15 minutes, ``busy_not_down`` took 69 CPU seconds where the same line took 221 on the
+its first half hour, ``busy_not_down`` took 69 CPU seconds where the same line took 221 on the
 loaded cores, and the 54 longest top-level tests took 4,182 CPU seconds in the first 60 minutes
 of its ``test``. The loaded figures above therefore overstate what a quiet two-core machine
 spends, but by how much for the whole of CI is not measured.
