@@ -1395,9 +1395,10 @@ run after the changes was timed either.
 
 Much of that is load. In the two-core run, whose cores the rest of the machine left alone after
 its first half hour, ``busy_not_down`` took 69 CPU seconds where the same line took 221 on the
-loaded cores, and the 54 longest top-level tests took 4,182 CPU seconds in the first 60 minutes
-of its ``test``. The loaded figures above therefore overstate what a quiet two-core machine
-spends, but by how much for the whole of CI is not measured.
+loaded cores. Its ``test`` took 4,232 s and 5,310 CPU seconds (124 passed, the known issues
+failed as listed), about half the loaded eight-core figure. Its ``elab`` took 5 s. ``coverage``,
+``formal`` and ``mutants`` of that run, which still had the old coverage list, had not ended when
+this was written, so the two-core time of the whole of CI is not measured.
 
 A cheaper Verilator build was tried on one design file of the top-level build. At ``-O0`` its C++
 compiled in 8 CPU seconds against 23 at ``-O1``, and the design files at ``-O1`` are about 58% of
