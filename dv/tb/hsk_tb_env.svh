@@ -198,6 +198,14 @@ class tb_env;
   longint unsigned copy_end[NumNodes][$];
   int copy_src[NumNodes][$];
 
+  // Replayed data frames against their first copy. A replay of frame n in one session is frame n
+  // again, so everything after slot 0 must match. Per class: replays compared, and those of them
+  // with a beat that carries two or more element headers.
+  bit replay_copy_on;
+  byte unsigned first_copy[string][$];
+  int count_copy_checked[2];
+  int count_copy_packed[2];
+
   function new();
     errors = 0;
     serial = 0;
@@ -1079,6 +1087,49 @@ class tb_env;
     end
   endfunction
 
+  // element headers in the fullest beat of a frame
+  function int most_elements_in_beat(tb_frame frame);
+    int index = 1;
+    int per_beat[int];
+    int most = 0;
+    while (index * SlotBytes < frame.data.size()) begin
+      elem_hdr_t hdr = elem_hdr_t'(frame_slot(frame, index));
+      int beat = index / SlotsPerBeat;
+      if (hdr.kind == ElemEnd) break;
+      per_beat[beat] = per_beat.exists(beat) ? per_beat[beat] + 1 : 1;
+      if (per_beat[beat] > most) most = per_beat[beat];
+      index += elem_slots(hdr);
+    end
+    return most;
+  endfunction
+
+  function void check_replay_copy(int node, int dst, link_hdr_t link, tb_frame frame);
+    int mask = (1 << TbSeqW) - 1;
+    int c = int'(link.fclass);
+    string key;
+    byte unsigned body[$];
+    // A frame opened in the cycle of a session restart goes out with its slot 0 CRC inverted
+    // and may carry a sequence number of the old stream, so it has no first copy to match.
+    if (!replay_copy_on || link.fclass == ClassCtrl || !slot_crc_good(frame_slot(frame, 0))) return;
+    key = $sformatf("%0d %0d %0d %07h %07h %0d", node, dst, c, link.src_sess, link.echo_sess,
+                    int'(link.seq) & mask);
+    for (int k = SlotBytes; k < frame.data.size(); k++) body.push_back(frame.data[k]);
+    if (!first_copy.exists(key)) begin
+      first_copy[key] = body;
+      return;
+    end
+    count_copy_checked[c]++;
+    if (most_elements_in_beat(frame) >= 2) count_copy_packed[c]++;
+    if (body != first_copy[key]) begin
+      int first_diff = 0;
+      while (first_diff < body.size() && first_diff < first_copy[key].size()
+             && body[first_diff] == first_copy[key][first_diff]) first_diff++;
+      error($sformatf("node%0d %s frame %0d to node%0d replayed with other contents: %0d bytes against %0d, first difference at byte %0d",
+                      node, link.fclass.name(), int'(link.seq) & mask, dst, body.size() + SlotBytes,
+                      first_copy[key].size() + SlotBytes, first_diff + SlotBytes));
+    end
+  endfunction
+
   // every frame a node sends: acknowledgement counts, and the request elements of each new
   // request frame with the cycle their header slot left the block
   function void on_wire_tx(int node, tb_frame frame);
@@ -1091,6 +1142,7 @@ class tb_env;
     dst  = int'(link.dst_peer);
     if (dst >= NumNodes) return;
     track_session(node, dst, link);
+    check_replay_copy(node, dst, link, frame);
     if (link.req_ack_kind == AckBusy) count_busy_sent[node][dst]++;
     if (link.req_ack_kind == AckNak) count_nak_sent[node][dst]++;
     if (link.rsp_ack_kind == AckNak) count_rsp_nak_sent[node][dst]++;

@@ -314,6 +314,20 @@ package hsk_tb_pkg;
     return slot;
   endfunction
 
+  // CRC-16/CCITT-FALSE of slot bytes 0 to 29, written from the frame format, not the design
+  function automatic logic [15:0] slot_crc(logic [SlotW-1:0] slot);
+    logic [15:0] crc = 16'hFFFF;
+    for (int k = 0; k < SlotBytes - 2; k++) begin
+      crc ^= {slot[k*8+:8], 8'h00};
+      for (int b = 0; b < 8; b++) crc = crc[15] ? {crc[14:0], 1'b0} ^ 16'h1021 : {crc[14:0], 1'b0};
+    end
+    return crc;
+  endfunction
+
+  function automatic bit slot_crc_good(logic [SlotW-1:0] slot);
+    return slot_crc(slot) == {slot[(SlotBytes-1)*8+:8], slot[(SlotBytes-2)*8+:8]};
+  endfunction
+
   // slots an element takes, its header included
   function automatic int elem_slots(elem_hdr_t hdr);
     case (hdr.kind)
