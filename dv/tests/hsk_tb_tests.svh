@@ -533,6 +533,7 @@
   `include "hsk_tb_tests_review.svh"
   `include "hsk_tb_tests_sessions.svh"
   `include "hsk_tb_tests_units.svh"
+  `include "hsk_tb_tests_churn.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -640,6 +641,8 @@
       "line0_reads": test_line0_reads();
       "hbm_id_hold": test_hbm_id_hold();
       "two_line_head": test_two_line_head();
+      "unit_churn": test_unit_churn();
+      "packed_replay": test_packed_replay();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
