@@ -64,7 +64,9 @@ Testbench
        number is behind the next new one of its stream and session), and logs every request
        element of a new request frame with its partition, kind and charge. The charge is
        computed from the element header by the rule of the specification (Shaping), not taken
-       from the design.
+       from the design. A test can also have it compare every replayed data frame, after slot 0,
+       with the first copy of the same frame (sender, peer, class, sessions and sequence number).
+       Frames whose slot 0 CRC is wrong are left out, because the peer discards them.
    * - Stage tracker
      - Follows every access of a rate test from the ports and the wire (see Stage figures
        below) and prints, per node, where its cycles went, the tags in use, the frames sent by
@@ -562,6 +564,28 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - The two_source_reads load where a quarter of node 0's reads are 64-byte reads at block
        byte 96, which touch both lines and need a whole word at the target (TR-08).
      - As two_source_reads.
+   * - unit_churn
+     - Nodes 0 and 2 load node 1 from eight partitions each, with all 256 read tags and 128 write
+       tags of both in use, in 16 blocks per initiator: reads of one line at any slot of either
+       line (32, 64 and 128 bytes), reads of both lines (64 bytes at block byte 96, 224 and 256
+       bytes), writes and atomics on the same blocks. HBM answers in 8 to 100 cycles with 60%
+       ready and 70% valid, and RREADY and BREADY are 60%. 1,500 cycles of load
+       (``unit_churn_long`` in ``dv/tests/long.list``: 20,000).
+     - Every R beat, atomic old value and HBM byte against the model, so a unit taken from the
+       wrong half of a word or read from the wrong lane shows as wrong data. Every access ends
+       OKAY within 20,000 cycles of the end of the load (design review TR-06, TR-08, RV-02), and
+       every kind of the mix completed at least once.
+   * - packed_replay
+     - Nodes 0 and 1 send each other 32-byte reads and writes from 16 partitions with every tag
+       in use and every handshake ready, so both classes wait at each tx in small elements.
+       Partition 15 of each node writes a slot and reads it back under another ID, over and over
+       on eight slots. In the middle third of 1,800 cycles of load the switch drops and corrupts
+       30 and truncates 15 frames per mille (``+fault_per_mille``; ``packed_replay_long``:
+       20,000 cycles).
+     - The model's checks, read-after-write order on the rewritten slots, and every replayed
+       request or response frame the same as its first copy after slot 0. At least one replay of
+       each class must carry two element headers in one beat, as a frame does when two small
+       elements are packed in a cycle (design review LR-02, RV-03).
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -788,6 +812,13 @@ described in ``tools/``.
    * - ``+two_line_pct``
      - 25
      - share of node 0's reads in two_line_head that touch both lines, percent
+   * - ``+load_cycles``
+     - 6000, 1500, 1800
+     - cycles of load in rx_line_rate, unit_churn and packed_replay
+   * - ``+fault_per_mille``
+     - 30
+     - frames dropped and corrupted in packed_replay's fault window, per mille (half as many
+       truncated)
 
 Results
 -------
