@@ -170,8 +170,11 @@ accepted while the abandonment is under way may fall on either side of it, becau
 cannot see the instant at which each node abandons its streams. A reset node is the exception,
 since its own older requests are gone and all its new ones belong to the new session. The pair
 settles when the wire shows both nodes echoing each other's current session, that session differs
-from the one before, and every restart that the test asked for has shown up as a new restart count
-on the wire. Requests accepted after that must succeed. The checks are:
+from the one before, and a node that the test asked to restart has shown that session in a frame
+sent at least two ``RTX_TIMEOUT`` intervals and 256 cycles after the last command. A restart asked
+for sooner than the spacing allows takes effect up to an interval later, and the wire shows it only
+in the node's next frame to that peer, which for a pair out of session is a probe one to two
+intervals later. Requests accepted after that must succeed. The checks are:
 
 - For one initiator and target, the writes and atomics that execute are a first part of those of
   the old session followed by those of the new one. A write that executes after an older write of
@@ -1330,11 +1333,17 @@ that the README credits to ``make long`` come from there.
      - Eight phases of full load in both directions make it the longest test. The 90% floor and
        the counter checks stay in every phase.
 
-The restart aliasing tests keep their hold of 60,000 cycles in CI. With a hold of 30,000 both
-failed. Reads caught by the abandonment ended with SLVERR 1,364 to 1,378 cycles after the pair
-settled, where the model allows 1,280. These runs are in ``make long`` as
-``restart_alias_a_hold30k`` and ``restart_alias_b_hold30k`` and in the known-issues list until the
-cause is found.
+The restart aliasing tests keep their hold of 60,000 cycles in CI. With a hold of 30,000
+(``restart_alias_a_hold30k`` and ``restart_alias_b_hold30k`` in ``make long``) both failed on
+6a18753: reads caught by the abandonment ended with SLVERR 1,365 to 1,373 cycles after the pair
+settled, where the model allows 1,280. The wire showed that the model had settled too early. The
+restarting node's last restart took effect inside the model's window of two intervals after the
+last command, but while the pair is out of session that node sends its peer only a probe every
+2,050 cycles, so the new session reached the wire about 350 cycles after the window. The model settled
+on the session just abandoned. The reads had never been sent (the session was not up during the
+commands), so the specification gives them no bound but their turn, and they ended 32 and 34
+cycles after the new session was echoed. Both runs pass with the model's fix (a restarting node
+must show its session in a frame sent after the window), on the same tree, with the same seeds.
 
 Cost of each target
 ~~~~~~~~~~~~~~~~~~~

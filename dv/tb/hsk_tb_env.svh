@@ -183,6 +183,7 @@ class tb_env;
   logic [SessW-1:0] sess_echo[NumNodes][NumNodes];
   bit sess_echo_valid[NumNodes][NumNodes];
   longint unsigned sess_change_cycle[NumNodes][NumNodes];
+  longint unsigned sess_frame_cycle[NumNodes][NumNodes];
   int count_advances[NumNodes][NumNodes];
   longint signed advance_min_gap[NumNodes][NumNodes];
   // a restart count may advance at most once per this many cycles (0: not checked)
@@ -777,11 +778,15 @@ class tb_env;
     due_cycle.push_back(cycle + AbandonEndCycles + abandon_slack);
   endfunction
 
-  // A restart asked for takes effect within an interval of the last advance; we allow two, plus
-  // time for the new session to show on the wire, before we take it as done.
+  // A restart asked for takes effect within an interval of the last advance, and we allow two.
+  // The wire shows the new session only in the next frame the node sends that peer, which for a
+  // pair out of session is a probe up to two intervals later. The session we settle on must
+  // therefore come from a frame sent after that time, or we would settle on one that the node
+  // has already abandoned.
   function bit restart_due(int a, int b);
     longint unsigned hold = 2 * longint'(advance_spacing[a] != 0 ? advance_spacing[a] : 2048) + 256;
-    return restart_asked[a][b] != 0 && cycle < restart_asked[a][b] + hold;
+    if (restart_asked[a][b] == 0) return 0;
+    return cycle < restart_asked[a][b] + hold || sess_frame_cycle[a][b] < restart_asked[a][b] + hold;
   endfunction
 
   // both nodes echo each other's current session, which differs from the one before the
@@ -824,6 +829,7 @@ class tb_env;
       sess_change_cycle[node][dst] = cycle;
     end
     sess_seen[node][dst] = 1;
+    sess_frame_cycle[node][dst] = cycle;
     sess_src[node][dst] = link.src_sess;
     sess_echo[node][dst] = link.echo_sess;
     sess_echo_valid[node][dst] = link.echo_valid;
@@ -833,6 +839,8 @@ class tb_env;
   // Cycles from the settling of its pair to the end of a request of an abandoned session. A
   // request caught by an abandonment either belongs to the old session and ends by the bound,
   // or to the new one and must not fail at all, so an SLVERR after the bound is wrong either way.
+  // One that was never sent ends when its turn comes, which in these tests is as soon as the
+  // session is up, because nothing else of its partition waits.
   function void note_old_end(tb_txn t);
     longint signed late;
     if (t.target < 0 || t.exp_resp != RespOkay || !t.at_risk) return;
