@@ -569,9 +569,9 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - As two_source_reads.
    * - unit_churn
      - Nodes 0 and 2 load node 1 from eight partitions each, with all 256 read tags and 128 write
-       tags of both in use, in 16 blocks per initiator: reads of one line at any slot of either
-       line (32, 64 and 128 bytes), reads of both lines (64 bytes at block byte 96, 224 and 256
-       bytes), writes and atomics on the same blocks. HBM answers in 8 to 100 cycles with 60%
+       tags of both in use, in 16 blocks per initiator: reads of one line at any slot (32, 64
+       and 128 bytes, three in four of them in line 1, ``+line1_pct``), reads of both lines (64
+       bytes at block byte 96, 224 and 256 bytes), writes and atomics on the same blocks. HBM answers in 8 to 100 cycles with 60%
        ready and 70% valid, and RREADY and BREADY are 60%. 1,500 cycles of load
        (``unit_churn_long`` in ``dv/tests/long.list``: 20,000).
      - Every R beat, atomic old value and HBM byte against the model, so a unit taken from the
@@ -579,8 +579,9 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        OKAY within 20,000 cycles of the end of the load (design review TR-06, TR-08, RV-02), and
        every kind of the mix completed at least once.
    * - packed_replay
-     - Nodes 0 and 1 send each other 32-byte reads and writes from 16 partitions with every tag
-       in use and every handshake ready, so both classes wait at each tx in small elements.
+     - Nodes 0 and 1 send each other reads and writes of 32 bytes (64 in one of four) from 16
+       partitions with every tag in use and every handshake ready, so both classes wait at each
+       tx in small elements.
        Partition 15 of each node writes a slot and reads it back under another ID, over and over
        on eight slots. In the middle third of 1,800 cycles of load the switch drops and corrupts
        30 and truncates 15 frames per mille (``+fault_per_mille``; ``packed_replay_long``:
@@ -818,6 +819,9 @@ described in ``tools/``.
    * - ``+load_cycles``
      - 6000, 1500, 1800
      - cycles of load in rx_line_rate, unit_churn and packed_replay
+   * - ``+line1_pct``
+     - 75
+     - share of unit_churn's one-line reads that are in line 1 of their block, percent
    * - ``+fault_per_mille``
      - 30
      - frames dropped and corrupted in packed_replay's fault window, per mille (half as many

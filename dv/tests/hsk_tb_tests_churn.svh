@@ -9,30 +9,25 @@
   localparam int PackWritesPerPart = 8;
   localparam int RawPart = 15;
 
-  // one request of the churn mix on a block of the hot area: reads of one line at any slot of
-  // either line, reads of both lines, writes and atomics
-  function automatic tb_txn churn_txn(int node, int part, bit read, output string shape);
+  // one request of the churn mix on a block of the hot area: reads of one line at any slot,
+  // line 1 with line1_pct percent chance, reads of both lines, writes and atomics
+  function automatic tb_txn churn_txn(int node, int part, bit read, int line1_pct,
+                                      output string shape);
     longint unsigned block = BlockBytes * $urandom_range(int'(hot_bytes / BlockBytes) - 1, 0);
     int pick = $urandom_range(99, 0);
     if (read) begin
+      int line = ($urandom_range(99, 0) < line1_pct) ? 1 : 0;
+      longint unsigned half = block + LineBytes * line;
+      shape = line ? "line1" : "line0";
       if (pick < 35) begin
-        int slot = $urandom_range(7, 0);
-        shape = slot < 4 ? "line0" : "line1";
-        return make_txn(node, KindRead, fab_addr(1, block + 32 * slot), part, part, 5, 0,
-                        BurstIncr);
+        return make_txn(node, KindRead, fab_addr(1, half + 32 * $urandom_range(3, 0)), part, part,
+                        5, 0, BurstIncr);
       end
       if (pick < 55) begin
-        int quarter = $urandom_range(3, 0);
-        shape = quarter < 2 ? "line0" : "line1";
-        return make_txn(node, KindRead, fab_addr(1, block + 64 * quarter), part, part, 6, 0,
-                        BurstIncr);
+        return make_txn(node, KindRead, fab_addr(1, half + 64 * $urandom_range(1, 0)), part, part,
+                        6, 0, BurstIncr);
       end
-      if (pick < 65) begin
-        int half = $urandom_range(1, 0);
-        shape = half == 0 ? "line0" : "line1";
-        return make_txn(node, KindRead, fab_addr(1, block + 128 * half), part, part, 7, 0,
-                        BurstIncr);
-      end
+      if (pick < 65) return make_txn(node, KindRead, fab_addr(1, half), part, part, 7, 0, BurstIncr);
       shape = "both";
       if (pick < 80) return make_txn(node, KindRead, fab_addr(1, block + 96), part, part, 5, 1,
                                      BurstIncr);
@@ -61,12 +56,14 @@
   // Nodes 0 and 2 load node 1 with reads of one line in either line of their blocks, reads of
   // both lines, atomics and writes, all in the same 16 blocks per initiator, with every read tag
   // of both sources in use. HBM and the fabric's R and B channels push back (plusargs), so node
-  // 1's response units fill and are freed and taken again in the same cycles. The reference
-  // model checks every R beat and every HBM write. The testbench has three nodes, so the target
+  // 1's response units fill and are freed and taken again in the same cycles. Most one-line
+  // reads are in line 1, so that they run short of units of their own line. The reference model
+  // checks every R beat and every HBM write. The testbench has three nodes, so the target
   // answers two source peers with eight initiators each.
   task automatic test_unit_churn();
     int sources[2] = '{0, 2};
     int load = 1500;
+    int line1_pct = 75;
     tb_txn live[NumNodes][ChurnParts][$];
     tb_txn sent[$];
     string shapes[$];
@@ -76,7 +73,9 @@
     int busys = 0;
     int replayed = 0;
     longint unsigned stop_at;
+    longint unsigned last_done = 0;
     void'($value$plusargs("load_cycles=%d", load));
+    void'($value$plusargs("line1_pct=%d", line1_pct));
     foreach (kinds[i]) done[kinds[i]] = 0;
     hot_bytes = 16 * BlockBytes;
     bring_up(0, 1);
@@ -101,7 +100,7 @@
             int cap = read ? ChurnReadsPerPart : ChurnWritesPerPart;
             if (count_live(live[node][part], read) < cap) begin
               string shape;
-              tb_txn t = churn_txn(node, part, read, shape);
+              tb_txn t = churn_txn(node, part, read, line1_pct, shape);
               live[node][part].push_back(t);
               sent.push_back(t);
               shapes.push_back(shape);
@@ -116,6 +115,7 @@
     drain_or_stop("unit_churn");
 
     foreach (sent[k]) begin
+      if (sent[k].done_cycle > last_done) last_done = sent[k].done_cycle;
       if (sent[k].seen_resp == RespOkay) begin
         done[shapes[k]]++;
       end else begin
@@ -126,9 +126,9 @@
       busys += int'(env.wire_frames[1][k].req_ack_kind == AckBusy);
     end
     replayed = env.count_replayed[0] + env.count_replayed[2];
-    $display("MEASURE unit_churn_okay line0=%0d line1=%0d both=%0d write=%0d atomic=%0d not_okay=%0d busy_frames=%0d replayed_request_frames=%0d",
+    $display("MEASURE unit_churn_okay line0=%0d line1=%0d both=%0d write=%0d atomic=%0d not_okay=%0d busy_frames=%0d replayed_request_frames=%0d drain_cycles=%0d",
              done["line0"], done["line1"], done["both"], done["write"], done["atomic"], slverr,
-             busys, replayed);
+             busys, replayed, last_done - stop_at);
 
     // the mix must have reached the target, or the test proved nothing
     foreach (kinds[i]) begin
@@ -143,9 +143,9 @@
     end
   endtask
 
-  // Nodes 0 and 1 send each other 32-byte reads and writes from 16 partitions with every tag in
-  // use and every handshake ready, so both classes wait at each tx in small elements of one
-  // stream. Partition 15 of each node writes and then reads one 32-byte slot over and over under
+  // Nodes 0 and 1 send each other reads and writes of 32 bytes (64 in one of four) from 16
+  // partitions with every tag in use and every handshake ready, so both classes wait at each tx
+  // in small elements of one stream. Partition 15 of each node writes and then reads one 32-byte slot over and over under
   // two IDs, so each read must return the write before it. In the middle third of the load the
   // switch drops, corrupts and truncates frames, and the replays that follow must carry exactly
   // the elements of their first copy.
@@ -202,7 +202,8 @@
           for (int read = 0; read < 2; read++) begin
             int cap = read ? PackReadsPerPart : PackWritesPerPart;
             if (count_live(live[node][part], read) < cap) begin
-              tb_txn t = sized_txn(node, 1 - node, read ? KindRead : KindWrite, 32, part, part);
+              int bytes = ($urandom_range(3, 0) == 0) ? 64 : 32;
+              tb_txn t = sized_txn(node, 1 - node, read ? KindRead : KindWrite, bytes, part, part);
               live[node][part].push_back(t);
               issue(t);
             end
