@@ -643,6 +643,7 @@
       "two_line_head": test_two_line_head();
       "unit_churn": test_unit_churn();
       "packed_replay": test_packed_replay();
+      "restart_staged": test_restart_staged();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -112,6 +112,11 @@
       @(posedge clk);
     end
     env.wire_log_on = 0;
+    while (env.outstanding() != 0 && env.cycle < stop_at + UnitDrainLimit) begin
+      env.note($sformatf("unit_churn: %0d accesses open, %0d BUSY frames from node1 so far",
+                         env.outstanding(), env.count_busy_sent[1][0] + env.count_busy_sent[1][2]));
+      wait_cycles(1000);
+    end
     drain_or_stop("unit_churn");
 
     foreach (sent[k]) begin
@@ -237,6 +242,89 @@
     end
     env.replay_copy_on = 0;
     env.first_copy.delete();
+    for (int node = 0; node < 2; node++) begin
+      for (int part = 0; part < PackParts; part++) begin
+        env.part_rd_cap[node][part] = -1;
+        env.part_wr_cap[node][part] = -1;
+      end
+    end
+  endtask
+
+  // Nodes 0 and 1 load each other as in packed_replay, without faults, while node 0 restarts
+  // its session with node 1 a third of the way in and node 1 restarts node 0 at two thirds.
+  // Both classes have small elements staged at each tx when the streams are abandoned, and
+  // grants arrive in the cycles around it. The reference model's abandonment checks decide:
+  // old requests end within the bound, the writes that execute are a first part of each
+  // session's, and requests after the pair settles succeed.
+  task automatic test_restart_staged();
+    int load = 2400;
+    tb_txn live[2][PackParts][$];
+    longint unsigned start;
+    longint unsigned stop_at;
+    longint unsigned settle_by;
+    bit restarted[2] = '{0, 0};
+    void'($value$plusargs("load_cycles=%d", load));
+    sparse_strobes = 0;
+    for (int n = 0; n < 2; n++) begin
+      apb_write(n, RegRtxTimeout, 32'(RtxSmallest));
+      env.advance_spacing[n] = RtxSmallest;
+    end
+    bring_up(0, 1);
+    for (int node = 0; node < 2; node++) begin
+      for (int part = 0; part < PackParts; part++) begin
+        env.part_rd_cap[node][part] = PackReadsPerPart;
+        env.part_wr_cap[node][part] = PackWritesPerPart;
+      end
+    end
+
+    start = env.cycle;
+    stop_at = start + longint'(load);
+    while (env.cycle < stop_at) begin
+      longint unsigned elapsed = env.cycle - start;
+      for (int node = 0; node < 2; node++) begin
+        if (!restarted[node] && elapsed >= longint'((node + 1) * load / 3)) begin
+          restarted[node] = 1;
+          fork
+            automatic int restarter = node;
+            peer_restart(restarter, 1 - restarter);
+          join_none
+        end
+        for (int part = 0; part < PackParts; part++) begin
+          for (int read = 0; read < 2; read++) begin
+            int cap = read ? PackReadsPerPart : PackWritesPerPart;
+            if (count_live(live[node][part], read) < cap) begin
+              int bytes = ($urandom_range(3, 0) == 0) ? 64 : 32;
+              tb_txn t = sized_txn(node, 1 - node, read ? KindRead : KindWrite, bytes, part, part);
+              live[node][part].push_back(t);
+              issue(t);
+            end
+          end
+        end
+      end
+      @(posedge clk);
+    end
+
+    // sessions come back only for a pair with a request waiting, so keep one each way
+    settle_by = env.cycle + 8 * RtxSmallest + 4000;
+    while ((env.pair_open[0][1] || env.pair_open[1][0]) && env.cycle < settle_by) begin
+      issue(make_txn(0, KindRead, fab_addr(1, 'h80), 2, 9, 6, 0, BurstIncr));
+      issue(make_txn(1, KindRead, fab_addr(0, 'h80), 2, 9, 6, 0, BurstIncr));
+      wait_cycles(500);
+    end
+    if (env.pair_open[0][1] || env.pair_open[1][0]) begin
+      env.error("restart_staged: nodes 0 and 1 not back in session after the restarts", 1);
+    end
+    wait_idle();
+    $display("MEASURE restart_staged_abandoned_end_worst_cycles=%0d bound=%0d advances=%0d,%0d allowed_slverr=%0d",
+             env.abandon_worst, AbandonEndCycles, env.count_advances[0][1],
+             env.count_advances[1][0], env.count_allowed_fail);
+    if (env.count_advances[0][1] == 0 || env.count_advances[1][0] == 0) begin
+      env.error("restart_staged: a restart command did not advance its restart count", 1);
+    end
+
+    // everything after the settle must succeed
+    for (int i = 0; i < 80; i++) issue(sized_txn(i % 2, 1 - i % 2, i % 3 ? KindRead : KindWrite, 32, 3, 3));
+    wait_idle();
     for (int node = 0; node < 2; node++) begin
       for (int part = 0; part < PackParts; part++) begin
         env.part_rd_cap[node][part] = -1;
