@@ -590,6 +590,13 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        request or response frame the same as its first copy after slot 0. At least one replay of
        each class must carry two element headers in one beat, as a frame does when two small
        elements are packed in a cycle (design review LR-02, RV-03).
+   * - restart_staged
+     - The packed_replay load without faults and with ``RTX_TIMEOUT`` at 1,024. Node 0 writes
+       ``PEER_RESTART`` for node 1 a third of the way into 2,400 cycles of load, and node 1 for
+       node 0 at two thirds, while both classes wait at each tx. Then a read waits each way until
+       the pair has settled, and 80 requests follow.
+     - Abandonment checks of the model, each restart count advanced, and the requests after the
+       settle succeed.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -817,8 +824,8 @@ described in ``tools/``.
      - 25
      - share of node 0's reads in two_line_head that touch both lines, percent
    * - ``+load_cycles``
-     - 6000, 1500, 1800
-     - cycles of load in rx_line_rate, unit_churn and packed_replay
+     - 6000, 1500, 1800, 2400
+     - cycles of load in rx_line_rate, unit_churn, packed_replay and restart_staged
    * - ``+line1_pct``
      - 75
      - share of unit_churn's one-line reads that are in line 1 of their block, percent
@@ -1158,6 +1165,39 @@ Every access completed in all four response-unit tests. The Verilator build of t
 the stage tracker was checked with one test (``python3 dv/coverage/run.py --bench top --test
 line0_reads``): it builds, and line0_reads runs to its end there with 28.2% of the link on
 Verilator's random sequence, failing as in the simulator.
+
+Mixed load on the response units and the packer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``unit_churn``, ``packed_replay`` and ``restart_staged`` were run once each on their seeds on the
+RTL of 6a18753, and ``unit_churn`` also on that of c1db78f (response halves of either line and
+counts from the allocator's view, TR-06 and RV-02). The CPU seconds were taken while the machine
+ran 60 to 75 jobs on its 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - unit_churn
+     - passes
+     - On 6a18753, 123 one-line reads of line 0, 372 of line 1, 287 reads of both lines, 184
+       writes and 92 atomics, every one OKAY with its data as the model predicts. Node 1 refused
+       8 frames BUSY and the sources replayed 293 request frames. The last access ended 8,054
+       cycles after the load stopped. c1db78f gave the same mix, all OKAY, with 8 refusals and a
+       drain of 8,169 cycles. 230 to 251 CPU seconds.
+   * - packed_replay
+     - passes
+     - The switch dropped 5, corrupted 4 and truncated 3 frames. 39 request and 39 response
+       frames were replayed, each the same as its first copy, and 35 and 30 of them carried two
+       element headers in one beat. 55 reads of a slot just written returned the write's data.
+       117 CPU seconds.
+   * - restart_staged
+     - passes
+     - Each restart count advanced once. 1,024 requests caught by the restarts ended with
+       SLVERR, none of them after the pair settled, and every later request succeeded.
 
 Not yet covered
 ---------------
