@@ -1170,8 +1170,9 @@ Mixed load on the response units and the packer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``unit_churn``, ``packed_replay`` and ``restart_staged`` were run once each on their seeds on the
-RTL of 6a18753, and ``unit_churn`` also on that of c1db78f (response halves of either line and
-counts from the allocator's view, TR-06 and RV-02). The CPU seconds were taken while the machine
+RTL of 6a18753. ``unit_churn`` was also run on the RTL of c1db78f (response halves of either line
+and counts from the allocator's view, TR-06 and RV-02), and ``restart_staged`` on that of 0c4d005
+(complete registers its allocations, grants, local errors and abandonments). The CPU seconds were taken while the machine
 ran 60 to 75 jobs on its 8 cores.
 
 .. list-table::
@@ -1197,7 +1198,8 @@ ran 60 to 75 jobs on its 8 cores.
    * - restart_staged
      - passes
      - Each restart count advanced once. 1,024 requests caught by the restarts ended with
-       SLVERR, none of them after the pair settled, and every later request succeeded.
+       SLVERR, none of them after the pair settled, and every later request succeeded. 0c4d005
+       gave the same, with 1,023. 124 CPU seconds.
 
 Not yet covered
 ---------------
@@ -1388,6 +1390,10 @@ on the session just abandoned. The reads had never been sent (the session was no
 commands), so the specification gives them no bound but their turn, and they ended 32 and 34
 cycles after the new session was echoed. Both runs pass with the model's fix (a restarting node
 must show its session in a frame sent after the window), on the same tree, with the same seeds.
+peer_restart and restart_burst, which also wait for a restarted pair to settle, were run again
+with the fix and pass (peer_restart now sees no old request end after its pair settled).
+restart_alias_a and restart_alias_b at the hold of CI, restart_count_wrap and peer_never_up
+were not run again.
 
 Cost of each target
 ~~~~~~~~~~~~~~~~~~~
