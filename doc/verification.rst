@@ -1390,10 +1390,10 @@ on the session just abandoned. The reads had never been sent (the session was no
 commands), so the specification gives them no bound but their turn, and they ended 32 and 34
 cycles after the new session was echoed. Both runs pass with the model's fix (a restarting node
 must show its session in a frame sent after the window), on the same tree, with the same seeds.
-peer_restart and restart_burst, which also wait for a restarted pair to settle, were run again
-with the fix and pass (peer_restart now sees no old request end after its pair settled).
-restart_alias_a and restart_alias_b at the hold of CI, restart_count_wrap and peer_never_up
-were not run again.
+peer_restart, restart_burst, and restart_alias_a and restart_alias_b at the hold of CI, which
+also wait for a restarted pair to settle, were run again with the fix and pass (peer_restart now
+sees no old request end after its pair settled). restart_count_wrap and peer_never_up, which
+trigger an abandonment through a cut path, were not run again.
 
 Cost of each target
 ~~~~~~~~~~~~~~~~~~~
