@@ -550,8 +550,8 @@ is 24.1 bytes a cycle per node.
 
 A node should carry at least 90% of the wire's rate in each row. The measured column is the data
 of the accesses completed in a 1,500-cycle window, per cycle, at the fabric ports of nodes 0 and 1
-in ``throughput`` (``make test``, seed 82), on the RTL of commit 890ddc3. Every row but the
-224-byte and 256-byte writes is below 90%.
+in ``throughput`` (``make test``, seed 82), on the RTL of commit 3b76707, which gave the same
+figures as that of 890ddc3. Every row but the 224-byte and 256-byte writes is below 90%.
 
 These rates need full frames. A frame keeps taking requests (or responses) for its peer while one
 is ready and fits in its 46 element slots, and it never waits for one that is not ready yet. For
@@ -589,7 +589,8 @@ a node keeps at most 256 reads outstanding, so one read a cycle also needs every
      - 64.2
      - 63.0 (``one_way_reads_256``, seed 111)
 
-Both were measured with ``make test`` over a 2,500-cycle window on the RTL of commit 890ddc3.
+Both were measured with ``make test`` over a 2,500-cycle window on the RTL of commit 3b76707, which
+gave the same figures as that of 890ddc3.
 
 Where requests meet
 -------------------
