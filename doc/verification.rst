@@ -1172,8 +1172,10 @@ Mixed load on the response units and the packer
 ``unit_churn``, ``packed_replay`` and ``restart_staged`` were run once each on their seeds on the
 RTL of 6a18753. ``unit_churn`` was also run on the RTL of c1db78f (response halves of either line
 and counts from the allocator's view, TR-06 and RV-02), and ``restart_staged`` on that of 0c4d005
-(complete registers its allocations, grants, local errors and abandonments). The CPU seconds were taken while the machine
-ran 60 to 75 jobs on its 8 cores.
+(complete registers its allocations, grants, local errors and abandonments). The CPU seconds
+were taken while the machine ran 60 to 75 jobs on its 8 cores, where peer_restart took 358 CPU
+seconds against the 59 of ``dv/tests/durations.txt``. After the merge of 3b76707, whose RTL is that of 6a18753, all three
+were run again and pass with the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -1184,11 +1186,11 @@ ran 60 to 75 jobs on its 8 cores.
      - Notes
    * - unit_churn
      - passes
-     - On 6a18753, 123 one-line reads of line 0, 372 of line 1, 287 reads of both lines, 184
+     - On 6a18753, 129 one-line reads of line 0, 371 of line 1, 291 reads of both lines, 184
        writes and 92 atomics, every one OKAY with its data as the model predicts. Node 1 refused
-       8 frames BUSY and the sources replayed 293 request frames. The last access ended 8,054
-       cycles after the load stopped. c1db78f gave the same mix, all OKAY, with 8 refusals and a
-       drain of 8,169 cycles. 230 to 251 CPU seconds.
+       8 frames BUSY and the sources replayed 296 request frames. The last access ended 8,169
+       cycles after the load stopped. c1db78f gave 123, 372 and 287 reads, all OKAY, with 8
+       refusals and a drain of 8,054 cycles. 203 to 251 CPU seconds.
    * - packed_replay
      - passes
      - The switch dropped 5, corrupted 4 and truncated 3 frames. 39 request and 39 response
