@@ -1175,7 +1175,9 @@ and counts from the allocator's view, TR-06 and RV-02), and ``restart_staged`` o
 (complete registers its allocations, grants, local errors and abandonments). The CPU seconds
 were taken while the machine ran 60 to 75 jobs on its 8 cores, where peer_restart took 358 CPU
 seconds against the 59 of ``dv/tests/durations.txt``. After the merge of 3b76707, whose RTL is that of 6a18753, all three
-were run again and pass with the same figures.
+were run again and pass with the same figures. The Verilator build of the testbench with these
+tests was checked with ``python3 dv/coverage/run.py --bench top --test packed_replay``: it builds,
+and packed_replay passes there in 26 CPU seconds.
 
 .. list-table::
    :header-rows: 1
