@@ -64,7 +64,9 @@ Testbench
        number is behind the next new one of its stream and session), and logs every request
        element of a new request frame with its partition, kind and charge. The charge is
        computed from the element header by the rule of the specification (Shaping), not taken
-       from the design.
+       from the design. A test can also have it compare every replayed data frame, after slot 0,
+       with the first copy of the same frame (sender, peer, class, sessions and sequence number).
+       Frames whose slot 0 CRC is wrong are left out, because the peer discards them.
    * - Stage tracker
      - Follows every access of a rate test from the ports and the wire (see Stage figures
        below) and prints, per node, where its cycles went, the tags in use, the frames sent by
@@ -168,8 +170,11 @@ accepted while the abandonment is under way may fall on either side of it, becau
 cannot see the instant at which each node abandons its streams. A reset node is the exception,
 since its own older requests are gone and all its new ones belong to the new session. The pair
 settles when the wire shows both nodes echoing each other's current session, that session differs
-from the one before, and every restart that the test asked for has shown up as a new restart count
-on the wire. Requests accepted after that must succeed. The checks are:
+from the one before, and a node that the test asked to restart has shown that session in a frame
+sent at least two ``RTX_TIMEOUT`` intervals and 256 cycles after the last command. A restart asked
+for sooner than the spacing allows takes effect up to an interval later, and the wire shows it only
+in the node's next frame to that peer, which for a pair out of session is a probe one to two
+intervals later. Requests accepted after that must succeed. The checks are:
 
 - For one initiator and target, the writes and atomics that execute are a first part of those of
   the old session followed by those of the new one. A write that executes after an older write of
@@ -562,6 +567,36 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - The two_source_reads load where a quarter of node 0's reads are 64-byte reads at block
        byte 96, which touch both lines and need a whole word at the target (TR-08).
      - As two_source_reads.
+   * - unit_churn
+     - Nodes 0 and 2 load node 1 from eight partitions each, with all 256 read tags and 128 write
+       tags of both in use, in 16 blocks per initiator: reads of one line at any slot (32, 64
+       and 128 bytes, three in four of them in line 1, ``+line1_pct``), reads of both lines (64
+       bytes at block byte 96, 224 and 256 bytes), writes and atomics on the same blocks. HBM answers in 8 to 100 cycles with 60%
+       ready and 70% valid, and RREADY and BREADY are 60%. 1,500 cycles of load
+       (``unit_churn_long`` in ``dv/tests/long.list``: 20,000).
+     - Every R beat, atomic old value and HBM byte against the model, so a unit taken from the
+       wrong half of a word or read from the wrong lane shows as wrong data. Every access ends
+       OKAY within 20,000 cycles of the end of the load (design review TR-06, TR-08, RV-02), and
+       every kind of the mix completed at least once.
+   * - packed_replay
+     - Nodes 0 and 1 send each other reads and writes of 32 bytes (64 in one of four) from 16
+       partitions with every tag in use and every handshake ready, so both classes wait at each
+       tx in small elements.
+       Partition 15 of each node writes a slot and reads it back under another ID, over and over
+       on eight slots. In the middle third of 1,800 cycles of load the switch drops and corrupts
+       30 and truncates 15 frames per mille (``+fault_per_mille``; ``packed_replay_long``:
+       20,000 cycles).
+     - The model's checks, read-after-write order on the rewritten slots, and every replayed
+       request or response frame the same as its first copy after slot 0. At least one replay of
+       each class must carry two element headers in one beat, as a frame does when two small
+       elements are packed in a cycle (design review LR-02, RV-03).
+   * - restart_staged
+     - The packed_replay load without faults and with ``RTX_TIMEOUT`` at 1,024. Node 0 writes
+       ``PEER_RESTART`` for node 1 a third of the way into 2,400 cycles of load, and node 1 for
+       node 0 at two thirds, while both classes wait at each tx. Then a read waits each way until
+       the pair has settled, and 80 requests follow.
+     - Abandonment checks of the model, each restart count advanced, and the requests after the
+       settle succeed.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -788,6 +823,16 @@ described in ``tools/``.
    * - ``+two_line_pct``
      - 25
      - share of node 0's reads in two_line_head that touch both lines, percent
+   * - ``+load_cycles``
+     - 6000, 1500, 1800, 2400
+     - cycles of load in rx_line_rate, unit_churn, packed_replay and restart_staged
+   * - ``+line1_pct``
+     - 75
+     - share of unit_churn's one-line reads that are in line 1 of their block, percent
+   * - ``+fault_per_mille``
+     - 30
+     - frames dropped and corrupted in packed_replay's fault window, per mille (half as many
+       truncated)
 
 Results
 -------
@@ -1121,6 +1166,45 @@ the stage tracker was checked with one test (``python3 dv/coverage/run.py --benc
 line0_reads``): it builds, and line0_reads runs to its end there with 28.2% of the link on
 Verilator's random sequence, failing as in the simulator.
 
+Mixed load on the response units and the packer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``unit_churn``, ``packed_replay`` and ``restart_staged`` were run once each on their seeds on the
+RTL of 6a18753. ``unit_churn`` was also run on the RTL of c1db78f (response halves of either line
+and counts from the allocator's view, TR-06 and RV-02), and ``restart_staged`` on that of 0c4d005
+(complete registers its allocations, grants, local errors and abandonments). The CPU seconds
+were taken while the machine ran 60 to 75 jobs on its 8 cores, where peer_restart took 358 CPU
+seconds against the 59 of ``dv/tests/durations.txt``. After the merge of 3b76707, whose RTL is that of 6a18753, all three
+were run again and pass with the same figures. The Verilator build of the testbench with these
+tests was checked with ``python3 dv/coverage/run.py --bench top --test packed_replay``: it builds,
+and packed_replay passes there in 26 CPU seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - unit_churn
+     - passes
+     - On 6a18753, 129 one-line reads of line 0, 371 of line 1, 291 reads of both lines, 184
+       writes and 92 atomics, every one OKAY with its data as the model predicts. Node 1 refused
+       8 frames BUSY and the sources replayed 296 request frames. The last access ended 8,169
+       cycles after the load stopped. c1db78f gave 123, 372 and 287 reads, all OKAY, with 8
+       refusals and a drain of 8,054 cycles. 203 to 251 CPU seconds.
+   * - packed_replay
+     - passes
+     - The switch dropped 5, corrupted 4 and truncated 3 frames. 39 request and 39 response
+       frames were replayed, each the same as its first copy, and 35 and 30 of them carried two
+       element headers in one beat. 55 reads of a slot just written returned the write's data.
+       117 CPU seconds.
+   * - restart_staged
+     - passes
+     - Each restart count advanced once. 1,024 requests caught by the restarts ended with
+       SLVERR, none of them after the pair settled, and every later request succeeded. 0c4d005
+       gave the same, with 1,023. 124 CPU seconds.
+
 Not yet covered
 ---------------
 
@@ -1331,11 +1415,21 @@ same tree. ``restart_count_wrap`` and ``restart_burst`` keep their full length. 
 17 rounds for the restart count to wrap, and the second checks that exactly seven restart commands
 advanced the count.
 
-The restart aliasing tests keep their hold of 60,000 cycles in CI. With a hold of 30,000 both
-failed. Reads caught by the abandonment ended with SLVERR 1,364 to 1,378 cycles after the pair
-settled, where the model allows 1,280. These runs are in ``make long`` as
-``restart_alias_a_hold30k`` and ``restart_alias_b_hold30k`` and in the known-issues list until the
-cause is found.
+The restart aliasing tests keep their hold of 60,000 cycles in CI. With a hold of 30,000
+(``restart_alias_a_hold30k`` and ``restart_alias_b_hold30k`` in ``make long``) both failed on
+6a18753: reads caught by the abandonment ended with SLVERR 1,365 to 1,373 cycles after the pair
+settled, where the model allows 1,280. The wire showed that the model had settled too early. The
+restarting node's last restart took effect inside the model's window of two intervals after the
+last command, but while the pair is out of session that node sends its peer only a probe every
+2,050 cycles, so the new session reached the wire about 350 cycles after the window. The model settled
+on the session just abandoned. The reads had never been sent (the session was not up during the
+commands), so the specification gives them no bound but their turn, and they ended 32 and 34
+cycles after the new session was echoed. Both runs pass with the model's fix (a restarting node
+must show its session in a frame sent after the window), on the same tree, with the same seeds.
+peer_restart, restart_burst, and restart_alias_a and restart_alias_b at the hold of CI, which
+also wait for a restarted pair to settle, were run again with the fix and pass (peer_restart now
+sees no old request end after its pair settled). restart_count_wrap and peer_never_up, which
+trigger an abandonment through a cut path, were not run again.
 
 Cost of each target
 ~~~~~~~~~~~~~~~~~~~
