@@ -44,6 +44,7 @@ module hsk_target_counts
   logic push_wr_entry;
   line_mask_t push_wr_lines;
   logic wr_remove_q;
+  logic [1:0] entries_freed_q;
   logic [RspEntryW:0] free_entries_d;
   logic [LinesPerBlock-1:0][RspUnitW-1:0] free_units_d;
   logic [7:0] free_rd_queue_d;
@@ -62,7 +63,9 @@ module hsk_target_counts
   assign push_wr_entry = wr_push_i && !wr_push_unit_i;
   assign push_wr_lines = wr_push_unit_i ? 2'b11 : '0;
 
-  assign free_entries_d = free_entries_o + (RspEntryW + 1)'(entries_freed_i) +
+  // Freed entries are counted a cycle late, which keeps the pop's choice of entry off the path into
+  // the counts left to other sources.
+  assign free_entries_d = free_entries_o + (RspEntryW + 1)'(entries_freed_q) +
       (RspEntryW + 1)'(wr_drop_entry_i) - (RspEntryW + 1)'(push_wr_entry);
 
   always_comb begin
@@ -88,8 +91,10 @@ module hsk_target_counts
       free_rd_queue_o <= 8'(Cfg.RdElemDepth);
       free_wr_queue_o <= 8'(Cfg.WrElemDepth);
       wr_remove_q <= 1'b0;
+      entries_freed_q <= '0;
     end else begin
       wr_remove_q <= wr_remove_i;
+      entries_freed_q <= entries_freed_i;
       free_entries_o <= free_entries_d;
       free_units_o <= free_units_d;
       free_rd_queue_o <= free_rd_queue_d;
