@@ -153,18 +153,33 @@ module hsk_rx_reserve
     if (wr_push_i) wr_pushed = needs(wr_push_atomic_i ? ElemAtReq : ElemWrReq, wr_push_lines_i);
   end
 
+  // The needs of the reserved lanes are summed as a tree of narrow adds and joined to the held
+  // count, less the pushes, at the end, which keeps the lane chain's result off a chain of wide
+  // adds.
+  logic [NumRes-1:0][ResW-1:0] held_left;
+  logic [NumRes-1:0][BeatCountW-1:0] beat_taken;
+
+  always_comb begin
+    for (int r = 0; r < NumRes; r++) begin
+      logic [SlotsPerBeat-1:0][BeatCountW-1:0] taken;
+      held_left[r] = held_q[r] - ResW'(rd_pushed[r]) - ResW'(wr_pushed[r]);
+      for (int j = 0; j < SlotsPerBeat; j++) begin
+        taken[j] = BeatCountW'(reserve_o[j] && need[j][r]);
+      end
+      for (int width = 1; width < SlotsPerBeat; width *= 2) begin
+        for (int j = 0; j + width < SlotsPerBeat; j += 2 * width) begin
+          taken[j] = taken[j] + taken[j+width];
+        end
+      end
+      beat_taken[r] = taken[0];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
     end else begin
-      for (int r = 0; r < NumRes; r++) begin
-        logic [ResW-1:0] count;
-        count = held_q[r] - ResW'(rd_pushed[r]) - ResW'(wr_pushed[r]);
-        for (int j = 0; j < SlotsPerBeat; j++) begin
-          if (reserve_o[j] && need[j][r]) count = count + 1'b1;
-        end
-        held_q[r] <= count;
-      end
+      for (int r = 0; r < NumRes; r++) held_q[r] <= held_left[r] + ResW'(beat_taken[r]);
     end
   end
 
