@@ -272,9 +272,10 @@ it. A test named here that does not pass yet is listed with its reason in the RE
        half of a word (tx reads the block slot from the swapped lane, with the swap bit carried by
        the answer), and has the target report free halves and free whole words, which rx and the
        claim charge 1/0 for a one-line read and 2/1 for a read of both lines or an atomic. It
-       removed every BUSY answer from the 32 and 64-byte read phases of ``throughput``, but it is
-       not in this tree, because the claim's unit test failed on it and RV-02 is open. Stated as a
-       limit in the target's document.
+       removed every BUSY answer from the 32 and 64-byte read phases of ``throughput``. A second
+       build fixed the claim's unit test failure (a one-line read could break a free word while a
+       half-taken one existed) and RV-02, but it is not in this tree either, because it took
+       ``one_way_reads`` below its floor (RV-05). Stated as a limit in the target's document.
      - ``target_line0`` (unit, every read in line 0, no hang); the rate is a known issue
    * - TR-07
      - Two reads on one HBM read ID: an HBM network that holds the second read until the first has
@@ -344,9 +345,12 @@ it. A test named here that does not pass yet is listed with its reason in the RE
        one element a cycle, so 32-byte reads cannot exceed 16 bytes a cycle (66% of the wire's
        rate), and 64-byte reads and 32-byte writes 89%.
      - high
-     - None yet. It needs a front end that takes a grant and an answer in one cycle and a packer
-       that packs two small elements of a stream a cycle. Listed as a known issue, with the limit
-       per access size in the tx unit document.
+     - None in this tree. It needs a front end that takes a grant and an answer in one cycle and a
+       packer that packs two small elements of a stream a cycle. A build of that, with staging
+       queues of eight per class, raised every read size in ``throughput`` (32-byte reads to 65 to
+       86% of the wire, 64-byte reads to 87 to 92%), but took ``one_way_reads`` below its floor
+       (RV-07) and was not merged. Listed as a known issue, with the limit per access size in the tx
+       unit document.
      - ``throughput`` (top level), still below its floor
    * - PT-01
      - With ``sess_restart_valid_i`` registered in tx, a data frame to p can open in the cycle of
@@ -379,8 +383,9 @@ it. A test named here that does not pass yet is listed with its reason in the RE
        waits at the head of the read queue.
      - medium
      - Take the free halves, whole words and half-taken count from the allocator's own view, or
-       count a one-line allocation by the word it took before the counts are registered. The pooled
-       units are not in this tree (TR-06), so nothing is built yet.
+       count a one-line allocation by the word it took before the counts are registered. Built in
+       the second build of the pooled units (counts from one snapshot of the allocator's view, less
+       the reads and atomics pushed and not yet placed), which is not in this tree (TR-06, RV-05).
      - a target unit test that frees a unit of a full word in the cycle before a one-line read
        allocates, with an assertion that a reserved read of both lines never waits for a word
    * - RV-03
@@ -392,7 +397,9 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - medium
      - Stage at least eight elements per class, so that a class fills during the other class's
        frame (twelve answers staged fill a response frame), and state the frame size that the rate
-       depends on. LR-02 is not built, so this is a condition on its design.
+       depends on. The build of LR-02 stages eight per class and still frames 32-byte reads at about
+       5.5 reads and 7 to 10 answers, against the 7.6 elements its rate needs. It is not in this tree
+       (RV-07).
      - ``throughput`` (32-byte read phase), whose stage figures report elements a frame per class
    * - RV-04
      - With 9-bit HBM IDs the specification gives writes {3'b000, source} and atomics
@@ -403,3 +410,36 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - The target document now uses the specification's form.
      - none. The top-level HBM model answers on whatever ID it is given and does not check the IDs
        against the specification.
+   * - RV-05
+     - Pooled response units as built: when every half-taken word sits in the descriptor bank that
+       the pop reads, the pop waits up to three cycles so that one-line reads fill half-taken words,
+       and tx gets no answer in those cycles. ``one_way_reads`` fell from 28.9 bytes a cycle (90.3%)
+       to 26.8 (83.7%), and one node per small-read phase of ``throughput`` fell (32-byte reads 15.6
+       to 11.5, 64-byte reads 29.4 to 22.2).
+     - high
+     - Not merged, so this tree keeps units bound to the line (TR-06). The proposed fix holds the
+       allocation's descriptor write in a one-entry buffer per bank, so that neither the pop nor the
+       allocation waits. Waiting a single cycle (21.9) and making the read wait for the bank (19.9)
+       were tried and were worse.
+     - ``one_way_reads``, ``throughput``
+   * - RV-06
+     - The specification accepts the claimant's frame at its first arrival that begins after
+       everything it needs is free. The counts that rx reserves from show a freed resource a few
+       cycles after it is freed (entries one more cycle since whole-block timing was met by
+       registering the frees), so a frame that starts a cycle or two after the last free is refused
+       once more and waits another backoff. The bound that the specification derives from the rule
+       has 128 cycles of margin, and ``refused_source`` measures 174 cycles against 616.
+     - low
+     - Not changed. The lag should be given once in the specification's claim paragraph, and the
+       claim's unit test should judge "free" from the testbench's own count of frees, not from the
+       target's counts.
+     - ``refused_source`` (bound held); no directed case releases the last resource 1 to 6 cycles
+       before the claimant's arrival
+   * - RV-07
+     - LR-02 as built: with one class alone (``one_way_reads``), the packer's rules for pairs and
+       frame leads lost 0.4 points, 28.76 bytes a cycle against the floor of 28.8, where this tree
+       reads 28.9.
+     - high
+     - Not merged. Packing pairs with one class alone was switched off (28.16 with it); a longer
+       lead or none on request frames gave 28.68. The cause is not traced.
+     - ``one_way_reads``

@@ -403,12 +403,16 @@ The reservations are compared against both the target's counts and those its cla
 sources, and the frame's source picks among the results, so the source compare does not sit in front
 of the compares.
 
-In the whole-block synthesis at the slow corner (``make synth``, eight threads) rx's worst path has
-161 ps to spare. It runs from the frame stage's items through the reservation compares into the
-held counts (``u_frame.u_reserve.held_q``). The same script gave a slack of -152 ps on the tree
-before these changes, from the frame stage's items through the reservations into the enable of
-``u_req.wr_push_item_q``. Note that the same RTL moves by up to 300 ps from one synthesis run to the
-next.
+In the whole-block synthesis of the current tree at the slow corner (``make synth``) rx's worst
+path misses the clock by 289 ps. It runs from the frame stage's items through the lane chain of
+reservation decisions, in which each lane is decided after the lanes before it, into the held
+counts (``u_frame.u_reserve.held_q``). The reserved needs of a beat are summed as a tree of narrow
+adds and joined to the held count less the pushes at the end, which keeps a chain of wide adds off
+the path, but the lane chain in front of it still sets it. The same path met the clock by 161 ps on
+an earlier tree, and missed by 144 to 223 ps on others. Two runs of one tree give the same netlist,
+but a change of RTL in any unit draws every unit's cells anew, so the figure moves by up to 300 ps
+from one tree to the next. Cutting the lane chain (deciding the lanes of a beat against counts of
+the beat before, with the held count corrected a cycle later) is not done.
 
 Combinational paths
 ^^^^^^^^^^^^^^^^^^^

@@ -402,7 +402,7 @@ be dropped at the frame end.
    * - ``rsp_entries``
      - 128
      - a write or AtomicStore push
-     - its entry is freed, or it is dropped before release
+     - a cycle after its entry is freed, or when it is dropped before release
    * - ``rsp_units[line]``
      - 128 each
      - a read push, one for each line it touches, or a data-returning atomic push, one of each
@@ -576,7 +576,13 @@ cycle late, and whether a source may release a write or an atomic is kept in flo
 per line came more: the write queue's next free slot is found from the valid flops alone, hazard
 frees reach the table a cycle after B, a discard reaches the picks a cycle late, an atomic takes a
 whole word so that its unit and ready come from flops, and an atomic's unit leaves the free flags
-and writes its entry a cycle after its release.
+and writes its entry a cycle after its release. Freed response entries reach ``rsp_entries`` a
+cycle after they are freed, which took the path from the pop's choice of entry into the counts left
+to other sources out of the cycle.
+
+In ``make synth`` of the current tree the target's worst path meets the clock by 12.5 ps, at the
+address pin of a descriptor bank of the output side. The same script gave -154.5 ps on the tree
+before the late count of freed entries, on ``u_counts.other_entries_o``.
 
 Limits
 ^^^^^^
