@@ -463,6 +463,56 @@ Complete now meets the clock. rx and target miss it. In rx the frame stage's val
 about 100 loads within the first 500 ps. In target a peer compare of fan-out 43 and an inverter of
 fan-out 101 feed the entry counts late in the cycle.
 
+Tree with the input registers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After complete's input register, rx's guard-hold and acknowledgement-pick changes, the padded FIFO
+read, the session probe interval, the target's late count of freed entries and rx's tree of
+reserved needs were merged, one ``make synth`` run of that RTL (the RTL of the final tree of the
+round) gave 1,119,449 cells (223,288 registers), -289.1 ps of worst slack, -22,871 ps of total
+negative slack and a layout estimate that misses the clock by 22 ps (netlist sum
+0917816569bfc481).
+
+.. list-table:: Worst path ending in each unit, tree with the input registers
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Endpoint
+   * - csr
+     - +605.9
+     - ``u_counters.peer_count_q``
+   * - ingress
+     - -163.8
+     - ``lookup_q`` (from ``u_accept.rd_ptr_q``)
+   * - shaper
+     - +151.0
+     - ``second_q``
+   * - tx
+     - +36.9
+     - ``u_replay_buf.head_q``
+   * - rx
+     - -289.1
+     - ``u_frame.u_reserve.held_q`` (from ``u_frame.item_q``)
+   * - guard
+     - +396.7
+     - ``g_port[1].s1_copy_q``
+   * - target
+     - +12.5
+     - a descriptor bank's address pin in ``u_rsp.u_out``
+   * - complete
+     - +181.3
+     - ``u_rd_order.pick_id_q``
+   * - outputs
+     - +71.6
+     - ``fab_rsp_o``
+
+The target now meets the clock. rx's path runs through the lane chain of reservation decisions,
+each lane decided after the lanes before it, into the held counts, and the tree of reserved needs
+behind the chain did not shorten it. Ingress's RTL did not change, and its path from the accept
+queue's read pointer into the lookup register moved from +49.0 to -163.8 ps with the cells drawn
+anew around it.
+
 Not covered here
 ----------------
 
