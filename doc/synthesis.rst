@@ -1069,10 +1069,12 @@ array end.
      - 41,202
      - proved in 3,209 s (684 s of CPU, three threads at lower priority)
 
-So rx's synthesized netlist is now proved equal to its RTL with the full claim. Target's is not,
-and should be once ``hsk_fifo`` reads through a padded view. The proof that gave no answer was
-stopped after 65 minutes, because it had made no progress that the log shows and the layout of
-ingress needed the CPU.
+So rx's synthesized netlist is proved equal to its RTL with the full claim. The proof of target
+on 6a18753 that gave no answer was stopped after 65 minutes, because it had made no progress that
+the log shows and the layout of ingress needed the CPU. ``hsk_fifo`` now reads through a padded
+view, and on the RTL of the tree with the input registers ``make pnr-proof-hsk_target`` proved
+target's synthesized netlist equal to its RTL with x free, in about 15 minutes on a machine with
+one CI run beside it. rx's proof was not rerun on that tree.
 
 The earlier rounds, on the RTL of 84bbbdc, are kept for comparison. With x free, neither rx
 (1,466 s of CPU in 80 minutes) nor target (1,052 s of CPU in 65 minutes) gave an answer. With x
