@@ -1,10 +1,10 @@
 // Transmit timers and control frames: the unit's interval ticks, which peer is owed a control frame,
 // and the count of unanswered session probes.
 //
-// An acknowledgement is due as soon as rx reports it, and a session frame on the fifth quarter-interval
-// tick since the last frame to that peer. Any frame to the peer serves both. The due peers
-// are picked round robin a cycle ahead of the packer, which opens the control frame at a frame
-// boundary.
+// An acknowledgement is due as soon as rx reports it, and a session frame on the fifth
+// quarter-interval tick since the last frame to that peer. Any frame to the peer serves both. The
+// due peers are picked round robin a cycle ahead of the packer, which opens the control frame at a
+// frame boundary.
 module hsk_tx_ctrl
   import hsk_pkg::*;
 #(
@@ -89,10 +89,10 @@ module hsk_tx_ctrl
   // Control frames due
   // -------------------------------------------------------------------------
 
-  // Two session frames to one peer are more than one interval and at most five quarter ticks apart. A peer whose frame
-  // opens in this cycle still counts as due here, which keeps the packer's frame choice out of the
-  // pick. The pick registered from it is never used, because no frame opens in the cycle after
-  // another opens.
+  // Two session frames to one peer are more than one interval and at most five quarter ticks
+  // apart. A peer whose frame opens in this cycle still counts as due here, which keeps the
+  // packer's frame choice out of the pick. The pick registered from it is never used, because no
+  // frame opens in the cycle after another opens.
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
     logic sent;
     logic sess_due;
@@ -111,7 +111,8 @@ module hsk_tx_ctrl
         answer_q[peer]   <= 1'b0;
       end else begin
         if (sent) sess_age_q[peer] <= '0;
-        else if (rtx_tick_o && sess_age_q[peer] != AgeReady) sess_age_q[peer] <= sess_age_q[peer] + 1'b1;
+        else if (rtx_tick_o && sess_age_q[peer] != AgeReady)
+          sess_age_q[peer] <= sess_age_q[peer] + 1'b1;
 
         if (sess_answer_valid_i && sess_answer_peer_i == PeerW'(peer)) answer_q[peer] <= 1'b1;
         else if (sent) answer_q[peer] <= 1'b0;
