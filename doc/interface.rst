@@ -27,6 +27,11 @@ without software action at the peers.
 The first cycle after ``rst_ni`` rises is an ordinary cycle. A transfer offered in it on any port is
 handled as in any later cycle (a fabric request then gets DECERR, because the tables are empty).
 
+A reset can fall between a write's AW handshake and its last W beat, and AXI has no way to abandon
+an accepted write address. The slave interface of the HBM network at this port must therefore be
+reset together with ``rst_ni``, as AXI resets both ends of an interface together. See HBM port for
+answers that the network returns after a reset.
+
 Ports
 -----
 
@@ -87,19 +92,26 @@ lowest-numbered valid entry whose 4 KiB pages include the address gives the peer
 address (remote page plus the offset from the window base). An address that no entry maps gets
 DECERR and a fault-log entry.
 
-Each request holds a tag from the read pool (256 tags) or the write pool (128 tags) from acceptance
-until its response has been handshaken. A read takes a read tag, a write or AtomicStore a write tag,
-and an atomic that returns data one of each. A request whose pool is empty waits, and because AW and AR
-share one acceptance queue, AWREADY and ARREADY can both be low while it waits. Locally failed requests take a tag too, so their responses keep their
-place in the AXI ID order.
+Each request holds a tag from the read pool (256 tags) or the write pool (128 tags) until its
+response has been handshaken. A read takes a read tag, a write or AtomicStore a write tag, and an
+atomic that returns data one of each. Locally failed requests take a tag too, so their responses
+keep their place in the AXI ID order. A request takes its tags a few cycles after its handshake (two
+at idle). While its pool is empty, up to three more requests that need that pool can be accepted,
+and they wait for a tag. Up to 259 requests that take a read tag, or 131 that take a write tag, can
+therefore be outstanding at the fabric. Behind them AWREADY and ARREADY both go low, because AW and
+AR share one acceptance queue.
 
 Every request granted to the link has an end-to-end deadline. A request that has no response
 between ``E2E_TIMEOUT`` and 9/8 of ``E2E_TIMEOUT`` cycles after its grant completes with SLVERR and
 a fault-log entry, and a response that arrives later is dropped. The deadline starts at the grant,
 so a request that waits in its partition's queue, or a write whose last W beat has not arrived, is
-not yet timed. A tag whose timed-out generation is still stale is returned to its pool only once the
-late response has arrived or the session with that peer has restarted, so a pool can run short while
-a peer answers late.
+not yet timed.
+
+When a request times out, the generation of its tag stays stale until the late response has arrived
+or the session with that peer has restarted. The tag is never used in that generation while it is
+stale. It goes on serving requests in its other generations, and is held back from its pool when the
+stale one would come round next. A tag that times out again while one of its generations is stale is
+held until that one clears. A pool can therefore run short while a peer answers late.
 
 R and B are returned in acceptance order per AXI ID (reads and writes ordered separately, as in
 AXI). Order between different IDs is free, and so is order between partitions, even under one ID.
@@ -127,7 +139,10 @@ Ethernet header
 Bytes 0 to 5 hold the destination MAC address, 6 to 11 the source MAC address and 12 to 13 the
 EtherType (``ETYPE`` register), each in network byte order. Node p's MAC address is the 42-bit MAC
 prefix (``MAC_HI``, ``MAC_LO``) followed by the 6-bit peer number p. Frames whose destination or
-EtherType is not this node's are dropped and counted.
+EtherType is not this node's are dropped, and no counter is kept for them. Note that the link-header
+CRC check does not look at the destination or the EtherType, so such a frame is counted in
+``CNT_DISC_HDR_CRC`` when its bytes 30 and 31 do not hold the CRC of bytes 0 to 29, as is usual
+for a frame of another protocol.
 
 Link header
 ~~~~~~~~~~~
@@ -237,7 +252,7 @@ byte 0.
      - AWSIZE of an atomic
    * - 87:86
      - status
-     - response status: 0 OKAY, 2 SLVERR
+     - response status: 0 OKAY, 2 SLVERR, 3 DECERR
    * - 239:88
      - reserved
      - 0
@@ -299,6 +314,9 @@ reserve its resources at the target. An older frame is a duplicate: it is droppe
 again. A newer frame shows a gap: it is dropped and the gap is answered with one NAK. A frame that
 ends in any other way is discarded whole, and all its early effects are undone.
 
+A request or response frame may hold no elements, when an abandonment dropped its elements after the
+frame had opened. It is taken and acknowledged like any other.
+
 Every frame (control frames too) carries one acknowledgement for each class of the receiver's
 streams. ACK(n) acknowledges every frame before n. NAK(n) asks for a replay from n. BUSY(n) says that
 frame n was refused for lack of resources at the target: the sender replays from n after the
@@ -334,8 +352,17 @@ its next new frame, both included. A NAK(n) or BUSY(n) frees the frames below n 
 and replays from n only if n is below the next new frame.
 
 A sender replays from the named frame on NAK, after the backoff on BUSY, and from the oldest
-unacknowledged frame when the stream's retransmit timer (``RTX_TIMEOUT``) expires. After
-``RETRY_LIMIT`` expiries without progress the peer is marked down.
+unacknowledged frame when the stream's retransmit timer expires. The timer runs while the stream has
+a sent frame unacknowledged and no replay or BUSY backoff is pending or running, and it starts again
+after each replay and at each acknowledgement that frees frames. While the link is enabled, a timer
+expires between 1 and 5/4 x ``RTX_TIMEOUT`` cycles after it starts. An acknowledgement that frees
+frames, or a BUSY, counts as progress. The stream is replayed at each of its first ``RETRY_LIMIT``
+expiries without progress, and the next expiry marks the peer down. For example, when only the
+request stream to a silent peer holds frames and ``RETRY_LIMIT`` has its reset value of 8, the peer
+is marked down at the ninth expiry and ``CNT_RTX_EXPIRE`` then reads 9.
+
+Session probes (see Sessions) count the same way. The probe that follows ``RETRY_LIMIT`` unanswered
+ones marks the peer down, so a request to a peer whose session never comes up ends with SLVERR.
 
 Sessions
 ~~~~~~~~
@@ -365,8 +392,10 @@ while requests for it wait, and every frame to it has the ask bit set. A frame w
 one with the ask bit that passes the session checks, is answered with a control frame, at most once
 per retransmit interval per peer; without the ask bit a restarted node whose peer has nothing to send
 would never see its session echoed. Recording a newer source session resets the receive streams from
-that peer and restarts the send streams to it at sequence 0 in one step. The first frame from a peer
-that this node holds no session for is taken as a newer session.
+that peer and restarts the send streams to it at sequence 0 in one step. It leaves this node's session
+with that peer up (its ``SESS_UP`` bit stays set). Only this node's own abandonment (a peer down or a
+``PEER_RESTART`` command) takes the session down. The first frame from a peer that this node holds no
+session for is taken as a newer session.
 
 A node abandons its streams with peer p when it marks p down, when software writes p into
 ``PEER_RESTART``, and when it records a newer session from p. Every request to p that was accepted at
@@ -405,17 +434,21 @@ burst INCR. Reads and writes have size 128 bytes and one or two beats covering t
 touches, and writes carry byte strobes for exactly the touched bytes. An atomic is one beat with the
 fabric's AWATOP and AWSIZE, at the relocated block plus its first_byte.
 
+An access that HBM answers with SLVERR or DECERR is answered to its initiator with that status
+(status field 2 or 3 in the response element), and nothing is logged.
+
 The HBM network must provide ordered write observation for writes of one ID (the AXI5
 Ordered_Write_Observation property): the block relies on it for writes from one initiator to take
 effect in send order.
 
-The HBM network is not reset with the block, so after a reset it may still return R beats and B
-responses to requests issued before it. The block takes every R beat and B whose ID has nothing
-outstanding and drops it. Its only effect is a count in ``HBM_STRAY``. That covers a read ID whose unit has no read in
-flight, a write ID whose source has no write awaiting its B, an atomic ID whose source has no atomic
-awaiting that response, an R beat with a write ID and a B with a read ID. The block cannot tell such
-an answer from the answer to a new request that reuses its ID. Software must therefore not set
-``CTRL.LINK_EN`` after a reset until HBM has answered every request the block issued before it.
+The slave interface of the HBM network at this port is reset with the block (see Clock and reset),
+but the network may still return R beats and Bs for requests that the block issued before the reset.
+The block takes every R beat and B whose ID has nothing outstanding and drops it. Its only effect is a
+count in ``HBM_STRAY``. That covers a read ID whose unit has no read in flight, a write ID whose
+source has no write awaiting its B, an atomic ID whose source has no atomic awaiting that response,
+an R beat with a write ID and a B with a read ID. The block cannot tell such an answer from the
+answer to a new request that reuses its ID. Software must therefore not set ``CTRL.LINK_EN`` after a
+reset until the HBM network will return nothing more for requests issued before it.
 
 Guard
 -----
@@ -427,11 +460,10 @@ the window's relocation page plus the offset from its base. A refused access is 
 and logged (partition, source peer, remote address) when its frame is accepted, and it never reaches
 HBM.
 
-Software changes a partition's windows by writing all eight into the staging row and then the
-partition number into ``GUARD_COMMIT``. The new row takes effect at the next request frame boundary,
-so every frame is checked against one table. ``GUARD_COMMIT.BUSY`` reads 1 until the row is in force
-and every access checked under the old row has been answered by HBM. Software must wait for BUSY to
-clear before it gives memory removed from a window to anyone else.
+Software changes a partition's windows through a staging row and ``GUARD_COMMIT`` (see Guard
+windows). The new row takes effect at a request frame boundary of the guard's lookups. That boundary
+can trail the frames at the port while elements of earlier frames still wait for their lookups.
+Every frame is checked against one row, old or new.
 
 Shaping
 -------
