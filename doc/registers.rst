@@ -231,7 +231,7 @@ read of a WO register.
      - ``BUCKET_BURST``
      - RW
      - 65536
-     - [16:0] staged burst in bytes, values above 65,536 are taken as 65,536
+     - [16:0] staged burst in bytes, read back as written (a value above 65,536 acts as 65,536)
    * - 0x348
      - ``DRR_QUANTUM``
      - RW
@@ -276,12 +276,12 @@ read of a WO register.
      - ``CNT_NAK_RX``
      - RO
      - 0
-     - [15:0] NAKs received from the selected peer
+     - [15:0] frames received from the selected peer with a NAK
    * - 0x418
      - ``CNT_BUSY_RX``
      - RO
      - 0
-     - [15:0] BUSYs received from the selected peer
+     - [15:0] frames received from the selected peer with a BUSY
    * - 0x41C
      - ``CNT_REPLAY``
      - RO
@@ -291,12 +291,12 @@ read of a WO register.
      - ``CNT_NAK_TX``
      - RO
      - 0
-     - [15:0] NAKs sent to the selected peer
+     - [15:0] frames sent to the selected peer with a NAK
    * - 0x424
      - ``CNT_BUSY_TX``
      - RO
      - 0
-     - [15:0] BUSYs sent to the selected peer
+     - [15:0] frames sent to the selected peer with a BUSY
    * - 0x440
      - ``CNT_DISC_FCS``
      - RO
@@ -350,7 +350,9 @@ Node p's MAC address is the 42-bit prefix ``{MAC_HI[15:0], MAC_LO[31:6]}`` follo
 number p. The reset prefix, 02:00:00:00:00 and two more bits, is a locally administered address.
 ``MAC_LO[5:0]`` always reads zero. Software writes ``INCARNATION`` with a value newer than the one
 of the previous boot before it sets ``LINK_EN``. The timer registers are read by the units
-continuously, so a new value applies from the next cycle on.
+continuously, so a new value applies from the next cycle on. For a request granted before
+``E2E_TIMEOUT`` is changed to a value other than zero, the deadline can then fall at any time up to
+9/8 of the new value after the change.
 
 Fabric windows
 ~~~~~~~~~~~~~~
@@ -375,7 +377,8 @@ address is ``remote + (addr - base)`` at byte granularity within the window. To 
      - 0x00010905
 
 The entry is written in the cycle after the ``WIN_COMMIT`` write, and every fabric request accepted
-after that cycle is mapped by it. Writing ``WIN_COMMIT`` with bit 16 clear invalidates the entry.
+after that cycle is mapped by it. A request accepted in the cycle of the entry write or earlier may
+be mapped by the old or the new entry. Writing ``WIN_COMMIT`` with bit 16 clear invalidates the entry.
 The staging registers keep their values, so the next commit only needs the fields that change.
 
 Guard windows
@@ -387,10 +390,12 @@ until software commits windows. An access is allowed when its first and last byt
 address is ``reloc + (address - base)``.
 
 Software writes all eight windows of the staging row and then the partition number into
-``GUARD_COMMIT``. The row replaces that partition's windows at the next request frame boundary.
-``GUARD_COMMIT.BUSY`` reads 1 from the cycle after the commit write until the new row is in force
-and every access checked under the old row has been answered by HBM. Software must wait for BUSY to
-read 0 before it gives memory removed from a window to anyone else.
+``GUARD_COMMIT``. The row replaces that partition's windows at a request frame boundary of the
+guard's lookups (see Guard). ``GUARD_COMMIT.BUSY`` reads 1 from the cycle after the commit write
+until the new row is in force and every access checked under the old row has been answered by HBM.
+A frame that begins to arrive before BUSY reads 0 may be checked against either the old or the new
+row. Software must wait for BUSY to read 0 before it gives memory removed from a window to anyone
+else.
 
 Source ACL
 ~~~~~~~~~~
@@ -445,7 +450,9 @@ Each partition may hold at most ``TAG_CAP_RD`` of the 256 read tags and ``TAG_CA
 write tags. A read takes a read tag, a write or AtomicStore a write tag, and any other atomic one
 of each, including requests that fail at the fabric. A tag is held until its response has been
 returned. Software writes both staging registers and then the partition number into
-``TAG_CAP_COMMIT``. After reset every cap is the whole pool, so one partition alone gets the full
+``TAG_CAP_COMMIT``. An AR or AW offered in the cycle of the ``TAG_CAP_COMMIT`` access or in the next
+one may be checked against the old or the new caps, and from the second cycle after the access the
+new caps apply. After reset every cap is the whole pool, so one partition alone gets the full
 throughput. Software sets the shares, keeping the sum of the caps of each pool within the pool so
 that no partition can be starved of tags by another.
 
@@ -481,13 +488,16 @@ new peer. The per-node counters at 0x440 to 0x460 are 32 bits wide.
    * - ``CNT_RTX_EXPIRE``
      - the retransmit timer of the peer expires
    * - ``CNT_NAK_RX``, ``CNT_BUSY_RX``
-     - a NAK or BUSY from the peer is received
+     - a frame from the peer carries a NAK (or a BUSY) in either acknowledgement field, counted once
+       a frame
    * - ``CNT_REPLAY``
      - a frame to the peer is sent again by a replay
    * - ``CNT_NAK_TX``, ``CNT_BUSY_TX``
-     - this node sends a NAK or BUSY to the peer
+     - this node sends the peer a frame with a NAK (or a BUSY) in either acknowledgement field,
+       counted once a frame
    * - ``CNT_DISC_*``
-     - a received frame is discarded for that reason (one reason per frame)
+     - a received frame is discarded for that reason (one reason per frame). A frame cut inside an
+       element header counts under either ``CNT_DISC_TRUNC`` or ``CNT_DISC_ELEM_CRC``.
    * - ``HBM_STRAY``
      - an R beat or a B arrives on the HBM port with nothing outstanding that matches it (a stray R
        beat and a stray B in one cycle count two)
