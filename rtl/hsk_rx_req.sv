@@ -1,8 +1,9 @@
-// Request lanes: reads and writes reserved by the frame stage wait in a queue per lane, each lane
-// looks up one element a cycle in its own guard port and pushes it to the target with the result
-// two cycles later. A write is looked up straight from the parser when its lane is idle, and a read
-// straight from the frame stage, and a read never overtakes an older write. Frame ends follow the
-// last push of each frame.
+// Request lanes: each lane looks up one element a cycle in its own guard port and pushes it to the
+// target with the result two cycles later. The write lane takes the oldest write that still needs a
+// lookup, from its queue, from the frame stage or straight from the parser, and the read lane takes
+// a read from the frame stage when its queue is empty. A read is looked up no earlier than the last
+// older write, so the target sees that write first or in the same cycle. Frame ends follow the last
+// push of each frame.
 module hsk_rx_req
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
@@ -111,11 +112,10 @@ module hsk_rx_req
   end
 
   // Writes are counted when reserved and when looked up. A read remembers how many writes were
-  // reserved before it and is looked up only once all of them have been, in an earlier cycle.
+  // reserved before it and is looked up only once all of them have been, or with the last of them.
   logic [WriteCountW-1:0] writes_reserved_q;
   logic [WriteCountW-1:0] writes_looked_q;
   logic [SlotsPerBeat-1:0][WriteCountW-1:0] writes_before;
-  logic [SlotsPerBeat-1:0] write_ahead;
 
   logic [SlotsPerBeat:0][WriteCountW-1:0] writes_plus;
   logic [WriteCountW-1:0] writes_reserved_next;
@@ -124,15 +124,11 @@ module hsk_rx_req
   // the flops first, and the reservations only count and select.
   always_comb begin
     logic [2:0] count;
-    logic ahead;
     for (int k = 0; k <= SlotsPerBeat; k++) writes_plus[k] = writes_reserved_q + WriteCountW'(k);
     count = '0;
-    ahead = 1'b0;
     for (int j = 0; j < SlotsPerBeat; j++) begin
       writes_before[j] = writes_plus[count];
-      write_ahead[j] = ahead;
       count = count + 3'(is_write[j] && reserve_i[j]);
-      if (is_write[j]) ahead = 1'b1;
     end
     writes_reserved_next = writes_plus[count];
   end
@@ -155,6 +151,15 @@ module hsk_rx_req
 
   assign wr_pending = (wr_rest != '0);
 
+  logic [LaneIdxW-1:0] wr_stage_lane;
+
+  always_comb begin
+    wr_stage_lane = '0;
+    for (int j = SlotsPerBeat - 1; j >= 0; j--) begin
+      if (wr_rest[j]) wr_stage_lane = LaneIdxW'(j);
+    end
+  end
+
   logic [SlotsPerBeat-1:0] wr_push;
   tgt_wr_elem_t [SlotsPerBeat-1:0] wr_push_item;
   logic [SlotsPerBeat-1:0] wr_push_q;
@@ -164,16 +169,32 @@ module hsk_rx_req
   tgt_wr_elem_t wr_head;
   logic [7:0] wr_free;
   logic wr_empty;
+  logic wr_stage_next;
+  logic wr_from_queue;
+  logic wr_from_stage;
+  logic wr_direct;
+
+  // Oldest first: the queue, then the frame stage, then the parser. The queue falls through from
+  // its input register, so a write held there is looked up in the next cycle.
+  assign wr_empty = !wr_head_valid;
+  assign wr_stage_next = wr_empty && wr_pending;
+
+  // No lookup while the guard writes a row. The hold gates only the valid, so that it stays off
+  // the request select and the lookup fields, which have little of the cycle left at the port.
+  assign wr_from_queue = wr_head_valid && !guard_hold_i;
+  assign wr_from_stage = wr_stage_next && !guard_hold_i;
+  assign wr_direct = wr_empty && !wr_pending && wr_look_valid_i && !guard_hold_i;
+  assign wr_pop = wr_from_queue;
 
   always_comb begin
     for (int j = 0; j < SlotsPerBeat; j++) begin
-      wr_push[j] = wr_rest[j] && reserve_i[j];
+      wr_push[j] = wr_rest[j] && reserve_i[j] &&
+          !(wr_from_stage && (wr_stage_lane == LaneIdxW'(j)));
       wr_push_item[j] = make_wr(elem_i[j], elem_src_i, elem_fnum_i);
     end
   end
 
   // Queue writes are registered, which takes the queue's write decode off the reservation path.
-  // A lane counts as empty only when nothing waits in that register either.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_push_q <= '0;
@@ -202,31 +223,25 @@ module hsk_rx_req
       .free_o      (wr_free)
   );
 
-  assign wr_empty = (wr_free == 8'(WrDepth)) && (wr_push_q == '0);
-
-  // lookup from the queue, or straight from the parser when the lane is idle
-  logic wr_queued;
-  logic wr_from_queue;
-  logic wr_direct;
-
-  // No lookup while the guard writes a row. The hold gates only the valid, so that it stays off
-  // the request select and the lookup fields, which have little of the cycle left at the port.
-  assign wr_queued = (wr_free != 8'(WrDepth));
-  assign wr_from_queue = wr_queued && !guard_hold_i;
-  assign wr_direct = wr_empty && !wr_pending && wr_look_valid_i && !guard_hold_i;
-  assign wr_pop = wr_from_queue;
-
-  assign guard_req_valid_o[1] = wr_from_queue || wr_direct;
+  assign guard_req_valid_o[1] = wr_from_queue || wr_from_stage || wr_direct;
 
   always_comb begin
     guard_req_o[1] = wr_look_i;
-    if (wr_queued) begin
+    if (wr_head_valid) begin
       guard_req_o[1] = '{
           kind: wr_head.is_atomic ? ReqAtomic : ReqWrite,
           part: wr_head.part,
           block: wr_head.block,
           first_byte: wr_head.first_byte,
           last_byte: wr_head.last_byte
+      };
+    end else if (wr_pending) begin
+      guard_req_o[1] = '{
+          kind: (elem_i[wr_stage_lane].kind == ElemAtReq) ? ReqAtomic : ReqWrite,
+          part: elem_i[wr_stage_lane].part,
+          block: elem_i[wr_stage_lane].block,
+          first_byte: elem_i[wr_stage_lane].first_byte,
+          last_byte: elem_i[wr_stage_lane].last_byte
       };
     end
   end
@@ -261,15 +276,17 @@ module hsk_rx_req
     end else begin
       direct_wr_q <= wr_direct;
       direct_wr_lane_q <= wr_look_lane_i;
-      wr_s1_valid_q <= wr_from_queue;
+      wr_s1_valid_q <= wr_from_queue || (wr_from_stage && reserve_i[wr_stage_lane]);
       wr_s2_valid_q <= wr_s1_valid;
     end
   end
 
-  // A direct lookup loads its item whether or not it was reserved, to keep the reservation off
-  // the enable.
+  // Lookups from the frame stage and the parser load their items whether or not they were
+  // reserved, to keep the reservation off the enable.
   always_ff @(posedge clk_i) begin
-    if (wr_from_queue) wr_s1_q <= wr_head;
+    if (wr_from_queue || wr_from_stage) begin
+      wr_s1_q <= wr_head_valid ? wr_head : wr_push_item[wr_stage_lane];
+    end
     if (wr_s1_valid_q || direct_wr_q) wr_s2_q <= wr_s1;
   end
 
@@ -281,14 +298,27 @@ module hsk_rx_req
     wr_elem_o.epoch = guard_rsp_i[1].epoch;
   end
 
+  // Lookups of the frame stage and the parser count only if reserved. The reservations come late,
+  // so they select among sums formed from the flops.
+  logic [3:0][WriteCountW-1:0] writes_looked_plus;
+  logic [1:0] writes_looked_late;
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      writes_looked_plus[k] = writes_looked_q + WriteCountW'(wr_from_queue) + WriteCountW'(k);
+    end
+  end
+
+  assign writes_looked_late = 2'(wr_from_stage && reserve_i[wr_stage_lane]) +
+      2'(direct_wr_q && reserve_i[direct_wr_lane_q]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       writes_reserved_q <= '0;
       writes_looked_q   <= '0;
     end else begin
       writes_reserved_q <= writes_reserved_next;
-      writes_looked_q <= writes_looked_q + WriteCountW'(wr_from_queue) +
-          WriteCountW'(direct_wr_q && reserve_i[direct_wr_lane_q]);
+      writes_looked_q   <= writes_looked_plus[writes_looked_late];
     end
   end
 
@@ -325,13 +355,34 @@ module hsk_rx_req
   rx_rd_t [SlotsPerBeat-1:0] rd_push_item_q;
   logic [WriteCountW-1:0] rd_head_wait;
 
-  assign rd_empty = (rd_free == 8'(RdDepth)) && (rd_push_q == '0);
+  // A read may go with the last older write when that write is looked up from the write queue or
+  // the frame stage in the same cycle, because the target counts a write pushed with a read as older.
+  logic writes_done;
+  logic [SlotsPerBeat-1:0] writes_ahead_done;
+
+  assign writes_done = (writes_looked_q == writes_reserved_q) ||
+      (wr_head_valid && (writes_looked_q + 1'b1 == writes_reserved_q));
+
+  always_comb begin
+    for (int r = 0; r < SlotsPerBeat; r++) begin
+      writes_ahead_done[r] = 1'b1;
+      for (int j = 0; j < r; j++) begin
+        if (wr_rest[j] && !(wr_stage_next && (wr_stage_lane == LaneIdxW'(j)))) begin
+          writes_ahead_done[r] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The queue falls through from its input register as well.
+  assign rd_empty = !rd_head_valid;
   assign rd_head_wait = rd_head.after_writes - writes_looked_q;
-  assign rd_head_ready = (rd_head_wait == '0) || rd_head_wait[WriteCountW-1];
-  assign rd_queued = (rd_free != 8'(RdDepth)) && rd_head_ready;
+  assign rd_head_ready = (rd_head_wait == '0) || rd_head_wait[WriteCountW-1] ||
+      (wr_head_valid && (rd_head_wait == WriteCountW'(1)));
+  assign rd_queued = rd_head_valid && rd_head_ready;
   assign rd_from_queue = rd_queued && !guard_hold_i;
-  assign rd_direct = rd_empty && rd_first_valid && !write_ahead[rd_first_lane] &&
-      (writes_looked_q == writes_reserved_q) && !guard_hold_i;
+  assign rd_direct = rd_empty && rd_first_valid && writes_ahead_done[rd_first_lane] &&
+      writes_done && !guard_hold_i;
   assign rd_pop = rd_from_queue;
 
   always_comb begin
@@ -371,7 +422,7 @@ module hsk_rx_req
   rx_rd_t rd_look;
 
   // selected without the hold, as in the write lane
-  assign rd_look = rd_queued ? rd_head : rd_push_item[rd_first_lane];
+  assign rd_look = rd_head_valid ? rd_head : rd_push_item[rd_first_lane];
   assign guard_req_valid_o[0] = rd_from_queue || rd_direct;
   assign guard_req_o[0] = '{
           kind: ReqRead,
@@ -529,9 +580,26 @@ module hsk_rx_req
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_hold_i |-> guard_req_valid_o == '0);
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fnum_alloc_i |-> !open_q[elem_fnum_i]);
+  // every write reserved before a read reaches the target before it or with it
+  logic [WriteCountW-1:0] writes_pushed_q;
+  logic [WriteCountW-1:0] writes_pushed_now;
+  logic [WriteCountW-1:0] rd_writes_missing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) writes_pushed_q <= '0;
+    else writes_pushed_q <= writes_pushed_now;
+  end
+
+  assign writes_pushed_now = writes_pushed_q + WriteCountW'(wr_elem_valid_o);
+  assign rd_writes_missing = rd_s2_q.after_writes - writes_pushed_now;
+
   a_read_after_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_from_queue || rd_direct |-> writes_looked_q == writes_reserved_q || rd_from_queue);
+      rd_elem_valid_o |-> rd_writes_missing == '0 || rd_writes_missing[WriteCountW-1]);
+  a_wr_lookup_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {wr_from_queue, wr_from_stage, wr_direct}
+  ));
   a_fend_after_pushes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fend_valid_o |-> open_q[fend_o.fnum]);
 `endif

@@ -109,23 +109,36 @@ after its last beat.
 Request lanes
 ^^^^^^^^^^^^^
 
-Each lane holds a queue (64 reads, 16 writes and atomics) and looks up one element a cycle in its
+Each lane holds a queue (64 reads, 32 writes and atomics) and looks up one element a cycle in its
 own guard port. The result comes back two cycles after the lookup, and the element is pushed to the
-target with it in that cycle. A read is looked up in cycle 2 straight from the frame stage when its
-queue is empty, and from the queue otherwise. A write is looked up in cycle 1, straight from the
-parser, when its lane is idle (the queue is empty and cycle 2 holds no write that still needs a
-lookup). The lookup of a write in cycle 1 is made before its CRC and reservation are known. If the
-frame stage then refuses it, the result is thrown away. Neither lane looks up in a cycle with
+target with it in that cycle. A queue takes the frame stage's elements through a register and falls
+through from it when empty, so an element that could not be looked up in cycle 2 can be in cycle 3.
+
+The write lane looks up the oldest write that still needs a lookup: the head of its queue, else the
+first such write of the beat in the frame stage (cycle 2), else a write straight from the parser
+(cycle 1). A write is therefore looked up in cycle 1 when its lane is idle. A lookup in cycle 1 or 2
+is made before the write's reservation is known (in cycle 1 also before its CRC), and if the frame
+stage refuses the write, the result is thrown away.
+
+A read is looked up in cycle 2 straight from the frame stage when its queue is empty, and from the
+queue otherwise, in both cases once every older write has been looked up, in an earlier cycle or in
+the same one. Neither lane looks up in a cycle with
 ``guard_hold_i``, in which the guard writes a row. The hold only clears ``guard_req_valid_o``.
 Which element is offered (queue head or direct lookup) is chosen without it, so the lookup fields do
 not wait for the hold, and the guard ignores them in that cycle anyway. The queues hold the target's
 element types (``tgt_rd_elem_t`` with the read's count of older writes, and ``tgt_wr_elem_t``),
 whose guard fields are filled in at the push.
 
-Both lanes push in arrival order. A read is looked up only once every older write has been looked up
-in an earlier cycle, so it is pushed after them and the target's hazard table already holds them. A
-write never waits for reads. Lines of a write that is not pushed return to the free lists one cycle
-after the frame stage.
+Both lanes push in arrival order. A write and a read looked up in one cycle are pushed in one
+cycle, and the target counts a write pushed with a read as older, so its hazard table holds every
+older write when it checks the read. A write never waits for reads. Lines of a write that is not
+pushed return to the free lists one cycle after the frame stage.
+
+Write headers can arrive faster than one a cycle, since a 32-byte write takes three slots, so a
+read behind many small writes waits for the write lane. In the worst frame, fifteen 32-byte writes
+and then a read in beat 11, the last write is looked up four cycles after the read's beat, and the
+read goes with it and is pushed six cycles after its beat. A read whose older writes were all looked
+up earlier is pushed four cycles after its beat, whatever beat it is in.
 
 The guard swaps a partition's shadow row in at ``frame_boundary_o``. We raise it only in a cycle in
 which no request frame is open in the parser and no element of an earlier frame still waits for its
@@ -366,13 +379,16 @@ Latency and limits
 
    * - Path
      - Cycles
-   * - beat with a read header at the port to ``rd_elem_valid_o``
+   * - beat with a read header at the port to ``rd_elem_valid_o``, older writes already looked up
      - 4
+   * - beat with a read header in beats 1 to 11 to ``rd_elem_valid_o``, behind writes (worst)
+     - 6
    * - last beat at the port to ``fdec_valid_o`` and ``wr_elem_valid_o`` (write header in the last beat)
      - 3
 
-The unit figures are measured with the guard model's hold cycles switched off. A hold in the cycle
-of a read's lookup sends the read through its queue, which adds two cycles (six instead of four).
+The target issues a read two cycles after its push, so six cycles here are eight at ARVALID. The
+unit figures are measured with the guard model's hold cycles switched off. A hold in the cycle of a
+read's lookup sends the read through its queue, which adds one cycle.
 
 In the top-level ``latency`` test (``make test``) a read reaches ARVALID six cycles after the beat
 with its header, against eight, and good FCS to AWVALID takes four cycles, against four, both for a
@@ -383,7 +399,8 @@ Timing
 
 The guard lookup of a write in cycle 1 comes from the lane walk, which does not wait for the CRCs or
 the slot 0 checks, so only the walk and a four-way select sit in front of the guard's RAM address.
-Reads are looked up from flops. The frame stage's longest path runs from the stream state through
+Which of the queue head, the frame stage and the parser a lane looks up is decided from flops, and
+so is whether a read may go with the last older write. Reads are looked up from flops. The frame stage's longest path runs from the stream state through
 the sequence check, the frame number and the reservations of the beat, so the lanes register what
 they push into their queues and the frame ends they hand the target, and neither the queue's write
 decode nor the target's frame state follows that path. The landing free lists register the pops
@@ -479,6 +496,11 @@ with bad FCS, truncation and element CRC errors, floods of full frames from a go
 in the first cycle after reset. Every landing line is back in its free list at the end. The guard
 model raises a hold cycle now and then, and the testbench checks that no lookup falls in one, that
 every ``fend`` repeats its ``fdec`` and that every frame refused BUSY is reported to the target.
+
+The read-latency test (``+test=read_beats``) sends frames at idle, beats back to back, in which a
+read header lands in each of beats 1 to 11, behind 32-byte writes, behind writes and atomics of
+random sizes, and behind a read and writes. Every such read must be pushed within six cycles of its
+beat.
 
 The line-rate test (``+test=line_rate``) streams full frames of every element mix (reads, writes,
 atomics, a mix of the three, read responses, write responses, a mix of both) and frames of one or

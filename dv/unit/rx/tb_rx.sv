@@ -1371,6 +1371,94 @@ module tb_rx;
   endtask
 
   // -------------------------------------------------------------------------
+  // Read headers past the first beat
+  // -------------------------------------------------------------------------
+
+  // The requirements give 8 cycles from the beat with a read header to ARVALID at idle, and the
+  // target issues a read two cycles after its push, which leaves rx 6.
+  localparam int unsigned ReadPushBudget = 6;
+  int unsigned beat_read_latency_max = 0;
+
+  typedef enum int unsigned {
+    AheadSmallWrites,
+    AheadMixedWrites,
+    AheadReadAndWrites
+  } ahead_e;
+
+  function automatic elem_t ahead_elem(input ahead_e ahead);
+    int unsigned first;
+    int unsigned last;
+    if (ahead == AheadSmallWrites) begin
+      first = $urandom_range(0, 7) * 32;
+      return make_write(3, first, first + $urandom_range(0, 31), 0);
+    end
+    random_range(first, last);
+    if ($urandom_range(0, 3) == 0) begin
+      first = first & 8'hf8;
+      return make_write(3, first, first + 7, 1);
+    end
+    return make_write(3, first, last, 0);
+  endfunction
+
+  // One read whose header lands in the given beat, behind writes and atomics, with the frame's
+  // beats back to back and the node idle before it
+  task automatic probe_read_in_beat(input int unsigned beat, input ahead_e ahead);
+    frame_t f;
+    outcome_e out;
+    elem_t read;
+    int unsigned start_cycle;
+    int unsigned push_cycle;
+    int unsigned latency;
+
+    for (int tries = 0; tries < 200; tries++) begin
+      f = new_frame(ClassReq, 1, model[1].expected[0]);
+      if (ahead == AheadReadAndWrites) f.elems.push_back(make_read(3, 0, 31));
+      while (frame_slot_count(f) < beat * SlotsPerBeat) f.elems.push_back(ahead_elem(ahead));
+      if (frame_slot_count(f) < (beat + 1) * SlotsPerBeat && frame_slot_count(f) < MaxFrameSlots) break;
+    end
+    if (frame_slot_count(f) / SlotsPerBeat != beat) begin
+      fail($sformatf("no frame puts a read header in beat %0d", beat));
+      return;
+    end
+    read = make_read(3, 64, 127);
+    f.elems.push_back(read);
+    if (frame_slot_count(f) + 3 <= MaxFrameSlots && $urandom_range(0, 1)) begin
+      f.elems.push_back(make_write(3, 0, 31, 0));
+    end
+
+    fork
+      begin
+        @(negedge clk);
+        start_cycle = cycle;
+      end
+      run_frame(f, out);
+      begin
+        @(posedge clk iff (rd_elem_valid && rd_elem.rtag == read.hdr.rtag));
+        push_cycle = cycle;
+      end
+    join
+    if (out != OutAccept) fail($sformatf("read latency frame for beat %0d not accepted", beat));
+    latency = push_cycle - (start_cycle + beat);
+    if (trace) $display("read in beat %0d behind %s: pushed after %0d cycles", beat, ahead.name(), latency);
+    if (latency > beat_read_latency_max) beat_read_latency_max = latency;
+    if (latency > ReadPushBudget) begin
+      fail($sformatf("read header in beat %0d behind %s pushed %0d cycles after its beat", beat,
+                     ahead.name(), latency));
+    end
+  endtask
+
+  task automatic measure_read_by_beat(input int unsigned rounds);
+    guard_hold_off = 1;
+    for (int r = 0; r < rounds; r++) begin
+      for (int a = 0; a <= AheadReadAndWrites; a++) begin
+        for (int b = 1; b < MaxFrameBeats; b++) probe_read_in_beat(b, ahead_e'(a));
+      end
+    end
+    guard_hold_off = 0;
+    $display("MEASURE rx_read_hdr_past_beat0_to_push_max_cycles=%0d", beat_read_latency_max);
+  endtask
+
+  // -------------------------------------------------------------------------
   // Test sequence
   // -------------------------------------------------------------------------
 
@@ -1430,6 +1518,11 @@ module tb_rx;
 
     measure_idle_latency();
     check_link(1);
+
+    if (test == "all" || test == "read_beats") begin
+      measure_read_by_beat((test == "read_beats") ? 8 : 1);
+      check_link(1);
+    end
 
     // directed: reads and writes of every line shape, then replays and faults
     f = new_frame(ClassReq, 2, 0);
