@@ -4,7 +4,8 @@
 // lookup reads both copies of the row in its first cycle, picks the active one and compares all
 // eight windows in its second, so the result is out two cycles after the request. A commit writes
 // the shadow copy of both ports in a cycle that rx keeps free of lookups, and the partition's select
-// flips at the next frame boundary.
+// flips at the next frame boundary. Every lookup carries an epoch, which moves on after a swap once
+// the next epoch has drained, so the target can tell when accesses checked under old rows are done.
 module hsk_guard
   import hsk_pkg::*;
 #(
@@ -36,7 +37,7 @@ module hsk_guard
   localparam int unsigned NumEpochs = 2 ** EpochW;
   localparam int unsigned CommitDepth = 2;
   // rx pushes an element to the target a few cycles after its lookup, so the old epoch is held busy
-  // at least this long after a swap for such elements to be counted before busy can drop.
+  // at least this long after the epoch moves for such elements to be counted before busy can drop.
   localparam int unsigned DrainCycles = 8;
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
 
@@ -60,7 +61,9 @@ module hsk_guard
   logic [MaxParts-1:0] swap_ready_q;
   logic [1:0][MaxParts-1:0] row_valid_q;
   logic [EpochW-1:0] epoch_q;
+  logic stale_q;
   logic swap_now;
+  logic advance_now;
   logic [MaxParts-1:0] active_now;
   logic [EpochW-1:0] epoch_now;
   logic [NumPorts-1:0] lookup_copy;
@@ -88,12 +91,17 @@ module hsk_guard
 
   // Swap at a boundary
   // A lookup in the boundary cycle already belongs to the new frame, so it sees the swapped select.
-  // The swap waits while the epoch it would move to still has accesses in flight, to avoid merging
-  // two epochs in one counter.
-  assign next_epoch_busy = epoch_busy_i[EpochW'(epoch_q+1'b1)] || (drain_q != '0);
-  assign swap_now = frame_boundary_i && (swap_ready_q != '0) && !next_epoch_busy && !hold_q;
+  assign swap_now = frame_boundary_i && (swap_ready_q != '0) && !hold_q;
   assign active_now = swap_now ? (active_q ^ swap_ready_q) : active_q;
-  assign epoch_now = swap_now ? EpochW'(epoch_q + 1'b1) : epoch_q;
+
+  // Epoch advance
+  // The epoch moves on with a swap, or later once the epoch it would move to has drained, so that
+  // two epochs never share one count. Until then the current epoch also holds accesses checked
+  // under the rows swapped out (stale_q), and busy stays up. The swap itself does not wait, so a
+  // row is in force at the next boundary however long HBM takes to answer older epochs.
+  assign next_epoch_busy = epoch_busy_i[EpochW'(epoch_q+1'b1)] || (drain_q != '0);
+  assign advance_now = (swap_now || stale_q) && !next_epoch_busy;
+  assign epoch_now = advance_now ? EpochW'(epoch_q + 1'b1) : epoch_q;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) lookup_copy[p] = active_now[req_i[p].part];
@@ -168,6 +176,7 @@ module hsk_guard
       swap_ready_q <= '0;
       row_valid_q <= '0;
       epoch_q <= '0;
+      stale_q <= 1'b0;
       drain_q <= '0;
     end else begin
       active_q <= active_now;
@@ -177,7 +186,8 @@ module hsk_guard
         row_valid_q[commit_copy][commit_head.part] <= 1'b1;
       end
       epoch_q <= epoch_now;
-      if (swap_now) drain_q <= DrainW'(DrainCycles);
+      stale_q <= (stale_q || swap_now) && !advance_now;
+      if (advance_now) drain_q <= DrainW'(DrainCycles);
       else if (drain_q != '0) drain_q <= drain_q - 1'b1;
     end
   end
@@ -337,12 +347,16 @@ module hsk_guard
   end
 
   assign busy_o = commit_q.valid || (commit_count != '0) || (swap_ready_q != '0) || (drain_q != '0) ||
-      (old_epochs_busy != '0);
+      stale_q || (old_epochs_busy != '0);
 
 `ifndef SYNTHESIS
   a_commit_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q.valid |-> commit_push_ready)
   else $error("hsk_guard: commit queue overflow");
+
+  a_no_epoch_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_now |-> !epoch_busy_i[EpochW'(epoch_q+1'b1)]);
 
   a_part_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -64,9 +64,11 @@ A commit is registered as it arrives and enters a two-entry queue in the next cy
 window's offset worked out on the way. While the queue holds a row, the guard raises ``hold_o`` from a
 flop, rx makes no lookup in that cycle, and the row is written into the partition's shadow copy on
 both ports. Each commit therefore costs rx one cycle of lookups on both lanes, and no lookup ever
-waits on the write's arbitration. Once the row is written, the partition waits for a boundary. At a boundary every partition
-with a written row flips its select, and the epoch counter advances by one. A lookup in the boundary
-cycle already uses the new rows and the new epoch, because it belongs to the new frame.
+waits on the write's arbitration. Once the row is written, the partition waits for a boundary. At a
+boundary that is not a hold cycle, every partition with a written row flips its select. A lookup in
+the boundary cycle already uses the new rows, because it belongs to the new frame. A row committed
+in cycle T is thus in force from the first boundary in cycle T+3 or later that is not a hold cycle,
+however many commits are still pending.
 
 rx raises the boundary only while no request frame is open in its parser and no element of an
 earlier frame waits for a lookup, which includes every idle cycle. A frame whose first beat arrives
@@ -81,15 +83,29 @@ Epochs and busy
 ^^^^^^^^^^^^^^^
 
 The epoch is two bits. Each access carries the epoch of its lookup to the target, which counts the
-accesses of each epoch that HBM has not yet answered. ``busy_o`` is high while a commit is registered
-or queued (from the cycle after ``commit_i``), while a written row waits for its boundary, and while
-any epoch other than the current one still has accesses in flight. It also stays high for 8 cycles after a swap, which covers the elements that rx
-has looked up but not yet pushed to the target. rx must therefore push every element within 8
-cycles of its lookup.
+accesses of each epoch that HBM has not yet answered (``epoch_busy_i``). We use the epochs to tell
+when every access checked under a replaced row has been answered. The epoch moves on with a swap,
+so accesses checked under the old rows stay behind in older epochs.
 
-A swap is deferred to a later boundary while the epoch it would move to still has accesses in flight,
-so that two epochs never share one count, and during the 8 cycles after the previous swap. Both only
-happen when software commits again before ``busy_o`` has dropped.
+The epoch never moves into an epoch that still has accesses in flight, because two generations of
+accesses would then share one count, and it moves at most once in 9 cycles. A swap does not wait
+for that. If the next epoch is still busy, the rows are swapped and the epoch stays, and a flag
+(``stale_q``) notes that the current epoch also holds accesses checked under the old rows. The epoch
+then moves on in the first cycle in which the next one is free, boundary or not.
+
+``busy_o`` is high while a commit is registered or queued (from the cycle after ``commit_i``),
+while a written row waits for its boundary, while the flag is set, for 8 cycles after the epoch
+moves, and while any epoch other than the current one still has accesses in flight. The 8 cycles
+cover the elements that rx has looked up but not yet pushed to the target, so rx must push every
+element within 8 cycles of its lookup. Once no commit is pending and every access has been answered,
+``busy_o`` drops within 20 cycles.
+
+For example, take reads of partition 2 that HBM answers after 1,500 cycles, all in epoch 0.
+Software commits row A for partition 2, unchanged rows for partitions 0 and 1, and row C for
+partition 2 again. The first three swaps move the epoch to 1, 2 and 3. The fourth finds epoch 0
+busy, so row C is in force at that boundary and the epoch stays at 3 with the flag set. When the
+reads of epoch 0 have been answered, the epoch moves to 0, and ``busy_o`` drops once the accesses
+of epochs 1 to 3 have been answered too.
 
 Timing
 ^^^^^^
@@ -124,4 +140,25 @@ guard alone at the slow corner (``make io-paths IO_UNIT=hsk_guard``) finds this 
 Verification
 ^^^^^^^^^^^^
 
-The guard has no unit testbench in the project and is covered by the top-level tests.
+The unit testbench (``tb_guard`` in ``dv/unit/guard``) drives lookups on both ports, random frame
+boundaries and bursts of commits, and keeps a reference table written from the rules above. A
+target model counts every access per epoch from its result until an answer drawn between 10 and
+1,500 cycles later. Every result is compared with the reference table in force in the cycle of its
+lookup, and in every cycle in which ``busy_o`` is low the testbench checks that no commit is pending
+and that no access checked under a replaced row, pushed or not, is still in flight. After each round
+the traffic stops and ``busy_o`` must drop within 20 cycles of the last answer.
+
+.. list-table:: Tests of tb_guard
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``behind_three``
+     - the example above: a write of partition 2 in a frame of its own, 100 cycles after row C,
+       must pass
+   * - ``random``
+     - 200 rounds of random rows of four partitions, commits one to six at a time, HBM latency up
+       to 300 or 1,500 cycles
+
+The guard is also covered by the top-level tests ``guard``, ``guard_revoke`` and
+``guard_commit_in_flight``.
