@@ -13,7 +13,7 @@ TB_FILES := dv/tb.f
 TB_TOP   := hsk_tb
 KNOWN    := dv/tests/known_issues.list
 DURATIONS := dv/tests/durations.txt
-UNITS    := target tx rx complete
+UNITS    := target tx rx complete guard
 
 include tools/tools.mk
 -include formal/formal.mk
