@@ -135,6 +135,15 @@ class tb_env;
   tb_frame late_frames[$];
   int count_cut;
 
+  // frames the switch hands to a testbench peer instead of the node they are addressed to, and
+  // frames it cuts inside the last slot of an element of one kind while the FCS stays good
+  bit sw_divert[NumNodes][NumNodes];
+  tb_frame diverted[NumNodes][$];
+  int sw_short[NumNodes][NumNodes];
+  int sw_short_kind;
+  int sw_short_keep;
+  int count_short;
+
   // per-access stage times for the rate tests
   tb_stages stages;
 

@@ -349,4 +349,6 @@ package hsk_tb_pkg;
 
 tb_env env = new();
 
+  `include "hsk_tb_peer.svh"
+
 endpackage

@@ -98,6 +98,27 @@ module hsk_tb_switch
     return 0;
   endfunction
 
+  // cut the first element of the chosen kind inside its last slot, FCS left good
+  function automatic bit cut_short(tb_frame frame);
+    int index = 1;
+    while ((index + 1) * SlotBytes <= frame.data.size()) begin
+      elem_hdr_t hdr = elem_hdr_t'(slot_of(frame, index));
+      int last;
+      if (hdr.kind == ElemEnd) return 0;
+      last = index + elem_slots(hdr) - 1;
+      if (int'(hdr.kind) == env.sw_short_kind && last > index
+          && (last + 1) * SlotBytes <= frame.data.size()) begin
+        while (frame.data.size() > last * SlotBytes + env.sw_short_keep) void'(frame.data.pop_back());
+        env.count_short++;
+        env.note($sformatf("switch: frame from node%0d cut to %0d bytes inside slot %0d", frame.src,
+                           frame.data.size(), last));
+        return 1;
+      end
+      index = last + 1;
+    end
+    return 0;
+  endfunction
+
   function automatic int destination(tb_frame frame);
     logic [47:0] mac;
     for (int k = 0; k < 6; k++) mac[(5-k)*8+:8] = frame.data[k];
@@ -134,6 +155,11 @@ module hsk_tb_switch
         longint unsigned ready;
         if (dst < 0) begin
           env.error($sformatf("switch: frame from node%0d to an unknown MAC", n));
+          continue;
+        end
+        if (env.sw_divert[n][dst]) begin
+          frame.ready_cycle = env.cycle + env.sw_latency;
+          env.diverted[dst].push_back(frame);
           continue;
         end
         if (env.sw_cut[n][dst]) begin
@@ -175,6 +201,7 @@ module hsk_tb_switch
           env.count_frames_dropped++;
           continue;
         end
+        if (env.sw_short[n][dst] > 0 && cut_short(frame)) env.sw_short[n][dst]--;
         if (targeted_fault(frame)) begin
           // frame already faulted
         end else if (per_mille(env.sw_corrupt)) begin
