@@ -534,6 +534,7 @@
   `include "hsk_tb_tests_sessions.svh"
   `include "hsk_tb_tests_units.svh"
   `include "hsk_tb_tests_churn.svh"
+  `include "hsk_tb_tests_ports_rx.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -644,6 +645,7 @@
       "unit_churn": test_unit_churn();
       "packed_replay": test_packed_replay();
       "restart_staged": test_restart_staged();
+      "short_last_slot", "dense_answers", "guard_commit_queue", "read_behind_writes": run_ports_rx(test_name);
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
