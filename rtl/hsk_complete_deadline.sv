@@ -2,7 +2,8 @@
 // A tag is armed at its grant with the current epoch (an eighth of the timeout) and expires once
 // nine epoch boundaries have passed, that is between 8/8 and 9/8 of the timeout after the grant.
 // The generation of an expired tag stays stale until its late response or a session restart of
-// its peer, and a finished tag is held back from the pool while its next generation is stale.
+// its peer, and a finished tag is held back from the pool while its next generation is stale. A tag
+// whose peer restarted after its grant expires without a mark, since no late response can come.
 module hsk_complete_deadline
   import hsk_pkg::*;
 #(
@@ -20,6 +21,7 @@ module hsk_complete_deadline
     input  logic [   AgeW-1:0] arm_epoch_i,
     input  logic [   TagW-1:0] arm_tag_i,
     input  logic [  PartW-1:0] arm_part_i,
+    input  logic [  PeerW-1:0] arm_peer_i,
     // tag rows
     input  logic [NumTags-1:0] await_i,
     input  logic [NumTags-1:0] quiet_i,
@@ -54,6 +56,9 @@ module hsk_complete_deadline
   logic [GenW-1:0] stale_gen_q[NumTags];
   logic [PeerW-1:0] stale_peer_q[NumTags];
   logic [NumTags-1:0] second_q;
+  logic [NumTags-1:0] restarted_q;
+  logic restart_q;
+  logic [PeerW-1:0] restart_peer_q;
   logic [NumTags-1:0] finished_q;
   logic [NumTags-1:0] report_q;
 
@@ -61,6 +66,9 @@ module hsk_complete_deadline
   logic [NumTags-1:0] releasable;
   logic [NumTags-1:0] clear_first;
   logic [NumTags-1:0] clear_second;
+  logic [NumTags-1:0] restart_hit;
+  logic [NumTags-1:0] late_possible;
+  logic arm_restarted;
   logic free_valid_q;
   logic [TagW-1:0] free_tag_q;
   logic [NumTags-1:0] free_pick;
@@ -75,10 +83,27 @@ module hsk_complete_deadline
     return bits & ~below;
   endfunction
 
+  // Restarts since the grant
+  // The grant reaches us a cycle after complete took it, so a restart of that cycle counts too.
+  assign arm_restarted = (restart_q && (restart_peer_q == arm_peer_i)) ||
+      (restart_valid_i && (restart_peer_i == arm_peer_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+      restart_peer_q <= '0;
+    end else begin
+      restart_q <= restart_valid_i;
+      restart_peer_q <= restart_peer_i;
+    end
+  end
+
   // expiry, stale marks and what clears them
   always_comb begin
     for (int unsigned t = 0; t < NumTags; t++) begin
       expire_o[t] = enable_i && armed_q[t] && await_i[t] && (epoch_i - start_q[t] >= ExpireAge);
+      restart_hit[t] = restart_valid_i && (restart_peer_i == peer_i[t]);
+      late_possible[t] = !restarted_q[t] && !restart_hit[t];
 
       // The second mark is the current allocation itself, so it matches the row's own fields.
       clear_first[t] = stale_q[t] && ((late_valid_i && (late_tag_i == TagW'(t))
@@ -86,7 +111,7 @@ module hsk_complete_deadline
           || (restart_valid_i && (restart_peer_i == stale_peer_q[t])));
       clear_second[t] = second_q[t] && ((late_valid_i && (late_tag_i == TagW'(t))
           && (late_gen_i == gen_i[t]) && (late_peer_i == peer_i[t]))
-          || (restart_valid_i && (restart_peer_i == peer_i[t])));
+          || restart_hit[t]);
 
       // A tag also waits for its timeout report, which reads the row's peer.
       hold[t] = second_q[t] || report_q[t] || (stale_q[t] && (stale_gen_q[t] == gen_i[t] + 1'b1));
@@ -98,6 +123,7 @@ module hsk_complete_deadline
       armed_q <= '0;
       stale_q <= '0;
       second_q <= '0;
+      restarted_q <= '0;
       finished_q <= '0;
       report_q <= '0;
       for (int unsigned t = 0; t < NumTags; t++) begin
@@ -111,7 +137,10 @@ module hsk_complete_deadline
         if (arm_valid_i && (arm_tag_i == TagW'(t))) begin
           armed_q[t] <= 1'b1;
           start_q[t] <= arm_epoch_i;
-          part_q[t]  <= arm_part_i;
+          part_q[t] <= arm_part_i;
+          restarted_q[t] <= arm_restarted;
+        end else if (restart_hit[t]) begin
+          restarted_q[t] <= 1'b1;
         end
 
         // A second timeout while a mark is held stays on the row until the first mark clears.
@@ -126,9 +155,9 @@ module hsk_complete_deadline
         if (expire_o[t]) begin
           armed_q[t]  <= 1'b0;
           report_q[t] <= !quiet_i[t];
-          if (stale_q[t] && !clear_first[t]) begin
+          if (late_possible[t] && stale_q[t] && !clear_first[t]) begin
             second_q[t] <= 1'b1;
-          end else begin
+          end else if (late_possible[t]) begin
             stale_q[t] <= 1'b1;
             stale_gen_q[t] <= gen_i[t];
             stale_peer_q[t] <= peer_i[t];

@@ -312,6 +312,17 @@ Each tag has room for one mark. If a tag times out again while its first mark is
 second timeout is kept on the tag's own row (its current generation and peer), and the tag is held
 until the first mark clears. Then the second one takes its place and the tag goes back.
 
+A request whose peer's session restarts after its grant can never be answered, because the restart
+ends the streams it was sent in. Its expiry therefore leaves no mark. Each tag has a flag that the
+grant clears and a restart of the tag's peer sets, and the expiry marks only while the flag is
+clear. The grant reaches the deadline a cycle after complete took it, so a restart in the cycle of
+the grant itself also sets the flag. This case is common after an abandonment: the restart comes two
+cycles ahead of ``abandon_i``, and the sweep reaches a tag up to 256 cycles later, so a deadline that
+falls in between would otherwise leave a mark that nothing clears but another restart of that peer.
+For example, with an ``E2E_TIMEOUT`` of 1,600, read tag 40 to peer 3 is granted in cycle 1,000 and
+peer 3 restarts in cycle 2,550. The tag expires in cycle 2,600, before the sweep reaches it, and ends with SLVERR and a timeout report
+but no mark, so it goes back to the pool as soon as its R has been taken.
+
 Abandonment
 ^^^^^^^^^^^
 
@@ -384,7 +395,10 @@ frames, drops some frames and replays them, and mixes in stray headers (wrong ge
 peer, wrong kind, answered long ago). Its own model predicts every ``rsp_hdr_ok_o``, the AXI beat
 addresses and the data of every active byte, the response status, the per-ID order, every tag
 return and every timeout fault. It also checks that no tag goes back into a stale generation and
-that no request times out before ``E2E_TIMEOUT``. The random test also ran from a random initial
+that no request times out before ``E2E_TIMEOUT``. In the tests with a deadline, a finished tag must
+come back within 1,000 cycles of its end, or of the clearing of its model's last stale mark, unless
+the model still holds a stale generation of that tag. The model marks a timeout only when the
+request's peer has not restarted since its grant. The random test also ran from a random initial
 state.
 
 For the abandonment tests the stand-in for tx keeps its own stream generation per peer, stamps the
@@ -396,6 +410,13 @@ sent, may end with either status, because its commit and the sweep race for it. 
 earlier abandonment already ended is left as it is. The bench also
 reads each abandoned tag's await flag and fails if it is still set 1,024 cycles after the
 abandonment.
+
+In ``abandon_deadline`` the session restart comes two cycles ahead of each abandonment, as tx makes
+them, and each of eight peers is abandoned once. In the first third of the test a peer is
+abandoned when at least three of its requests that will never be answered are due to time out 3 to
+60 cycles later, and afterwards the peers left are abandoned and no request is lost any more. Each
+test then has a few dozen requests whose deadline and the sweep race, and either may end them,
+with or without a timeout report.
 
 .. list-table:: Unit tests (the simulator, seeds as in the test list)
    :header-rows: 1
@@ -442,6 +463,9 @@ abandonment.
    * - abandon_reset
      - the same with a reset in mid-traffic
      - pass
+   * - abandon_deadline
+     - timeout 1,600 cycles, abandonments aimed at requests about to time out, no later restart
+     - pass
 
 .. list-table:: Measured R rate with half the tags answered and rx writing the other half (seed 1)
    :header-rows: 1
@@ -461,11 +485,11 @@ abandonment.
 
 With two assembly entries instead of three, 128-byte reads reached only 0.92 beats a cycle in the
 same test, which is why we gather three beats. The idle latency from ``rsp_fend_valid_i`` to RVALID
-measured 7 cycles, as in the table above. In the abandonment tests each test ended 1,298 to 1,918
+measured 7 cycles, as in the table above. In the abandonment tests each test ended 1,298 to 2,114
 requests by abandonment, and the longest time from an abandonment to the end of a tag was 258
 cycles. In the deadline test no timeout came earlier than
-``E2E_TIMEOUT`` after the grant, and tags were held back for a stale generation 143 times
-(seed 2).
+``E2E_TIMEOUT`` after the grant, and tags were held back for a stale generation 82 times
+(seed 2). In ``abandon_deadline`` 58 requests were abandoned less than 300 cycles before their deadline.
 
 Nineteen faults planted by hand in a copy of the RTL were each caught by one of these tests, before
 the pick register and the sweep were added. A copy with the read side of the sweep turned off

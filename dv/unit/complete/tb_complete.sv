@@ -134,6 +134,10 @@ module tb_complete;
     bit ended_seen;
     bit either;
     int alt_status;
+    bit fault_loose;
+    int r_free_by;
+    int w_free_by;
+    bit hold_flagged;
   endclass
 
   class elem_c;
@@ -210,6 +214,15 @@ module tb_complete;
   int stale_peer[$];
   int fault_part[$];
   int fault_peer[$];
+  int fault_opt_part[$];
+  int fault_opt_peer[$];
+  int restart_cycle_m[MaxPeers];
+  int restart_due_peer;
+  int abandon_due_peer;
+  int abandon_due_cycle;
+  bit abandon_aimed;
+  int last_abandon_m[MaxPeers];
+  int near_deadline;
   int timeouts;
   int late_headers;
   int restarts;
@@ -357,6 +370,14 @@ module tb_complete;
     stale_peer.delete();
     fault_part.delete();
     fault_peer.delete();
+    fault_opt_part.delete();
+    fault_opt_peer.delete();
+    restart_due_peer = -1;
+    abandon_due_peer = -1;
+    for (int p = 0; p < MaxPeers; p++) begin
+      restart_cycle_m[p] = -1;
+      last_abandon_m[p]  = -1;
+    end
     frame_open = 0;
     await_ok = null;
     issued = null;
@@ -373,7 +394,7 @@ module tb_complete;
     r.kind = kind;
     r.id = pick_id();
     // few peers, so that an abandonment catches many requests
-    r.peer = (p_abandon > 0) ? rnd(4) : rnd(64);
+    r.peer = abandon_aimed ? rnd(8) : (p_abandon > 0) ? rnd(4) : rnd(64);
     r.stream = stream_gen_m[r.peer];
     shape(r, kind >= KindAtomicData);
     r.local_status = int'(RespOkay);
@@ -392,6 +413,10 @@ module tb_complete;
     r.fate = (e2e_timeout == 0) ? 0 : chance(80) ? 0 : chance(50) ? 1 : 2;
     if (test_name == "deadline_burst") r.fate = chance(30) ? 0 : 1;
     if (p_abandon > 0) r.fate = 0;
+    if (abandon_aimed) begin
+      r.fate = (cycle < test_cycles / 3 && last_abandon_m[r.peer] < 0
+                && abandon_due_peer != r.peer && chance(50)) ? 1 : 0;
+    end
     if (r.fate != 0) r.lerr_planned = 0;
     r.rsp_status = chance(90) ? int'(RespOkay) : int'(RespSlvErr);
     r.wdone_due  = cycle + rnd(20) - (chance(10) ? 1 : 0);
@@ -399,6 +424,8 @@ module tb_complete;
     for (int b = 0; b < 256; b++) r.data[b] = 8'($urandom);
     r.rtag = -1;
     r.wtag = -1;
+    r.r_free_by = -1;
+    r.w_free_by = -1;
     return r;
   endfunction
 
@@ -500,6 +527,26 @@ module tb_complete;
     end
   endfunction
 
+  function automatic bit tag_marked(int pool, int tag);
+    foreach (stale_pool[i]) begin
+      if (stale_pool[i] == pool && stale_tag[i] == tag) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A timeout whose report may not come, because the sweep can end the request first.
+  function automatic void loosen_fault(int part, int peer);
+    foreach (fault_part[i]) begin
+      if (fault_part[i] == part && fault_peer[i] == peer) begin
+        fault_part.delete(i);
+        fault_peer.delete(i);
+        break;
+      end
+    end
+    fault_opt_part.push_back(part);
+    fault_opt_peer.push_back(peer);
+  endfunction
+
   function automatic bit is_stale(int pool, int tag, int gen);
     foreach (stale_pool[i]) begin
       if (stale_pool[i] == pool && stale_tag[i] == tag && stale_gen[i] == gen) return 1;
@@ -512,6 +559,15 @@ module tb_complete;
     bit grant_used;
     grant_fire <= 1'b0;
     sess_restart_valid <= 1'b0;
+    // the restart that goes two cycles ahead of an abandonment, as at the top
+    if (restart_due_peer >= 0) begin
+      sess_restart_valid <= 1'b1;
+      sess_restart_peer  <= PeerW'(restart_due_peer);
+      clear_stale(0, 0, 0, restart_due_peer, 1);
+      restart_cycle_m[restart_due_peer] = cycle;
+      restarts++;
+      restart_due_peer = -1;
+    end
     if (e2e_timeout == 0) return;
     grant_used = 0;
     foreach (live[i]) begin
@@ -551,8 +607,11 @@ module tb_complete;
         r.committed = 1;
         r.commit_cycle = cycle;
         r.final_status = int'(RespSlvErr);
-        if (r.rtag >= 0) add_stale(0, r.rtag, r.rgen, r.peer);
-        if (r.wtag >= 0) add_stale(1, r.wtag, r.wgen, r.peer);
+        // No late response can come once the session with the peer has restarted after the grant.
+        if (restart_cycle_m[r.peer] < r.grant_cycle) begin
+          if (r.rtag >= 0) add_stale(0, r.rtag, r.rgen, r.peer);
+          if (r.wtag >= 0) add_stale(1, r.wtag, r.wgen, r.peer);
+        end
         fault_part.push_back(r.part);
         fault_peer.push_back(r.peer);
         timeouts++;
@@ -587,12 +646,13 @@ module tb_complete;
         r.rsp_due = -1;
       end
     end
-    if (chance(draining ? 100 : 1)) begin
+    if ((draining || !abandon_aimed) && chance(draining ? 100 : 1)) begin
       int peer;
       peer = draining ? cycle % 64 : rnd(64);
       sess_restart_valid <= 1'b1;
       sess_restart_peer  <= PeerW'(peer);
       clear_stale(0, 0, 0, peer, 1);
+      restart_cycle_m[peer] = cycle;
       restarts++;
       if ($test$plusargs("trace")) $display("[%0d] restart peer %0d", cycle, peer);
     end
@@ -603,11 +663,56 @@ module tb_complete;
   // Every request to that peer granted in its own stream and not yet answered must end with
   // SLVERR. A request answered in the last cycles, or whose response header is already on its way,
   // may end either way, because the sweep and the response race for it.
+  // With abandon_aimed set, the session restart goes two cycles ahead of the abandonment, as tx
+  // makes them, and each of the eight peers is abandoned once. In the first third of the test a
+  // peer is abandoned when at least three requests to it that are never answered are due to time
+  // out 3 to 60 cycles later, so that their deadlines fall while the sweep is under way. Then the
+  // peers left are abandoned, which clears the stale marks of their timeouts. No request to a peer
+  // is lost after its abandonment, so no tag should be held after that.
+  function automatic int aimed_peer();
+    int due_count[MaxPeers];
+    int best;
+    best = -1;
+    if (cycle >= test_cycles / 3) begin
+      for (int p = 7; p >= 0; p--) if (last_abandon_m[p] < 0) best = p;
+      return best;
+    end
+    foreach (live[i]) begin
+      req_c r;
+      int   due;
+      r   = live[i];
+      due = r.grant_cycle + e2e_timeout;
+      if (r.granted && r.in_stream && r.fate == 1 && !r.committed && due >= cycle + 3
+          && due <= cycle + 60 && last_abandon_m[r.peer] < 0) begin
+        due_count[r.peer]++;
+      end
+    end
+    for (int p = 0; p < MaxPeers; p++) begin
+      if (due_count[p] >= 3 && (best < 0 || due_count[p] > due_count[best])) best = p;
+    end
+    return best;
+  endfunction
+
   task automatic drive_abandon();
     int peer;
     abandon.valid <= 1'b0;
-    if (!chance(p_abandon) || !generating) return;
-    peer = rnd(4);
+    if (abandon_aimed) begin
+      if (abandon_due_peer >= 0 && cycle == abandon_due_cycle) begin
+        peer = abandon_due_peer;
+        abandon_due_peer = -1;
+        last_abandon_m[peer] = cycle;
+      end else begin
+        if (abandon_due_peer < 0 && generating) begin
+          restart_due_peer  = aimed_peer();
+          abandon_due_peer  = restart_due_peer;
+          abandon_due_cycle = cycle + 2;
+        end
+        return;
+      end
+    end else begin
+      if (!chance(p_abandon) || !generating) return;
+      peer = rnd(4);
+    end
     stream_gen_m[peer] = (stream_gen_m[peer] + 1) % 256;
     abandon.valid <= 1'b1;
     abandon.peer <= PeerW'(peer);
@@ -621,6 +726,11 @@ module tb_complete;
       // An earlier abandonment already ended it. Treating its end as a recent commit would send
       // its response after all.
       if (r.abandoned) continue;
+      // A timeout of the model that the design has not reached yet may be ended by the sweep.
+      if (r.timed_out && !r.fault_loose && cycle <= r.grant_cycle + e2e_timeout * 9 / 8 + 8) begin
+        loosen_fault(r.part, r.peer);
+        r.fault_loose = 1;
+      end
       if (r.committed) begin
         if (cycle - r.commit_cycle < 32 && !r.either) begin
           r.either = 1;
@@ -631,6 +741,13 @@ module tb_complete;
       end
       r.abandoned = 1;
       r.abandon_cycle = cycle;
+      // and the design may expire it before the sweep comes round
+      if (r.fate != 0 && cycle + 300 >= r.grant_cycle + e2e_timeout) begin
+        fault_opt_part.push_back(r.part);
+        fault_opt_peer.push_back(r.peer);
+        r.fault_loose = 1;
+        near_deadline++;
+      end
       r.committed = 1;
       r.commit_cycle = cycle;
       r.final_status = int'(RespSlvErr);
@@ -675,6 +792,36 @@ module tb_complete;
              r.peer
              ));
         r.ended_seen = 1;
+      end
+    end
+  endtask
+
+  // Interface rule: a finished tag goes back unless a timed-out generation of it is still stale.
+  // A tag gets 1,000 cycles from its end, or from the clearing of its last mark, which covers the
+  // timeout reports that also hold it (one a cycle).
+  function automatic int free_deadline(int free_by, bit marked);
+    if (marked) return -1;
+    return (free_by < 0) ? cycle + 1000 : free_by;
+  endfunction
+
+  task automatic check_tag_return();
+    foreach (live[i]) begin
+      req_c h;
+      h = live[i];
+      if (h.hold_flagged) continue;
+      if (h.rtag >= 0 && h.r_done && rd_owner[h.rtag] == h) begin
+        h.r_free_by = free_deadline(h.r_free_by, tag_marked(0, h.rtag));
+        if (h.r_free_by >= 0 && cycle > h.r_free_by) begin
+          fail($sformatf("read tag %0d held after its R with no stale generation", h.rtag));
+          h.hold_flagged = 1;
+        end
+      end
+      if (h.wtag >= 0 && h.b_done && wr_owner[h.wtag] == h) begin
+        h.w_free_by = free_deadline(h.w_free_by, tag_marked(1, h.wtag));
+        if (h.w_free_by >= 0 && cycle > h.w_free_by) begin
+          fail($sformatf("write tag %0d held after its B with no stale generation", h.wtag));
+          h.hold_flagged = 1;
+        end
       end
     end
   endtask
@@ -1184,12 +1331,24 @@ module tb_complete;
           found = i;
         end
       end
+      if (found >= 0) begin
+        fault_part.delete(found);
+        fault_peer.delete(found);
+      end else begin
+        foreach (fault_opt_part[i]) begin
+          if (found < 0 && fault_opt_part[i] == int'(fault.part)
+              && fault_opt_peer[i] == int'(fault.peer)) begin
+            found = i;
+          end
+        end
+        if (found >= 0) begin
+          fault_opt_part.delete(found);
+          fault_opt_peer.delete(found);
+        end
+      end
       if (fault.code != FaultTimeout || found < 0) begin
         fail($sformatf(
              "unexpected fault code %0d part %0d peer %0d", fault.code, fault.part, fault.peer));
-      end else begin
-        fault_part.delete(found);
-        fault_peer.delete(found);
       end
     end
 
@@ -1240,6 +1399,7 @@ module tb_complete;
 
   task automatic step();
     check_fabric();
+    if (e2e_timeout != 0) check_tag_return();
     if (p_abandon > 0) check_abandon_bound();
     drive_abandon();
     drive_allocs();
@@ -1321,6 +1481,7 @@ module tb_complete;
     e2e_timeout = 0;
     reset_at = -1;
     p_abandon = 0;
+    abandon_aimed = 0;
     case (test_name)
       "random": ;
       "busy_fabric": begin
@@ -1384,6 +1545,15 @@ module tb_complete;
         e2e_timeout = 100000;
         p_abandon = 1;
         reset_at = test_cycles / 2;
+      end
+      // timeouts that fall just after an abandonment, before the sweep reaches their tags
+      "abandon_deadline": begin
+        e2e_timeout = 1600;
+        p_abandon = 1;
+        abandon_aimed = 1;
+        p_drop = 5;
+        p_ar = 15;
+        p_aw = 15;
       end
       "rate":   ;
       default: begin
@@ -1457,7 +1627,13 @@ module tb_complete;
       $display("abandon: %0d abandonments, %0d requests ended, %0d either way, %0d stale grants",
                abandons, abandoned_reqs, either_reqs, stale_grants);
       $display("MEASURE abandon_to_end_cycles_max=%0d (bound 1024)", abandon_end_max);
-      if (abandoned_reqs == 0 || stale_grants == 0) fail("no abandonment caught a request");
+      if (abandoned_reqs == 0 || (stale_grants == 0 && !abandon_aimed)) begin
+        fail("no abandonment caught a request");
+      end
+      if (abandon_aimed) begin
+        $display("abandon: %0d requests abandoned near their deadline", near_deadline);
+        if (near_deadline == 0) fail("no abandonment came near a deadline");
+      end
     end
     if (rd_pool.size() != NumRd || wr_pool.size() != NumWr) fail("tags missing at the end");
     $display("%s: %0d requests, %0d R beats, %0d B", test_name, reqs_done, r_beats_total, b_total);
