@@ -303,6 +303,7 @@ module hsk_target_rsp
       .desc_drop_i     (drop_q[desc_entry]),
       .head_entry_o    (head_entry),
       .head_drop_i     (drop_q[head_entry]),
+      .abandon_i       (sess_restart_valid_i),
       .rsp_valid_o,
       .rsp_ready_i,
       .rsp_o,
@@ -462,9 +463,14 @@ module hsk_target_rsp
 `ifndef SYNTHESIS
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_o && !rsp_ready_i && !sess_restart_valid_i |=> rsp_valid_o && $stable(
+      rsp_valid_o && !rsp_ready_i && !sess_restart_valid_i |=> sess_restart_valid_i ||
+      (rsp_valid_o && $stable(
       rsp_o
-  ));
+  )));
+
+  a_no_answer_at_abandon :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sess_restart_valid_i |-> !rsp_valid_o)
+  else $error("hsk_target_rsp: answer offered in the cycle of an abandonment");
 
   a_free_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_vec & ~used_q) == '0)

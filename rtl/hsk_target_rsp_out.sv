@@ -30,6 +30,8 @@ module hsk_target_rsp_out
     input  logic                           desc_drop_i,
     output entry_t                         head_entry_o,
     input  logic                           head_drop_i,
+    // an abandonment in this cycle
+    input  logic                           abandon_i,
     // tx
     output logic                           rsp_valid_o,
     input  logic                           rsp_ready_i,
@@ -152,10 +154,13 @@ module hsk_target_rsp_out
       .count_o     (out_count)
   );
 
-  // A restart withdraws a response that tx has not taken yet.
+  // A restart withdraws a response that tx has not taken yet. The entries of the abandoned peer are
+  // marked a cycle after the abandonment, but tx already takes under the peer's new stream in the
+  // abandonment's own cycle, so we hold back every head then. That costs tx one cycle of answers
+  // per abandonment and keeps the path from abandon_i to rsp_valid_o at a single gate.
   assign head_entry_o = out_head.entry;
   assign out_head_drop = out_valid && head_drop_i;
-  assign rsp_valid_o = out_valid && !head_drop_i;
+  assign rsp_valid_o = out_valid && !head_drop_i && !abandon_i;
   assign rsp_o = out_head.desc;
   assign rsp_fire = rsp_valid_o && rsp_ready_i;
   assign out_pop = rsp_fire || out_head_drop;

@@ -54,7 +54,7 @@ routes completions, with its free pools in ``hsk_target_rsp_pool``, the frame an
      - landing buffer read: granted in the same cycle, data in the next, the grant frees the line
    * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
      - out, in
-     - one answer for tx, stable until taken
+     - one answer for tx, stable until taken or withdrawn by an abandonment
    * - ``rsb_rd_*``
      - in, out
      - tx reads of the response data buffer, one lane per block slot, data in the next cycle
@@ -63,7 +63,7 @@ routes completions, with its free pools in ``hsk_target_rsp_pool``, the frame an
      - tx has read the last slot of a unit that carried data
    * - ``abandon_i``
      - in
-     - the streams with that peer were abandoned
+     - the streams with that peer were abandoned, no answer is offered in this cycle
    * - ``cfg_i``
      - in
      - CSR settings, of which ``BUSY_BACKOFF`` and ``RTX_TIMEOUT`` set the claim timeout
@@ -479,6 +479,15 @@ already in the output buffer is withdrawn. Elements of p that are still queued c
 their push. When one of them takes its entry later with an older count, the entry is marked to be
 dropped at once. Writes of an accepted frame still execute, only their answers are lost.
 
+The marks are set at the edge that ends the cycle of ``abandon_i``, but tx already takes answers
+under p's new stream in that cycle. So ``rsp_valid_o`` is held low for the whole cycle of
+``abandon_i``, whatever the peer of the answer at the head. An answer of another peer is offered
+again in the next cycle, and one of p is withdrawn for good by its mark. This costs tx one cycle of
+answers per abandonment and keeps the path from ``abandon_i`` to ``rsp_valid_o`` to a single gate,
+which a compare with the head's peer would lengthen. For example, when p is abandoned in
+cycle 100 with an answer of p at the head and tx ready, nothing is taken in cycle 100, and the
+answer is dropped from the buffer in cycle 101.
+
 Every element carries the guard epoch it was checked under. The target counts elements per epoch
 from the push until HBM has answered them, or until they are dropped or refused, and
 ``epoch_busy_o`` shows which counts are not zero. Parked and queued reads therefore count as in
@@ -555,13 +564,16 @@ cycle, again the rate at which they arrive.
 At the top level, ``make test`` (``latency``) measures good FCS to AWVALID at 4 cycles, both for a
 write whose header came two beats before the last and for one whose header is in the last beat.
 
-No output of ``hsk_target`` depends combinationally on one of its inputs. Every output comes from a
-register, the count or head of a FIFO, or the read data of a RAM, which is registered. We checked
-this on the elaborated RTL with Yosys, by taking the input cone of every output port, stopped at
-registers and RAMs, and it reaches no input port. ``make io-paths IO_UNIT=hsk_target``, which
-synthesizes the unit alone, finds no path either. Inside the unit the submodules have such paths
-(tx's ``rsp_ready_i``, for example, frees an entry in the same cycle), but each ends in a register
-before it reaches an output of the unit.
+One output of ``hsk_target`` depends combinationally on an input: ``rsp_valid_o`` on
+``abandon_i.valid``, through its last gate (see Abandoned streams and guard epochs). tx drives
+``abandon_i`` from a register and reads ``rsp_valid_o`` in its take logic, so the path is a register
+of tx, the gate and tx's own logic, with no logic of the target's inputs in front of it. Every
+other output comes from a register, the count or head of a FIFO, or the read data of a RAM, which is
+registered. Inside the unit the submodules have more such paths (tx's ``rsp_ready_i``, for example,
+frees an entry in the same cycle), but each ends in a register before it reaches an output of the
+unit. ``make io-paths IO_UNIT=hsk_target``, which synthesizes the unit alone at the slow corner
+with the block's port budgets, finds only this path: two cells, 125 ps from the input pin to
+``rsp_valid_o``, with 425 ps of slack.
 
 In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
 has about 195,000 cells and 42,300 um2 with units per line, against 147,000 and 34,700 before, most
@@ -639,7 +651,8 @@ with the right ID, user, strobes and atomic opcode, that no read reaches HBM wit
 element, that every access reaching HBM is counted under its guard epoch, the guard fault reports,
 and at the end the whole memory, the free counts, the busy frame numbers, the epoch counts, the
 landing lines, that no claim is left, and that the stray count equals the R beats and B that HBM
-still held at a reset.
+still held at a reset. Answers still owed to a source are forgiven at its abandonment, and an answer
+of that source taken in the abandonment's own cycle is an error.
 
 .. list-table:: Unit tests (``dv/unit/target/tests.list``)
    :header-rows: 1
@@ -674,6 +687,8 @@ still held at a reset.
    * - ``target_line0``
      - every read in line 0 of its block, 8 sources, frames of up to 32 elements, tx ready in
        25 % of the cycles
+   * - ``target_abandon_head``
+     - an abandonment waits for an answer of its source at the head, and tx is ready in its cycle
 
 The testbench counts free units per line as rx does and prints how many cycles a read of both lines
 waited for a whole word while each line had a unit free (195 in ``target_claim``, none in the other
@@ -688,7 +703,7 @@ longer, and that abandoning the claimant ends its claim. In its run with units p
 frames of source 0 were accepted after at most 5 tries and 905 cycles from their first refusal.
 Without the hold, source 0 was refused 16 times in a row (a run with whole-block units).
 
-All fifteen pass in the simulator, each in under ten seconds. The first eleven also passed when the
+All sixteen pass in the simulator, each in under ten seconds. The first eleven also passed when the
 testbench was built with Verilator, before atomics went to HBM at their own size, before stray
 answers were dropped and before the claim and the early decision. Run there with line coverage, they
 reached every line and every branch point of the target's RTL at that time. The Verilator runs have

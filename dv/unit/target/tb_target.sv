@@ -39,6 +39,7 @@ module tb_target;
   int unsigned rtx_timeout = 2048;
   int unsigned claim_frames = 0;
   int unsigned early_pct = 30;
+  bit abandon_head = 0;
   bit debug = 0;
 
   logic clk = 1'b0;
@@ -172,6 +173,8 @@ module tb_target;
   int frames_accepted = 0;
   int frames_discarded = 0;
   int restart_dropped = 0;
+  int abandon_offers = 0;
+  bit tx_take_all = 0;
   int reserve_fails = 0;
   int early_decisions = 0;
 
@@ -977,6 +980,13 @@ module tb_target;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Sessions: once a peer's streams are abandoned, nothing it was owed may be taken, and tx
+      // takes under the new stream from the abandonment's own cycle on.
+      if (rsp_valid && rsp_ready && abandon.valid && rsp.peer == abandon.peer) begin
+        $error("tb: answer to source %0d taken in the cycle of its abandonment", rsp.peer);
+        errors++;
+      end
+
       // response handshake
       if (rsp_valid && rsp_ready) begin
         string k;
@@ -1066,7 +1076,7 @@ module tb_target;
       end
 
     end
-    rsp_ready = ($urandom_range(99) < tx_ready_pct);
+    rsp_ready = tx_take_all || ($urandom_range(99) < tx_ready_pct);
     rsp_release_valid = (release_pending >= 0);
     rsp_release_unit = RspUnitW'(release_pending);
     release_pending = -1;
@@ -1095,9 +1105,21 @@ module tb_target;
   // -------------------------------------------------------------------------
 
   // A restart is only sent between frames; responses still owed to that source are forgiven.
+  // With ABANDON_HEAD we wait for an answer of src at the head and have tx ready for it in the
+  // abandonment's cycle. The wait is checked after the tx model has set its ready for the cycle.
   task automatic restart_source(int src);
     string keys[$];
     #(Skew);
+    if (abandon_head) begin
+      #(Skew / 4);
+      for (int w = 0; w < 400 && !(rsp_valid && int'(rsp.peer) == src); w++) begin
+        @(posedge clk);
+        #(Skew + Skew / 4);
+      end
+      if (rsp_valid && int'(rsp.peer) == src) abandon_offers++;
+      tx_take_all = 1'b1;
+      rsp_ready   = 1'b1;
+    end
     abandon = '{valid: 1'b1, peer: PeerW'(src)};
     @(posedge clk);
     // forgive what is still owed only after the handshakes of this edge have been counted
@@ -1118,6 +1140,7 @@ module tb_target;
     end
     #(Skew / 2);
     abandon = '0;
+    tx_take_all = 1'b0;
   endtask
 
   // -------------------------------------------------------------------------
@@ -1558,6 +1581,7 @@ module tb_target;
     void'($value$plusargs("EARLY_PCT=%d", early_pct));
     void'($value$plusargs("RESET_AT=%d", reset_at));
     hbm_stray = $test$plusargs("HBM_STRAY");
+    abandon_head = $test$plusargs("ABANDON_HEAD");
     void'($value$plusargs("READ_PCT=%d", read_pct));
     void'($value$plusargs("ATOMIC_PCT=%d", atomic_pct));
     void'($value$plusargs("GAP_PCT=%d", gap_pct));
@@ -1677,6 +1701,14 @@ module tb_target;
         reserve_fails, cover_parked, cover_r_stall, cover_drained_reads, cover_atomic_wait,
         cover_pairs);
     $display("tb_target: %0d frames decided before their last push", early_decisions);
+    if (abandon_head) begin
+      $display("tb_target: %0d abandonments with an answer of that source at the head",
+               abandon_offers);
+      if (abandon_offers == 0) begin
+        $error("tb: no abandonment met an answer of its source at the head");
+        errors++;
+      end
+    end
     $display("tb_target: %0d cycles a read of both lines waited for a whole word",
              cover_whole_wait);
     $display("tb_target: %0d frame numbers reused while entries of their last frame were at HBM",
