@@ -540,6 +540,14 @@ its worst paths start at the unit's inputs.
      - 0c4d005, with the input register
      - +220 ps (no negative slack)
      - ``cfg_i`` (``e2e_timeout``) to ``epoch_q``
+   * - ``make synth SYNTH_TOP=hsk_complete``
+     - 527b111
+     - +220 ps (no negative slack)
+     - ``cfg_i`` (``e2e_timeout``) to ``epoch_q``
+   * - ``make synth SYNTH_TOP=hsk_complete``
+     - c8436e8, with the restart flags of the deadline
+     - +18 ps (no negative slack)
+     - ``u_match.u_pending`` read pointer to ``u_tags.rd_done_q``
 
 A change of text anywhere in the block makes synthesis draw every unit's cells anew, so a figure
 moves by tens of picoseconds, and sometimes far more, without a change in the unit itself. rx's
@@ -549,13 +557,16 @@ with the same rx RTL.
 Under the unit's own port budgets, which the layout of complete alone also uses, the paths from
 ``grant_i``, ``rd_alloc_i`` and ``wr_alloc_i`` into the sent bits, the tag rows and the order lists
 missed the clock by up to 225 ps. In the whole block they met it, because they arrive well before
-the input budget runs out. They now start at the input register (see Input register). In the
-unit-alone run the worst path with an ideal clock is the epoch counter's compare with the
-configured timeout, at +220 ps, then the header match from ``rsp_hdr_i`` at +376 ps. The estimate
-of the layout meets the clock with 64 ps to spare (19 ps before), on the path from ``wr_alloc_q``
-to ``u_rd_order.pick_next_q``. The register adds 176 flops.
+the input budget runs out. They now start at the input register (see Input register), which adds
+176 flops. On 527b111 the worst path of the unit-alone run with an ideal clock was the epoch
+counter's compare with the configured timeout, at +220 ps, then the header match from
+``rsp_hdr_i`` at +376 ps, and the estimate of the layout met the clock with 64 ps to spare, on the
+path from ``wr_alloc_q`` to ``u_rd_order.pick_next_q``. The restart flags of the deadline add 397
+flops. With them the worst path with an ideal clock runs from the walk of the pending headers
+through the commit into ``rd_done_q``, at +18 ps, which is logic that the flags do not touch, and
+the estimate of the layout meets the clock with 63 ps to spare on that path.
 
 In the unit-alone netlists the bank pairs of the read-data buffer cut the combinational cells
 between the bank outputs and the registers they feed from 15,400 to 8,224, and the loads on a bank
-output bit from 6.0 to 4.5 on average. The unit has 233,547 cells and 46,791 registers alone, most
+output bit from 6.0 to 4.5 on average. The unit has 234,313 cells and 47,188 registers alone, most
 of them the per-tag state of the tag tables, the order lists and the deadline.
