@@ -289,12 +289,12 @@ module hsk_tx_arb
   a_one_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && take_rsp))
   else $error("hsk_tx_arb: more than one element taken in a cycle");
-  // The target withdraws a waiting response of a peer whose streams are abandoned.
+  // The target withdraws a waiting response of a peer whose streams are abandoned, and every
+  // response in an abandonment's own cycle.
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_i && !rsp_ready_o && !abandon_valid_i |=> rsp_valid_i && $stable(
-      rsp_i
-  ))
+      rsp_valid_i && !rsp_ready_o && !abandon_valid_i |=> abandon_valid_i ||
+      (rsp_valid_i && $stable(rsp_i)))
   else $error("hsk_tx_arb: response changed while not accepted");
   a_no_take_link_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_valid |-> link_en_i)
