@@ -4,6 +4,9 @@ LAYOUT_DIR     := $(dir $(lastword $(MAKEFILE_LIST)))
 LAYOUT_UNIT    ?= hsk_guard
 LAYOUT_NETLIST ?= $(LAYOUT_DIR)../../build/pnr/$(LAYOUT_UNIT)/synth/$(LAYOUT_UNIT).v
 
+# The constraints read the unit's name to tell block inputs from inputs of other units
+export LAYOUT_UNIT
+
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(LAYOUT_UNIT)
 export DESIGN_NICKNAME = $(LAYOUT_UNIT)

@@ -2,7 +2,22 @@
 
 set period 3000
 set io_max [expr {0.4 * $period}]
-set input_min 100
+set input_credit 100
+
+# Unit inputs that are inputs of the block
+# Read off the connections in rtl/hsk_top.sv: each name below is wired straight from the block port
+# of the same name, and every other unit input is driven by another unit. A unit missing here stops
+# the constraints from loading.
+set block_inputs {
+  hsk_csr      {rst_ni apb_req_i}
+  hsk_ingress  {rst_ni fab_req_i}
+  hsk_shaper   {rst_ni}
+  hsk_tx       {rst_ni mac_tx_rsp_i}
+  hsk_rx       {rst_ni mac_rx_req_i}
+  hsk_guard    {rst_ni}
+  hsk_target   {rst_ni hbm_rsp_i}
+  hsk_complete {rst_ni fab_req_i}
+}
 
 create_clock -name clk -period $period [get_ports clk_i]
 # Jitter only. Hold compares an edge with itself, so it gets no uncertainty, and skew comes from
@@ -10,23 +25,33 @@ create_clock -name clk -period $period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set port_inputs [get_ports [dict get $block_inputs $::env(LAYOUT_UNIT)]]
+set unit_inputs {}
+foreach input $inputs {
+  if {[lsearch -exact $port_inputs $input] < 0} {
+    lappend unit_inputs $input
+  }
+}
 
 # Port budgets
-# Each partner gets 40% of the period. rst_ni is timed like a data input from the start, because
-# the flow buffers the reset net during placement and times recovery and removal after it.
+# Each partner gets 40% of the period. rst_ni is timed like a data input from the start, as
+# hsk_top_reset.sdc times it, because the flow buffers the reset net during placement and times
+# recovery and removal after it.
 set_input_delay -max $io_max -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 
 # Minimum input delay
-# Every input of a unit comes from a register of another unit, or from the reset synchronizer, on
-# the same clock tree, so it launches late by that tree's insertion delay. Port delays count from
+# Block inputs, rst_ni among them, get 0 ps as in the block constraints, since we know nothing of
+# the partner's launch. An input from another unit comes from one of its registers on the same
+# clock tree, so it launches late by that tree's insertion delay. Port delays count from
 # the ideal edge, while a unit's own registers see the clock only after its tree, so a minimum of 0
-# would ask for hold padding as long as the whole tree on every input. We credit the insertion
+# would ask for hold padding as long as the whole tree on every such input. We credit the insertion
 # delay that every register of the block is sure to have at the fast corner, with no clock-to-output
 # time on top. A unit's own tree is a lower bound of what the block's tree gives it, so the credit
 # stays at or below the earliest BC latency of every unit layout, which the report check reads from
 # each layout (the CSR's tree is the smallest so far, 102.9 ps at its earliest register).
-set_input_delay -min $input_min -clock clk $inputs
+set_input_delay -min 0 -clock clk $port_inputs
+set_input_delay -min $input_credit -clock clk $unit_inputs
 
 # The -20 ps on outputs stands for the partner's flop hold at the fast corner and the skew between
 # its leaf and ours. Our own launch is late by our tree, which needs no credit.
