@@ -31,9 +31,11 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes')" \
 		> $(PNR_DIR)/$*/commit
 
-	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/$*/synth $* $(PNR_SDC) \
+	LAYOUT_UNIT=$* TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/$*/synth $* $(PNR_SDC) \
 		> $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -30 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 	@grep -q '^#### end' $(PNR_DIR)/$*/synth/synth.log || { echo "pnr: synthesis of $* incomplete"; exit 1; }
+	@# gatesyn only warns on an SDC line that it cannot run, which would leave ports untimed
+	@! grep 'SDC-002' $(PNR_DIR)/$*/synth/synth.log || { echo "pnr: constraints of $* not read whole"; exit 1; }
 
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) LAYOUT_UNIT=$* \
 		LAYOUT_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$*.v \
@@ -56,8 +58,9 @@ $(addprefix pnr-proof-,$(PNR_ALL)): pnr-proof-%:
 	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes')" \
 		> $(PNR_DIR)/proof/$*/commit
 
-	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/proof/$*/synth $* $(PNR_SDC) \
+	LAYOUT_UNIT=$* TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/proof/$*/synth $* $(PNR_SDC) \
 		> $(PNR_DIR)/proof/$*/synth/synth.log 2>&1 || { tail -30 $(PNR_DIR)/proof/$*/synth/synth.log; exit 1; }
 	@grep -q '^#### end' $(PNR_DIR)/proof/$*/synth/synth.log || { echo "pnr: synthesis of $* incomplete"; exit 1; }
+	@! grep 'SDC-002' $(PNR_DIR)/proof/$*/synth/synth.log || { echo "pnr: constraints of $* not read whole"; exit 1; }
 
 	tools/pnr_eqcheck.sh $(PNR_DIR)/proof/$* $* $(PNR_CORES) $(PNR_DIR)/proof/$*/synth/$*.v

@@ -30,6 +30,6 @@ IO_UNIT ?= hsk_guard
 .PHONY: io-paths
 io-paths:
 	@mkdir -p build/io_paths
-	TMPDIR=/tmp gatesyn tools/io_paths.tcl build/io_paths $(IO_UNIT) \
+	LAYOUT_UNIT=$(IO_UNIT) TMPDIR=/tmp gatesyn tools/io_paths.tcl build/io_paths $(IO_UNIT) \
 		> build/io_paths/$(IO_UNIT).log 2>&1 || { tail -30 build/io_paths/$(IO_UNIT).log; exit 1; }
 	@sed -n '/^#### endpoints/,/^#### paths/p' build/io_paths/$(IO_UNIT).log | grep -v '^####'
