@@ -108,7 +108,7 @@ run_one() {
   elif [[ $rc -eq 124 ]]; then
     verdict=TIMEOUT
   fi
-  printf '%s %s %d %d\n' "$verdict" "$name" $((SECONDS - start)) "$cpu" > "$OUT/$name.result"
+  printf '%s %s %d %d %d\n' "$verdict" "$name" $((SECONDS - start)) "$cpu" "$rc" > "$OUT/$name.result"
 }
 export -f run_one
 if [[ $random_start == tables ]]; then
@@ -127,7 +127,7 @@ if (cd "$root" && poppy sim --lint-only -f "$files" --top "$top") > "$out/build.
   tr '\n' '\0' < "$run_order" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 else
   while read -r name _; do
-    printf 'NOBUILD %s 0 0\n' "$name" > "$out/$name.result"
+    printf 'NOBUILD %s 0 0 0\n' "$name" > "$out/$name.result"
   done < "$sel"
 fi
 
@@ -135,21 +135,46 @@ fi
 durations_out=$out/durations.txt
 : > "$durations_out"
 while read -r name _; do
-  read -r _ _ _ cpu < "$out/$name.result"
+  read -r _ _ _ cpu _ < "$out/$name.result"
   printf '%s %s\n' "$name" "$cpu" >> "$durations_out"
 done < "$sel"
+
+# A known-issue line is "name figure[,figure...] reason". Its test is KNOWN only when Poppy ended
+# it through the testbench's $fatal (exit 1) after the final report, every error it printed is a
+# rate miss of a named figure, and the report counts exactly those errors. A timeout, a crash, an
+# assertion, the watchdog or any other error fails the test as usual.
+waived() {
+  local name=$1 log=$2 rc=$3 figures
+  [[ $rc -eq 1 && -f $known ]] || return 1
+  figures=$(awk -v name="$name" '$1 == name { print $2; exit }' "$known")
+  [[ -n $figures ]] || return 1
+  awk -v name="$name" -v figures="$figures" '
+    BEGIN { count = split(figures, list, ","); for (i = 1; i <= count; i++) named[list[i]] = 1 }
+    /^ERROR \[[0-9]+\] rate miss [A-Za-z0-9_]+: / {
+      figure = $5
+      sub(/:$/, "", figure)
+      if (figure in named) misses++
+      else other++
+      next
+    }
+    $0 ~ "^TEST " name " FAILED with [0-9]+ errors " { reports++; errors = $5; next }
+    /^FATAL: .*: test failed$/ { fatals++; next }
+    /^(ERROR|FATAL)[: ]/ || /(^|[^A-Za-z0-9_])FAIL(ED)?([^A-Za-z0-9_]|$)/ { other++ }
+    END { exit !(other == 0 && reports == 1 && fatals == 1 && misses > 0 && errors == misses) }
+  ' "$log"
+}
 
 passed=0
 failed=0
 known_failed=0
 while read -r name _; do
-  read -r verdict _ secs cpu < "$out/$name.result"
+  read -r verdict _ secs cpu rc < "$out/$name.result"
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
     printf 'PASS  %-28s %5ss %5ss CPU\n' "$name" "$secs" "$cpu"
-  elif [[ $verdict != NOBUILD && -f $known ]] && grep -Eq "^$name([[:space:]]|$)" "$known"; then
+  elif [[ $verdict == FAIL ]] && waived "$name" "$out/$name.log" "$rc"; then
     known_failed=$((known_failed + 1))
-    printf 'KNOWN %-28s %5ss %5ss CPU  %s (known issue)\n' "$name" "$secs" "$cpu" "$verdict"
+    printf 'KNOWN %-28s %5ss %5ss CPU  rate miss of a listed figure (known issue)\n' "$name" "$secs" "$cpu"
   else
     failed=$((failed + 1))
     log=$out/$name.log

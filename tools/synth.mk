@@ -16,10 +16,14 @@ synth:
 	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_DIR) $(SYNTH_TOP) > $(SYNTH_DIR)/synth.log 2>&1 || \
 		{ tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -q '^#### end' $(SYNTH_DIR)/synth.log || { echo "synth: reports incomplete"; exit 1; }
+	@# gatesyn only warns on an SDC line that it cannot run, which would leave ports untimed
+	@! grep 'SDC-002' $(SYNTH_DIR)/synth.log || { echo "synth: constraints not read whole"; exit 1; }
 	@grep -E '^Note: \[FLOW-04[06]\]' $(SYNTH_DIR)/synth.log || true
 	@sed -n '/^#### results/,/^#### cells/p' $(SYNTH_DIR)/synth.log | grep -v '^####'
 	@awk '/^#### worst path to/ { unit = $$NF } /^Endpoint/ && unit { sub(/,$$/, "", $$2); \
 		printf "worst slack %-8s %10s ps  %s\n", unit, $$NF, $$2; unit = "" }' $(SYNTH_DIR)/synth.log
+	@awk '/^#### worst path from rst_ni/ { on = 1 } on && /^Endpoint/ { sub(/,$$/, "", $$2); \
+		printf "worst slack %-8s %10s ps  %s\n", "rst_ni", $$NF, $$2; exit }' $(SYNTH_DIR)/synth.log
 	@# Two runs of one tree give the same netlist, so this sum tells runs of different trees apart
 	@echo "netlist sha256 $$(grep -v 'generated-by' $(SYNTH_DIR)/$(SYNTH_TOP).v | sha256sum | cut -c1-16)" \
 		| tee -a $(SYNTH_DIR)/tree.txt

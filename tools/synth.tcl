@@ -20,6 +20,7 @@ if {$top eq "hsk_top"} {
 read_rtl -top $top -define HSK_RAM_MACROS {*}[read_file_list rtl/hsk.f]
 link_design $top
 read_sdc -read_dir syn syn/hsk_top.sdc
+read_sdc -read_dir syn syn/hsk_top_reset.sdc
 
 synthesize -effort medium
 
@@ -39,6 +40,8 @@ if {$top eq "hsk_top"} {
     report_checks -to "$instance/*"
   }
 }
+puts "#### worst path from rst_ni"
+report_checks -from [get_ports rst_ni]
 puts "#### worst path to an output"
 report_checks -to [all_outputs]
 puts "#### input to output paths"
