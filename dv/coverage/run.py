@@ -44,6 +44,15 @@ OPT_GLOBAL := -O1
 
 PASS_WORD = re.compile(r"\bPASS(ED)?\b")
 FAIL_WORD = re.compile(r"\bFAIL(ED)?\b")
+SIM_ERROR = re.compile(r"%(Error|Fatal)")
+
+# What a known issue may waive: a rate miss that the testbench tags with its figure, and an
+# assertion named by its label
+RATE_MISS = re.compile(r"ERROR \[\d+\] rate miss (\w+): ")
+ASSERTION = re.compile(r"%Error: \S+:\d+: Assertion failed in ([\w.]+): ")
+FAILED_COUNT = re.compile(r"TEST \S+ FAILED with (\d+) errors ")
+END_FATAL = re.compile(r"(\[\d+\] )?%Fatal: \S+:\d+: .*: test failed$")
+END_STOP = re.compile(r"%Error: \S+:\d+: Verilog \$stop$")
 
 
 class Bench:
@@ -65,6 +74,9 @@ class Test:
         self.verdict = "NOT RUN"
         self.seconds = 0
         self.cpu = 0
+        # checks that a known issue waives, None when the test is not listed
+        self.known = None
+        self.waived = False
 
     @property
     def variant(self):
@@ -160,6 +172,44 @@ def build(root, out, bench, defines, variant, build_jobs, reuse=False):
     return variant, ok
 
 
+def waived(text, checks):
+    """A listed test's failure is waived only when the test ran to its report, every failure that
+    it printed is one of the named checks, and the report counts exactly its rate misses."""
+    misses = 0
+    named = 0
+    counted = None
+    reports = 0
+    after_fatal = False
+    for line in text.splitlines()[1:]:
+        follows_fatal, after_fatal = after_fatal, False
+        miss = RATE_MISS.match(line)
+        assertion = ASSERTION.search(line)
+        if miss:
+            if miss.group(1) not in checks:
+                return False
+            misses += 1
+        elif assertion:
+            if assertion.group(1).rsplit(".", 1)[-1] not in checks:
+                return False
+            named += 1
+        elif line.startswith("TEST "):
+            reports += 1
+            count = FAILED_COUNT.match(line)
+            if count:
+                counted = int(count.group(1))
+            elif not PASS_WORD.search(line) or FAIL_WORD.search(line):
+                return False
+        elif END_FATAL.match(line) and counted is not None:
+            after_fatal = True
+        elif END_STOP.match(line) and follows_fatal:
+            pass
+        elif SIM_ERROR.search(line) or FAIL_WORD.search(line) or line.startswith("ERROR"):
+            return False
+    if reports != 1 or misses + named == 0:
+        return False
+    return misses == (counted if counted is not None else 0)
+
+
 def run_test(root, out, test, limit):
     binary = out / "obj" / test.variant / "Vtb"
     data = out / "data" / f"{test.bench.name}.{test.name}.dat"
@@ -170,6 +220,10 @@ def run_test(root, out, test, limit):
     # +init=random starts the design from random register and memory contents
     if "+init=random" in test.plusargs:
         cmd.append("+verilator+rand+reset+2")
+    # A listed test runs on past an assertion to its own report, so that a waiver never hides
+    # what the rest of the test would have found
+    if test.known is not None:
+        cmd.append("+verilator+error+limit+100000")
     cmd += test.plusargs
 
     start = time.time()
@@ -182,10 +236,12 @@ def run_test(root, out, test, limit):
     text = log.read_text(errors="replace")
     if rc == 124:
         test.verdict = "TIMEOUT"
-    elif rc == 0 and PASS_WORD.search(text) and not FAIL_WORD.search(text):
+    elif (rc == 0 and PASS_WORD.search(text) and not FAIL_WORD.search(text)
+          and not SIM_ERROR.search(text)):
         test.verdict = "PASS"
     else:
         test.verdict = "FAIL"
+        test.waived = test.known is not None and rc in (0, 1) and waived(text, test.known)
     if not data.is_file():
         test.verdict = "FAIL" if test.verdict == "PASS" else test.verdict
         print(f"no coverage data from {test.bench.name}.{test.name}", flush=True)
@@ -200,8 +256,9 @@ def main():
     parser.add_argument("-o", "--out", default="build/coverage")
     parser.add_argument("-s", "--timeout", type=int, default=1800)
     parser.add_argument("-k", "--known", action="append",
-                        help="known-issue lists, 'name reason' a line (default: the test list's"
-                        " own and the one of failures seen only in the coverage build)")
+                        help="known-issue lists, 'name check[,check...] reason' a line (default:"
+                        " the test list's own and the one of failures seen only in the coverage"
+                        " build)")
     parser.add_argument("--bench", action="append", help="only these benches (top or a unit)")
     parser.add_argument("--test", action="append", help="only these tests")
     parser.add_argument("--list", help="coverage list: 'bench test' runs, '!bench test' does not")
@@ -243,15 +300,22 @@ def main():
         print("no test selected")
         return 1
 
-    known = set()
+    known = {}
     for known_name in args.known or ["dv/tests/known_issues.list", "dv/coverage/known_failures.txt"]:
         known_path = root / known_name
         if not known_path.is_file():
             print(f"no known-issue list {known_path}")
             return 1
         for line in known_path.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                known.add(line.split()[0])
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            if len(fields) < 3:
+                print(f"{known_path}: no check or no reason for {fields[0]}")
+                return 1
+            known.setdefault(fields[0], set()).update(fields[1].split(","))
+    for test in tests:
+        test.known = known.get(test.name)
 
     # builds: one per bench and set of defines, the largest first. A bench's tests start as
     # soon as its build is done, so the unit tests run while the top level still compiles.
@@ -315,14 +379,14 @@ def main():
         print("no coverage data")
         status = 1
 
-    failed = [t for t in tests if t.verdict != "PASS" and t.name not in known]
-    known_failed = [t for t in tests if t.verdict != "PASS" and t.name in known]
+    failed = [t for t in tests if t.verdict != "PASS" and not t.waived]
+    known_failed = [t for t in tests if t.waived]
     with open(out / "tests.txt", "w") as table:
         for test in tests:
             table.write(f"{test.verdict}\t{test.bench.name}\t{test.name}\t{test.seconds:.0f}"
                         f"\t{test.cpu:.0f}\n")
     for test in known_failed:
-        print(f"known issue: {test.bench.name}.{test.name} {test.verdict}")
+        print(f"known issue: {test.bench.name}.{test.name} failed only in a listed check")
     for test in failed:
         print(f"failed: {test.bench.name}.{test.name} {test.verdict}")
     passed = sum(t.verdict == "PASS" for t in tests)

@@ -239,6 +239,12 @@ class tb_env;
     if (errors <= MaxErrorLines || always_print) $display("ERROR [%0d] %s", cycle, msg);
   endfunction
 
+  // A missed rate target names its MEASURE figure, so that a known issue can waive that figure
+  // and nothing else. Every miss is printed.
+  function void rate_miss(string figure, string msg);
+    error($sformatf("rate miss %s: %s", figure, msg), 1);
+  endfunction
+
   function void note(string msg);
     $display("NOTE  [%0d] %s", cycle, msg);
   endfunction

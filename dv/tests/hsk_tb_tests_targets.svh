@@ -731,8 +731,9 @@
                                 name, node, naks_back), 1);
           end
           if (rate < ThroughputFloor * expected) begin
-            env.error($sformatf("%s node%0d moved %.2f bytes a cycle, below %.0f%% of %.2f", name,
-                                node, rate, 100.0 * ThroughputFloor, expected), 1);
+            env.rate_miss($sformatf("throughput_%s_node%0d_bytes_per_cycle", name, node),
+                          $sformatf("%s node%0d moved %.2f bytes a cycle, below %.0f%% of %.2f",
+                                    name, node, rate, 100.0 * ThroughputFloor, expected));
           end
           if (counts[0] > 0) begin
             env.error($sformatf("%s node%0d: %0d retransmit-timer expiries on a loss-free link", name,
@@ -968,8 +969,9 @@
     $display("MEASURE one_way_reads_%0d_bytes_per_cycle=%.2f spec=%.2f ratio=%.3f busy_frames=%0d",
              bytes, rate, expected, rate / expected, busys);
     if (rate < ThroughputFloor * expected) begin
-      env.error($sformatf("node0 read %.2f bytes a cycle from node1, below %.0f%% of %.2f", rate,
-                          100.0 * ThroughputFloor, expected), 1);
+      env.rate_miss($sformatf("one_way_reads_%0d_bytes_per_cycle", bytes),
+                    $sformatf("node0 read %.2f bytes a cycle from node1, below %.0f%% of %.2f",
+                              rate, 100.0 * ThroughputFloor, expected));
     end
     for (int part = 0; part < Parts; part++) env.part_rd_cap[0][part] = -1;
   endtask

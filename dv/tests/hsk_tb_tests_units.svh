@@ -126,8 +126,9 @@
              real'(moved[0]) / real'(window), real'(moved[2]) / real'(window),
              done[0] + done[2], two_line_done, busys, env.hbm_id_held[1]);
     if (link_use < ThroughputFloor * expected) begin
-      env.error($sformatf("%s: node1's answers used %.1f%% of its link in full frames, below %.0f%% of %.1f%%",
-                          label, 100.0 * link_use, 100.0 * ThroughputFloor, 100.0 * expected), 1);
+      env.rate_miss({label, "_response_link_use"},
+                    $sformatf("node1's answers used %.1f%% of its link in full frames, below %.0f%% of %.1f%%",
+                              100.0 * link_use, 100.0 * ThroughputFloor, 100.0 * expected));
     end
     foreach (sources[i]) begin
       for (int part = 0; part < Parts; part++) env.part_rd_cap[sources[i]][part] = -1;
