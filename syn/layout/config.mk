@@ -39,8 +39,10 @@ export HOLD_SLACK_MARGIN = 10
 # Ingress addresses its write-data macros straight from its ports, across the core. On the worst of
 # those wires the routed parasitics left 17 ps less hold than global routing had estimated, so the
 # repair after global routing keeps 40 ps of hold margin in ingress. The earlier repairs keep 10 ps.
+# Hold padding on the inputs also lands on nets that fan out to long paths, and one of those lost
+# 3 ps of setup to the routed wires, so the same repair keeps 20 ps of setup margin in ingress.
 ifeq ($(LAYOUT_UNIT),hsk_ingress)
-export PRE_GLOBAL_ROUTE_TCL = $(abspath $(LAYOUT_DIR)grt_hold_margin.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(LAYOUT_DIR)grt_margins.tcl)
 endif
 
 # Per-corner slack for the report check

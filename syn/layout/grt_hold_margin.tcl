@@ -1,3 +1,0 @@
-# Hold margin of the repair after global routing (PRE_GLOBAL_ROUTE_TCL, ingress only, see config.mk)
-
-set ::env(HOLD_SLACK_MARGIN) 40
