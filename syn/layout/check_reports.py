@@ -88,6 +88,57 @@ def input_credit(sdc_text, problems):
     return max(delays)
 
 
+def block_inputs(unit, problems):
+    """Inputs of the unit that are inputs of the block, from the map in the layout constraints."""
+    sdc = Path(__file__).resolve().parent / "hsk_layout.sdc"
+    text = read(sdc, problems)
+    if text is None:
+        return None
+    body = re.search(r"^set block_inputs \{\n(.*?)^\}", text, re.M | re.S)
+    rows = dict(re.findall(r"^\s*(\w+)\s+\{([^}]*)\}", body.group(1), re.M)) if body else {}
+    if unit not in rows:
+        problems.append(f"{unit} is not in the block input map of {sdc}")
+        return None
+    return set(rows[unit].split())
+
+
+def minimum_delays(sdc_text):
+    """Minimum input delay of each input port name of the final constraints, bit by bit."""
+    delays = {}
+    for line in sdc_text.splitlines():
+        if line.startswith("set_input_delay") and re.search(r"\s-min\b", line):
+            row = re.match(rf"set_input_delay\s+({NUMBER})\s.*\[get_ports \{{([^}}]+)\}}\]", line)
+            if row:
+                delays.setdefault(row.group(2), []).append(float(row.group(1)))
+    return delays
+
+
+def check_port_delays(sdc_text, unit, credit, table, problems):
+    """Block inputs, rst_ni among them, at 0 ps and every other input at the credit."""
+    names = block_inputs(unit, problems)
+    if names is None:
+        return
+    delays = minimum_delays(sdc_text)
+    at_zero = 0
+    credited = 0
+    seen = set()
+    for port, values in sorted(delays.items()):
+        name = port.split("[")[0]
+        if name in names:
+            seen.add(name)
+            at_zero += 1
+            if any(value != 0 for value in values):
+                problems.append(f"block input {port} has a minimum input delay of {max(values)} ps")
+        else:
+            credited += 1
+            if credit is None or any(value != credit for value in values):
+                problems.append(f"unit input {port} has a minimum input delay of {min(values)} ps")
+    for name in sorted(names - seen):
+        problems.append(f"block input {name} has no minimum input delay")
+    table.append(("block input bits at 0 ps", at_zero))
+    table.append(("unit input bits with the credit", credited))
+
+
 def unit_figures(work, unit, problems):
     """Slack report sections and the input credit of one unit layout."""
     reports = work / "reports/asap7" / unit / "base"
@@ -96,7 +147,7 @@ def unit_figures(work, unit, problems):
     found = sections(text) if text is not None else None
     sdc = read(results / "6_final.sdc", problems)
     credit = input_credit(sdc, problems) if sdc is not None else None
-    return found, credit
+    return found, credit, sdc
 
 
 def check_unit(work, unit):
@@ -104,7 +155,9 @@ def check_unit(work, unit):
     results = work / "results/asap7" / unit / "base"
     problems = []
     table = []
-    found, credit = unit_figures(work, unit, problems)
+    found, credit, sdc = unit_figures(work, unit, problems)
+    if sdc is not None:
+        check_port_delays(sdc, unit, credit, table, problems)
 
     # Timing per corner
     if found is not None:
@@ -171,7 +224,7 @@ def check_credit(pnr_dir, units):
     for unit in units:
         work = pnr_dir / unit
         own = []
-        found, credit = unit_figures(work, unit, own)
+        found, credit, _ = unit_figures(work, unit, own)
         latency = earliest_latency(found, own) if found is not None else None
         commit = work / "commit"
         tree = commit.read_text().strip() if commit.is_file() else "unknown tree"
