@@ -6,9 +6,9 @@ set io_max [expr {0.4 * $period}]
 create_clock -name clk -period $period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Data pins only. rst_ni gets no input delay here: before placement it is one unbuffered net with
-# tens of thousands of loads, so its recovery and removal mean nothing until the reset tree is built,
-# and hsk_top_reset.sdc times it from then on.
+# Data pins only. rst_ni is timed by hsk_top_reset.sdc, which synthesis reads after this file. A
+# flow that times the block before the reset net is buffered can leave it out, because that net has
+# tens of thousands of loads.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 

@@ -1,4 +1,4 @@
-# Reset timing once the reset tree is built
+# Reset timing, read after hsk_top.sdc
 
 # The reset is released synchronously to clk_i by a synchronizer outside the block, with the same
 # budget as a data input.
