@@ -513,21 +513,76 @@ behind the chain did not shorten it. Ingress's RTL did not change, and its path 
 queue's read pointer into the lookup register moved from +49.0 to -163.8 ps with the cells drawn
 anew around it.
 
+Tree with the reset timed
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth`` now reads ``syn/hsk_top_reset.sdc`` after the block constraints, so ``rst_ni`` is
+timed like a data input (1,200 ps in, 0 ps minimum) against the buffering that synthesis gives its
+107,915 loads, and the run prints the worst path from ``rst_ni``. One run of commit 13d8cec gave
+1,118,892 cells (223,288 registers), -62.1 ps of worst slack, -4,516 ps of total negative slack and
+a layout estimate that meets the clock by 9 ps (netlist sum b71f87327ddaa89a, 285 s of CPU on two
+threads, 3.1 GB peak memory).
+
+.. list-table:: Worst path ending in each unit, commit 13d8cec with the reset timed
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Endpoint
+   * - csr
+     - +565.5
+     - ``u_fault_log.entry_q``
+   * - ingress
+     - +47.3
+     - ``lookup_q``
+   * - shaper
+     - +212.7
+     - ``second_q``
+   * - tx
+     - -62.1
+     - ``u_replay.returnable_q``
+   * - rx
+     - -58.3
+     - ``u_frame.u_reserve.held_q``
+   * - guard
+     - +106.9
+     - ``g_port[1].s1_copy_q``
+   * - target
+     - +108.5
+     - ``u_counts.other_units_o``
+   * - complete
+     - +17.5
+     - ``u_rd_order.pick_next_q``
+   * - outputs
+     - +39.9
+     - ``fab_rsp_o``
+   * - from ``rst_ni``
+     - +240.3
+     - ``mac_rx_rsp_o[0]``
+
+The worst path from ``rst_ni`` runs through a buffer to the MAC receive ready, which is held low in
+reset. The estimate puts 258 ps on the reset net itself, and every recovery path to a register has
+more slack than that output.
+
 Not covered here
 ----------------
 
-Synthesis times setup at the slow corner only. Hold, the fast corner, the clock tree and the reset
-tree are timed by the layout flow, which reads ``syn/layout/hsk_layout.sdc`` (section Layout below).
+Synthesis times setup and reset recovery at the slow corner only. Hold, removal, the fast corner,
+the clock tree and the reset tree as built are timed by the layout flow, which reads
+``syn/layout/hsk_layout.sdc`` (section Layout below).
 
 Layout
 ------
 
 ``make pnr`` lays out the block unit by unit at full size, from one flow configuration and one SDC
 (``syn/layout/``, described in ``syn/README.rst``). Each unit is synthesized alone with its RAM
-macros, placed and routed on ASAP7 with both corners loaded, and then checked. A unit passes when
-every net is routed, the router reports no DRC violation, no path group has negative setup or hold
-slack at ``WC`` or ``BC``, the input credit is no larger than the unit's earliest clock latency at
-``BC``, and the routed netlist is proved equal to the unit's RTL. The proof runs even when the
+macros, placed and routed on ASAP7 with both corners loaded, and then checked. Unit inputs that are
+inputs of the block, ``rst_ni`` among them, get 0 ps of minimum input delay as in the block
+constraints, and the inputs from other units get the input credit. A unit passes when every net is
+routed, the router reports no DRC violation, no path group has negative setup or hold slack at
+``WC`` or ``BC``, the final constraints give those minimum delays, the input credit is no larger
+than the unit's earliest clock latency at ``BC``, and the routed netlist is proved equal to the
+unit's RTL. The proof runs even when the
 report check fails, and it starts both designs from two cycles of reset. At the end ``make pnr``
 checks the credit against the layouts of all eight units, which fails while any of them has none.
 
@@ -586,11 +641,140 @@ set in ``tools/``. The RAM macros are placed in columns at the left and right ed
 in name order and with their pins towards the middle (``syn/layout/macro_place.tcl``), which keeps
 the banks of one buffer together and leaves the middle of the core in one piece for the tree.
 
-Every input still needs hold padding of about the ``WC`` latency less the credit, because the credit
-is one figure for both corners and is bounded by the ``BC`` latency. The guard's earliest register,
-113.6 ps after the edge at ``BC``, set the credit to 100 ps in place of 200 ps. The CSR's tree is
-now the smallest, at 102.9 ps (section Layouts of 6a18753). Registering wide inputs in the RTL would
+Every input from another unit still needs hold padding of about the ``WC`` latency less the
+credit, because the credit is one figure for both corners and is bounded by the ``BC`` latency. A
+block input needs padding of the whole latency. The guard's earliest register, 113.6 ps after the
+edge at ``BC``, set the credit to 100 ps in place of 200 ps. The CSR's tree is now the smallest, at
+103.6 ps (section Layouts with the block inputs at 0 ps). Registering wide inputs in the RTL would
 move that padding to other paths, not remove it.
+
+Layouts with the block inputs at 0 ps
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The unit constraints used to give every input the 100 ps credit, although the APB, fabric, MAC,
+HBM and reset inputs come from outside the block, where nothing is known of the launch. They now
+get 0 ps, as in the block constraints, and the report check reads the final constraints to confirm
+it. CSR, ingress and the shaper were laid out again with ``make pnr PNR_UNITS=<unit> PNR_CORES=4``,
+one at a time, on a machine loaded with 15 to 50 runnable jobs on its eight cores. The shaper was
+laid out as shipped, with its grant bypass from the ingress handshake. The first ingress run was on
+c65f274, which has the same RTL as 13d8cec and differs in its layout settings only by the repair
+margins of ingress.
+
+.. list-table:: Unit layouts with the block inputs at 0 ps
+   :header-rows: 1
+
+   * - Measure
+     - ``hsk_csr``
+     - ``hsk_ingress`` (first)
+     - ``hsk_ingress`` (second)
+     - ``hsk_shaper``
+   * - Commit of the tree
+     - 13d8cec
+     - c65f274
+     - 13d8cec
+     - 13d8cec
+   * - Last change of the unit's own RTL files
+     - 6a18753
+     - 8487cac
+     - 8487cac
+     - eb0de17 (grant bypass)
+   * - Cells after synthesis
+     - 42,114
+     - 103,741
+     - 103,741
+     - 121,807
+   * - Registers
+     - 10,090
+     - 22,140
+     - 22,140
+     - 20,206
+   * - Macros
+     - none
+     - 49
+     - 49
+     - none
+   * - Worst slack after synthesis (ps)
+     - 262.0
+     - -132.1
+     - -132.1
+     - -65.3
+   * - Input bits at 0 ps, with the credit
+     - 59, 442
+     - 1,347, 956
+     - 1,347, 956
+     - 1, 166
+   * - Utilization of the core
+     - 44%
+     - 46%
+     - 46%
+     - 43%
+   * - Clock tree at ``WC`` (ps)
+     - latency 215.7 to 222.1, skew 6.3
+     - latency 342.1 to 372.4, skew 30.4
+     - the same tree
+     - latency 266.5 to 270.5, skew 3.9
+   * - Earliest clock latency at ``BC`` (ps)
+     - 103.6
+     - 174.7
+     - 174.2
+     - 131.0
+   * - Hold buffers after the tree, after global routing
+     - 1,868, 594
+     - 25,418, 14,010
+     - 25,418, 15,958
+     - 1,075, 1,462
+   * - Every net routed
+     - yes
+     - yes
+     - yes
+     - yes
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Setup slack at ``WC`` / ``BC`` (ps)
+     - 302.6 / 432.4
+     - -2.6 (fails) / 262.5
+     - 30.8 / 279.4
+     - 529.4 / 1,193.2
+   * - Hold slack at ``WC`` / ``BC`` (ps)
+     - 56.0 / 37.8
+     - 86.6 / 27.9
+     - 86.5 / 28.1
+     - 62.1 / 27.8
+   * - Routed netlist equal to the RTL (x free)
+     - proved in 27 s
+     - proved in 98 s
+     - proved in 67 s
+     - proved in 187 s
+   * - Run time, synthesis to proof
+     - 4 minutes
+     - 9 minutes
+     - 13 minutes
+     - 15 minutes
+
+Slacks are those of the clock's path group, and the reset pins have more slack at every corner.
+The input bits count the unit's input ports by their minimum delay in the final constraints: the
+CSR's 59 are ``rst_ni`` and ``apb_req_i``, ingress's 1,347 are ``rst_ni`` and ``fab_req_i``, and
+the shaper has ``rst_ni`` alone. CSR and the shaper pass every check, and the shaper's earlier pass
+(section Layouts after the change) was of its RTL before the bypass.
+
+With the fabric inputs at 0 ps, ingress took 25,418 hold buffers after the tree in place of 17,552.
+The first run missed setup at ``WC`` by 2.6 ps on the path from ``tag_free_rd_tag_i[2]`` to
+``u_caps.both_room_q[0]``. That input comes from complete and keeps the credit, but five hold
+buffers sit on its net ahead of the branch to this path, for the shorter paths from the same bit.
+The repair after global routing had met setup on estimated wires, with 14 ps to spare, and the hold
+padding placed after it and the routed wires took more than that. The second run keeps 20 ps of setup margin in the
+repair after global routing, for ingress alone (``syn/layout/grt_margins.tcl``, next to the 40 ps
+of hold margin). The stages before global routing gave the same tree and the same buffers, and
+ingress now passes every check with 30.8 ps of setup slack at ``WC``.
+
+The credit check over CSR, ingress and the shaper passes, with the CSR's 103.6 ps as the smallest
+``BC`` latency. ``make pnr`` still fails its check over all eight units, because rx, tx, target,
+guard and complete were not laid out with these constraints. Their RTL is changing elsewhere, and
+the guard's synthesis and proof for layout (``make pnr-proof-hsk_guard``) pass with the new
+constraints, which every other unit also reads without error.
 
 Layouts of 6a18753
 ^^^^^^^^^^^^^^^^^^
@@ -695,8 +879,10 @@ those of a quiet machine. Synthesis for layout now keeps the registers of the RT
 left complete with 240,526 cells in place of 241,773. Every run below used the RTL of 84bbbdc, and
 the commit named in the table is that of the layout scripts and constraints (the skew limit and the
 100 ps credit are in every one but the first guard run). All proofs below required the netlist to
-agree for every value of an x in the RTL. The complete and CSR split and the target split were merged after these runs,
-so the layout of complete is that of its RTL before the split.
+agree for every value of an x in the RTL. The complete and CSR split and the target split were
+merged after these runs, so the layout of complete is that of its RTL before the split. The
+shaper's grant bypass from the ingress handshake (eb0de17) also came later, so the shaper column
+is of its RTL before the bypass. The shaper as shipped is in the section above.
 
 .. list-table:: Unit layouts with the skew limit
    :header-rows: 1

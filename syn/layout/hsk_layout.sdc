@@ -49,7 +49,7 @@ set_output_delay -max $io_max -clock clk [all_outputs]
 # delay that every register of the block is sure to have at the fast corner, with no clock-to-output
 # time on top. A unit's own tree is a lower bound of what the block's tree gives it, so the credit
 # stays at or below the earliest BC latency of every unit layout, which the report check reads from
-# each layout (the CSR's tree is the smallest so far, 102.9 ps at its earliest register).
+# each layout (the CSR's tree is the smallest so far, 103.6 ps at its earliest register).
 set_input_delay -min 0 -clock clk $port_inputs
 set_input_delay -min $input_credit -clock clk $unit_inputs
 
