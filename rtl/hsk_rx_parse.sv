@@ -108,6 +108,7 @@ module hsk_rx_parse
   logic s1_last_q;
   logic s1_user_q;
   logic [SlotsPerBeat-1:0] s1_present_q;
+  logic [SlotsPerBeat-1:0] s1_whole_q;
   lane_dec_t [SlotsPerBeat-1:0] s1_dec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,6 +117,7 @@ module hsk_rx_parse
       s1_last_q    <= 1'b0;
       s1_user_q    <= 1'b0;
       s1_present_q <= '0;
+      s1_whole_q   <= '0;
     end else begin
       s1_valid_q <= mac_rx_req_i.tvalid;
       s1_last_q  <= mac_rx_req_i.t.last;
@@ -123,6 +125,8 @@ module hsk_rx_parse
       for (int j = 0; j < SlotsPerBeat; j++) begin
         s1_present_q[j] <= !mac_rx_req_i.t.last ||
             (mac_rx_req_i.t.keep[SlotBytes*j+:SlotBytes] != '0);
+        s1_whole_q[j] <= !mac_rx_req_i.t.last ||
+            (mac_rx_req_i.t.keep[SlotBytes*j+:SlotBytes] == '1);
       end
     end
   end
@@ -469,20 +473,26 @@ module hsk_rx_parse
   // Items
   // -------------------------------------------------------------------------
 
+  // A slot cut short by the frame's end still decodes, as padding or as a header with a bad CRC,
+  // but only whole slots count as present for the end check. Otherwise a data slot cut short
+  // would pass with its missing bytes read as zero.
   rx_fin_t fin;
   logic [FrameSlotIdxW-1:0] present_end;
+  logic [FrameSlotIdxW-1:0] whole_end;
   logic frame_end;
 
   always_comb begin
     present_end = slot_base;
+    whole_end   = slot_base;
     for (int j = 0; j < SlotsPerBeat; j++) begin
       if (lane_present[j]) present_end = slot_base + FrameSlotIdxW'(j + 1);
+      if (s1_whole_q[j]) whole_end = slot_base + FrameSlotIdxW'(j + 1);
     end
   end
 
   assign frame_end = s1_valid_q && s1_last_q && !drop;
   assign fin.fcs_bad = s1_user_q;
-  assign fin.early_end = !done_at[SlotsPerBeat] && (next_at[SlotsPerBeat] > present_end);
+  assign fin.early_end = !done_at[SlotsPerBeat] && (next_at[SlotsPerBeat] > whole_end);
   assign fin.overrun = overrun;
   assign fin.malformed = (first_beat ? 1'b0 : malformed_q) || bad_at[SlotsPerBeat] ||
       (beat_idx_q == BeatCountW'(MaxBeatIdx)) || (int'(present_end) > MaxFrameSlots);

@@ -60,7 +60,11 @@ dropped whole and leaves no trace, not even an acknowledgement.
 Headers are found by a chain over the four lanes. The first header is slot 1, and each header's
 length (one slot for a read, two plus the touched slots for a write or atomic, the touched slots for
 a response with data) gives the position of the next. A kind of zero, or the end of the frame, ends
-the walk, so MAC padding is harmless. Missing bytes of the last beat read as zero. The chain waits
+the walk, so MAC padding is harmless. Missing bytes of the last beat read as zero, so a slot cut
+short still decodes, as padding or as a header whose CRC fails. Only whole slots count, though, when
+the parser checks whether the last element ended before the frame did. For example, a frame of one
+32-byte write that arrives with 104 bytes holds 8 bytes of the data slot, and it ends as truncated
+instead of landing zeros in block bytes 8 to 31. The chain waits
 neither for the CRCs nor for the slot 0 checks. A header with a bad CRC still sets the next position,
 and the frame is refused at its end anyway. So does an unknown kind, or a first byte above the last.
 
@@ -474,7 +478,8 @@ and acknowledgements, and the testbench checks element fields, landing line cont
 read-data buffer contents and the acknowledgement state that tx would sample. It covers the link
 checks, every frame outcome above, newer, stale and wrong-echo sessions, peer down, busy frame
 numbers, response frames without data between frames with data, random bursts of back-to-back frames
-with bad FCS, truncation and element CRC errors, floods of full frames from a go-back-N sender
+with bad FCS, truncation and element CRC errors, frames whose last data slot or header is cut
+short with good FCS (``+test=trunc``, write data, atomic operands and read response data), floods of full frames from a go-back-N sender
 (requests, responses and landing buffer exhaustion), and a reset in mid-traffic followed by a frame
 in the first cycle after reset. Every landing line is back in its free list at the end. The guard
 model raises a hold cycle now and then, and the testbench checks that no lookup falls in one, that

@@ -170,6 +170,7 @@ module tb_rx;
     elem_t elems[$];
     bit fcs_bad;
     int unsigned cut_slots;
+    int unsigned cut_bytes;
     int unsigned elem_crc_bad;
     int unsigned link_fault;
     int unsigned bad_kind;
@@ -256,6 +257,7 @@ module tb_rx;
     frame_slots(f, slots);
     n = slots.size();
     if (f.cut_slots != 0 && f.cut_slots < n) n = f.cut_slots;
+    if (f.cut_bytes != 0) n = (f.cut_bytes + SlotBytes - 1) / SlotBytes;
     if (n < 2) n = 2;
     while (slots.size() < n) slots.push_back('0);
     beats = (n + 3) / 4;
@@ -269,6 +271,15 @@ module tb_rx;
         if (b * 4 + j < n) begin
           mac.t.data[SlotW*j+:SlotW] = slots[b*4+j];
           mac.t.keep[SlotBytes*j+:SlotBytes] = '1;
+        end
+      end
+      // the bytes after a cut are not kept, a partial last slot included
+      if (f.cut_bytes != 0) begin
+        for (int k = 0; k < StrbW; k++) begin
+          if (b * StrbW + k >= f.cut_bytes) begin
+            mac.t.keep[k] = 1'b0;
+            mac.t.data[8*k+:8] = $urandom;
+          end
         end
       end
       mac.t.last = (b == beats - 1);
@@ -612,7 +623,8 @@ module tb_rx;
     if (!f.echo_valid || f.echo_sess != own_sess(f.src)) return OutEcho;
     if (f.fclass == ClassCtrl) return OutCtrl;
     c = (f.fclass == ClassRsp);
-    intact = !f.fcs_bad && f.cut_slots == 0 && f.elem_crc_bad == 0 && f.bad_kind == 0;
+    intact = !f.fcs_bad && f.cut_slots == 0 && f.elem_crc_bad == 0 && f.bad_kind == 0 &&
+        (f.cut_bytes == 0 || f.cut_bytes >= SlotBytes * frame_slot_count(f));
     foreach (f.elems[i]) begin
       if (f.elems[i].hdr.first_byte > f.elems[i].hdr.last_byte) intact = 0;
     end
@@ -664,6 +676,7 @@ module tb_rx;
   int unsigned refusal_count = 0;
   tgt_refusal_t last_refusal;
   int unsigned overrun_count = 0;
+  int unsigned trunc_count = 0;
 
   always @(posedge clk iff rst_n) begin
     if (fdec_valid) fdec_open.push_back(fdec);
@@ -686,6 +699,7 @@ module tb_rx;
       last_refusal = refusal;
     end
     if (dut.u_frame.end_live && dut.u_frame.rsp_frame && dut.u_frame.fin.overrun) overrun_count++;
+    if (rx_count.truncated) trunc_count++;
   end
 
   function automatic logic [DataW-1:0] line_data(input elem_t e, input int unsigned line);
@@ -992,6 +1006,7 @@ module tb_rx;
     f.seq = seq;
     f.fcs_bad = 0;
     f.cut_slots = 0;
+    f.cut_bytes = 0;
     f.elem_crc_bad = 0;
     f.link_fault = 0;
     f.bad_kind = 0;
@@ -1598,6 +1613,75 @@ module tb_rx;
     run_frame(f, out);
     if (out != OutAccept || !sess_up[2]) fail("session with the new restart count not taken up");
     check_link(2);
+
+    // frames whose last slot is cut short: discarded and counted, then taken when replayed whole
+    if (test == "trunc") begin
+      frame_t cuts[$];
+      int unsigned trunc0;
+      f = new_frame(ClassReq, 1, 0);
+      f.elems.push_back(make_write(4, 0, 31, 0));
+      f.cut_bytes = 104;
+      cuts.push_back(f);
+      f.cut_bytes = 97;
+      cuts.push_back(f);
+      f.cut_bytes = 127;
+      cuts.push_back(f);
+      f = new_frame(ClassReq, 1, 0);
+      f.elems.push_back(make_write(4, 0, 7, 1));
+      f.cut_bytes = 104;
+      cuts.push_back(f);
+      f = new_frame(ClassReq, 1, 0);
+      f.elems.push_back(make_read(4, 0, 255));
+      f.elems.push_back(make_write(4, 64, 191, 0));
+      f.cut_bytes = 6 * SlotBytes + 20;
+      cuts.push_back(f);
+      f = new_frame(ClassReq, 1, 0);
+      f.elems.push_back(make_read(4, 0, 31));
+      f.elems.push_back(make_read(4, 32, 63));
+      f.cut_bytes = 2 * SlotBytes + 10;
+      cuts.push_back(f);
+      f = new_frame(ClassRsp, 1, 0);
+      f.elems.push_back(make_rsp(ElemRdRsp, 40, 0, 31, RespOkay));
+      f.cut_bytes = 72;
+      cuts.push_back(f);
+      f = new_frame(ClassRsp, 1, 0);
+      f.elems.push_back(make_rsp(ElemAtRsp, 41, 8, 15, RespOkay));
+      f.cut_bytes = 95;
+      cuts.push_back(f);
+      f = new_frame(ClassRsp, 1, 0);
+      for (int e = 0; e < 23; e++) f.elems.push_back(make_rsp(ElemRdRsp, 50 + e, 0, 31, RespOkay));
+      f.cut_bytes = 46 * SlotBytes + 5;
+      cuts.push_back(f);
+      foreach (cuts[i]) begin
+        f = cuts[i];
+        f.seq = model[1].expected[f.fclass == ClassRsp];
+        trunc0 = trunc_count;
+        run_frame(f, out);
+        if (out != OutLost) fail("cut frame not predicted lost");
+        if (trunc_count != trunc0 + 1) begin
+          fail($sformatf("cut frame %0d (%0d bytes) not counted as truncated", i, f.cut_bytes));
+        end
+        check_link(1);
+        f.cut_bytes = 0;
+        run_frame(f, out);
+        if (out != OutAccept) fail("replay of a cut frame not predicted accepted");
+        check_link(1);
+      end
+
+      // padding cut short after the last element is harmless
+      f = new_frame(ClassReq, 1, model[1].expected[0]);
+      f.elems.push_back(make_read(4, 0, 31));
+      f.cut_bytes = 2 * SlotBytes + 20;
+      trunc0 = trunc_count;
+      run_frame(f, out);
+      if (out != OutAccept || trunc_count != trunc0) fail("frame with short padding not taken");
+      f = new_frame(ClassRsp, 1, model[1].expected[1]);
+      f.elems.push_back(make_rsp(ElemWrRsp, 42, 0, 3, RespOkay));
+      f.cut_bytes = 2 * SlotBytes + 1;
+      run_frame(f, out);
+      if (out != OutAccept || trunc_count != trunc0) fail("response frame with short padding not taken");
+      check_link(1);
+    end
 
     // floods: full frames back to back from peers 3 and 4, with a go-back-N sender
     if (test == "all" || test == "flood") begin
