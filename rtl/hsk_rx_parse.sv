@@ -385,7 +385,11 @@ module hsk_rx_parse
   assign overrun = (fclass == ClassRsp) && ((first_beat ? 1'b0 : overrun_q) ||
       ((is_elem != '0) && !elems_fit) || ((rsp_lane != '0) && (ring_free_i < 6'd2)));
   assign write_elems = !overrun && !drop;
-  assign ring_store = (rsp_lane != '0) && !overrun;
+
+  // The walk of a first beat runs before the slot 0 checks, so a dropped frame's first beat can
+  // show response data lanes. It must not reach the ring, where it would carry the number of the
+  // next response frame.
+  assign ring_store = (rsp_lane != '0) && !overrun && !drop;
 
   // -------------------------------------------------------------------------
   // Landing line allocation, banks alternating so that neighbours never share a bank
