@@ -109,7 +109,7 @@ module hsk_rx
   logic [SlotsPerBeat-1:0] s2_line_start;
   logic [SlotsPerBeat-1:0] s2_line_last;
   logic s2_frame_last;
-  logic [5:0] ring_free;
+  logic [RspRingCountW-1:0] ring_free;
   logic s2_ring_valid;
   rx_rsp_beat_t s2_ring_beat;
 
@@ -254,18 +254,51 @@ module hsk_rx
   logic resolve_all;
   logic rsp_busy;
 
+  // A frame end that comes in a beat without headers is written into the frame's newest item in
+  // the queue, so that it costs the lane no cycle of its own. We ask for two stored items, so that
+  // the newest one cannot leave in this cycle and the lane's ready stays off the queue's write
+  // enables. With fewer the end goes in as an item, which the lane then has the time to take.
+  logic rsp_end_only;
+  logic rsp_amend;
+  logic [SlotsPerBeat-1:0] rsp_store;
+  logic [7:0] rsp_count;
+  rx_rsp_item_t rsp_end_item;
+  rx_rsp_item_t rsp_end_mask;
+
+  always_comb begin
+    rsp_end_only = (rsp_push != '0);
+    rsp_end_item = '0;
+    for (int j = 0; j < SlotsPerBeat; j++) begin
+      if (rsp_push[j]) begin
+        rsp_end_only = rsp_end_only && rsp_item_new[j].is_end && !rsp_item_new[j].is_elem &&
+            !rsp_item_new[j].is_start;
+        rsp_end_item = rsp_item_new[j];
+      end
+    end
+    rsp_end_mask = '0;
+    rsp_end_mask.is_end = 1'b1;
+    rsp_end_mask.accept = 1'b1;
+  end
+
+  assign rsp_count = 8'(ItemDepth) - rsp_free;
+  assign rsp_amend = rsp_end_only && (rsp_count > 8'd1);
+  assign rsp_store = rsp_amend ? '0 : rsp_push;
+
   hsk_rx_items #(
       .item_t(rx_rsp_item_t),
       .Depth (ItemDepth)
   ) u_rsp_queue (
       .clk_i,
       .rst_ni,
-      .push_valid_i(rsp_push),
+      .push_valid_i(rsp_store),
       .push_item_i(rsp_item_new),
       .pop_ready_i(rsp_item_ready),
       .pop_valid_o(rsp_item_valid),
       .pop_item_o(rsp_item),
-      .free_o(rsp_free)
+      .free_o(rsp_free),
+      .amend_valid_i(rsp_amend),
+      .amend_mask_i(rsp_end_mask),
+      .amend_item_i(rsp_end_item)
   );
 
   hsk_rx_elem u_elem (
@@ -291,7 +324,9 @@ module hsk_rx
   );
 
   // response data
-  hsk_rx_rspdata u_rspdata (
+  hsk_rx_rspdata #(
+      .RingDepth(RspRingDepth)
+  ) u_rspdata (
       .clk_i,
       .rst_ni,
       .wr_valid_i(s2_ring_valid),

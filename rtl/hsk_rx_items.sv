@@ -15,7 +15,12 @@ module hsk_rx_items
     input  logic                     pop_ready_i,
     output logic                     pop_valid_o,
     output item_t                    pop_item_o,
-    output logic  [             7:0] free_o
+    output logic  [             7:0] free_o,
+    // Rewrites the masked bits of the newest stored entry, in a cycle without pushes. The entry
+    // must stay, so at least two are stored, or one that is not popped in this cycle.
+    input  logic                     amend_valid_i = 1'b0,
+    input  item_t                    amend_mask_i = '0,
+    input  item_t                    amend_item_i = '0
 );
 
   localparam int unsigned ItemW = $bits(item_t);
@@ -94,11 +99,24 @@ module hsk_rx_items
     end
   end
 
+  // newest stored entry
+  logic [PtrW-1:0] tail_ptr;
+
+  assign tail_ptr = (wr_ptr_q == '0) ? PtrW'(Depth - 1) : wr_ptr_q - 1'b1;
+
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < SlotsPerBeat; j++) begin
       if (store[j]) begin
         mem_low_q[wrap(wr_ptr_q, rank[j])]  <= push_item_i[j][LowW-1:0];
         mem_high_q[wrap(wr_ptr_q, rank[j])] <= push_item_i[j][ItemW-1:LowW];
+      end
+    end
+    for (int e = 0; e < Depth; e++) begin
+      if (amend_valid_i && (tail_ptr == PtrW'(e))) begin
+        mem_low_q[e] <= (mem_low_q[e] & ~amend_mask_i[LowW-1:0]) |
+            (amend_item_i[LowW-1:0] & amend_mask_i[LowW-1:0]);
+        mem_high_q[e] <= (mem_high_q[e] & ~amend_mask_i[ItemW-1:LowW]) |
+            (amend_item_i[ItemW-1:LowW] & amend_mask_i[ItemW-1:LowW]);
       end
     end
   end
@@ -108,6 +126,11 @@ module hsk_rx_items
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q) + int'(pushed) <= Depth);
+  a_amend_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amend_valid_i |-> push_valid_i == '0);
+  a_amend_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      amend_valid_i |-> (count_q > CountW'(1)) || ((count_q == CountW'(1)) && !pop_ready_i));
 `endif
 
 endmodule

@@ -13,40 +13,40 @@ module hsk_rx_parse
     localparam int unsigned BankIdxW = $clog2(BankLines),
     localparam int unsigned BankCountW = $clog2(BankLines + 1)
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    input  csr_cfg_t                                                      cfg_i,
+    input  csr_cfg_t                                                       cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  axis_req_t                                                     mac_rx_req_i,
+    input  axis_req_t                                                      mac_rx_req_i,
     // items for the frame stage
-    output logic         [SlotsPerBeat-1:0]                               item_valid_o,
-    output rx_item_t     [SlotsPerBeat-1:0]                               item_o,
-    input  logic         [             7:0]                               rsp_free_i,
-    output logic                                                          req_open_o,
-    output logic                                                          hdr_crc_bad_o,
+    output logic         [ SlotsPerBeat-1:0]                               item_valid_o,
+    output rx_item_t     [ SlotsPerBeat-1:0]                               item_o,
+    input  logic         [              7:0]                               rsp_free_i,
+    output logic                                                           req_open_o,
+    output logic                                                           hdr_crc_bad_o,
     // first write header of the beat, for its guard lookup in this cycle
-    output logic                                                          wr_look_valid_o,
-    output logic         [    LaneIdxW-1:0]                               wr_look_lane_o,
-    output guard_req_t                                                    wr_look_o,
+    output logic                                                           wr_look_valid_o,
+    output logic         [     LaneIdxW-1:0]                               wr_look_lane_o,
+    output guard_req_t                                                     wr_look_o,
     // landing line allocation, two lines a bank at most
-    input  logic         [             1:0][BankCountW-1:0]               land_free_i,
-    input  logic         [             1:0][           1:0][BankIdxW-1:0] land_head_i,
-    output logic         [             1:0][           1:0]               land_pop_o,
+    input  logic         [              1:0][BankCountW-1:0]               land_free_i,
+    input  logic         [              1:0][           1:0][BankIdxW-1:0] land_head_i,
+    output logic         [              1:0][           1:0]               land_pop_o,
     // data lanes for the landing buffer, one cycle later
-    output logic                                                          s2_valid_o,
-    output logic         [       DataW-1:0]                               s2_data_o,
-    output logic         [SlotsPerBeat-1:0]                               s2_mask_o,
-    output logic         [SlotsPerBeat-1:0]                               s2_land_o,
-    output logic         [SlotsPerBeat-1:0][  SlotIdxW-1:0]               s2_block_slot_o,
-    output logic         [SlotsPerBeat-1:0][ LandLineW-1:0]               s2_line_o,
-    output logic         [SlotsPerBeat-1:0]                               s2_line_start_o,
-    output logic         [SlotsPerBeat-1:0]                               s2_line_last_o,
-    output logic                                                          s2_frame_last_o,
+    output logic                                                           s2_valid_o,
+    output logic         [        DataW-1:0]                               s2_data_o,
+    output logic         [ SlotsPerBeat-1:0]                               s2_mask_o,
+    output logic         [ SlotsPerBeat-1:0]                               s2_land_o,
+    output logic         [ SlotsPerBeat-1:0][  SlotIdxW-1:0]               s2_block_slot_o,
+    output logic         [ SlotsPerBeat-1:0][ LandLineW-1:0]               s2_line_o,
+    output logic         [ SlotsPerBeat-1:0]                               s2_line_start_o,
+    output logic         [ SlotsPerBeat-1:0]                               s2_line_last_o,
+    output logic                                                           s2_frame_last_o,
     // beats with response data, one cycle later
-    input  logic         [             5:0]                               ring_free_i,
-    output logic                                                          s2_ring_valid_o,
-    output rx_rsp_beat_t                                                  s2_ring_beat_o
+    input  logic         [RspRingCountW-1:0]                               ring_free_i,
+    output logic                                                           s2_ring_valid_o,
+    output rx_rsp_beat_t                                                   s2_ring_beat_o
 );
 
   localparam int unsigned BeatCountW = 5;
@@ -383,7 +383,7 @@ module hsk_rx_parse
   // for the frame's end. Request frames never overrun.
   assign elems_fit = (rsp_free_i >= 8'(2 * SlotsPerBeat + 1));
   assign overrun = (fclass == ClassRsp) && ((first_beat ? 1'b0 : overrun_q) ||
-      ((is_elem != '0) && !elems_fit) || ((rsp_lane != '0) && (ring_free_i < 6'd2)));
+      ((is_elem != '0) && !elems_fit) || ((rsp_lane != '0) && (ring_free_i < RspRingCountW'(2))));
   assign write_elems = !overrun && !drop;
 
   // The walk of a first beat runs before the slot 0 checks, so a dropped frame's first beat can

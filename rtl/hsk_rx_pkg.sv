@@ -7,8 +7,11 @@ package hsk_rx_pkg;
   // Response frames are numbered so that a beat in the ring is never taken for a beat of another
   // frame. Frames without data leave no beat behind, so the number must outlast every frame that
   // can wait in the item queue.
-  localparam int unsigned RspTagW = 6;
-  localparam int unsigned ItemDepth = 48;
+  localparam int unsigned RspTagW = 8;
+  localparam int unsigned ItemDepth = 128;
+  // beats of the response data ring
+  localparam int unsigned RspRingDepth = 64;
+  localparam int unsigned RspRingCountW = $clog2(RspRingDepth + 1);
   localparam int unsigned FrameSlotIdxW = 7;
 
   // slot 0 of a frame that passed the link checks

@@ -7,7 +7,7 @@ module hsk_rx_rspdata
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
 #(
-    parameter int unsigned RingDepth = 16,
+    parameter int unsigned RingDepth = RspRingDepth,
     localparam int unsigned PtrW = $clog2(RingDepth),
     localparam int unsigned CountW = $clog2(RingDepth + 1),
     localparam int unsigned NumElems = 2 ** ElemIdxW
@@ -18,7 +18,7 @@ module hsk_rx_rspdata
     input  logic                             wr_valid_i,
     input  logic         [        DataW-1:0] wr_data_i,
     input  rx_rsp_beat_t                     wr_beat_i,
-    output logic         [              5:0] free_o,
+    output logic         [RspRingCountW-1:0] free_o,
     // element results from the element pipeline
     input  logic                             begin_i,
     input  logic         [      RspTagW-1:0] tag_i,
@@ -206,7 +206,7 @@ module hsk_rx_rspdata
   // reach the read-data buffer, because complete reads a response's data no earlier than three
   // cycles after the frame's end.
   assign busy_o = head_current || (hold_current && !hold_retire);
-  assign free_o = 6'(RingDepth) - 6'(count_q);
+  assign free_o = RspRingCountW'(RingDepth) - RspRingCountW'(count_q);
 
 `ifndef SYNTHESIS
   a_ring_no_overflow :

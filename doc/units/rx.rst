@@ -33,7 +33,7 @@ own guard lookup port.
    * - ``hsk_rx_req``
      - read and write lanes, guard lookups, pushes to the target, frame ends
    * - ``hsk_rx_items``
-     - response lane queue (48 items, up to four in and one out a cycle)
+     - response lane queue (128 items, up to four in and one out a cycle)
    * - ``hsk_rx_elem``
      - response lane: headers to complete, data results, response frame ends
    * - ``hsk_rx_session``
@@ -224,7 +224,9 @@ A frame that echoes our current session marks the session up. Both happen at slo
 frame's FCS is known, because slot 0 has its own CRC. ``peer_down`` advances our restart count for
 the peer, resets its streams and takes the session down, and a frame of that peer still arriving is
 then refused. Response frames are never refused BUSY. A response frame that finds the response lane
-full is discarded (overrun), and the gap NAK or the retransmit timer brings it back.
+full is discarded (overrun), and the gap NAK or the retransmit timer brings it back. The lane is
+sized so that this does not happen when every answer we have outstanding arrives at once (see
+Response lane sizing).
 
 The acknowledgement and session state of the peer that tx asks about (``link_peer_i``) is read from
 flops in the same cycle. The acknowledgement fields are picked in two AND-OR levels, first by the
@@ -253,8 +255,12 @@ At the top level, ``peer_restart``, ``restart_lost_reads``, ``seq_wrap_lost_ack`
 Response lane
 ^^^^^^^^^^^^^
 
-Response frames go through a queue of 48 items: each header, with slot 0 riding on the first
-item of its beat and the frame's end on the last item. The lane takes one item a cycle, sends taken
+Response frames go through a queue of 128 items: each header, with slot 0 riding on the first
+item of its beat and the frame's end on the last item. When a frame's last beat holds no header
+(only data or padding), its end is written into the frame's newest item in the queue instead, so a
+frame of 4 read answers, whose last beat carries the fourth answer's data alone, costs the lane 4
+cycles and not 5. This needs two items in the queue. With fewer, the end goes in as an item of its
+own, which costs a cycle that the lane has to spare. The lane takes one item a cycle, sends taken
 headers to complete (``rsp_hdr_o``) and records complete's answer for the data writer. A response
 frame's end waits until all its data is in the read-data buffer, and items of later response frames
 wait behind it, so complete always sees the headers of one frame followed by its ``rsp_fend``. The
@@ -263,9 +269,8 @@ cycle that its last element is answered. A frame therefore ends straight from th
 stage when its last header is answered and its data has left the ring, and the next frame's first
 header goes to complete in that same cycle (complete counts a header by the cycle after it). The
 read-data buffer is written a cycle after the end, which is safe because complete reads a
-response's data no earlier than three cycles after it. A frame of one header costs the lane two
-cycles, and otherwise one cycle a header. The stream has
-already been updated in the frame stage. If the peer's streams are reset between the frame stage
+response's data no earlier than three cycles after it. Apart from an end item of its own, a frame
+costs the lane one cycle a header. The stream has already been updated in the frame stage. If the peer's streams are reset between the frame stage
 and ``rsp_fend`` (peer down, or a newer session), the frame ends with accept 0 and its remaining
 headers are not sent.
 
@@ -290,16 +295,89 @@ list. If a write finds too few free lines, it fails its reservation and the fram
 Response data
 ^^^^^^^^^^^^^
 
-Beats of a response frame that carry data slots are written into a 16-beat ring (two one-port banks,
+Beats of a response frame that carry data slots are written into a 64-beat ring (two one-port banks,
 even and odd beats), with each data lane's element number and the frame's number. The writer takes
-only beats of the frame that the response lane is on. Frame numbers have six bits, because frames
-without data leave no beat in the ring, and a smaller number could come round again while a frame
-waits. When complete answers a header (``rsp_hdr_ok_i``), the lane records the element's result. A
-beat leaves the ring once every element with data in it has a result, and its slots of matched
-elements are written to bank (frame slot mod 8) of the read-data buffer, word = read tag. At a
-response frame's end every element without a result counts as unmatched. ``rsp_hdr_o.rot`` is
+only beats of the frame that the response lane is on. Frame numbers have eight bits, because frames
+without data leave no beat in the ring, and a smaller number could come round again while up to 128
+frames wait in the queue. Only frames that passed the link checks write the ring. The walk of a
+first beat does not wait for those checks, and a dropped frame's first beat would otherwise enter
+the ring under the number of the next response frame. When complete answers a header
+(``rsp_hdr_ok_i``), the lane records the element's result. A beat leaves the ring once every element
+with data in it has a result, and its slots of matched elements are written to bank (frame slot mod
+8) of the read-data buffer, word = read tag. At a response frame's end every element without a
+result counts as unmatched. ``rsp_hdr_o.rot`` is
 (frame slot of the first data slot - first block slot) mod 8. A response frame that finds the ring
 full is discarded (overrun).
+
+Response lane sizing
+^^^^^^^^^^^^^^^^^^^^
+
+The lane takes one header a cycle, as complete does and as the fabric issues requests, so answers
+wait only while the wire brings them faster than that. Every answer belongs to one of our
+outstanding tags (256 reads and 128 writes), and we size the queue and the ring for the worst burst
+these allow: every outstanding answer sent at once, in full frames, back to back at the wire's 75
+bytes a cycle with 24 bytes of framing per frame.
+
+For example, a full frame of 32-byte read answers holds 23 of them in 47 slots and takes 20.4 cycles
+on the wire, which is 1.13 answers a cycle. The read pool arrives as 11 such frames and one of 3 in
+about 227 cycles, while the lane needs 256, so about 30 headers wait when the last frame ends. The
+beats of a frame arrive back to back, ahead of its wire time, which adds most of a frame at the peak.
+A small frame of n such answers has 2n + 1 slots and takes (64n + 56) / 75 cycles, 4.2 cycles for 4
+answers, 5.0 for 5 and 5.9 for 6. The lane keeps up with 4 and 5 answers a frame and falls behind by
+0.13 headers a frame with 6.
+
+.. list-table:: Peaks of the unit testbench (``+test=rsp_burst``), every answer once
+   :header-rows: 1
+
+   * - Burst
+     - Answers a cycle on the wire
+     - Items in the queue
+     - Ring beats
+   * - 256 reads of 32 bytes, 23 a frame
+     - 1.13
+     - 40
+     - 21
+   * - 256 reads of 32 bytes, 1 to 3 a frame
+     - 0.63, 0.82, 0.91
+     - 0, 3, 3
+     - 1, 3, 3
+   * - 256 reads of 32 bytes, 4, 5 or 6 a frame
+     - 0.96, 1.00, 1.02
+     - 5, 5, 14
+     - 4, 3, 9
+   * - 128 writes, 46 a frame
+     - 2.25
+     - 80
+     - 0
+   * - 128 writes, then 256 reads of 32 bytes
+     - 2.25, then 1.13
+     - 111
+     - 59
+   * - 256 reads of 32 bytes, then 128 writes
+     - 1.13, then 2.25
+     - 111
+     - 21
+   * - 256 reads of 64 or 256 bytes, full frames
+     - 0.75, 0.25
+     - 4, 0
+     - 3, 1
+   * - both pools in random order, reads of one to eight slots (six runs)
+     - 
+     - 50 or fewer
+     - 30 or fewer
+
+Both pools at once are the worst case. Their 384 headers arrive in about 284 cycles, so about 100
+wait when the last frame ends, and when the read answers come last, every two of them hold a ring
+beat. The parser admits a beat only with nine items and two ring beats free, so the queue needs
+111 + 9 items and the ring 59 + 2 beats, against 128 and 64.
+
+The bound assumes that the burst finds the queue empty. While the lane works off a backlog it frees
+our tags at one a cycle, and the fabric can issue new reads as fast. If the peer still holds a
+backlog of our answers when these reach it, it keeps the wire above one answer a cycle, and its
+backlog moves over to us. In the worst case nearly the whole read pool then waits in rx, which these
+sizes do not cover. A lane of two headers a cycle would close the case, since it would drain faster
+than the fabric issues and faster than the wire brings 32-byte answers, but complete takes one
+header a cycle.
 
 Counters
 ^^^^^^^^
@@ -479,7 +557,9 @@ read-data buffer contents and the acknowledgement state that tx would sample. It
 checks, every frame outcome above, newer, stale and wrong-echo sessions, peer down, busy frame
 numbers, response frames without data between frames with data, random bursts of back-to-back frames
 with bad FCS, truncation and element CRC errors, frames whose last data slot or header is cut
-short with good FCS (``+test=trunc``, write data, atomic operands and read response data), floods of full frames from a go-back-N sender
+short with good FCS (``+test=trunc``, write data, atomic operands and read response data), bursts
+of every answer of both tag pools at the MAC model's pace (``+test=rsp_burst``, see Response lane
+sizing), floods of full frames from a go-back-N sender
 (requests, responses and landing buffer exhaustion), and a reset in mid-traffic followed by a frame
 in the first cycle after reset. Every landing line is back in its free list at the end. The guard
 model raises a hold cycle now and then, and the testbench checks that no lookup falls in one, that

@@ -862,7 +862,8 @@ module tb_rx;
                 int unsigned bank;
                 bank = (s + g.rot) % 8;
                 if (rdb_data[h.rtag][bank] !== f.elems[i].data[s-h.first_byte[7:5]]) begin
-                  fail($sformatf("read data rtag %0d slot %0d wrong", h.rtag, s));
+                  fail($sformatf("read data rtag %0d slot %0d wrong (bytes %0d to %0d, rot %0d)", h.rtag, s,
+                                 h.first_byte, h.last_byte, g.rot));
                 end
               end
             end
@@ -1294,6 +1295,129 @@ module tb_rx;
   endtask
 
   // -------------------------------------------------------------------------
+  // Response bursts: answers of a whole tag pool at the MAC model's pace
+  // -------------------------------------------------------------------------
+
+  localparam int MacCreditCap = 256;
+  localparam int MacBytesPerCycle = 75;
+  int unsigned peak_items = 0;
+  int unsigned peak_ring = 0;
+  int unsigned lane_lost = 0;
+
+  always @(posedge clk iff rst_n) begin
+    if (dut.u_rsp_queue.count_q > peak_items) peak_items = dut.u_rsp_queue.count_q;
+    if (dut.u_rspdata.count_q > peak_ring) peak_ring = dut.u_rspdata.count_q;
+    if (dut.u_elem.p1_valid_q && !rsp_hdr_valid) begin
+      lane_lost++;
+      if (trace) $display("[%0d]   lane lost: p1 start %0d elem %0d end %0d send %0d block %0d p2_end %0d wait %0d busy %0d",
+          cycle, dut.u_elem.p1_q.is_start, dut.u_elem.p1_q.is_elem, dut.u_elem.p1_q.is_end, dut.u_elem.p1_q.send,
+          dut.u_elem.p1_block, dut.u_elem.p2_end, dut.u_elem.rsp_wait_q, dut.u_elem.rsp_busy_i);
+    end
+  end
+
+  // Beats of a frame go back to back, and a frame starts once the credit, which grows by the
+  // wire's bytes a cycle, is positive again, as in the top-level MAC model.
+  task automatic send_paced(input frame_t fs[$]);
+    int credit;
+    credit = MacCreditCap;
+    foreach (fs[i]) begin
+      slot_t slots[$];
+      int unsigned n;
+      frame_slots(fs[i], slots);
+      n = slots.size();
+      while (credit <= 0) begin
+        @(negedge clk);
+        mac.tvalid = 1'b0;
+        credit = (credit + MacBytesPerCycle > MacCreditCap) ? MacCreditCap : credit + MacBytesPerCycle;
+      end
+      credit -= int'(n * SlotBytes + WireOverhead);
+      for (int b = 0; b < (n + 3) / 4; b++) begin
+        @(negedge clk);
+        mac.tvalid = 1'b1;
+        mac.t = '0;
+        for (int j = 0; j < 4; j++) begin
+          if (b * 4 + j < n) begin
+            mac.t.data[SlotW*j+:SlotW] = slots[b*4+j];
+            mac.t.keep[SlotBytes*j+:SlotBytes] = '1;
+          end
+        end
+        mac.t.last = (b == (n + 3) / 4 - 1);
+        credit = (credit + MacBytesPerCycle > MacCreditCap) ? MacCreditCap : credit + MacBytesPerCycle;
+      end
+      frames_sent++;
+    end
+    @(negedge clk);
+    mac.tvalid = 1'b0;
+  endtask
+
+  // kinds: 0 read answers of the given bytes, 1 write answers, 2 write answers then read answers,
+  // 3 read answers then write answers, 4 both in random order
+  task automatic rsp_burst(input int unsigned src, input int unsigned kind, input int unsigned bytes,
+                           input int unsigned per_frame);
+    frame_t fs[$];
+    outcome_e outs[$];
+    elem_t answers[$];
+    int unsigned overrun0;
+    int unsigned waited;
+    overrun0 = overrun_count;
+    peak_items = 0;
+    peak_ring = 0;
+    lane_lost = 0;
+    if (kind == 1 || kind == 2) begin
+      for (int t = 0; t < MaxWrTags; t++) answers.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+    end
+    if (kind == 0 || kind == 2 || kind == 3) begin
+      for (int t = 0; t < MaxRdTags; t++) answers.push_back(make_rsp(ElemRdRsp, t, 0, bytes - 1, RespOkay));
+    end
+    if (kind == 3) begin
+      for (int t = 0; t < MaxWrTags; t++) answers.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+    end
+    if (kind == 4) begin
+      // every tag once, in random order, reads of one or two slots or of random length
+      for (int t = 0; t < MaxWrTags; t++) answers.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+      for (int t = 0; t < MaxRdTags; t++) begin
+        int unsigned first;
+        int unsigned last;
+        first = 32 * $urandom_range(0, 6);
+        last = first + 32 * $urandom_range(0, 1) + 31;
+        if ($urandom_range(0, 7) == 0) random_range(first, last);
+        answers.push_back(make_rsp(ElemRdRsp, t, first, last, RespOkay));
+      end
+      answers.shuffle();
+    end
+    while (answers.size() != 0) begin
+      frame_t f;
+      f = new_frame(ClassRsp, src, model[src].expected[1] + fs.size());
+      while (answers.size() != 0 && f.elems.size() < per_frame) begin
+        f.elems.push_back(answers[0]);
+        if (frame_slot_count(f) > MaxFrameSlots) begin
+          void'(f.elems.pop_back());
+          break;
+        end
+        void'(answers.pop_front());
+      end
+      fs.push_back(f);
+    end
+    foreach (fs[i]) outs.push_back(predict(fs[i]));
+    send_paced(fs);
+    waited = 0;
+    while (rsp_fend_seen.size() < obs_rsp_fend + fs.size() && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (10) @(posedge clk);
+    foreach (fs[i]) check_frame(fs[i], outs[i]);
+    if (obs_rsp != got_rsp.size()) fail("extra response headers");
+    if (overrun_count != overrun0) begin
+      fail($sformatf("burst %0d/%0d bytes/%0d a frame: %0d response frames overrun", kind, bytes,
+                     per_frame, overrun_count - overrun0));
+    end
+    $display("MEASURE rx_rsp_burst_%0d_%0d_%0d frames=%0d peak_items=%0d peak_ring=%0d lane_lost=%0d",
+             kind, bytes, per_frame, fs.size(), peak_items, peak_ring, lane_lost);
+    check_link(src);
+  endtask
+
+  // -------------------------------------------------------------------------
   // Latency probes
   // -------------------------------------------------------------------------
 
@@ -1681,6 +1805,18 @@ module tb_rx;
       run_frame(f, out);
       if (out != OutAccept || trunc_count != trunc0) fail("response frame with short padding not taken");
       check_link(1);
+    end
+
+    // every answer of a tag pool back to back in full or small response frames
+    if (test == "rsp_burst") begin
+      rsp_burst(1, 0, 32, 23);
+      for (int n = 1; n <= 6; n++) rsp_burst(1, 0, 32, n);
+      rsp_burst(2, 1, 4, 46);
+      rsp_burst(2, 2, 32, 46);
+      rsp_burst(1, 3, 32, 46);
+      repeat (6) rsp_burst(2, 4, 0, 46);
+      rsp_burst(1, 0, 64, 46);
+      rsp_burst(2, 0, 256, 46);
     end
 
     // floods: full frames back to back from peers 3 and 4, with a go-back-N sender
