@@ -1304,7 +1304,8 @@ module tb_rx;
   int unsigned peak_ring = 0;
   int unsigned lane_lost = 0;
 
-  always @(posedge clk iff rst_n) begin
+  // sampled between edges, where the flops and the lane's outputs are settled
+  always @(negedge clk iff rst_n) begin
     if (dut.u_rsp_queue.count_q > peak_items) peak_items = dut.u_rsp_queue.count_q;
     if (dut.u_rspdata.count_q > peak_ring) peak_ring = dut.u_rspdata.count_q;
     if (dut.u_elem.p1_valid_q && !rsp_hdr_valid) begin
