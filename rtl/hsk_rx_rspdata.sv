@@ -101,7 +101,24 @@ module hsk_rx_rspdata
   logic [SlotsPerBeat-1:0] lane_ok;
   logic [SlotsPerBeat-1:0][RdTagW-1:0] lane_rtag;
 
-  assign hold_data = bank_rdata[hold_bank_q];
+  // A RAM's read data holds only in the cycle after the read, and the banks are macros, so the beat
+  // is kept in flops from then on.
+  logic read_q;
+  logic [DataW-1:0] hold_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) hold_data_q <= bank_rdata[hold_bank_q];
+  end
+
+  assign hold_data = read_q ? bank_rdata[hold_bank_q] : hold_data_q;
 
   // an answer of this cycle counts already
   always_comb begin

@@ -296,7 +296,9 @@ Response data
 ^^^^^^^^^^^^^
 
 Beats of a response frame that carry data slots are written into a 64-beat ring (two one-port banks,
-even and odd beats), with each data lane's element number and the frame's number. The writer takes
+even and odd beats), with each data lane's element number and the frame's number. The banks are RAM
+macros in synthesis, whose read data holds only in the cycle after the read, so the beat read ahead
+is copied into flops in that cycle and waits there. The writer takes
 only beats of the frame that the response lane is on. Frame numbers have eight bits, because frames
 without data leave no beat in the ring, and a smaller number could come round again while up to 128
 frames wait in the queue. Only frames that passed the link checks write the ring. The walk of a
