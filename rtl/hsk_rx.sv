@@ -255,14 +255,17 @@ module hsk_rx
   logic rsp_busy;
 
   // A frame end that comes in a beat without headers is written into the frame's newest item in
-  // the queue, so that it costs the lane no cycle of its own. We ask for two stored items, so that
-  // the newest one cannot leave in this cycle and the lane's ready stays off the queue's write
-  // enables. With fewer the end goes in as an item, which the lane then has the time to take.
+  // the queue, so that it costs the lane no cycle of its own. The write is made a cycle later, to
+  // keep the frame decision's accept off the queue's entries. The beat pushes nothing, so the newest
+  // item is still the frame's then, and with three items stored now the lane cannot have taken it.
+  // With fewer the end goes in as an item, which the lane then has the time to take.
   logic rsp_end_only;
   logic rsp_amend;
+  logic rsp_amend_q;
   logic [SlotsPerBeat-1:0] rsp_store;
   logic [7:0] rsp_count;
   rx_rsp_item_t rsp_end_item;
+  rx_rsp_item_t rsp_end_item_q;
   rx_rsp_item_t rsp_end_mask;
 
   always_comb begin
@@ -281,8 +284,20 @@ module hsk_rx
   end
 
   assign rsp_count = 8'(ItemDepth) - rsp_free;
-  assign rsp_amend = rsp_end_only && (rsp_count > 8'd1);
+  assign rsp_amend = rsp_end_only && (rsp_count > 8'd2);
   assign rsp_store = rsp_amend ? '0 : rsp_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_amend_q <= 1'b0;
+    end else begin
+      rsp_amend_q <= rsp_amend;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_amend) rsp_end_item_q <= rsp_end_item;
+  end
 
   hsk_rx_items #(
       .item_t(rx_rsp_item_t),
@@ -296,9 +311,9 @@ module hsk_rx
       .pop_valid_o(rsp_item_valid),
       .pop_item_o(rsp_item),
       .free_o(rsp_free),
-      .amend_valid_i(rsp_amend),
+      .amend_valid_i(rsp_amend_q),
       .amend_mask_i(rsp_end_mask),
-      .amend_item_i(rsp_end_item)
+      .amend_item_i(rsp_end_item_q)
   );
 
   hsk_rx_elem u_elem (

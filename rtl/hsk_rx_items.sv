@@ -16,8 +16,8 @@ module hsk_rx_items
     output logic                     pop_valid_o,
     output item_t                    pop_item_o,
     output logic  [             7:0] free_o,
-    // Rewrites the masked bits of the newest stored entry, in a cycle without pushes. The entry
-    // must stay, so at least two are stored, or one that is not popped in this cycle.
+    // Rewrites the masked bits of the newest entry stored before this cycle's pushes. It must not
+    // leave in this cycle, so at least two are stored.
     input  logic                     amend_valid_i = 1'b0,
     input  item_t                    amend_mask_i = '0,
     input  item_t                    amend_item_i = '0
@@ -126,11 +126,8 @@ module hsk_rx_items
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q) + int'(pushed) <= Depth);
-  a_amend_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) amend_valid_i |-> push_valid_i == '0);
   a_amend_stays :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      amend_valid_i |-> (count_q > CountW'(1)) || ((count_q == CountW'(1)) && !pop_ready_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amend_valid_i |-> count_q > CountW'(1));
 `endif
 
 endmodule

@@ -259,8 +259,9 @@ Response frames go through a queue of 128 items: each header, with slot 0 riding
 item of its beat and the frame's end on the last item. When a frame's last beat holds no header
 (only data or padding), its end is written into the frame's newest item in the queue instead, so a
 frame of 4 read answers, whose last beat carries the fourth answer's data alone, costs the lane 4
-cycles and not 5. This needs two items in the queue. With fewer, the end goes in as an item of its
-own, which costs a cycle that the lane has to spare. The lane takes one item a cycle, sends taken
+cycles and not 5. The item is written a cycle later, which keeps the frame decision off the queue's
+entries, so it needs three items in the queue when the end arrives. With fewer, the end goes in as
+an item of its own, which costs a cycle that the lane has to spare. The lane takes one item a cycle, sends taken
 headers to complete (``rsp_hdr_o``) and records complete's answer for the data writer. A response
 frame's end waits until all its data is in the read-data buffer, and items of later response frames
 wait behind it, so complete always sees the headers of one frame followed by its ``rsp_fend``. The
