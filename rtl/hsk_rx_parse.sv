@@ -13,40 +13,40 @@ module hsk_rx_parse
     localparam int unsigned BankIdxW = $clog2(BankLines),
     localparam int unsigned BankCountW = $clog2(BankLines + 1)
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    input  csr_cfg_t                                                      cfg_i,
+    input  csr_cfg_t                                                       cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  axis_req_t                                                     mac_rx_req_i,
+    input  axis_req_t                                                      mac_rx_req_i,
     // items for the frame stage
-    output logic         [SlotsPerBeat-1:0]                               item_valid_o,
-    output rx_item_t     [SlotsPerBeat-1:0]                               item_o,
-    input  logic         [             7:0]                               rsp_free_i,
-    output logic                                                          req_open_o,
-    output logic                                                          hdr_crc_bad_o,
+    output logic         [ SlotsPerBeat-1:0]                               item_valid_o,
+    output rx_item_t     [ SlotsPerBeat-1:0]                               item_o,
+    input  logic         [              7:0]                               rsp_free_i,
+    output logic                                                           req_open_o,
+    output logic                                                           hdr_crc_bad_o,
     // first write header of the beat, for its guard lookup in this cycle
-    output logic                                                          wr_look_valid_o,
-    output logic         [    LaneIdxW-1:0]                               wr_look_lane_o,
-    output guard_req_t                                                    wr_look_o,
+    output logic                                                           wr_look_valid_o,
+    output logic         [     LaneIdxW-1:0]                               wr_look_lane_o,
+    output guard_req_t                                                     wr_look_o,
     // landing line allocation, two lines a bank at most
-    input  logic         [             1:0][BankCountW-1:0]               land_free_i,
-    input  logic         [             1:0][           1:0][BankIdxW-1:0] land_head_i,
-    output logic         [             1:0][           1:0]               land_pop_o,
+    input  logic         [              1:0][BankCountW-1:0]               land_free_i,
+    input  logic         [              1:0][           1:0][BankIdxW-1:0] land_head_i,
+    output logic         [              1:0][           1:0]               land_pop_o,
     // data lanes for the landing buffer, one cycle later
-    output logic                                                          s2_valid_o,
-    output logic         [       DataW-1:0]                               s2_data_o,
-    output logic         [SlotsPerBeat-1:0]                               s2_mask_o,
-    output logic         [SlotsPerBeat-1:0]                               s2_land_o,
-    output logic         [SlotsPerBeat-1:0][  SlotIdxW-1:0]               s2_block_slot_o,
-    output logic         [SlotsPerBeat-1:0][ LandLineW-1:0]               s2_line_o,
-    output logic         [SlotsPerBeat-1:0]                               s2_line_start_o,
-    output logic         [SlotsPerBeat-1:0]                               s2_line_last_o,
-    output logic                                                          s2_frame_last_o,
+    output logic                                                           s2_valid_o,
+    output logic         [        DataW-1:0]                               s2_data_o,
+    output logic         [ SlotsPerBeat-1:0]                               s2_mask_o,
+    output logic         [ SlotsPerBeat-1:0]                               s2_land_o,
+    output logic         [ SlotsPerBeat-1:0][  SlotIdxW-1:0]               s2_block_slot_o,
+    output logic         [ SlotsPerBeat-1:0][ LandLineW-1:0]               s2_line_o,
+    output logic         [ SlotsPerBeat-1:0]                               s2_line_start_o,
+    output logic         [ SlotsPerBeat-1:0]                               s2_line_last_o,
+    output logic                                                           s2_frame_last_o,
     // beats with response data, one cycle later
-    input  logic         [             5:0]                               ring_free_i,
-    output logic                                                          s2_ring_valid_o,
-    output rx_rsp_beat_t                                                  s2_ring_beat_o
+    input  logic         [RspRingCountW-1:0]                               ring_free_i,
+    output logic                                                           s2_ring_valid_o,
+    output rx_rsp_beat_t                                                   s2_ring_beat_o
 );
 
   localparam int unsigned BeatCountW = 5;
@@ -108,6 +108,7 @@ module hsk_rx_parse
   logic s1_last_q;
   logic s1_user_q;
   logic [SlotsPerBeat-1:0] s1_present_q;
+  logic [SlotsPerBeat-1:0] s1_whole_q;
   lane_dec_t [SlotsPerBeat-1:0] s1_dec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,6 +117,7 @@ module hsk_rx_parse
       s1_last_q    <= 1'b0;
       s1_user_q    <= 1'b0;
       s1_present_q <= '0;
+      s1_whole_q   <= '0;
     end else begin
       s1_valid_q <= mac_rx_req_i.tvalid;
       s1_last_q  <= mac_rx_req_i.t.last;
@@ -123,6 +125,8 @@ module hsk_rx_parse
       for (int j = 0; j < SlotsPerBeat; j++) begin
         s1_present_q[j] <= !mac_rx_req_i.t.last ||
             (mac_rx_req_i.t.keep[SlotBytes*j+:SlotBytes] != '0);
+        s1_whole_q[j] <= !mac_rx_req_i.t.last ||
+            (mac_rx_req_i.t.keep[SlotBytes*j+:SlotBytes] == '1);
       end
     end
   end
@@ -379,9 +383,13 @@ module hsk_rx_parse
   // for the frame's end. Request frames never overrun.
   assign elems_fit = (rsp_free_i >= 8'(2 * SlotsPerBeat + 1));
   assign overrun = (fclass == ClassRsp) && ((first_beat ? 1'b0 : overrun_q) ||
-      ((is_elem != '0) && !elems_fit) || ((rsp_lane != '0) && (ring_free_i < 6'd2)));
+      ((is_elem != '0) && !elems_fit) || ((rsp_lane != '0) && (ring_free_i < RspRingCountW'(2))));
   assign write_elems = !overrun && !drop;
-  assign ring_store = (rsp_lane != '0) && !overrun;
+
+  // The walk of a first beat runs before the slot 0 checks, so a dropped frame's first beat can
+  // show response data lanes. It must not reach the ring, where it would carry the number of the
+  // next response frame.
+  assign ring_store = (rsp_lane != '0) && !overrun && !drop;
 
   // -------------------------------------------------------------------------
   // Landing line allocation, banks alternating so that neighbours never share a bank
@@ -469,20 +477,26 @@ module hsk_rx_parse
   // Items
   // -------------------------------------------------------------------------
 
+  // A slot cut short by the frame's end still decodes, as padding or as a header with a bad CRC,
+  // but only whole slots count as present for the end check. Otherwise a data slot cut short
+  // would pass with its missing bytes read as zero.
   rx_fin_t fin;
   logic [FrameSlotIdxW-1:0] present_end;
+  logic [FrameSlotIdxW-1:0] whole_end;
   logic frame_end;
 
   always_comb begin
     present_end = slot_base;
+    whole_end   = slot_base;
     for (int j = 0; j < SlotsPerBeat; j++) begin
       if (lane_present[j]) present_end = slot_base + FrameSlotIdxW'(j + 1);
+      if (s1_whole_q[j]) whole_end = slot_base + FrameSlotIdxW'(j + 1);
     end
   end
 
   assign frame_end = s1_valid_q && s1_last_q && !drop;
   assign fin.fcs_bad = s1_user_q;
-  assign fin.early_end = !done_at[SlotsPerBeat] && (next_at[SlotsPerBeat] > present_end);
+  assign fin.early_end = !done_at[SlotsPerBeat] && (next_at[SlotsPerBeat] > whole_end);
   assign fin.overrun = overrun;
   assign fin.malformed = (first_beat ? 1'b0 : malformed_q) || bad_at[SlotsPerBeat] ||
       (beat_idx_q == BeatCountW'(MaxBeatIdx)) || (int'(present_end) > MaxFrameSlots);

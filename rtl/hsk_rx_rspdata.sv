@@ -7,7 +7,7 @@ module hsk_rx_rspdata
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
 #(
-    parameter int unsigned RingDepth = 16,
+    parameter int unsigned RingDepth = RspRingDepth,
     localparam int unsigned PtrW = $clog2(RingDepth),
     localparam int unsigned CountW = $clog2(RingDepth + 1),
     localparam int unsigned NumElems = 2 ** ElemIdxW
@@ -18,7 +18,7 @@ module hsk_rx_rspdata
     input  logic                             wr_valid_i,
     input  logic         [        DataW-1:0] wr_data_i,
     input  rx_rsp_beat_t                     wr_beat_i,
-    output logic         [              5:0] free_o,
+    output logic         [RspRingCountW-1:0] free_o,
     // element results from the element pipeline
     input  logic                             begin_i,
     input  logic         [      RspTagW-1:0] tag_i,
@@ -101,7 +101,24 @@ module hsk_rx_rspdata
   logic [SlotsPerBeat-1:0] lane_ok;
   logic [SlotsPerBeat-1:0][RdTagW-1:0] lane_rtag;
 
-  assign hold_data = bank_rdata[hold_bank_q];
+  // A RAM's read data holds only in the cycle after the read, and the banks are macros, so the beat
+  // is kept in flops from then on.
+  logic read_q;
+  logic [DataW-1:0] hold_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) hold_data_q <= bank_rdata[hold_bank_q];
+  end
+
+  assign hold_data = read_q ? bank_rdata[hold_bank_q] : hold_data_q;
 
   // an answer of this cycle counts already
   always_comb begin
@@ -206,7 +223,7 @@ module hsk_rx_rspdata
   // reach the read-data buffer, because complete reads a response's data no earlier than three
   // cycles after the frame's end.
   assign busy_o = head_current || (hold_current && !hold_retire);
-  assign free_o = 6'(RingDepth) - 6'(count_q);
+  assign free_o = RspRingCountW'(RingDepth) - RspRingCountW'(count_q);
 
 `ifndef SYNTHESIS
   a_ring_no_overflow :
