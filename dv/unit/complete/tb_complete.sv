@@ -138,11 +138,15 @@ module tb_complete;
     int r_free_by;
     int w_free_by;
     bit hold_flagged;
+    bit taken_late;
   endclass
 
   class elem_c;
     req_c req;
     bit late;
+    bit close;
+    bit unsure;
+    bit answered;
     elem_kind_e kind;
     int status;
     bit with_data;
@@ -168,6 +172,8 @@ module tb_complete;
   int p_local_err;
   int wide_ids;
   int e2e_timeout;
+  int p_close;
+  bit slow_fend;
   string test_name;
 
   // state
@@ -237,6 +243,9 @@ module tb_complete;
   int either_reqs;
   int stale_grants;
   int abandon_end_max;
+  int close_calls;
+  int close_either;
+  int close_expired;
 
   function automatic int rnd(int n);
     return (n <= 0) ? 0 : int'($urandom_range(n - 1, 0));
@@ -338,8 +347,8 @@ module tb_complete;
   function automatic int take_tag(ref int pool[$]);
     int i;
     int t;
-    // the burst test hands out the tag returned last, to reuse tags as soon as possible
-    i = (test_name == "deadline_burst") ? pool.size() - 1 : rnd(pool.size());
+    // Some tests hand out the tag returned last, to reuse tags as soon as possible.
+    i = (test_name == "deadline_burst" || p_close > 0) ? pool.size() - 1 : rnd(pool.size());
     t = pool[i];
     pool.delete(i);
     return t;
@@ -412,6 +421,7 @@ module tb_complete;
     r.alloc_cycle = cycle;
     r.fate = (e2e_timeout == 0) ? 0 : chance(80) ? 0 : chance(50) ? 1 : 2;
     if (test_name == "deadline_burst") r.fate = chance(30) ? 0 : 1;
+    if (p_close > 0) r.fate = chance(p_close) ? 3 : chance(90) ? 0 : 1;
     if (p_abandon > 0) r.fate = 0;
     if (abandon_aimed) begin
       r.fate = (cycle < test_cycles / 3 && last_abandon_m[r.peer] < 0
@@ -554,6 +564,72 @@ module tb_complete;
     return 0;
   endfunction
 
+  // Answers near the deadline
+  // The response of a close call comes from 120 cycles before the deadline to just after the
+  // latest expiry, whatever happened to the request in between. Once the model's deadline has
+  // passed, the request may end with SLVERR and a timeout report, or with its response if the
+  // design took it first. Either way the response arrives, so no generation stays stale.
+  function automatic void close_call(req_c r);
+    if (r.granted && !r.committed && cycle >= r.grant_cycle + e2e_timeout) begin
+      r.timed_out = 1;
+      r.committed = 1;
+      r.commit_cycle = cycle;
+      r.final_status = int'(RespSlvErr);
+      r.either = 1;
+      r.alt_status = r.rsp_status;
+      fault_opt_part.push_back(r.part);
+      fault_opt_peer.push_back(r.peer);
+      close_either++;
+    end
+    if (r.granted && r.rsp_due >= 0 && cycle >= r.rsp_due) begin
+      elem_c e;
+      e = new();
+      e.req = r;
+      e.close = 1;
+      e.status = r.rsp_status;
+      case (r.kind)
+        KindRead:  e.kind = ElemRdRsp;
+        KindWrite: e.kind = ElemWrRsp;
+        default:   e.kind = ElemAtRsp;
+      endcase
+      e.with_data = (e.status == int'(RespOkay))
+          && (r.kind == KindRead || r.kind == KindAtomicData);
+      elem_queue.push_back(e);
+      r.rsp_due = -1;
+      close_calls++;
+    end
+  endfunction
+
+  // The frame end of a close call. A dropped frame comes again, and the model commits the
+  // response only ahead of its deadline. A walk of the frame may still come after the expiry, so
+  // the last 100 cycles before the deadline allow either outcome too. A header that the design
+  // refused came after the expiry, which leaves SLVERR the only outcome. A frame without data can
+  // end before the answer to its last header is seen, and then either outcome stays.
+  function automatic void close_frame_end(elem_c e, bit accept);
+    req_c r;
+    r = e.req;
+    if (!accept) begin
+      elem_queue.push_back(e);
+      return;
+    end
+    r.taken_late = e.expect_ok;
+    if (!r.committed) begin
+      if (!e.expect_ok) fail($sformatf("response of uid %0d refused before its deadline", r.uid));
+      r.committed = 1;
+      r.commit_cycle = cycle;
+      r.final_status = e.status;
+      if (cycle >= r.grant_cycle + e2e_timeout - 100) begin
+        r.either = 1;
+        r.alt_status = int'(RespSlvErr);
+        fault_opt_part.push_back(r.part);
+        fault_opt_peer.push_back(r.peer);
+        close_either++;
+      end
+    end else if (r.timed_out && r.either && e.answered && !e.expect_ok) begin
+      r.either = 0;
+    end
+  endfunction
+
   // grants, session restarts and timeouts
   task automatic drive_deadline();
     bit grant_used;
@@ -597,11 +673,13 @@ module tb_complete;
         case (r.fate)
           0: r.rsp_due = cycle + 2 + rnd(300);
           1: r.rsp_due = -1;
+          // from 120 cycles before the deadline to 40 cycles past its latest expiry
+          3: r.rsp_due = cycle + e2e_timeout - 120 + rnd(e2e_timeout / 8 + 160);
           default: r.rsp_due = cycle + e2e_timeout + 500 + rnd(500);
         endcase
         r.lerr_due = cycle + 1 + (r.in_stream ? rnd(30) : rnd(4));
       end
-      if (r.granted && r.fate != 0 && !r.timed_out && !r.abandoned
+      if (r.granted && r.fate != 0 && r.fate != 3 && !r.timed_out && !r.abandoned
           && cycle >= r.grant_cycle + e2e_timeout) begin
         r.timed_out = 1;
         r.committed = 1;
@@ -630,6 +708,7 @@ module tb_complete;
               r.grant_cycle
           );
       end
+      if (r.fate == 3) close_call(r);
       if (r.fate == 2 && r.timed_out && r.rsp_due >= 0 && cycle >= r.rsp_due) begin
         elem_c e;
         e = new();
@@ -826,6 +905,23 @@ module tb_complete;
     end
   endtask
 
+  // Once traffic has settled, the design may hold a stale mark only where the model holds one.
+  task automatic check_marks();
+    bit marked;
+    for (int t = 0; t < NumRd; t++) begin
+      marked = dut.u_rd_deadline.stale_q[t] || dut.u_rd_deadline.second_q[t];
+      if (marked && !tag_marked(0, t)) begin
+        fail($sformatf("read tag %0d keeps a stale mark with no timeout left unanswered", t));
+      end
+    end
+    for (int t = 0; t < NumWr; t++) begin
+      marked = dut.u_wr_deadline.stale_q[t] || dut.u_wr_deadline.second_q[t];
+      if (marked && !tag_marked(1, t)) begin
+        fail($sformatf("write tag %0d keeps a stale mark with no timeout left unanswered", t));
+      end
+    end
+  endtask
+
   // wdone, local errors and response scheduling
   task automatic drive_events();
     bit wdone_used;
@@ -1004,6 +1100,10 @@ module tb_complete;
       while (model_match(e.hdr, 1)) e.hdr.peer = e.hdr.peer + 1'b1;
     end
     e.expect_ok = model_match(e.hdr, 0);
+    e.answered = 0;
+    // The design expires a request between 8/8 and 9/8 of the timeout after its grant.
+    e.unsure = e.close && cycle >= e.req.grant_cycle + e2e_timeout - 2
+        && cycle <= e.req.grant_cycle + e2e_timeout + e2e_timeout / 8 + 4;
     // any header naming a stale generation is its late response, stray or not
     if (e.hdr.kind == ElemRdRsp || e.hdr.kind == ElemAtRsp) begin
       clear_stale(0, int'(e.hdr.rtag), int'(e.hdr.rgen), int'(e.hdr.peer), 0);
@@ -1070,6 +1170,8 @@ module tb_complete;
 
     // match result of last cycle's header
     if (await_ok != null) begin
+      if (await_ok.unsure && !$isunknown(rsp_hdr_ok)) await_ok.expect_ok = rsp_hdr_ok;
+      await_ok.answered = 1;
       if (rsp_hdr_ok !== await_ok.expect_ok) begin
         fail($sformatf(
              "rsp_hdr_ok %b, expected %b (kind %0d rtag %0d wtag %0d gen %0d peer %0d)",
@@ -1150,7 +1252,7 @@ module tb_complete;
     // The end may follow the last header at once when no data is still to be written.
     if ((issued == null || issued_groups.size() == 0) && (await_ok == null || pending_groups.size() == 0)
         && data_fifo.size() == 0 && cycle > last_hdr_cycle && chance(
-            60
+            slow_fend ? 5 : 60
         )) begin
       bit accept;
       accept = !chance(p_drop);
@@ -1160,6 +1262,10 @@ module tb_complete;
         elem_c e;
         e = frame[i];
         if (e.req == null || e.late) continue;
+        if (e.close) begin
+          close_frame_end(e, accept);
+          continue;
+        end
         if (e.req.abandoned && (!e.req.either || i >= frame_next)) continue;
         if (!e.expect_ok) begin
           fail("a planned response did not match");
@@ -1203,7 +1309,12 @@ module tb_complete;
           fail($sformatf("R for uid %0d before its response was accepted", h.uid));
         end
         if (h.r_beats == 0 && h.either && int'(fab_rsp.r.resp) == h.alt_status) begin
+          if (h.fate == 3 && h.alt_status != h.final_status) h.timed_out = !h.timed_out;
           h.final_status = h.alt_status;
+        end
+        if (h.r_beats == 0 && h.fate == 3 && h.timed_out && h.taken_late
+            && h.rsp_status == int'(RespOkay)) begin
+          close_expired++;
         end
         if (int'(fab_rsp.r.resp) != h.final_status) begin
           fail($sformatf("R resp %0d, expected %0d (uid %0d)", fab_rsp.r.resp, h.final_status, h.uid
@@ -1271,11 +1382,17 @@ module tb_complete;
         if (!h.committed && h.local_status == int'(RespOkay)) fail("B before its response");
         if (!h.wdone_sent) fail("B before the last W beat");
         if (is_stale(1, h.wtag, (h.wgen + 1) % 4)) hold_cases++;
+        if (h.either && int'(fab_rsp.b.resp) == h.alt_status) begin
+          if (h.fate == 3 && h.alt_status != h.final_status) h.timed_out = !h.timed_out;
+          h.final_status = h.alt_status;
+        end
+        if (h.fate == 3 && h.timed_out && h.taken_late && h.rsp_status == int'(RespOkay)) begin
+          close_expired++;
+        end
         if (h.timed_out && cycle < h.grant_cycle + e2e_timeout) begin
           fail($sformatf(
                "B of uid %0d timed out %0d cycles after its grant", h.uid, cycle - h.grant_cycle));
         end
-        if (h.either && int'(fab_rsp.b.resp) == h.alt_status) h.final_status = h.alt_status;
         if (int'(fab_rsp.b.resp) != h.final_status) begin
           fail($sformatf("B resp %0d, expected %0d (uid %0d)", fab_rsp.b.resp, h.final_status, h.uid
                ));
@@ -1352,9 +1469,10 @@ module tb_complete;
       end
     end
 
-    // retire finished requests
+    // retire finished requests, but keep a close call until its response has been sent
     for (int i = live.size() - 1; i >= 0; i--) begin
       h = live[i];
+      if (h.fate == 3 && h.granted && h.rsp_due >= 0) continue;
       if ((h.rtag < 0 || (h.r_done && rd_owner[h.rtag] != h))
           && (h.wtag < 0 || (h.b_done && wr_owner[h.wtag] != h))) begin
         live.delete(i);
@@ -1482,6 +1600,8 @@ module tb_complete;
     reset_at = -1;
     p_abandon = 0;
     abandon_aimed = 0;
+    p_close = 0;
+    slow_fend = 0;
     case (test_name)
       "random": ;
       "busy_fabric": begin
@@ -1555,6 +1675,14 @@ module tb_complete;
         p_ar = 15;
         p_aw = 15;
       end
+      // responses that arrive around the deadline, frame ends held back
+      "deadline_close": begin
+        e2e_timeout = 1600;
+        p_close = 35;
+        slow_fend = 1;
+        p_ar = 12;
+        p_aw = 8;
+      end
       "rate":   ;
       default: begin
         $fatal(1, "unknown test %s", test_name);
@@ -1600,6 +1728,7 @@ module tb_complete;
         cycle++;
         step();
       end
+      if (e2e_timeout != 0) check_marks();
       // session restarts release the tags still held for responses that never came
       draining = 1;
       for (int c = 0; c < 20000 && live.size() > 0; c++) begin
@@ -1622,6 +1751,13 @@ module tb_complete;
       $display("deadline: %0d tags finished while their next generation was stale", hold_cases);
       $display("MEASURE grant_to_timeout_r_cycles min=%0d max=%0d (timeout %0d)", timeout_min,
                timeout_max, e2e_timeout);
+      if (p_close > 0) begin
+        $display("deadline: %0d answers near the deadline, %0d could end either way", close_calls,
+                 close_either);
+        $display("deadline: %0d expired after their header matched in an accepted frame",
+                 close_expired);
+        if (close_either == 0) fail("no answer came near its deadline");
+      end
     end
     if (p_abandon > 0) begin
       $display("abandon: %0d abandonments, %0d requests ended, %0d either way, %0d stale grants",
