@@ -98,6 +98,7 @@ module hsk_complete
   logic commit_rd;
   logic commit_wr;
   cpl_pend_t commit;
+  logic walk_accept;
 
   // R path
   logic rd_pick_valid;
@@ -139,6 +140,8 @@ module hsk_complete
   logic [NumWr-1:0] wr_expire;
   logic rd_late;
   logic wr_late;
+  logic rd_walk;
+  logic wr_walk;
   logic rd_report_valid;
   logic rd_report_ready;
   logic [PartW-1:0] rd_report_part;
@@ -267,18 +270,19 @@ module hsk_complete
       .rsp_hdr_ok_o,
       .rsp_fend_valid_i,
       .rsp_fend_accept_i,
-      .rd_await_i (rd_await),
-      .rd_atomic_i(rd_atomic),
-      .rd_gen_i   (rd_gen),
-      .rd_peer_i  (rd_peer),
-      .wr_await_i (wr_await),
-      .wr_atomic_i(wr_atomic),
-      .wr_gen_i   (wr_gen),
-      .wr_peer_i  (wr_peer),
-      .wr_rtag_i  (wr_rtag),
-      .commit_rd_o(commit_rd),
-      .commit_wr_o(commit_wr),
-      .commit_o   (commit)
+      .rd_await_i   (rd_await),
+      .rd_atomic_i  (rd_atomic),
+      .rd_gen_i     (rd_gen),
+      .rd_peer_i    (rd_peer),
+      .wr_await_i   (wr_await),
+      .wr_atomic_i  (wr_atomic),
+      .wr_gen_i     (wr_gen),
+      .wr_peer_i    (wr_peer),
+      .wr_rtag_i    (wr_rtag),
+      .commit_rd_o  (commit_rd),
+      .commit_wr_o  (commit_wr),
+      .commit_o     (commit),
+      .walk_accept_o(walk_accept)
   );
 
   // -------------------------------------------------------------------------
@@ -408,6 +412,8 @@ module hsk_complete
 
   assign rd_late = rsp_hdr_valid_i && ((rsp_hdr_i.kind == ElemRdRsp) || (rsp_hdr_i.kind == ElemAtRsp));
   assign wr_late = rsp_hdr_valid_i && ((rsp_hdr_i.kind == ElemWrRsp) || (rsp_hdr_i.kind == ElemAtRsp));
+  assign rd_walk = walk_accept && (commit.kind != PendWrite);
+  assign wr_walk = walk_accept && (commit.kind != PendRead);
 
   hsk_complete_deadline #(
       .NumTags(NumRd),
@@ -434,6 +440,10 @@ module hsk_complete
       .late_peer_i    (rsp_hdr_i.peer),
       .restart_valid_i(sess_restart_valid_i),
       .restart_peer_i (sess_restart_peer_i),
+      .walk_valid_i   (rd_walk),
+      .walk_tag_i     (commit.rtag),
+      .walk_gen_i     (commit.rgen),
+      .walk_peer_i    (commit.peer),
       .finish_valid_i (r_fire && r_beat.last),
       .finish_tag_i   (r_beat.rtag),
       .free_valid_o   (tag_free_rd_valid_o),
@@ -469,6 +479,10 @@ module hsk_complete
       .late_peer_i    (rsp_hdr_i.peer),
       .restart_valid_i(sess_restart_valid_i),
       .restart_peer_i (sess_restart_peer_i),
+      .walk_valid_i   (wr_walk),
+      .walk_tag_i     (commit.wtag),
+      .walk_gen_i     (commit.wgen),
+      .walk_peer_i    (commit.peer),
       .finish_valid_i (b_fire),
       .finish_tag_i   (b_resp.wtag),
       .free_valid_o   (tag_free_wr_valid_o),

@@ -4,6 +4,7 @@
 // The generation of an expired tag stays stale until its late response or a session restart of
 // its peer, and a finished tag is held back from the pool while its next generation is stale. A tag
 // whose peer restarted after its grant expires without a mark, since no late response can come.
+// A header that matched before the expiry but whose frame is walked after it clears the mark then.
 module hsk_complete_deadline
   import hsk_pkg::*;
 #(
@@ -35,6 +36,11 @@ module hsk_complete_deadline
     input  logic [  PeerW-1:0] late_peer_i,
     input  logic               restart_valid_i,
     input  logic [  PeerW-1:0] restart_peer_i,
+    // headers walked out of accepted frames
+    input  logic               walk_valid_i,
+    input  logic [   TagW-1:0] walk_tag_i,
+    input  logic [   GenW-1:0] walk_gen_i,
+    input  logic [  PeerW-1:0] walk_peer_i,
     // finished at the fabric, then returned to the pool
     input  logic               finish_valid_i,
     input  logic [   TagW-1:0] finish_tag_i,
@@ -59,6 +65,10 @@ module hsk_complete_deadline
   logic [NumTags-1:0] restarted_q;
   logic restart_q;
   logic [PeerW-1:0] restart_peer_q;
+  logic walk_valid_q;
+  logic [TagW-1:0] walk_tag_q;
+  logic [GenW-1:0] walk_gen_q;
+  logic [PeerW-1:0] walk_peer_q;
   logic [NumTags-1:0] finished_q;
   logic [NumTags-1:0] report_q;
 
@@ -67,6 +77,7 @@ module hsk_complete_deadline
   logic [NumTags-1:0] clear_first;
   logic [NumTags-1:0] clear_second;
   logic [NumTags-1:0] restart_hit;
+  logic [NumTags-1:0] walk_hit;
   logic [NumTags-1:0] late_possible;
   logic arm_restarted;
   logic free_valid_q;
@@ -98,19 +109,44 @@ module hsk_complete_deadline
     end
   end
 
+  // Walked headers
+  // A header that matched before the expiry cannot clear a mark on arrival, and no later copy will
+  // come once its frame is accepted. We clear with the walk instead, which also keeps the mark
+  // until the header has left the pending store, so the old response can never commit to a reused
+  // tag. The walk is registered to stay off the commit path, and it still follows an expiry of
+  // its own cycle, whose mark is set by then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= 1'b0;
+      walk_tag_q   <= '0;
+      walk_gen_q   <= '0;
+      walk_peer_q  <= '0;
+    end else begin
+      walk_valid_q <= walk_valid_i;
+      if (walk_valid_i) begin
+        walk_tag_q  <= walk_tag_i;
+        walk_gen_q  <= walk_gen_i;
+        walk_peer_q <= walk_peer_i;
+      end
+    end
+  end
+
   // expiry, stale marks and what clears them
   always_comb begin
     for (int unsigned t = 0; t < NumTags; t++) begin
       expire_o[t] = enable_i && armed_q[t] && await_i[t] && (epoch_i - start_q[t] >= ExpireAge);
       restart_hit[t] = restart_valid_i && (restart_peer_i == peer_i[t]);
       late_possible[t] = !restarted_q[t] && !restart_hit[t];
+      walk_hit[t] = walk_valid_q && (walk_tag_q == TagW'(t));
 
       // The second mark is the current allocation itself, so it matches the row's own fields.
       clear_first[t] = stale_q[t] && ((late_valid_i && (late_tag_i == TagW'(t))
           && (late_gen_i == stale_gen_q[t]) && (late_peer_i == stale_peer_q[t]))
+          || (walk_hit[t] && (walk_gen_q == stale_gen_q[t]) && (walk_peer_q == stale_peer_q[t]))
           || (restart_valid_i && (restart_peer_i == stale_peer_q[t])));
       clear_second[t] = second_q[t] && ((late_valid_i && (late_tag_i == TagW'(t))
           && (late_gen_i == gen_i[t]) && (late_peer_i == peer_i[t]))
+          || (walk_hit[t] && (walk_gen_q == gen_i[t]) && (walk_peer_q == peer_i[t]))
           || restart_hit[t]);
 
       // A tag also waits for its timeout report, which reads the row's peer.

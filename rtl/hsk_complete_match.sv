@@ -31,7 +31,8 @@ module hsk_complete_match
     // commits of accepted frames
     output logic                   commit_rd_o,
     output logic                   commit_wr_o,
-    output cpl_pend_t              commit_o
+    output cpl_pend_t              commit_o,
+    output logic                   walk_accept_o
 );
 
   // lookups: the arriving header and the walked one
@@ -153,6 +154,7 @@ module hsk_complete_match
   assign commit_wr_o = commit_match && (walk.kind != PendRead);
   assign commit_rd_o = commit_match && ((walk.kind == PendRead) || view[1].wr_atomic);
   assign commit_o = walk;
+  assign walk_accept_o = walk_valid && walk_accept;
 
 `ifndef SYNTHESIS
   a_ok_after_header :
