@@ -308,6 +308,24 @@ response), or when the session with that peer restarts (``sess_restart_valid_i``
 as the late header arrives, even if that header's frame is later discarded. A replay of that frame
 comes back within a round trip, long before the tag could use that generation again.
 
+The response can also arrive just before the deadline. Its header matches while the tag still
+awaits, so there is no mark for it to clear, and the request then expires while the header waits in
+the pending store for its frame to end. The commit finds the tag no longer awaiting and is dropped,
+and the request ends with SLVERR. No other copy of that response will come, so the header must
+clear the mark when the walker takes it out of an accepted frame. Each deadline instance therefore
+gets every header walked from an accepted frame (tag, generation and peer, whether it matched or
+not) through a register, and clears a first or second mark that it names. The register keeps this
+off the commit path into ``rd_done_q``, and it also makes a walk in the cycle of the expiry arrive
+after the mark is set. Holding the mark until the walk matters for DR-03, because the old header
+could otherwise commit to the tag after it came round to that generation again. A header walked out
+of a discarded frame clears nothing, because its replay will either clear the mark on arrival or
+match again before the deadline.
+
+For example, with an ``E2E_TIMEOUT`` of 1,600, write tag 12 is granted in cycle 1,000 and expires in
+cycle 2,700. Its response header matched in cycle 2,690, and the frame ends in cycle 2,720. The B
+goes out with SLVERR and a timeout report, the walk of cycle 2,721 clears the mark a cycle later,
+and the tag goes back to the pool as soon as the B has been taken.
+
 Each tag has room for one mark. If a tag times out again while its first mark is still set, the
 second timeout is kept on the tag's own row (its current generation and peer), and the tag is held
 until the first mark clears. Then the second one takes its place and the tag goes back.
@@ -398,8 +416,15 @@ return and every timeout fault. It also checks that no tag goes back into a stal
 that no request times out before ``E2E_TIMEOUT``. In the tests with a deadline, a finished tag must
 come back within 1,000 cycles of its end, or of the clearing of its model's last stale mark, unless
 the model still holds a stale generation of that tag. The model marks a timeout only when the
-request's peer has not restarted since its grant. The random test also ran from a random initial
-state.
+request's peer has not restarted since its grant. After traffic has settled, every deadline test
+also checks that the design holds a stale mark only on tags where the model holds one. The random
+test also ran from a random initial state.
+
+In ``deadline_close`` a third of the requests are answered from 120 cycles before the deadline to 40
+cycles after the latest expiry, frame ends are held back for about 20 cycles, and tags are reused
+as soon as they come back. Such a request may end with its response or with SLVERR and a timeout
+report, but its response always arrives, so the model marks nothing for it. A header that the design
+refuses has come after the expiry, and then only SLVERR is allowed.
 
 For the abandonment tests the stand-in for tx keeps its own stream generation per peer, stamps the
 allocations with it, and abandons one of four peers in about 1% of cycles. Its model ends every
@@ -466,6 +491,9 @@ with or without a timeout report.
    * - abandon_deadline
      - timeout 1,600 cycles, abandonments aimed at requests about to time out, no later restart
      - pass
+   * - deadline_close
+     - timeout 1,600 cycles, a third of the responses around the deadline, slow frame ends
+     - pass
 
 .. list-table:: Measured R rate with half the tags answered and rx writing the other half (seed 1)
    :header-rows: 1
@@ -489,7 +517,9 @@ measured 7 cycles, as in the table above. In the abandonment tests each test end
 requests by abandonment, and the longest time from an abandonment to the end of a tag was 258
 cycles. In the deadline test no timeout came earlier than
 ``E2E_TIMEOUT`` after the grant, and tags were held back for a stale generation 82 times
-(seed 2). In ``abandon_deadline`` 58 requests were abandoned less than 300 cycles before their deadline.
+(seed 2). In ``deadline_close`` 83 (seed 15) and 59 (seed 16) requests expired after their header
+had matched in an accepted frame. Before the walk cleared marks, 14 and 16 tags were held back
+with no cause in the same two runs. In ``abandon_deadline`` 58 requests were abandoned less than 300 cycles before their deadline.
 
 Nineteen faults planted by hand in a copy of the RTL were each caught by one of these tests, before
 the pick register and the sweep were added. A copy with the read side of the sweep turned off
@@ -565,6 +595,9 @@ path from ``wr_alloc_q`` to ``u_rd_order.pick_next_q``. The restart flags of the
 flops. With them the worst path with an ideal clock runs from the walk of the pending headers
 through the commit into ``rd_done_q``, at +18 ps, which is logic that the flags do not touch, and
 the estimate of the layout meets the clock with 63 ps to spare on that path.
+The registered header walk that clears stale marks (34 flops over both pools) came after these
+runs, and complete has not been synthesized with it yet. It starts at the pending store's output
+and ends in the walk register, short of the commit logic.
 
 In the unit-alone netlists the bank pairs of the read-data buffer cut the combinational cells
 between the bank outputs and the registers they feed from 15,400 to 8,224, and the loads on a bank
