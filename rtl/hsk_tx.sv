@@ -84,6 +84,7 @@ module hsk_tx
   logic [NumStreams-1:0] win_ok;
   logic [InflightW-1:0] inflight;
   logic start_valid;
+  logic start_cancel;
   logic [StreamW-1:0] start_stream;
   logic [Cfg.SeqW-1:0] start_seq;
   logic beat_valid;
@@ -168,6 +169,7 @@ module hsk_tx
   logic [PeerIdxW-1:0] ctrl_peer;
   logic ctrl_alone;
   logic ctrl_pending;
+  logic [NumPeers-1:0] ctrl_late;
   logic [NumPeers-1:0] probes_out;
 
   // sessions
@@ -180,6 +182,11 @@ module hsk_tx
   logic [NumPeers-1:0][StreamGenW-1:0] gen;
   logic [NumPeers-1:0] sess_ok;
   logic [MaxPeers-1:0] sess_ok_wide;
+
+  // The stream timers hold while the link is disabled, so that nothing expires into a replay or
+  // toward giving a peer up while no frame may be sent.
+  logic timer_tick;
+  assign timer_tick = rtx_tick && cfg_i.link_en;
 
   // A peer that is down counts as out of session until its session comes up again.
   assign sess_ok = sess_up_i[NumPeers-1:0] & ~down;
@@ -213,6 +220,7 @@ module hsk_tx
       .avail_i        (avail),
       .gen_i          (gen),
       .abandon_valid_i(abandon_o.valid),
+      .abandon_peer_i (abandon_o.peer),
       .fetch_room_i   (fetch_room),
       .void_valid_i   (void_valid),
       .rp_start_i     (rp_start),
@@ -257,6 +265,7 @@ module hsk_tx
       .ctrl_peer_o       (ctrl_peer),
       .ctrl_alone_o      (ctrl_alone),
       .ctrl_pending_o    (ctrl_pending),
+      .ctrl_late_o       (ctrl_late),
       .probes_out_o      (probes_out)
   );
 
@@ -385,11 +394,13 @@ module hsk_tx
       .ctrl_alone_i    (ctrl_alone),
       .ctrl_start_o    (pack_ctrl_start),
       .ctrl_pending_i  (ctrl_pending),
+      .ctrl_late_i     (ctrl_late),
       .link_peer_o,
       .link_state_i,
       .ack_sent_valid_o(pack_ack_sent),
       .ack_sent_peer_o (pack_ack_peer),
       .start_valid_o   (start_valid),
+      .start_cancel_o  (start_cancel),
       .start_stream_o  (start_stream),
       .start_seq_i     (start_seq),
       .beat_valid_o    (beat_valid),
@@ -430,6 +441,7 @@ module hsk_tx
       .inflight_i     (inflight),
       .win_ok_o       (win_ok),
       .start_valid_i  (start_valid),
+      .start_cancel_i (start_cancel),
       .start_stream_i (start_stream),
       .start_seq_o    (start_seq),
       .beat_valid_i   (beat_valid),
@@ -439,7 +451,7 @@ module hsk_tx
       .ack_in_i,
       .restart_valid_i(restart_valid),
       .restart_peer_i (restart_peer),
-      .rtx_tick_i     (rtx_tick),
+      .rtx_tick_i     (timer_tick),
       .backoff_tick_i (backoff_tick),
       .retry_limit_i  (cfg_i.retry_limit),
       .hold_o         (hold),

@@ -35,6 +35,7 @@ module hsk_tx_arb
     input  logic      [           1:0][LineCountW-1:0] avail_i,
     input  logic      [  NumPeers-1:0][StreamGenW-1:0] gen_i,
     input  logic                                       abandon_valid_i,
+    input  logic      [     PeerW-1:0]                 abandon_peer_i,
     // fetch
     input  logic                                       fetch_room_i,
     input  logic                                       void_valid_i,
@@ -136,8 +137,10 @@ module hsk_tx_arb
   )] && avail_i[0] >= LineCountW'(grant_rsv);
 
   // A response to a peer that is down is taken and then dropped at the packer, which releases its
-  // data unit.
-  assign rsp_ok = running_q && rsp_valid_i && link_en_i && fetch_room_i && peer_in_range(
+  // data unit. A response for the peer named by this cycle's abandonment is never taken, because
+  // it would carry the new stream generation. The target drops it from the next cycle on.
+  assign rsp_ok = running_q && rsp_valid_i && link_en_i && fetch_room_i &&
+      !(abandon_valid_i && abandon_peer_i == rsp_i.peer) && peer_in_range(
       rsp_i.peer
   ) && (sess_ok_i[rsp_i.peer] || down_i[PeerIdxW'(rsp_i.peer)]) && win_ok_i[stream_of(
       rsp_i.peer, 1'b1
@@ -309,6 +312,10 @@ module hsk_tx_arb
       rsp_i.peer, 1'b1
   )]))
   else $error("hsk_tx_arb: element taken for a stream waiting for its replay");
+  a_no_take_abandoned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_rsp |-> !(abandon_valid_i && abandon_peer_i == rsp_i.peer))
+  else $error("hsk_tx_arb: response taken in the cycle its peer's streams were abandoned");
   a_one_lerr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_lerr && void_valid_i))
   else $error("hsk_tx_arb: two local errors in one cycle");

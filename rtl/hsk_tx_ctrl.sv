@@ -3,8 +3,9 @@
 //
 // An acknowledgement is due as soon as rx reports it, and a session frame on the fifth
 // quarter-interval tick since the last frame to that peer. Any frame to the peer serves both. The
-// due peers are picked round robin a cycle ahead of the packer, which opens the control frame at a
-// frame boundary.
+// peer that has waited longest is picked a cycle ahead of the packer, together with the longest
+// waiting of the others, so that control frames can open back to back. Peers that have waited too
+// long are reported to the packer, which then ends a data frame it is building for another peer.
 module hsk_tx_ctrl
   import hsk_pkg::*;
 #(
@@ -41,12 +42,17 @@ module hsk_tx_ctrl
     output logic     [PeerIdxW-1:0] ctrl_peer_o,
     output logic                    ctrl_alone_o,
     output logic                    ctrl_pending_o,
+    output logic     [NumPeers-1:0] ctrl_late_o,
     // peers whose probes ran out
     output logic     [NumPeers-1:0] probes_out_o
 );
 
   // quarter-interval ticks since a peer's last session frame
   localparam logic [2:0] AgeReady = 3'd5;
+  // cycles a control frame has been due, and the wait after which the open data frame is ended
+  localparam int unsigned WaitW = 4;
+  localparam logic [WaitW-1:0] WaitMax = '1;
+  localparam logic [WaitW-1:0] CutWait = WaitW'(2);
 
   logic [TimerW-1:0] rtx_quarter_q;
   logic [TimerW-1:0] backoff_quarter_q;
@@ -57,12 +63,29 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0][RetryW-1:0] probes_q;
   logic [NumPeers-1:0] probes_out_q;
   logic [NumPeers-1:0] ctrl_due;
-  logic ctrl_pick_valid_q;
-  logic [PeerIdxW-1:0] ctrl_pick_q;
-  logic ctrl_alone_q;
-  logic [PeerIdxW-1:0] ctrl_last_q;
-  logic [NumPeers-1:0] ctrl_lowest;
-  logic [PeerIdxW-1:0] ctrl_pick;
+  logic [NumPeers-1:0] due_q;
+  logic [NumPeers-1:0] pickable;
+  logic [NumPeers-1:0] fresh;
+  logic [NumPeers-1:0][WaitW-1:0] wait_q;
+  logic [NumPeers-1:0] late_q;
+  logic sent_valid_q;
+  logic [PeerW-1:0] sent_peer_q;
+
+  // picks of the last cycle: the longest waiting peer, and the longest waiting but the one shown
+  logic [NumPeers-1:0] first_pick;
+  logic [NumPeers-1:0] next_pick;
+  logic [NumPeers-1:0] first_q;
+  logic [NumPeers-1:0] next_q;
+  logic first_alone_q;
+  logic next_alone_q;
+  logic [NumPeers-1:0] sent_q;
+  logic [NumPeers-1:0] upper_q;
+  logic start_q;
+  logic [PeerIdxW-1:0] start_index_q;
+  logic first_ok;
+  logic next_ok;
+  logic [NumPeers-1:0] shown;
+  logic [PeerIdxW-1:0] shown_index;
 
   // -------------------------------------------------------------------------
   // Ticks
@@ -91,8 +114,7 @@ module hsk_tx_ctrl
 
   // Two session frames to one peer are more than one interval and at most five quarter ticks
   // apart. A peer whose frame opens in this cycle still counts as due here, which keeps the
-  // packer's frame choice out of the pick. The pick registered from it is never used, because no
-  // frame opens in the cycle after another opens.
+  // packer's frame choice out of the pick.
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
     logic sent;
     logic sess_due;
@@ -100,6 +122,7 @@ module hsk_tx_ctrl
 
     // A peer that is down is probed even with nothing waiting for it, so that its return is seen.
     assign sent = ack_sent_valid_i && ack_sent_peer_i == PeerW'(peer);
+    assign sent_q[peer] = sent_valid_q && sent_peer_q == PeerW'(peer);
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_i[peer];
     assign sess_due = sess_age_q[peer] == AgeReady &&
         (((peer_wanted_i[peer] || down_i[peer]) && !sess_up_i[peer]) || answer_q[peer]);
@@ -116,6 +139,19 @@ module hsk_tx_ctrl
 
         if (sess_answer_valid_i && sess_answer_peer_i == PeerW'(peer)) answer_q[peer] <= 1'b1;
         else if (sent) answer_q[peer] <= 1'b0;
+      end
+    end
+
+    // The wait and the late flag see a frame to the peer a cycle late, from flops, which keeps
+    // them off the packer's frame choice. A flag raised in the cycle of that frame is masked then.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[peer] <= '0;
+        late_q[peer] <= 1'b0;
+      end else begin
+        if (!ctrl_due[peer] || sent_q[peer]) wait_q[peer] <= '0;
+        else if (wait_q[peer] != WaitMax) wait_q[peer] <= wait_q[peer] + 1'b1;
+        late_q[peer] <= ctrl_due[peer] && !sent_q[peer] && wait_q[peer] >= CutWait;
       end
     end
 
@@ -137,48 +173,124 @@ module hsk_tx_ctrl
 
   assign probes_out_o = probes_out_q;
 
-  // round robin after the peer served last
-  always_comb begin
-    logic [NumPeers-1:0] upper;
-    upper = ctrl_due & (({NumPeers{1'b1}} << ctrl_last_q) << 1);
-    if (upper != '0) ctrl_lowest = upper & (~upper + 1'b1);
-    else ctrl_lowest = ctrl_due & (~ctrl_due + 1'b1);
-  end
+  // the lowest set bit after a position, wrapping to the lowest of all, through one prefix OR tree
+  function automatic logic [NumPeers-1:0] round_robin(input logic [NumPeers-1:0] bits,
+                                                      input logic [NumPeers-1:0] after);
+    logic [2*NumPeers-1:0] both;
+    logic [2*NumPeers-1:0] below;
+    logic [2*NumPeers-1:0] first;
+    both  = {bits, bits & after};
+    below = both << 1;
+    for (int shift = 1; shift < 2 * NumPeers; shift *= 2) below |= below << shift;
+    first = both & ~below;
+    return first[NumPeers-1:0] | first[2*NumPeers-1:NumPeers];
+  endfunction
+
+  // Longest wait first, round robin among equal waits. The waits are compared bit by bit from
+  // the top, which keeps the 64-way choice to a few OR trees.
+  function automatic logic [NumPeers-1:0] oldest(input logic [NumPeers-1:0] due,
+                                                 input logic [NumPeers-1:0][WaitW-1:0] waits,
+                                                 input logic [NumPeers-1:0] after);
+    logic [NumPeers-1:0] keep;
+    logic [NumPeers-1:0] with_bit;
+    keep = due;
+    for (int level = WaitW - 1; level >= 0; level--) begin
+      for (int peer = 0; peer < NumPeers; peer++) with_bit[peer] = keep[peer] && waits[peer][level];
+      if (with_bit != '0) keep = with_bit;
+    end
+    return round_robin(keep, after);
+  endfunction
+
+  // rx clears an acknowledgement a cycle after the frame that carries it opens, so the first pick
+  // of a cycle in which a frame opened for that peer is stale. The second pick leaves out the peer
+  // shown in that cycle and stands in for it when that peer was the one served.
+  assign first_ok = first_q != '0 && (first_q & sent_q) == '0;
+  assign next_ok = next_q != '0 && (next_q & sent_q) == '0;
+  assign shown = first_ok ? first_q : (next_ok ? next_q : '0);
+
+  // The waits are compared among the peers that were due in the cycle before (a register), so that
+  // ack_pending_i and cfg_i do not run through the wide comparison. The others that are due now
+  // have waited least, and one of them is picked round robin only when no peer of the first kind
+  // is. A peer whose frame opened in the cycle before counts among them if it is due again.
+  assign pickable = due_q & ~sent_q;
+  assign fresh = ctrl_due & ~pickable;
+  assign first_pick = (pickable != '0) ? oldest(
+      pickable, wait_q, upper_q
+  ) : round_robin(
+      fresh, upper_q
+  );
+  assign next_pick = ((pickable & ~shown) != '0) ? oldest(
+      pickable & ~shown, wait_q, upper_q
+  ) : round_robin(
+      fresh & ~shown, upper_q
+  );
 
   hsk_onehot_index #(
       .Width(NumPeers)
-  ) u_pick_index (
-      .onehot_i(ctrl_lowest),
-      .index_o (ctrl_pick)
+  ) u_shown_index (
+      .onehot_i(shown),
+      .index_o (shown_index)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_pick_valid_q <= 1'b0;
-      ctrl_pick_q <= '0;
-      ctrl_alone_q <= 1'b0;
-      ctrl_last_q <= '0;
+      due_q <= '0;
+      first_q <= '0;
+      next_q <= '0;
+      first_alone_q <= 1'b0;
+      next_alone_q <= 1'b0;
+      sent_valid_q <= 1'b0;
+      sent_peer_q <= '0;
+      start_q <= 1'b0;
+      start_index_q <= '0;
+      upper_q <= {NumPeers{1'b1}} << 1;
     end else begin
-      ctrl_pick_valid_q <= ctrl_due != '0;
-      ctrl_pick_q <= ctrl_pick;
-      ctrl_alone_q <= (ctrl_due & ~ctrl_lowest) == '0;
-      if (ctrl_start_i) ctrl_last_q <= ctrl_pick_q;
+      due_q <= ctrl_due;
+      first_q <= first_pick;
+      next_q <= next_pick;
+      first_alone_q <= ((pickable | fresh) & ~first_pick) == '0;
+      next_alone_q <= ((pickable | fresh) & ~shown & ~next_pick) == '0;
+      sent_valid_q <= ack_sent_valid_i;
+      sent_peer_q <= ack_sent_peer_i;
+      start_q <= ctrl_start_i;
+      start_index_q <= shown_index;
+      if (start_q) upper_q <= ({NumPeers{1'b1}} << start_index_q) << 1;
     end
   end
 
-  assign ctrl_valid_o = ctrl_pick_valid_q && cfg_i.link_en &&
-      !(restart_valid_i && PeerIdxW'(restart_peer_i) == ctrl_pick_q);
-  assign ctrl_peer_o = ctrl_pick_q;
-  assign ctrl_alone_o = ctrl_alone_q;
-  assign ctrl_pending_o = ctrl_pick_valid_q;
+  assign ctrl_valid_o = shown != '0 && cfg_i.link_en &&
+      !(restart_valid_i && PeerIdxW'(restart_peer_i) == shown_index);
+  assign ctrl_peer_o = shown_index;
+  assign ctrl_alone_o = first_ok ? first_alone_q : next_alone_q;
+  assign ctrl_pending_o = first_q != '0;
+  assign ctrl_late_o = late_q & ~sent_q;
 
 `ifndef SYNTHESIS
+  logic first_longest;
+  always_comb begin
+    int unsigned first_wait;
+    first_wait = 0;
+    for (int peer = 0; peer < NumPeers; peer++)
+    if (first_pick[peer]) first_wait = int'(wait_q[peer]);
+    first_longest = 1'b1;
+    for (int peer = 0; peer < NumPeers; peer++)
+    if (pickable[peer] && int'(wait_q[peer]) > int'(first_wait)) first_longest = 1'b0;
+  end
+
   a_pick_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_due != '0 |-> ctrl_due[ctrl_pick])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pickable | fresh) != '0 |-> $onehot(
+      first_pick
+  ) && (first_pick & ~(pickable | fresh)) == '0)
   else $error("hsk_tx_ctrl: picked a peer with no control frame due");
+  a_pick_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_longest)
+  else $error("hsk_tx_ctrl: a due peer has waited longer than the one picked");
   a_start_picked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_start_i |-> ctrl_pick_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_start_i |-> shown != '0)
   else $error("hsk_tx_ctrl: control frame opened with none picked");
+  a_not_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (shown & sent_q) == '0)
+  else $error("hsk_tx_ctrl: peer shown again in the cycle after its frame opened");
 `endif
 
 endmodule

@@ -7,7 +7,8 @@
 // whenever the output would run dry, which keeps TVALID high inside every frame without ever
 // waiting for data that is not yet fetched. A replayed frame gets a fresh slot 0 and reads the
 // rest of its lines from the replay buffer, one a cycle, as fast as the output drains. A due
-// control frame (slot 0 alone) opens ahead of any other frame at a frame boundary.
+// control frame (slot 0 alone) opens ahead of any other frame at a frame boundary, and control
+// frames can follow each other every cycle.
 module hsk_tx_pack
   import hsk_pkg::*;
 #(
@@ -16,7 +17,8 @@ module hsk_tx_pack
     parameter type axis_rsp_t = hsk_pkg::axis_rsp_t,
     localparam int unsigned ElemSlots = 2 + SlotsPerBlock,
     localparam int unsigned SeqW = Cfg.SeqW,
-    localparam int unsigned PeerIdxW = (Cfg.NumPeers > 1) ? $clog2(Cfg.NumPeers) : 1,
+    localparam int unsigned NumPeers = Cfg.NumPeers,
+    localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1,
     localparam int unsigned StreamW = PeerIdxW + 1
 ) (
     input  logic                                   clk_i,
@@ -51,6 +53,7 @@ module hsk_tx_pack
     input  logic                                   ctrl_alone_i,
     output logic                                   ctrl_start_o,
     input  logic                                   ctrl_pending_i,
+    input  logic        [ NumPeers-1:0]            ctrl_late_i,
     // link state for slot 0
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
@@ -58,6 +61,7 @@ module hsk_tx_pack
     output logic        [    PeerW-1:0]            ack_sent_peer_o,
     // replay control
     output logic                                   start_valid_o,
+    output logic                                   start_cancel_o,
     output logic        [  StreamW-1:0]            start_stream_o,
     input  logic        [     SeqW-1:0]            start_seq_i,
     output logic                                   beat_valid_o,
@@ -101,7 +105,24 @@ module hsk_tx_pack
     return pack_slot0(eth, link);
   endfunction
 
+  // slot 0 bits of the class and the sequence number, and their values in a control frame
+  function automatic logic [SlotW-1:0] kind_bits(input logic ctrl);
+    eth_hdr_t  eth;
+    link_hdr_t link;
+    eth  = '0;
+    link = '0;
+    if (ctrl) begin
+      link.fclass = ClassCtrl;
+    end else begin
+      link.fclass = fclass_e'('1);
+      link.seq = '1;
+    end
+    return pack_slot0(eth, link);
+  endfunction
+
   localparam logic [SlotW-1:0] StateMask = state_bits();
+  localparam logic [SlotW-1:0] KindMask = kind_bits(1'b0);
+  localparam logic [SlotW-1:0] CtrlKind = kind_bits(1'b1);
   localparam logic [15:0] ZeroCrc = crc16_tree('0);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
@@ -117,6 +138,9 @@ module hsk_tx_pack
   logic slot0_pending_q;
   logic [PeerW-1:0] slot0_peer_q;
   logic slot0_stale;
+  logic void_q;
+  logic void_frame;
+  logic void_push;
   logic [SlotW-1:0] slot0_raw_q;
   logic [PeerW-1:0] frame_peer_q;
   logic ctrl_q;
@@ -148,8 +172,9 @@ module hsk_tx_pack
   logic cand_ok;
 
   // control frame
-  logic data_next;
-  logic [PeerW-1:0] data_peer;
+  logic rp_first_wins;
+  logic same_if_ok;
+  logic same_if_not;
   logic ctrl_go;
   logic ctrl_start;
   logic ctrl_push;
@@ -157,6 +182,7 @@ module hsk_tx_pack
   // replay frame
   logic [PeerW-1:0] rp_peer;
   fclass_e rp_class;
+  logic rp_open;
   logic rp_wins;
   logic rp_last_q;
   logic rp_go;
@@ -168,6 +194,8 @@ module hsk_tx_pack
   logic rp_frame_q;
   logic rp_more_q;
   logic rp_read_done_q;
+  logic rp_void_q;
+  logic rp_void;
   logic rp_pend_q;
   logic rp_pend_first_q;
   logic rp_pend_last_q;
@@ -195,6 +223,7 @@ module hsk_tx_pack
   logic [2:0] push_count;
   logic push_from_hold;
   logic close;
+  logic cut;
   logic hold_load;
   logic hold_shift;
   logic [SlotW-1:0] slot0_raw;
@@ -220,19 +249,25 @@ module hsk_tx_pack
 
   // A replayed frame goes ahead of a new frame of its own side of the link, and of the other side
   // when its side is behind. Replayed and new frames alternate while both wait, so a long replay
-  // never holds up the element queue for more than one frame.
+  // never holds up the element queue for more than one frame. Replays wait while the link is
+  // disabled, like every other frame.
+  assign rp_open = rp_valid_i && cfg_i.link_en;
   assign rp_peer = PeerW'(rp_stream_i[StreamW-1:1]);
   assign rp_class = rp_stream_i[0] ? ClassRsp : ClassReq;
-  assign rp_wins = !cand_ok || (!rp_last_q &&
-      ((cand_class != ClassReq) == rp_stream_i[0] || rp_stream_i[0] == rsp_first_i));
+  assign rp_first_wins = !rp_last_q &&
+      ((cand_class != ClassReq) == rp_stream_i[0] || rp_stream_i[0] == rsp_first_i);
+  assign rp_wins = !cand_ok || rp_first_wins;
 
   // A due control frame opens first. When it is the only one due and the data frame that would
-  // open is for the same peer, that frame carries the acknowledgement instead.
-  assign data_next = (rp_valid_i && rp_wins) || cand_ok;
-  assign data_peer = (rp_valid_i && rp_wins) ? rp_peer : cand_peer;
-  assign ctrl_go = ctrl_valid_i && !slot0_pending_q &&
-      !(ctrl_alone_i && data_next && data_peer == ctrl_peer_i);
-  assign rp_go = rp_valid_i && rp_wins && !slot0_pending_q && !ctrl_go;
+  // open is for the same peer, that frame carries the acknowledgement instead. That test is formed
+  // for both values of cand_ok, which comes from sess_up_i, so the input only selects between two
+  // terms from flops on its way to ack_sent_valid_o.
+  assign same_if_ok = (rp_open && rp_first_wins) ? rp_peer == ctrl_peer_i :
+      cand_peer == ctrl_peer_i;
+  assign same_if_not = rp_open && rp_peer == ctrl_peer_i;
+  assign ctrl_go = ctrl_valid_i && (!slot0_pending_q || ctrl_q) &&
+      !(ctrl_alone_i && (cand_ok ? same_if_ok : same_if_not));
+  assign rp_go = rp_open && rp_wins && !slot0_pending_q && !ctrl_go;
   assign s0_peer = ctrl_go ? ctrl_peer_i : (rp_go ? rp_peer : cand_peer);
   assign s0_class = ctrl_go ? ClassCtrl : (rp_go ? rp_class : cand_class);
 
@@ -272,15 +307,23 @@ module hsk_tx_pack
   assign crc_state = crc16_tree(slot0_raw_q & StateMask);
 
   // rx shows a peer's new session from the cycle of its sess_restart pulse, and our streams to it
-  // restart a cycle later. A data or replayed frame that opened for the peer in that cycle carries
-  // the new session with an old sequence number, so its slot 0 CRC is inverted and the peer
-  // discards the frame. Its lines go back like those of any frame built across a restart.
-  assign slot0_stale = rx_restart_i && restart_peer_i == slot0_peer_q && !ctrl_q;
+  // restart a cycle later. A data or replayed frame that opened for the peer in that cycle has the
+  // new session but a sequence number and elements of the old stream. We turn it into a control
+  // frame as slot 0 is completed: the class and sequence fields are rewritten, the CRC is corrected
+  // by the share of the changed bits, and none of its elements or replayed lines are sent.
+  logic [SlotW-1:0] kind_change;
+  logic [SlotW-17:0] slot0_body;
+  logic [15:0] crc_change;
 
-  assign slot0_built = {
-    crc_fixed_q ^ crc_state ^ ZeroCrc ^ {16{slot0_stale}}, slot0_raw_q[SlotW-17:0]
-  };
+  assign slot0_stale = slot0_pending_q && rx_restart_i && restart_peer_i == slot0_peer_q && !ctrl_q;
+  assign kind_change = slot0_stale ? (slot0_raw_q & KindMask) ^ CtrlKind : '0;
+  assign crc_change = crc16_tree(kind_change) ^ ZeroCrc;
+  assign slot0_body = slot0_raw_q[SlotW-17:0] ^ kind_change[SlotW-17:0];
 
+  assign slot0_built = {crc_fixed_q ^ crc_state ^ ZeroCrc ^ crc_change, slot0_body};
+
+  assign void_frame = open_q && (void_q || slot0_stale);
+  assign rp_void = rp_frame_q && (rp_void_q || slot0_stale);
 
   assign link_peer_o = s0_peer;
   assign ack_sent_valid_o = start || rp_start || ctrl_start;
@@ -303,6 +346,13 @@ module hsk_tx_pack
 
   // An element of up to three slots joins slot 0 in the cycle its frame opens.
   assign open_fits = elem_valid_i && head_slots != '0 && head_slots < 4'd4;
+
+  // A control frame to another peer that has waited too long ends the data frame at the next
+  // element boundary. One to the frame's own peer waits for the frame to end, because cutting
+  // frames to a peer that answers back to back would halve the frames of a one-way load.
+  logic ctrl_urgent;
+  assign ctrl_urgent = (ctrl_late_i & ~(NumPeers'(1) << PeerIdxW'(frame_peer_q))) != '0;
+  assign cut = ctrl_urgent && quad_q == '0 && !fresh_q;
 
   // held slots first, then slots of the head element from the current group of four
   always_comb begin
@@ -336,18 +386,30 @@ module hsk_tx_pack
     rp_read = 1'b0;
     ctrl_start = 1'b0;
     ctrl_push = 1'b0;
+    void_push = 1'b0;
 
     if (rp_frame_q) begin
       // replayed frame: next line while the output keeps room for the line in flight
       rp_read = rp_more_q && rp_room;
     end else if (ctrl_q) begin
-      // control frame: slot 0 alone
+      // control frame: slot 0 alone, and the next control frame may open behind it
       if (out_room) begin
         push = 1'b1;
         push_last = 1'b1;
         push_count = 3'd1;
         push_from_hold = 1'b1;
         ctrl_push = 1'b1;
+        ctrl_start = ctrl_go;
+      end
+    end else if (void_frame) begin
+      // frame opened as its peer's new session appeared: slot 0 goes alone as a control frame
+      if (out_room) begin
+        push = 1'b1;
+        push_last = 1'b1;
+        push_count = 3'd1;
+        push_from_hold = 1'b1;
+        void_push = 1'b1;
+        close = 1'b1;
       end
     end else if (!open_q) begin
       // idle: drop what may not be sent, else open a control frame, a replayed frame or one for
@@ -365,7 +427,7 @@ module hsk_tx_pack
         take_open = open_fits;
         pop = open_fits;
       end
-    end else if (quad_q != '0 || (elem_valid_i && (fresh_q || !elem_first_i))) begin
+    end else if (!cut && (quad_q != '0 || (elem_valid_i && (fresh_q || !elem_first_i)))) begin
       // the head element belongs to this frame
       if (total > 4'd4 || (total == 4'd4 && more)) begin
         if (out_room) begin
@@ -374,6 +436,15 @@ module hsk_tx_pack
           hold_shift = 1'b1;
           pop = !more;
         end
+      end else if (ctrl_urgent && out_room) begin
+        // a control frame has waited too long, so the frame ends with this element
+        take = 1'b1;
+        pop = 1'b1;
+        push = 1'b1;
+        push_last = 1'b1;
+        push_count = total[2:0];
+        close = 1'b1;
+        ctrl_start = ctrl_go;
       end else if ((must_push || (!on_wire_q && !elem_more_i && !stage_follows_i)) && out_room)
           begin
         take = 1'b1;
@@ -388,7 +459,7 @@ module hsk_tx_pack
         hold_load = 1'b1;
       end
     end else if (elem_valid_i) begin
-      // the head element starts a new run
+      // the head element starts a new run, or a control frame cuts this one
       if (out_room) begin
         push = 1'b1;
         push_last = 1'b1;
@@ -396,10 +467,18 @@ module hsk_tx_pack
         push_from_hold = 1'b1;
         close = 1'b1;
         ctrl_start = ctrl_go;
-        start = cand_ok && !(rp_valid_i && rp_wins) && !ctrl_go && !slot0_pending_q;
+        start = cand_ok && !(rp_open && rp_wins) && !ctrl_go && !slot0_pending_q;
         take_open = start && open_fits;
         pop = take_open;
       end
+    end else if (!fresh_q && ctrl_urgent && out_room) begin
+      // a control frame has waited too long
+      push = 1'b1;
+      push_last = 1'b1;
+      push_count = hold_count_q;
+      push_from_hold = 1'b1;
+      close = 1'b1;
+      ctrl_start = ctrl_go;
     end else if (!fresh_q && (must_push || (!on_wire_q && !stage_follows_i)) && out_room) begin
       // nothing more for this frame in time
       push = 1'b1;
@@ -420,7 +499,9 @@ module hsk_tx_pack
   // the first line is out, this keeps a line in the output or in flight until the last one, and
   // TVALID stays high.
   assign rp_room = int'(out_count) + int'(rp_pend_q) - int'(out_leaving) < int'(OutDepth);
-  assign rp_push = rp_pend_q;
+  // Of a replayed frame turned into a control frame only the first line goes, cut to slot 0. The
+  // other lines are still read, so that the replay control sees the frame end.
+  assign rp_push = rp_pend_q && (!rp_void || rp_pend_first_q);
   assign rp_start_o = rp_start;
   assign rp_read_o = rp_read;
 
@@ -428,12 +509,13 @@ module hsk_tx_pack
     int unsigned count;
     count = (rp_pend_last_q && rp_pend_slots_q != '0) ? int'(rp_pend_slots_q) : SlotsPerBeat;
     rp_beat = '0;
-    rp_beat.data = rp_data_i;
+    rp_beat.data = rp_void ? '0 : rp_data_i;
+    if (rp_void) count = 1;
     if (rp_pend_first_q) rp_beat.data[SlotW-1:0] = slot0_pending_q ? slot0_built : hold_q[0];
     for (int unsigned lane = 0; lane < SlotsPerBeat; lane++) begin
       if (lane < count) rp_beat.keep[lane*SlotBytes+:SlotBytes] = '1;
     end
-    rp_beat.last = rp_pend_last_q;
+    rp_beat.last = rp_pend_last_q || rp_void;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -446,6 +528,7 @@ module hsk_tx_pack
       rp_pend_first_q <= 1'b0;
       rp_pend_last_q <= 1'b0;
       rp_pend_slots_q <= '0;
+      rp_void_q <= 1'b0;
     end else begin
       rp_pend_q <= rp_read;
       if (rp_start) rp_last_q <= 1'b1;
@@ -462,8 +545,10 @@ module hsk_tx_pack
       end else begin
         if (rp_read) rp_read_done_q <= 1'b1;
         if (rp_read && rp_eof_i) rp_more_q <= 1'b0;
-        if (rp_push && rp_pend_last_q) rp_frame_q <= 1'b0;
+        if (rp_pend_q && rp_pend_last_q) rp_frame_q <= 1'b0;
       end
+      if (rp_pend_q && rp_pend_last_q) rp_void_q <= 1'b0;
+      else if (rp_void) rp_void_q <= 1'b1;
     end
   end
 
@@ -478,7 +563,7 @@ module hsk_tx_pack
     end
     if (slot0_pending_q) out_beat.data[SlotW-1:0] = slot0_built;
     out_beat.last = push_last;
-    out_beat.user = !ctrl_push && frame_beats_q == '0;
+    out_beat.user = !ctrl_push && !void_push && frame_beats_q == '0;
   end
 
   // -------------------------------------------------------------------------
@@ -499,11 +584,13 @@ module hsk_tx_pack
       slot0_pending_q <= 1'b0;
       slot0_peer_q <= '0;
       ctrl_q <= 1'b0;
+      void_q <= 1'b0;
     end else begin
       slot0_pending_q <= start || rp_start || ctrl_start;
       if (start || rp_start || ctrl_start) slot0_peer_q <= s0_peer;
       if (ctrl_start) ctrl_q <= 1'b1;
       else if (ctrl_push) ctrl_q <= 1'b0;
+      void_q <= void_frame && !close;
       if (take) begin
         fresh_q <= 1'b0;
         quad_q  <= pop ? '0 : quad_q + 1'b1;
@@ -558,10 +645,11 @@ module hsk_tx_pack
   end
 
   // replay and line accounting
-  assign beat_valid_o = push && !ctrl_push;
+  assign beat_valid_o = push && !ctrl_push && !void_push;
+  assign start_cancel_o = void_push;
   assign beat_first_o = frame_beats_q == '0;
-  assign beat_last_o  = push_last;
-  assign beat_data_o  = out_beat.data;
+  assign beat_last_o = push_last;
+  assign beat_data_o = out_beat.data;
   assign beat_slots_o = push_count[1:0];
 
   always_comb begin
@@ -572,6 +660,10 @@ module hsk_tx_pack
       release_valid_o = 1'b1;
       release_rsp_o   = elem_class_i == ClassRsp;
       release_lines_o = 7'(elem_rsv_i);
+    end else if (void_push) begin
+      release_valid_o = 1'b1;
+      release_rsp_o   = frame_class_q == ClassRsp;
+      release_lines_o = frame_rsv_q;
     end else if (close) begin
       release_valid_o = 1'b1;
       release_rsp_o = frame_class_q == ClassRsp;
@@ -718,7 +810,7 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: frame longer than the maximum");
   a_release_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      close |->
+      close && !void_push |->
           int'(frame_rsv_q) + ((take && pop) ? int'(elem_rsv_i) : 0) >= int'(frame_beats_q) + 1)
   else $error("hsk_tx_pack: frame wrote more lines than it reserved");
   a_element_stays :
@@ -727,7 +819,7 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: element changed while partly packed");
   a_slot0_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start || rp_start || ctrl_start |-> !slot0_pending_q)
+      start || rp_start || (ctrl_start && !ctrl_q) |-> !slot0_pending_q)
   else $error("hsk_tx_pack: frame opened while slot 0 is completed");
   a_same_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -738,9 +830,17 @@ module hsk_tx_pack
       take_open |-> start && !take && quad_q == '0 && elem_peer_i == cand_peer &&
           elem_class_i == cand_class && 4'd1 + head_slots <= 4'd4)
   else $error("hsk_tx_pack: element taken into an opening frame that it does not fit");
+  a_void_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      void_push |-> frame_beats_q == '0 && !take && !start)
+  else $error("hsk_tx_pack: frame turned into a control frame after its first beat");
+  a_no_start_link_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start || rp_start || ctrl_start |-> cfg_i.link_en)
+  else $error("hsk_tx_pack: frame opened with the link disabled");
   a_ctrl_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctrl_q |-> !open_q && !start && !rp_start && !ctrl_start && !take && !drop)
+      ctrl_q |-> !open_q && !start && !rp_start && !take && !drop)
   else $error("hsk_tx_pack: other activity while a control frame is pushed");
 `endif
 

@@ -38,6 +38,7 @@ module hsk_tx_replay
     output logic    [NumStreams-1:0]             win_ok_o,
     // frames from the builder
     input  logic                                 start_valid_i,
+    input  logic                                 start_cancel_i,
     input  logic    [   StreamW-1:0]             start_stream_i,
     output logic    [      SeqW-1:0]             start_seq_o,
     input  logic                                 beat_valid_i,
@@ -545,7 +546,9 @@ module hsk_tx_replay
       stale_q <= 1'b0;
       build_stream_q <= '0;
     end else begin
-      if (end_now) begin
+      // A frame of a restarting peer that was dropped before its first line leaves nothing to
+      // return.
+      if (end_now || start_cancel_i) begin
         building_q <= 1'b0;
         stale_q <= 1'b0;
       end else if (restart_hits_build) begin
@@ -683,6 +686,11 @@ module hsk_tx_replay
   a_beat_in_build :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> building_q)
   else $error("hsk_tx_replay: beat outside the frame being built");
+  a_cancel_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_cancel_i |-> building_q && (stale_q || restart_hits_build) && !beat_valid_i &&
+                         !start_valid_i)
+  else $error("hsk_tx_replay: frame dropped that is not of a restarting peer");
   a_one_build :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i |-> !building_q || end_now)
   else $error("hsk_tx_replay: frame started while another is built");

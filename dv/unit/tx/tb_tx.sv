@@ -190,6 +190,10 @@ module tb_tx;
   bit bogus_on = 0;
   int ack_max = 200;
   int only_peer = -1;
+  int rsp_peer = -1;
+  // requests, answers and frame ends from peers 0 to peer_limit - 1 only
+  int peer_limit = 0;
+  int frame_end_pct = 0;
   bit full_writes = 0;
 
   // switch and far end: losses per mille, refusals, unreachable peers
@@ -318,7 +322,8 @@ module tb_tx;
     end while (qid_busy[qid] && tries < 50);
     if (qid_busy[qid]) return;
     d.part = $urandom;
-    d.peer = (only_peer >= 0) ? only_peer : $urandom_range(0, TbPeers - 1);
+    d.peer = (only_peer >= 0) ? only_peer :
+        $urandom_range(0, ((peer_limit > 0) ? peer_limit : TbPeers) - 1);
     d.block = {$urandom, $urandom};
     d.first_byte = full_writes ? 8'd0 : 8'($urandom);
     d.last_byte = full_writes ? 8'd255 : d.first_byte + $urandom_range(0, 255 - d.first_byte);
@@ -519,6 +524,10 @@ module tb_tx;
         rsp_withdrawn++;
         rsp_valid <= 1'b0;
       end else if (rsp_valid && rsp_ready) begin
+        if (abandon_event.valid && abandon_event.peer == rsp.peer) begin
+          fail($sformatf("answer to peer %0d taken in the cycle its streams were abandoned",
+                         rsp.peer));
+        end
         if (!down_model[rsp.peer]) begin
           expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
           expect_at[2*int'(rsp.peer)+1].push_back(cycle);
@@ -533,7 +542,8 @@ module tb_tx;
         unit = $urandom_range(0, RspUnits - 1);
         kind = $urandom_range(0, 2);
         r = '0;
-        r.peer = $urandom_range(0, TbPeers - 1);
+        r.peer = (rsp_peer >= 0) ? rsp_peer :
+            $urandom_range(0, ((peer_limit > 0) ? peer_limit : TbPeers) - 1);
         r.kind = (kind == 0) ? ElemRdRsp : (kind == 1) ? ElemWrRsp : ElemAtRsp;
         r.part = $urandom;
         r.wtag = $urandom;
@@ -588,6 +598,8 @@ module tb_tx;
     bit up;
     longint at;
     int due_other;
+    bit data;
+    longint pend_since;
   } sample_t;
   sample_t samples[$];
   // the cycle from which tx's streams to a peer are restarted, and the cycle of rx's last session
@@ -595,6 +607,10 @@ module tb_tx;
   longint restart_at[TbPeers];
   longint rx_restart_at[TbPeers];
   int stale_frames = 0;
+  longint slot0_taken_at = -1;
+  int ack_wire_max = 0;
+  int ack_wire_limit = 0;
+  int ack_wire_late = 0;
   longint command_return[TbPeers];
 
   always @(posedge clk) begin
@@ -611,6 +627,8 @@ module tb_tx;
         sample.at = cycle;
         // an acknowledgement counts as due from the second cycle it is pending
         sample.due_other = -1;
+        sample.data = dut.u_pack.start || dut.u_pack.rp_start;
+        sample.pend_since = ack_pending[ack_sent_peer] ? pending_since[ack_sent_peer] : -1;
         for (int p = 0; p < TbPeers; p++) begin
           if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 2 &&
               cycle - restart_at[p] > 3)
@@ -619,6 +637,9 @@ module tb_tx;
         samples.push_back(sample);
         if (link_peer != ack_sent_peer) fail("link_peer differs from ack_sent_peer");
       end
+      // a frame from one of the first peers ends in rx and leaves an acknowledgement pending
+      if (frame_end_pct > 0 && pend_once < 0 && $urandom_range(0, 99) < frame_end_pct)
+        pend_once = $urandom_range(0, peer_limit - 1);
       for (int p = 0; p < TbPeers; p++) begin
         logic set;
         set = pending_on && $urandom_range(0, 250 * TbPeers - 1) < 3;
@@ -927,6 +948,7 @@ module tb_tx;
     if (rst_n) begin
       if (in_frame && !mac_req.tvalid) fail("TVALID low inside a frame");
       if (mac_req.tvalid && first_tvalid_at < 0) first_tvalid_at = cycle;
+      if (mac_req.tvalid && mac_rsp.tready && !in_frame) slot0_taken_at = cycle;
       if (mac_req.tvalid && mac_req.t.user) fail("TUSER set");
       if (!cfg.link_en && mac_req.tvalid && !in_frame) fail("frame started with the link disabled");
       if (mac_req.tvalid && mac_rsp.tready) begin
@@ -986,12 +1008,25 @@ module tb_tx;
     sample = samples.pop_front();
     if (sample.peer != peer) fail($sformatf("ack_sent peer %0d, frame to %0d", sample.peer, peer));
     // A data frame opened in the cycle of rx's session restart samples the new session with an old
-    // sequence number and must reach the far end with a broken slot 0 CRC.
-    stale = cls != ClassCtrl && sample.at == rx_restart_at[peer];
-    if (stale && crc_ok)
-      fail($sformatf("frame to peer %0d opened at its session restart is intact", peer));
+    // sequence number. It may only leave as a control frame, with none of its elements.
+    stale = sample.data && sample.at == rx_restart_at[peer];
+    if (stale && cls != ClassCtrl) begin
+      fail($sformatf("data frame to peer %0d opened at its session restart went out", peer));
+    end
+    if (sample.data && cls == ClassCtrl && !stale) fail("data frame turned into a control frame");
     stale_frames += int'(stale);
-    if (!stale && !crc_ok) fail("slot 0 CRC");
+    if (!crc_ok) fail("slot 0 CRC");
+    // acknowledgement pending to its slot 0 taken by the MAC
+    if (sample.pend_since >= 0) begin
+      int wire_delay;
+      wire_delay = int'(slot0_taken_at - sample.pend_since - 1);
+      if (wire_delay > ack_wire_max) ack_wire_max = wire_delay;
+      if (ack_wire_limit > 0 && wire_delay > ack_wire_limit) begin
+        ack_wire_late++;
+        fail($sformatf("acknowledgement to peer %0d on the wire %0d cycles after it was pending",
+                       peer, wire_delay));
+      end
+    end
     if (link.src_sess != sample.state.own_sess || link.echo_sess != sample.state.peer_sess ||
         link.echo_valid != sample.state.peer_sess_valid ||
         link.req_ack_kind != sample.state.req_kind || link.req_ack_seq != sample.state.req_seq ||
@@ -1239,7 +1274,136 @@ module tb_tx;
     if (dut.u_replay.held_q[0] != 0 || dut.u_replay.held_q[1] != 0) fail("lines still held");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Directed tests (+test=NAME)
+  // ---------------------------------------------------------------------------
+
+  // A read's frame goes to a peer that never answers, and the link is disabled 40 cycles later.
+  // Nothing may start while it stays disabled: no replay, no control frame, and no expiry that
+  // counts toward giving the peer up. Once enabled again the frame is replayed and delivered.
+  task automatic test_link_off();
+    longint frames0;
+    int expiries0;
+    int downs0;
+    longint replays0;
+    unreachable[1] = 1;
+    only_peer = 1;
+    grant_pct = 100;
+    rsp_pct = 0;
+    frames0 = frames_seen[0];
+    new_request();
+    while (frames_seen[0] == frames0) @(negedge clk);
+    wait_cycles(40);
+    cfg.link_en = 1'b0;
+    expiries0 = expiry_events[1];
+    downs0 = downs_seen;
+    replays0 = replay_events;
+    wait_cycles(8 * Interval);
+    $display("MEASURE tx_link_off_expiries=%0d replays=%0d downs=%0d", expiry_events[1] - expiries0,
+             replay_events - replays0, downs_seen - downs0);
+    if (expiry_events[1] != expiries0) fail("retransmit timer expired while the link was disabled");
+    if (replay_events != replays0) fail("frame replayed while the link was disabled");
+    if (downs_seen != downs0) fail("peer given up while the link was disabled");
+    unreachable[1] = 0;
+    cfg.link_en = 1'b1;
+    wait_cycles(2 * Interval);
+    if (replay_events == replays0) fail("no replay once the link was enabled again");
+    only_peer = -1;
+    drain();
+    wait_cycles(200);
+    check_lines_returned();
+  endtask
+
+  // rx records a newer session of peer 1 in exactly the cycle a data or replayed frame to peer 1
+  // opens. Such a frame may only leave as a control frame with a good CRC, and none of its
+  // elements may leave after the restart.
+  task automatic test_session_open();
+    int hits;
+    int replay_hits;
+    longint last_hit;
+    hits = 0;
+    replay_hits = 0;
+    last_hit = 0;
+    only_peer = 1;
+    rsp_peer = 1;
+    grant_pct = 100;
+    rsp_pct = 50;
+    tready_pct = 80;
+    loss_pm = 30;
+    traffic_on = 1;
+    while ((hits < 8 || replay_hits < 2) && cycle < 60000) begin
+      @(negedge clk);
+      if ((dut.u_pack.start || dut.u_pack.rp_start) && dut.u_pack.s0_peer == PeerW'(1) &&
+          cycle > last_hit + 400 && !sess_restart_valid && !peer_down_valid &&
+          (dut.u_pack.rp_start || hits < 8)) begin
+        sess_restart_valid = 1'b1;
+        sess_restart_peer = PeerW'(1);
+        hits += int'(dut.u_pack.start);
+        replay_hits += int'(dut.u_pack.rp_start);
+        last_hit = cycle;
+      end
+    end
+    $display("MEASURE tx_session_open_hits=%0d replay_hits=%0d control_frames_sent=%0d", hits,
+             replay_hits, stale_frames);
+    if (hits < 8 || replay_hits < 1) fail("frames opened at a session restart not exercised");
+    loss_pm = 0;
+    only_peer = -1;
+    rsp_peer = -1;
+    drain();
+    wait_cycles(200);
+    check_lines_returned();
+  endtask
+
+  // Answers to peer 1 wait at tx while rx records newer sessions of peer 1. No answer may be
+  // taken in the cycle of the abandonment event, where it would join the new stream.
+  task automatic test_abandon_take();
+    int withdrawn0;
+    withdrawn0 = rsp_withdrawn;
+    rsp_peer = 1;
+    grant_pct = 0;
+    rsp_pct = 50;
+    tready_pct = 100;
+    traffic_on = 1;
+    for (int round = 0; round < 40; round++) begin
+      wait_cycles(100 + $urandom_range(0, 20));
+      force_restart = 1;
+    end
+    wait_cycles(100);
+    $display("MEASURE tx_abandon_withdrawn=%0d", rsp_withdrawn - withdrawn0);
+    if (rsp_withdrawn == withdrawn0) fail("no answer was waiting at an abandonment");
+    rsp_peer = -1;
+    grant_pct = 70;
+    drain();
+    wait_cycles(200);
+    check_lines_returned();
+  endtask
+
+  // Six peers exchange requests and answers with the node, MAC TX ready every cycle, and frames
+  // from them end in rx in about half the cycles. Every acknowledgement must be taken by the MAC
+  // within 12 cycles of ack_pending_i rising, which rx raises 4 cycles after the frame's last
+  // beat, so 16 cycles from that beat.
+  task automatic test_ack_age();
+    peer_limit = 6;
+    grant_pct = 100;
+    rsp_pct = 60;
+    tready_pct = 100;
+    ack_max = 30;
+    if (!$value$plusargs("frame_end_pct=%d", frame_end_pct)) frame_end_pct = 50;
+    ack_wire_limit = 12;
+    traffic_on = 1;
+    wait_cycles(20000);
+    traffic_on = 0;
+    frame_end_pct = 0;
+    wait_cycles(50);
+    ack_wire_limit = 0;
+    $display("MEASURE tx_ack_pending_to_wire_max=%0d late=%0d", ack_wire_max, ack_wire_late);
+    peer_limit = 0;
+    drain();
+  endtask
+
   initial begin
+    string test;
     int latency;
     longint release_at;
     int seed;
@@ -1283,6 +1447,24 @@ module tb_tx;
 
     wait_cycles(5);
     rst_n = 1'b1;
+
+    if ($value$plusargs("test=%s", test)) begin
+      sess_up[TbPeers-1:0] = '1;
+      cfg.link_en = 1'b1;
+      wait_cycles(100);
+      case (test)
+        "link_off": test_link_off();
+        "session_open": test_session_open();
+        "abandon_take": test_abandon_take();
+        "ack_age": test_ack_age();
+        default: fail($sformatf("no test %s", test));
+      endcase
+      $display("frames req=%0d rsp=%0d ctrl=%0d elements=%0d", frames_seen[0], frames_seen[1],
+               frames_seen[2], elements_seen);
+      if (errors == 0) $display("TEST PASSED tb_tx %s", test);
+      else $fatal(1, "TEST FAILED tb_tx %s: %0d errors", test, errors);
+      $finish;
+    end
 
     // link disabled: nothing taken, nothing sent
     sess_up[TbPeers-1:0] = '1;
@@ -1680,7 +1862,10 @@ module tb_tx;
                Interval);
       if (command_left[1] != 0) fail("restart command not carried out");
       if (own_restart_gap_min <= Interval) fail("restart count advanced twice within an interval");
+      // requests for peer 1 only, so that the new session carries some with 64 peers too
+      only_peer = 1;
       wait_cycles(500);
+      only_peer = -1;
       drain();
       if (history[2].size() == 0 && history[3].size() == 0)
         fail("no traffic to peer 1 after the restart command");
