@@ -70,16 +70,18 @@ When the frame opens from a queued element of at most three slots (a read reques
 a read of up to 64 bytes), that element joins slot 0 in the opening cycle, in lanes 1 to 3 of the
 hold register. A frame of small elements therefore costs the packer no cycle of its own, and the
 packer pops an element every cycle across frame boundaries. A larger element starts in the next
-cycle, because the beat that it would fill carries slot 0, which is only complete then. A new frame
-never opens in the cycle after another one opened, so every frame still takes at least two packer
-cycles.
+cycle, because the beat that it would fill carries slot 0, which is only complete then. A data or
+replayed frame never opens in the cycle after another frame opened, so every such frame still takes
+at least two packer cycles. Control frames are the exception (see Sessions and control frames).
 
 The frame ends (the held slots are pushed with TLAST) in these cases:
 
 * the next element starts a new run (another peer or class, or the run is full);
 * the frame is not yet on the wire and nothing more is queued or being fetched for it;
 * the frame is on the wire and the beat now leaving the output queue is its last one, so TVALID
-  would drop next cycle.
+  would drop next cycle;
+* a control frame to another peer has been due for two cycles, and the head element's last slots
+  have just been packed or no element is at hand.
 
 The third rule is what keeps TVALID high inside every frame. We never wait for an element that is
 not yet fetched. If the MAC drains the output faster than elements arrive, the frame simply ends
@@ -324,21 +326,73 @@ fifth quarter-interval tick (the stream timers' tick, every ``RTX_TIMEOUT / 4`` 
 its last frame, so two of them are always more than one interval and at most five ticks apart. With
 ``RTX_TIMEOUT`` = 1,024 a probe becomes due 1,029 to 1,285 cycles after the last frame to that peer.
 
-``hsk_tx_ctrl`` picks one due peer a cycle, round robin, into a register, and also registers whether
-that peer is the only one due. A peer whose slot 0 is built in the picking cycle is still counted
-as due, because rx clears its pending acknowledgement only a cycle later. That pick is never used,
-since no frame of any kind opens in the cycle after one has opened, and leaving the packer's choice
-out of the pick keeps that path within the clock. An
-acknowledgement is therefore due at the packer from the second cycle after ``ack_pending_i`` rises.
+``hsk_tx_ctrl`` counts for every peer the cycles its control frame has been due (four bits,
+saturating). Each cycle it registers two picks: the peer that has waited longest, and the one that
+has waited longest apart from the peer shown to the packer in that cycle. Ties go round robin after
+the peer served last. The waits are compared only among the peers that were due in the cycle before
+(a register), less the peer of a frame that opened in that cycle, because the 64-way comparison is
+too deep to follow ``ack_pending_i`` and ``cfg_i`` in the same cycle. It takes four AND-OR levels,
+one for each bit of the wait from the top, and a prefix tree. A peer that is due now and not among
+those has waited least, and one of them is picked round robin when none of those is due. A peer
+whose slot 0 is built in the picking cycle is still counted as due, because rx clears its pending
+acknowledgement only a cycle later, and leaving the packer's choice out of the pick keeps that path
+within the clock. In the next cycle the first pick is shown unless a frame to that peer opened in
+the cycle before, and then the second pick stands in when it was computed without that peer.
+Otherwise nothing is shown for a cycle. An acknowledgement is therefore due at the packer from the
+second cycle after ``ack_pending_i`` rises.
+
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
 with one exception: when the picked peer is the only one due and the data frame that would open is
 for that same peer, the data frame goes and carries the acknowledgement. A control frame takes two
-packer cycles, one to build slot 0 and one to push it as a one-slot last beat.
+packer cycles, one to build slot 0 and one to push it as a one-slot last beat, and the next control
+frame can open in the cycle of that push, so control frames leave one a cycle. ``hsk_tx_ctrl`` also
+reports every peer whose control frame has been due for two cycles (``ctrl_late``, from flops). A
+data frame that is being built for another peer is then ended at its next element boundary, and
+the control frame opens in the same cycle (see Packing and frame ends). A control frame due to the
+peer of the frame being built waits for that frame, and the next data frame to the peer carries it
+when no other peer is due. Cutting those too would halve the request frames of a one-way write
+load, whose answers come back from the same peer all the time (``write_packing`` in make test needs
+3.6 writes a frame).
 
 For example, with frames to peer 3 waiting and an acknowledgement pending for peer 5, the frame on
 the wire ends, a control frame to peer 5 goes next, and the frame to peer 3 follows it. If the
 acknowledgement were for peer 3, the frame to peer 3 would carry it and no control frame would be
 sent. At idle a control frame reaches TVALID four cycles after ``ack_pending_i`` rises.
+
+Acknowledgement latency
+"""""""""""""""""""""""
+
+An acknowledgement must reach the wire within 16 cycles of the end of the frame it answers. rx
+raises ``ack_pending_i`` 4 cycles after that frame's last beat, so tx has 12 cycles. Count cycle 0
+as the first cycle in which ``ack_pending_i[p]`` is high, with TREADY high every cycle:
+
+* p can be shown to the packer from cycle 1, and from cycle 2 if others are due;
+* in cycle 2 the wait of p reaches two, and ``ctrl_late[p]`` is high from cycle 3;
+* a data frame being built for another peer ends at the next element boundary, at the latest in
+  cycle 5, because an element of ten slots takes three packer cycles, and the first control frame
+  opens in that cycle;
+* a slot 0 pushed in cycle 6 is at the head of the output queue in cycle 7, behind at most two beats
+  of the data frame, because the packer pushes at most one beat a cycle and the first beat of a
+  frame is held for a lead of two beats only;
+* so the MAC takes it in cycle 9 at the latest.
+
+Acknowledgements that waited longer than p go first, one a cycle. rx ends at most one frame a cycle,
+so each of them became pending at least one cycle before p, and the cut that they caused began that
+much earlier. The bound of 9 cycles (13 from the answered frame's last beat) therefore holds for any
+number of peers, with two small additions. A cycle in which no pick can be shown (a frame to the
+first pick's peer opened just before, and the second pick was computed with that peer in it) adds
+one cycle, and so does each session probe or answer older than p that fell due on the same quarter
+tick. Three cases are outside the bound. A data frame to p itself is not cut, so an acknowledgement
+that becomes due just after such a frame opened waits for it (up to 12 beats more, so the 16 cycles
+can be missed when frames to p are longer than about seven beats). A replayed frame already on the
+wire is never cut either (up to 12 beats more). TREADY low delays everything by the cycles it is
+low.
+
+``tx_ack_age`` (unit tests) runs six peers with requests and answers both ways, TREADY high and a
+frame end from one of the six peers in half the cycles, and checks every acknowledgement against the
+12 cycles. The worst it saw was 8 cycles. With the earlier round-robin pick, in which no frame
+opened in the cycle after another and no data frame was ended for a control frame, the same test
+saw 16.
 
 Restarts and stream generations
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -370,17 +424,33 @@ p opens in the cycle the restart acts in tx.
 
 rx shows p's new session from the cycle of its ``sess_restart_valid_i`` pulse, one cycle before our
 streams restart. A data or replayed frame that opens for p in exactly that cycle therefore samples
-the new session with a sequence number of the old stream. At sequence 0 the peer would take it as
-the first frame of the new session and execute requests that complete ends with SLVERR. To avoid
-this, the CRC of its slot 0 is inverted when slot 0 is completed in the next cycle, and the peer
-discards the frame whole. Its lines go back like those of any frame built across a restart. A
-control frame opened in that cycle is correct as it is and goes out unchanged.
+the new session with a sequence number and elements of the old stream. At sequence 0 the peer would
+take it as the first frame of the new session and execute requests that complete ends with SLVERR.
+We know this only in the next cycle, when slot 0 is completed, and turn the frame into a control
+frame then. The class field becomes control and the sequence number 0, and the CRC is corrected by
+the CRC share of the changed bits, so slot 0 is exactly what a control frame opened in that cycle
+would carry: the new session and the acknowledgements sampled with it. Only slot 0 goes out, as a
+one-slot last beat:
+
+* a data frame is closed at once, without a line written to the replay buffer. Its elements are
+  dropped, their reserved lines go back, and ``start_cancel`` tells the replay control that the
+  frame being built is gone, so nothing of it is counted;
+* a replayed frame sends its first line cut to slot 0. The rest of its lines are still read, one a
+  cycle, and dropped, so that the replay control sees the frame end and ends the replay there.
+
+A control frame opened in that cycle is correct as it is and goes out unchanged. The replayed frame
+is still counted in ``replay_frame``.
 
 Every abandonment advances ``stream_gen_o[p]`` (eight bits) and pulses ``abandon_o`` for p, both two
 cycles after ``sess_restart_valid_i`` or ``peer_down_valid_o``, one cycle after the restart acts in
 tx. Ingress stamps each request with the generation of its peer at acceptance.
 A grant taken in the cycle of ``abandon_o`` or later already sees the new generation. The event
 therefore covers exactly the grants taken before it, which complete ends with SLVERR.
+
+Responses carry no generation of their own, so a response taken in the cycle of ``abandon_o`` would
+join the new stream. The front end takes no response for the peer that ``abandon_o`` names in that
+cycle. The target withdraws such a response from the event on, and one taken in an earlier cycle
+carries the old generation and is skipped at the packer.
 
 A grant whose request was accepted before its peer's last abandonment is not sent. The fetch compares
 the stamp in the descriptor (``desc_rd_i.stream_gen``) with the generation of the grant cycle, which
@@ -401,7 +471,8 @@ Special cases
 When an element reaches the front of the queue while the packer is idle and the link has been
 disabled, or the element is sequenced and its peer's session has gone down, the element is dropped
 and its lines are returned. The requests among them end by their deadline in complete. A frame that
-is already open always finishes.
+is already open always finishes. While ``LINK_EN`` is clear no frame of any kind opens, replays
+included, and the retransmit timers hold (see Timers, backoff and retries).
 
 Response elements echo part, tags, generations and byte range, but the response descriptor from the
 target carries no block address, so the block field of a response header is sent as zero.
@@ -485,6 +556,17 @@ Session probes count the same way. Each probe sent while ``peer_wanted_i[p]`` is
 session is not up counts, and the probe after ``RETRY_LIMIT`` unanswered ones gives the peer up.
 The count clears when the session comes up.
 
+While ``CTRL.LINK_EN`` is clear the stream timers get no tick, so they keep their age, and no timer
+expires or counts toward ``RETRY_LIMIT``. Nothing is sent in that time, so there is nothing for the
+peer to answer, and a link that is off for longer than an interval must not give its peers up. When
+``LINK_EN`` is set again every timer goes on from the age it had, so an expiry still comes 1 to 1.25
+intervals after the timer started, counting only the cycles with the link enabled. The retry counts
+are kept too. The BUSY backoff keeps running, because it only delays a replay, and a stream whose
+replay falls due while the link is off is replayed once it is on again. The session probe spacing
+also keeps running, but no probe is sent and none is counted while the link is off. For example, a
+read whose frame left 40 cycles before ``LINK_EN`` was cleared is replayed about an interval less 40
+cycles after it is set again, however long the link was off.
+
 Peers down
 ^^^^^^^^^^
 
@@ -550,6 +632,9 @@ numbers for the proofs). Its ports are these.
    * - ``start_valid_i``, ``start_stream_i``, ``start_seq_o``
      - in, out
      - a new frame opens, and the sequence number it gets
+   * - ``start_cancel_i``
+     - in
+     - the frame being built was dropped before its first line (opened as its peer restarted)
    * - ``beat_valid_i``, ``beat_first_i``, ``beat_last_i``
      - in
      - a beat of the new frame is written (first, last line of the frame)
@@ -561,7 +646,7 @@ numbers for the proofs). Its ports are these.
      - both streams to the peer restart at 0 (session restart or peer given up)
    * - ``rtx_tick_i``, ``backoff_tick_i``, ``retry_limit_i``
      - in
-     - quarter-interval ticks and the retry limit
+     - quarter-interval ticks (the first held low while the link is disabled) and the retry limit
    * - ``hold_o``
      - out
      - per stream: marked for replay, backing off or locked
@@ -599,24 +684,26 @@ Assertions
      - nothing else on the output inside a replayed frame or while a control frame is pushed, TVALID
        held inside a frame, beat stable while not accepted, no output overflow, frame at most 47
        slots, lines written within the reservation, elements packed only into their own stream, an
-       element taken in the opening cycle fits beside slot 0
+       element taken in the opening cycle fits beside slot 0, a frame turned into a control frame
+       before its first beat only, no frame opened with the link disabled
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
      - held lines cover the written lines, reservations within the available lines, one frame built
-       at a time, no frame started at a full window or for a restarting peer, replayed frames only
-       when ready and within the sent frames, no new frame on a locked stream, no replay read in a
-       cycle with a write
+       at a time, no frame started at a full window or for a restarting peer, a frame dropped only
+       while its peer restarts, replayed frames only when ready and within the sent frames, no new
+       frame on a locked stream, no replay read in a cycle with a write
    * - ``hsk_tx_replay_buf``
      - free count matches the free lines, no allocation from an empty list, no line freed twice, no
        replay read of a free line
    * - ``hsk_tx_arb``
      - one element taken a cycle, responses stable while not accepted (except after an
        abandonment, when the target withdraws them), nothing taken with the link disabled, runs
-       within a frame, nothing taken for a held stream, a grant never both sent and completed
-       locally, one local error a cycle
+       within a frame, nothing taken for a held stream, no response taken for the peer named by
+       ``abandon_o``, a grant never both sent and completed locally, one local error a cycle
    * - ``hsk_tx_ctrl``
-     - the picked peer is due, a control frame opens only with a pick
+     - the picked peer is due and has waited longest, a control frame opens only with a pick, a
+       peer is not shown again in the cycle after its frame opened
    * - ``hsk_tx_session``
      - no own restart in a cycle with a session restart, at rx's port or at the replay control's,
        own restarts spaced, a peer is given up only while it is not down
@@ -663,10 +750,14 @@ The list was made from the elaborated unit by following every input through comb
 to the outputs, with registers and registered RAM reads as the end points.
 
 The synthesis step of ``make pnr`` for tx alone (``PNR_UNITS=hsk_tx``, run without the layout
-stages) estimates that the laid-out unit misses 333 MHz at the slow corner by 217 ps, on the path
-from ``sess_up_i`` to ``ack_sent_valid_o``. Before these registers it estimated 312 ps, on the path
-from ``sess_restart_valid_i`` to ``ack_sent_valid_o``. The layout itself has not been run again.
-The next step is to take ``sess_up_i`` out of the frame choice as well.
+stages) estimates that the laid-out unit misses 333 MHz at the slow corner by 59 ps, on the path
+from ``grant_i`` to ``rsp_ready_o``. The same step gave 155 ps for the tree before the oldest-first
+pick, on the path from ``sess_up_i`` to ``ack_sent_valid_o``, which is no longer the latest. The
+test for a data frame to the picked peer now depends on ``sess_up_i`` through one select only (see
+``hsk_tx_pack``), and the comparison of waits starts from registers, so ``ack_pending_i`` and
+``cfg_i`` reach the pick only through the round-robin choice among the peers that have just fallen
+due. The layout itself has not been run again. The next step is to take ``sess_up_i`` out of the
+frame choice as well.
 
 Results
 ^^^^^^^
@@ -674,17 +765,42 @@ Results
 The unit testbench (``dv/unit/tx/tb_tx.sv``) models the shaper, ingress, target, rx and MAC, and a
 switch with a go-back-N receiver behind it that loses frames and acknowledgements, refuses frames
 BUSY and can stop answering. Like the target, its target model withdraws an answer that waits at tx
-when its peer's streams are abandoned (one to four times a test). It checks every frame against the receiver's own model: new frames
-carry the granted elements in order, a replayed frame matches its original beyond slot 0, every
-frame is delivered once, lines all return, grants to a peer that is down or of an old stream
-generation end in SLVERR, and every restart and give-up is reported. It also checks that no data
-frame opens while an acknowledgement to another peer is due, that every restart is followed by an
-abandonment event and a new generation on the next cycle, that elements taken before a restart are
-never sent in the new session, that restart commands for one peer are more than an interval apart,
-and the counter events against the NAKs and BUSYs that the far end sent and the replays seen on the
-wire. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence space many times with
-lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines. Figures below are from the four
-tests of ``dv/unit/tx/tests.list`` (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
+when its peer's streams are abandoned (one to four times a test). It checks every frame against the
+receiver's own model: new frames carry the granted elements in order, a replayed frame matches its
+original beyond slot 0, every frame is delivered once, lines all return, grants to a peer that is
+down or of an old stream generation end in SLVERR, and every restart and give-up is reported. It
+also checks that no data frame opens while an acknowledgement to another peer is due, that every
+restart is followed by an abandonment event and a new generation on the next cycle, that elements
+taken before a restart are never sent in the new session, that restart commands for one peer are
+more than an interval apart, and the counter events against the NAKs and BUSYs that the far end sent
+and the replays seen on the wire. Every slot 0 must carry a good CRC, a data or replayed frame
+opened in the cycle of a session restart of its peer must leave as a control frame, no answer may be
+taken in the cycle of its peer's abandonment, and no frame may start while the link is disabled. The
+build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence space many times with lost
+acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
+
+The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Four directed
+tests follow:
+
+.. list-table:: Directed tests
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``tx_link_off``
+     - a read's frame goes to a peer that does not answer, and ``LINK_EN`` is cleared 40 cycles
+       later for eight intervals: no frame, no expiry and no give-up until it is set again, then
+       the replay is delivered
+   * - ``tx_session_open``
+     - rx records a newer session of a peer in exactly the cycle a data or replayed frame to it
+       opens, eight and three times
+   * - ``tx_abandon_take``
+     - answers to one peer wait at tx through 40 session restarts of that peer
+   * - ``tx_ack_age``
+     - six peers both ways with TREADY high and a frame end in half the cycles, every
+       acknowledgement on the wire within 12 cycles of ``ack_pending_i`` (64 peers built)
+
+Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
 200 and ``RETRY_LIMIT`` = 4.
 
 .. list-table:: Measured
@@ -697,7 +813,13 @@ tests of ``dv/unit/tx/tests.list`` (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``ack_pending_i`` to TVALID of the control frame at idle
      - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 10 to 16 cycles
+     - 6 to 12 cycles
+   * - ``ack_pending_i`` to slot 0 taken by the MAC, six peers, TREADY high (``tx_ack_age``)
+     - at most 8 cycles
+   * - frames opened at a session restart of their peer (``tx_session_open``)
+     - 11 of 11 sent as control frames with a good CRC, none of their elements sent
+   * - ``LINK_EN`` clear for eight intervals with a frame unacknowledged (``tx_link_off``)
+     - no frame, no expiry, no give-up, replay delivered once enabled
    * - NAK delivered to the replayed frame's slot 0
      - 4 to 6 cycles
    * - BUSY delivered to the replayed frame's slot 0
