@@ -8,9 +8,10 @@ shaper's grant path, whose cases were worked through in the same way, the cases 
 are marked LR, and those of tx's registered port paths PT. The changes of the latest round (the
 shaper's grant path, tx's opening take, the HBM read IDs, the complete unit's bank pairs, and the
 plans for pooled response units and for a tx front end of two elements a cycle) were reviewed
-again from the requirements and the plan alone, and that review's cases are marked RV. Each row gives the failing
-case, its severity, the fix now in the design or the specification, and the test or run that covers
-it. A test named here that does not pass yet is listed with its reason in the README's known issues.
+again from the requirements and the plan alone, and that review's cases are marked RV. Rows marked
+PD are faults that were shown at the block's ports after the units had been laid out, and the fixes
+for them were reviewed in the same way (RV-08 onward). Each row gives the failing case, its severity,
+the fix now in the design or the specification, and the test or run that covers it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -443,3 +444,120 @@ it. A test named here that does not pass yet is listed with its reason in the RE
      - Not merged. Packing pairs with one class alone was switched off (28.16 with it); a longer
        lead or none on request frames gave 28.68. The cause is not traced.
      - ``one_way_reads``
+
+   * - PD-01
+     - A request frame with one 32-byte write arrives as a single beat with TLAST, good FCS and
+       TKEEP on bytes 0 to 103, so its data slot carries 8 of its 32 bytes. The frame was
+       acknowledged and the write reached HBM with zeros in block bytes 8 to 31. Atomics and read
+       responses cut the same way acted with zero bytes.
+     - high
+     - The parser counts only whole slots of the last beat for the end check, while a cut slot still
+       decodes as padding or as a header. The frame is counted in ``CNT_DISC_TRUNC`` and undone.
+     - ``rx_trunc_12`` (rx unit), ``short_last_slot`` (top level)
+   * - PD-02
+     - An answer of peer P reaches the head of the target's output in the cycle in which tx abandons
+       P. tx took it under P's new stream and sent it as response frame 0 of the new session.
+     - high
+     - The target offers no answer in an abandonment's cycle, and tx takes no answer for the peer it
+       abandons in that cycle. A waiting response may be withdrawn in that cycle.
+     - ``target_abandon_head`` (target unit), ``tx_abandon_take`` (tx unit), ``abandon_answer`` (top
+       level)
+   * - PD-03
+     - Reads to a silent peer expire in the 256 cycles after a restart of that peer, before the sweep
+       ends them. Each expiry marked its generation stale, nothing could clear the mark, and after
+       three more generations the tag stayed out of its pool (209 of 256 reads outstanding, falling
+       with every such restart). Both pools.
+     - high
+     - A flag per tag records a restart of its peer since the grant, and an expiry with the flag set
+       marks nothing.
+     - ``complete_abandon_deadline`` (complete unit), ``restart_tag_pool``,
+       ``restart_tag_pool_late`` (top level)
+   * - PD-04
+     - A response header matches before its tag's deadline and its frame commits after the expiry.
+       The request ends with SLVERR, the generation is marked stale, and no later copy of the answer
+       comes to clear it, so the tag leaks from its pool.
+     - medium
+     - The registered walk of every header of an accepted frame clears a mark that names it. The mark
+       stays while the header is in the pending store, so DR-03 still holds.
+     - ``complete_deadline_close`` (complete unit)
+   * - PD-05
+     - One node reads 32-byte blocks and the peer packs the answers into full response frames at the
+       wire's pace. The 16-beat response ring and 48-item queue ran short, and 22 response frames in
+       2,500 cycles were dropped as overrun and replayed (2.78 bytes a cycle).
+     - high
+     - A frame end after a data-only last beat is merged into the frame's newest queue entry, the
+       queue holds 128 items and the ring 64 beats (RAM macros, read-ahead beat in flops), and a
+       dropped frame writes nothing into the ring. The sizes cover every outstanding answer of both
+       pools sent at once in full frames of answers with data (RV-08 gives what they do not cover).
+     - ``rx_rsp_burst_13`` (rx unit), ``dense_answers``, ``dense_answers_6``, ``dense_answers_4``
+       (top level)
+   * - PD-06
+     - HBM holds reads for 1,500 cycles. Software commits a row for partition 2, unchanged rows for
+       partitions 0 and 1, then a new row for partition 2. A write of partition 2, 100 cycles later,
+       was refused under the oldest row, because the fourth pending swap waited for the oldest epoch
+       to drain.
+     - medium
+     - The swap happens at the next frame boundary that is not a hold cycle, and only the epoch waits.
+       ``GUARD_COMMIT.BUSY`` stays set until the accesses checked under replaced rows are answered.
+     - ``guard_behind_three_1`` (guard unit), ``guard_commit_queue`` (top level)
+   * - PD-07
+     - A read's frame goes to a silent peer and software clears ``LINK_EN``. Replays of unacknowledged
+       frames left about once a retransmit interval, and the expiries counted toward marking the peer
+       down.
+     - medium
+     - Replays open only with ``LINK_EN`` set, and the stream timers get no tick while it is clear.
+     - ``tx_link_off`` (tx unit), ``link_off_replay`` (top level)
+   * - PD-08
+     - A request frame that opens in the cycle in which rx records a peer's newer session left with
+       the new session, the old stream's sequence and a deliberately inverted slot 0 CRC, carrying
+       elements of the abandoned stream.
+     - medium
+     - Such a frame becomes a control frame in the cycle after it opens, with its fields and CRC
+       rewritten. Its elements are dropped, and a replayed frame sends only slot 0.
+     - ``tx_session_open`` (tx unit), ``abandon_open_frame`` (top level)
+   * - PD-09
+     - Six peers load the node both ways. An acknowledgement waited behind a data frame to another
+       peer and two control frames picked round robin, and reached the wire 21 cycles after its frame.
+     - medium
+     - Control frames are picked oldest first and can open back to back, and a data frame to another
+       peer is closed at its next element once a control frame has waited two cycles. A data frame
+       to the same peer is not cut, so an acknowledgement behind a long frame to that peer can still
+       take more than 16 cycles (known issue).
+     - ``tx_ack_age`` (tx unit), ``ack_six_peers`` (top level)
+   * - PD-10
+     - Writes of other blocks and then a read whose header lands in beat 5, beats back to back: the
+       read was looked up from the read queue and reached ARVALID 9 cycles after its beat (10 in beat
+       7, behind many small writes).
+     - medium
+     - The write lane looks up the oldest write still waiting from its queue, the frame stage or the
+       parser, and a read may be looked up with the last older write.
+     - ``rx_read_beats_10`` and ``rx_read_beats_11`` (rx unit), ``read_behind_writes`` (top level)
+   * - RV-08
+     - The response queue and ring sizes assume every read answer carries data. A read answered SLVERR
+       or DECERR is one slot, like a write answer, so full frames hold 46 answers. 256 refused reads
+       sent back to back in full frames overrun frames 5 and 6 (with the write answers too, frames 5
+       to 9), and a mix of write answers, refused reads and 32-byte reads needs 142 items and 74 ring
+       beats.
+     - medium
+     - Not changed. Nothing is corrupted: the dropped frames are NAKed and replayed. A lane of one
+       header a cycle cannot keep pace with answers that arrive faster than that for longer than the
+       queue covers, and the same holds when a peer sends a backlog of answers while this node keeps
+       reissuing tags. The limit is stated in the rx document and the README's known issues.
+     - none (no ``rsp_burst`` case has error answers)
+   * - RV-09
+     - A frame of five 32-byte reads, three in beat 0 and two in beat 1, at idle: the read lane looks
+       up one read a cycle, so the fifth reaches ARVALID 9 cycles after its beat. The fourth read of a
+       beat of four does the same.
+     - medium
+     - Not changed. HBM's AR channel takes one read a cycle, so a read behind other reads of its frame
+       waits for them. The specification gives the 8-cycle figure for a read whose lane holds no
+       earlier read.
+     - none (``read_beats`` probes one read a frame)
+   * - RV-10
+     - A restart of peer p reaches complete in cycle s, and tx moves p's stream generation at the end
+       of cycle s+1. A grant that tx takes in s+1 is in the old stream, its frame is lost, and its
+       deadline armed in s+2 got no restart flag. Its expiry then marks a generation that no answer
+       can clear.
+     - low
+     - See the complete document for the window of restarts that flag a grant.
+     - complete unit test of a grant in the cycle after a restart

@@ -395,6 +395,12 @@ sizes do not cover. A lane of two headers a cycle would close the case, since it
 than the fabric issues and faster than the wire brings 32-byte answers, but complete takes one
 header a cycle.
 
+The sizing also takes every read answer to carry data. A read answered SLVERR or DECERR is one slot,
+like a write answer, so a full frame of them holds 46 answers at 2.26 a cycle. 256 refused reads sent
+back to back in full frames overrun from the fifth frame on, and a mix of write answers, refused reads
+and 32-byte reads can need about 142 items and 74 ring beats. In both cases the dropped frames are
+NAKed and replayed, so no answer is lost, but the link carries each of them more than once.
+
 Counters
 ^^^^^^^^
 
@@ -474,6 +480,11 @@ Latency and limits
 The target issues a read two cycles after its push, so six cycles here are eight at ARVALID. The
 unit figures are measured with the guard model's hold cycles switched off. A hold in the cycle of a
 read's lookup sends the read through its queue, which adds one cycle.
+
+These figures are for a read whose lane holds no earlier read. The read lane looks up one read a
+cycle, as HBM's AR channel takes one, so a read behind other reads of its frame waits one cycle for
+each. In a frame of five reads, three in beat 0 and two in beat 1, the fifth reaches ARVALID nine
+cycles after its beat, and so does the fourth read of a beat that holds four.
 
 In the top-level ``latency`` test (``make test``) a read reaches ARVALID six cycles after the beat
 with its header, against eight, and good FCS to AWVALID takes four cycles, against four, both for a
