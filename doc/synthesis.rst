@@ -648,6 +648,85 @@ edge at ``BC``, set the credit to 100 ps in place of 200 ps. The CSR's tree is n
 103.6 ps (section Layouts with the block inputs at 0 ps). Registering wide inputs in the RTL would
 move that padding to other paths, not remove it.
 
+Layouts of the final RTL
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Guard, target, complete, tx and rx were laid out again once their fixes at the ports had landed on
+main. The configuration and constraints are those of the section below, with the block inputs at
+0 ps, the 100 ps credit on unit inputs and the 40 ps skew limit. Each unit ran alone, by
+``make pnr PNR_UNITS=<unit> PNR_CORES=4`` at lower priority, on a machine shared with other jobs
+(between 12 and 55 runnable jobs on its eight cores). Every unit was run at full size. The table
+names the commit that each run started from and the last commit that changed the unit's own RTL
+files. Main had the same RTL for that unit when the run started.
+
+.. list-table:: Unit layouts of the final RTL
+   :header-rows: 1
+
+   * - Measure
+     - ``hsk_guard``
+     - ``hsk_target``
+   * - Commit of the tree
+     - 23c09ec
+     - 23c09ec
+   * - Last change of the unit's own RTL files
+     - e07b04d
+     - c8436e8
+   * - Cells after synthesis
+     - 14,643
+     - 193,537
+   * - Registers
+     - 3,021
+     - 41,204
+   * - Macros
+     - 12
+     - 44
+   * - Worst slack after synthesis (ps)
+     - 338.2
+     - -401.8
+   * - Input bits at 0 ps, with the credit
+     - 1, 830
+     - 1,053, 1,639
+   * - Utilization of the core
+     - 42%
+     - 49%
+   * - Clock tree at ``WC`` (ps)
+     - latency 248.2 to 268.2, skew 20.0
+     - latency 475.5 to 488.4, skew 12.9
+   * - Earliest clock latency at ``BC`` (ps)
+     - 128.0
+     - 231.2
+   * - Hold buffers after the tree, after global routing
+     - 4,174, 1,581
+     - 45,708, 33,313
+   * - Every net routed
+     - yes
+     - yes
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Setup slack at ``WC`` / ``BC`` (ps)
+     - 286.9 / 429.2
+     - 80.6 / 415.1
+   * - Hold slack at ``WC`` / ``BC`` (ps)
+     - 57.5 / 22.6
+     - 62.9 / 5.5
+   * - Routed netlist equal to the RTL (x free)
+     - proved in 4 s
+     - proved in 176 s
+   * - Run time, synthesis to proof
+     - 2 minutes
+     - 9 minutes
+
+Slacks are those of the clock's path group, and the reset pins have more slack at every corner.
+The worst slack after synthesis is taken with an ideal clock and before any repair. The input bits
+count the unit's input ports by their minimum delay in the final constraints. The guard's single
+bit at 0 ps is ``rst_ni``, and target's 1,053 are ``rst_ni`` and ``hbm_rsp_i``.
+
+Guard and target pass every check of the layout and are proved equal to their RTL with x free.
+Target's hold repair after the tree stopped at the flow's limit on buffers (45,708), and the repair
+after global routing closed hold with 33,313 more. Its worst hold slack at ``BC`` is 5.5 ps, which
+is inside the 10 ps margin that the repairs aim for but not negative.
+
 Layouts with the block inputs at 0 ps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
