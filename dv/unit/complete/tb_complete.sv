@@ -10,6 +10,8 @@ module tb_complete;
   localparam int KindWrite = 1;
   localparam int KindAtomicData = 2;
   localparam int KindAtomicStore = 3;
+  localparam int ShotPartAbandon = 62;
+  localparam int ShotPartRestart = 63;
 
   // -------------------------------------------------------------------------
   // DUT
@@ -139,6 +141,7 @@ module tb_complete;
     int w_free_by;
     bit hold_flagged;
     bit taken_late;
+    bit shot;
   endclass
 
   class elem_c;
@@ -174,6 +177,7 @@ module tb_complete;
   int e2e_timeout;
   int p_close;
   bit slow_fend;
+  bit shots;
   string test_name;
 
   // state
@@ -246,6 +250,13 @@ module tb_complete;
   int close_calls;
   int close_either;
   int close_expired;
+  req_c shot_req;
+  bit shot_abandon;
+  int shot_start;
+  int shot_count;
+  int shot_next_peer[2];
+  int shots_late;
+  req_c shot_checks[$];
 
   function automatic int rnd(int n);
     return (n <= 0) ? 0 : int'($urandom_range(n - 1, 0));
@@ -394,6 +405,8 @@ module tb_complete;
     pending_groups.delete();
     burst_req = null;
     for (int p = 0; p < MaxPeers; p++) stream_gen_m[p] = 0;
+    shot_req = null;
+    shot_checks.delete();
   endfunction
 
   function automatic req_c new_req(int kind);
@@ -417,12 +430,12 @@ module tb_complete;
     r.lerr_planned = (r.local_status == int'(RespOkay)) && chance(p_lerr);
     r.lerr_due = cycle + 1 + rnd(30);
     r.rsp_due = cycle + 2 + rnd(60);
-    r.part = rnd(64);
+    r.part = shots ? rnd(ShotPartAbandon) : rnd(64);
     r.alloc_cycle = cycle;
     r.fate = (e2e_timeout == 0) ? 0 : chance(80) ? 0 : chance(50) ? 1 : 2;
     if (test_name == "deadline_burst") r.fate = chance(30) ? 0 : 1;
     if (p_close > 0) r.fate = chance(p_close) ? 3 : chance(90) ? 0 : 1;
-    if (p_abandon > 0) r.fate = 0;
+    if (p_abandon > 0 || shots) r.fate = 0;
     if (abandon_aimed) begin
       r.fate = (cycle < test_cycles / 3 && last_abandon_m[r.peer] < 0
                 && abandon_due_peer != r.peer && chance(50)) ? 1 : 0;
@@ -504,7 +517,10 @@ module tb_complete;
       end
     end
 
-    if (chance(p_ar) && rd_pool.size() > 0) begin
+    if (shots && shot_req == null && rd_pool.size() > 0 && cycle >= 200 && cycle % 150 == 0
+        && shot_next_peer[shot_count % 2] < 32 * (shot_count % 2 + 1)) begin
+      start_shot();
+    end else if (chance(p_ar) && rd_pool.size() > 0) begin
       r = new_req(KindRead);
       r.rtag = take_tag(rd_pool);
       r.rgen = gen_rd[r.rtag];
@@ -630,6 +646,102 @@ module tb_complete;
     end
   endfunction
 
+  task automatic take_grant(req_c r);
+    grant_fire <= 1'b1;
+    grant.qid <= (r.kind == KindRead) ? qid_of_rtag(RdTagW'(r.rtag)) : qid_of_wtag(WrTagW'(r.wtag));
+    grant.part <= PartW'(r.part);
+    grant.peer <= PeerW'(r.peer);
+    r.granted = 1;
+    r.grant_cycle = cycle;
+    // tx ends a request of an abandoned stream itself when it takes the grant
+    r.in_stream = (r.stream == stream_gen_m[r.peer]);
+    if (!r.in_stream) begin
+      r.lerr_planned = 1;
+      stale_grants++;
+    end
+    case (r.fate)
+      0: r.rsp_due = cycle + 2 + rnd(shots ? 40 : 300);
+      1: r.rsp_due = -1;
+      // from 120 cycles before the deadline to 40 cycles past its latest expiry
+      3: r.rsp_due = cycle + e2e_timeout - 120 + rnd(e2e_timeout / 8 + 160);
+      default: r.rsp_due = cycle + e2e_timeout + 500 + rnd(500);
+    endcase
+    r.lerr_due = cycle + 1 + (r.in_stream ? rnd(30) : rnd(4));
+  endtask
+
+  // Grants next to a restart
+  // Every 150 cycles a read that is never answered goes to a peer of its own, and that peer
+  // restarts four cycles later. Every other time the restart comes two cycles ahead of an
+  // abandonment, as tx makes them, and the read is granted in the cycle after the restart. tx still
+  // sends that grant in the old stream, so its timeout must leave no mark. Its tag is the highest
+  // free one, which the sweep reaches last, because passes here never overlap and so always start
+  // at tag 0. The other times the restart comes alone and the read is granted two cycles after it,
+  // in the new stream, so its timeout must leave a mark.
+  task automatic start_shot();
+    req_c r;
+    int   best;
+    shot_abandon = (shot_count % 2 == 0);
+    r = new_req(KindRead);
+    r.peer = shot_next_peer[shot_count%2]++;
+    r.stream = stream_gen_m[r.peer];
+    r.part = shot_abandon ? ShotPartAbandon : ShotPartRestart;
+    r.local_status = int'(RespOkay);
+    r.final_status = r.local_status;
+    shape(r, 0);
+    r.lerr_planned = 0;
+    r.fate = 1;
+    r.shot = 1;
+    best = 0;
+    foreach (rd_pool[i]) if (rd_pool[i] > rd_pool[best]) best = i;
+    r.rtag = shot_abandon ? rd_pool[best] : rd_pool[rnd(rd_pool.size())];
+    foreach (rd_pool[i]) begin
+      if (rd_pool[i] == r.rtag) begin
+        rd_pool.delete(i);
+        break;
+      end
+    end
+    r.rgen = gen_rd[r.rtag];
+    rd_owner[r.rtag] = r;
+    rq[r.id].push_back(r);
+    live.push_back(r);
+    rd_alloc_valid <= 1'b1;
+    rd_alloc <= alloc_record(r);
+    reqs_made++;
+    shot_req   = r;
+    shot_start = cycle;
+    shot_count++;
+  endtask
+
+  task automatic drive_shot();
+    if (shot_req == null || cycle != shot_start + 4) return;
+    restart_due_peer = shot_req.peer;
+    if (shot_abandon) begin
+      abandon_due_peer  = shot_req.peer;
+      abandon_due_cycle = cycle + 2;
+    end
+  endtask
+
+  // The model marks a timeout of the new stream at once, and the design by the latest expiry.
+  task automatic check_shot_marks();
+    for (int i = shot_checks.size() - 1; i >= 0; i--) begin
+      req_c r;
+      int   t;
+      r = shot_checks[i];
+      if (cycle < r.grant_cycle + e2e_timeout * 9 / 8 + 16) continue;
+      t = r.rtag;
+      if (!tag_marked(0, t)) fail($sformatf("model holds no mark for read tag %0d", t));
+      if (!(dut.u_rd_deadline.stale_q[t] && int'(dut.u_rd_deadline.stale_gen_q[t]) == r.rgen
+            && int'(dut.u_rd_deadline.stale_peer_q[t]) == r.peer)) begin
+        fail($sformatf(
+             "read tag %0d granted two cycles after a restart of peer %0d timed out with no mark",
+             t,
+             r.peer
+             ));
+      end
+      shot_checks.delete(i);
+    end
+  endtask
+
   // grants, session restarts and timeouts
   task automatic drive_deadline();
     bit grant_used;
@@ -646,38 +758,22 @@ module tb_complete;
     end
     if (e2e_timeout == 0) return;
     grant_used = 0;
+    if (shot_req != null && cycle == shot_start + (shot_abandon ? 5 : 6)) begin
+      take_grant(shot_req);
+      grant_used = 1;
+      if (!shot_abandon) shot_checks.push_back(shot_req);
+      shot_req = null;
+    end
     foreach (live[i]) begin
       req_c r;
       r = live[i];
       if (r.local_status != int'(RespOkay)) continue;
-      if (!r.granted && r.wdone_sent && cycle >= r.alloc_cycle + 3 && !grant_used && chance(
+      if (!r.granted && !r.shot && r.wdone_sent && cycle >= r.alloc_cycle + 3 && !grant_used
+          && chance(
               50
           )) begin
-        grant_fire <= 1'b1;
-        grant.qid <= (r.kind == KindRead) ? qid_of_rtag(
-            RdTagW'(r.rtag)
-        ) : qid_of_wtag(
-            WrTagW'(r.wtag)
-        );
-        grant.part <= PartW'(r.part);
-        grant.peer <= PeerW'(r.peer);
-        r.granted = 1;
-        r.grant_cycle = cycle;
+        take_grant(r);
         grant_used = 1;
-        // tx ends a request of an abandoned stream itself when it takes the grant
-        r.in_stream = (r.stream == stream_gen_m[r.peer]);
-        if (!r.in_stream) begin
-          r.lerr_planned = 1;
-          stale_grants++;
-        end
-        case (r.fate)
-          0: r.rsp_due = cycle + 2 + rnd(300);
-          1: r.rsp_due = -1;
-          // from 120 cycles before the deadline to 40 cycles past its latest expiry
-          3: r.rsp_due = cycle + e2e_timeout - 120 + rnd(e2e_timeout / 8 + 160);
-          default: r.rsp_due = cycle + e2e_timeout + 500 + rnd(500);
-        endcase
-        r.lerr_due = cycle + 1 + (r.in_stream ? rnd(30) : rnd(4));
       end
       if (r.granted && r.fate != 0 && r.fate != 3 && !r.timed_out && !r.abandoned
           && cycle >= r.grant_cycle + e2e_timeout) begin
@@ -685,8 +781,10 @@ module tb_complete;
         r.committed = 1;
         r.commit_cycle = cycle;
         r.final_status = int'(RespSlvErr);
-        // No late response can come once the session with the peer has restarted after the grant.
-        if (restart_cycle_m[r.peer] < r.grant_cycle) begin
+        // No late response can come once the session with the peer has restarted after the grant,
+        // or in the cycle before it, because tx moves the stream generation a cycle after complete
+        // sees the restart, so a grant in the next cycle is still sent in the old stream.
+        if (restart_cycle_m[r.peer] < r.grant_cycle - 1) begin
           if (r.rtag >= 0) add_stale(0, r.rtag, r.rgen, r.peer);
           if (r.wtag >= 0) add_stale(1, r.wtag, r.wgen, r.peer);
         end
@@ -725,7 +823,7 @@ module tb_complete;
         r.rsp_due = -1;
       end
     end
-    if ((draining || !abandon_aimed) && chance(draining ? 100 : 1)) begin
+    if ((draining || (!abandon_aimed && !shots)) && chance(draining ? 100 : 1)) begin
       int peer;
       peer = draining ? cycle % 64 : rnd(64);
       sess_restart_valid <= 1'b1;
@@ -775,13 +873,13 @@ module tb_complete;
   task automatic drive_abandon();
     int peer;
     abandon.valid <= 1'b0;
-    if (abandon_aimed) begin
+    if (abandon_aimed || shots) begin
       if (abandon_due_peer >= 0 && cycle == abandon_due_cycle) begin
         peer = abandon_due_peer;
         abandon_due_peer = -1;
         last_abandon_m[peer] = cycle;
       end else begin
-        if (abandon_due_peer < 0 && generating) begin
+        if (abandon_aimed && abandon_due_peer < 0 && generating) begin
           restart_due_peer  = aimed_peer();
           abandon_due_peer  = restart_due_peer;
           abandon_due_cycle = cycle + 2;
@@ -821,11 +919,11 @@ module tb_complete;
       r.abandoned = 1;
       r.abandon_cycle = cycle;
       // and the design may expire it before the sweep comes round
-      if (r.fate != 0 && cycle + 300 >= r.grant_cycle + e2e_timeout) begin
+      if (cycle + 300 >= r.grant_cycle + e2e_timeout) begin
         fault_opt_part.push_back(r.part);
         fault_opt_peer.push_back(r.peer);
         r.fault_loose = 1;
-        near_deadline++;
+        if (r.fate != 0) near_deadline++;
       end
       r.committed = 1;
       r.commit_cycle = cycle;
@@ -1271,7 +1369,7 @@ module tb_complete;
           fail("a planned response did not match");
           continue;
         end
-        if (e2e_timeout != 0 && cycle > e.req.grant_cycle + e2e_timeout - 400) begin
+        if (e2e_timeout != 0 && cycle > e.req.grant_cycle + e2e_timeout - (shots ? 100 : 400)) begin
           fail($sformatf("testbench: response of uid %0d too close to its deadline", e.req.uid));
         end
         if (e.req.abandoned) continue;
@@ -1443,6 +1541,7 @@ module tb_complete;
     if (fault_valid) begin
       int found;
       found = -1;
+      if (shots && int'(fault.part) == ShotPartAbandon) shots_late++;
       foreach (fault_part[i]) begin
         if (found < 0 && fault_part[i] == int'(fault.part) && fault_peer[i] == int'(fault.peer)) begin
           found = i;
@@ -1518,7 +1617,11 @@ module tb_complete;
   task automatic step();
     check_fabric();
     if (e2e_timeout != 0) check_tag_return();
-    if (p_abandon > 0) check_abandon_bound();
+    if (p_abandon > 0 || shots) check_abandon_bound();
+    if (shots) begin
+      check_shot_marks();
+      drive_shot();
+    end
     drive_abandon();
     drive_allocs();
     drive_events();
@@ -1602,6 +1705,10 @@ module tb_complete;
     abandon_aimed = 0;
     p_close = 0;
     slow_fend = 0;
+    shots = 0;
+    shot_count = 0;
+    shot_next_peer[0] = 0;
+    shot_next_peer[1] = 32;
     case (test_name)
       "random": ;
       "busy_fabric": begin
@@ -1680,6 +1787,14 @@ module tb_complete;
         e2e_timeout = 1600;
         p_close = 35;
         slow_fend = 1;
+        p_ar = 12;
+        p_aw = 8;
+      end
+      // short deadline, grants in the cycles after a restart
+      "restart_grant": begin
+        e2e_timeout = 200;
+        shots = 1;
+        p_drop = 0;
         p_ar = 12;
         p_aw = 8;
       end
@@ -1770,6 +1885,12 @@ module tb_complete;
         $display("abandon: %0d requests abandoned near their deadline", near_deadline);
         if (near_deadline == 0) fail("no abandonment came near a deadline");
       end
+    end
+    if (shots) begin
+      $display("restart_grant: %0d reads granted next to a restart, %0d expiries before the sweep",
+               shot_count, shots_late);
+      if (shots_late == 0) fail("no grant in the cycle after a restart expired before the sweep");
+      if (shot_checks.size() != 0) fail("reads of the new stream left unchecked");
     end
     if (rd_pool.size() != NumRd || wr_pool.size() != NumWr) fail("tags missing at the end");
     $display("%s: %0d requests, %0d R beats, %0d B", test_name, reqs_done, r_beats_total, b_total);
