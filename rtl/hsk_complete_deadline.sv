@@ -3,7 +3,8 @@
 // nine epoch boundaries have passed, that is between 8/8 and 9/8 of the timeout after the grant.
 // The generation of an expired tag stays stale until its late response or a session restart of
 // its peer, and a finished tag is held back from the pool while its next generation is stale. A tag
-// whose peer restarted after its grant expires without a mark, since no late response can come.
+// whose peer restarted after its grant, or in the cycle before it, expires without a mark, since
+// no late response can come.
 // A header that matched before the expiry but whose frame is walked after it clears the mark then.
 module hsk_complete_deadline
   import hsk_pkg::*;
@@ -65,6 +66,8 @@ module hsk_complete_deadline
   logic [NumTags-1:0] restarted_q;
   logic restart_q;
   logic [PeerW-1:0] restart_peer_q;
+  logic restart_early_q;
+  logic [PeerW-1:0] restart_early_peer_q;
   logic walk_valid_q;
   logic [TagW-1:0] walk_tag_q;
   logic [GenW-1:0] walk_gen_q;
@@ -95,17 +98,25 @@ module hsk_complete_deadline
   endfunction
 
   // Restarts since the grant
-  // The grant reaches us a cycle after complete took it, so a restart of that cycle counts too.
-  assign arm_restarted = (restart_q && (restart_peer_q == arm_peer_i)) ||
+  // The grant reaches us a cycle after complete took it, and tx moves the peer's stream generation
+  // a cycle after the restart reaches complete. A grant taken in the cycle after a restart is still
+  // sent in the old stream, so the arm also counts a restart from two cycles back. One more cycle
+  // would catch grants of the new generation, whose marks must stay.
+  assign arm_restarted = (restart_early_q && (restart_early_peer_q == arm_peer_i)) ||
+      (restart_q && (restart_peer_q == arm_peer_i)) ||
       (restart_valid_i && (restart_peer_i == arm_peer_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_q <= 1'b0;
       restart_peer_q <= '0;
+      restart_early_q <= 1'b0;
+      restart_early_peer_q <= '0;
     end else begin
       restart_q <= restart_valid_i;
       restart_peer_q <= restart_peer_i;
+      restart_early_q <= restart_q;
+      restart_early_peer_q <= restart_peer_q;
     end
   end
 
