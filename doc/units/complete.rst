@@ -333,13 +333,24 @@ until the first mark clears. Then the second one takes its place and the tag goe
 A request whose peer's session restarts after its grant can never be answered, because the restart
 ends the streams it was sent in. Its expiry therefore leaves no mark. Each tag has a flag that the
 grant clears and a restart of the tag's peer sets, and the expiry marks only while the flag is
-clear. The grant reaches the deadline a cycle after complete took it, so a restart in the cycle of
-the grant itself also sets the flag. This case is common after an abandonment: the restart comes two
-cycles ahead of ``abandon_i``, and the sweep reaches a tag up to 256 cycles later, so a deadline that
-falls in between would otherwise leave a mark that nothing clears but another restart of that peer.
+clear. This case is common after an abandonment: the restart comes two cycles ahead of
+``abandon_i``, and the sweep reaches a tag up to 256 cycles later, so a deadline that falls in
+between would otherwise leave a mark that nothing clears but another restart of that peer.
 For example, with an ``E2E_TIMEOUT`` of 1,600, read tag 40 to peer 3 is granted in cycle 1,000 and
-peer 3 restarts in cycle 2,550. The tag expires in cycle 2,600, before the sweep reaches it, and ends with SLVERR and a timeout report
-but no mark, so it goes back to the pool as soon as its R has been taken.
+peer 3 restarts in cycle 2,550. The tag expires in cycle 2,600, before the sweep reaches it, and
+ends with SLVERR and a timeout report but no mark, so it goes back to the pool as soon as its R has
+been taken.
+
+A restart in the cycle before the grant also sets the flag. tx moves the peer's stream generation
+at the end of the cycle after the restart reaches complete, so a grant that tx takes in that cycle
+is still sent in the old stream, and its frame is lost with the stream. The grant reaches the
+deadline a cycle after complete took it, so the flag is set from two registered copies of the
+restart input and the input itself. A restart two cycles before the grant does not count, because
+tx has moved the generation by then. A grant in that cycle is either ended by tx with a local error
+or sent in the new stream, and the mark of its timeout must stay (DR-03). For example, peer 5
+restarts in cycle 100, with an ``E2E_TIMEOUT`` of 200. Read tag 250, granted in cycle 101, is
+flagged. It can expire in cycle 301 to 326, before the sweep that starts with the abandonment of
+cycle 102 reaches it, and then leaves no mark.
 
 Abandonment
 ^^^^^^^^^^^
@@ -416,9 +427,9 @@ return and every timeout fault. It also checks that no tag goes back into a stal
 that no request times out before ``E2E_TIMEOUT``. In the tests with a deadline, a finished tag must
 come back within 1,000 cycles of its end, or of the clearing of its model's last stale mark, unless
 the model still holds a stale generation of that tag. The model marks a timeout only when the
-request's peer has not restarted since its grant. After traffic has settled, every deadline test
-also checks that the design holds a stale mark only on tags where the model holds one. The random
-test also ran from a random initial state.
+request's peer has not restarted since the cycle before its grant. After traffic has settled, every
+deadline test also checks that the design holds a stale mark only on tags where the model holds
+one. The random test also ran from a random initial state.
 
 In ``deadline_close`` a third of the requests are answered from 120 cycles before the deadline to 40
 cycles after the latest expiry, frame ends are held back for about 20 cycles, and tags are reused
@@ -442,6 +453,15 @@ abandoned when at least three of its requests that will never be answered are du
 60 cycles later, and afterwards the peers left are abandoned and no request is lost any more. Each
 test then has a few dozen requests whose deadline and the sweep race, and either may end them,
 with or without a timeout report.
+
+``restart_grant`` runs with an ``E2E_TIMEOUT`` of 200 and answers every other request within 42
+cycles of its grant. Every 150 cycles a read that is never answered goes to a peer of its own, and
+that peer restarts four cycles later. Every other time the restart comes two cycles ahead of an
+abandonment, and the read is granted in the cycle after the restart, on the highest free tag. Passes
+of the sweep never overlap in this test, so they all start at tag 0 and reach that tag last, after
+the read's deadline. Such a read must end with SLVERR and leave no mark. The other times the restart
+comes alone and the read is granted two cycles after it. The bench then requires the design to hold
+a mark for its tag by 9/8 of the timeout after the grant.
 
 .. list-table:: Unit tests (the simulator, seeds as in the test list)
    :header-rows: 1
@@ -494,6 +514,9 @@ with or without a timeout report.
    * - deadline_close
      - timeout 1,600 cycles, a third of the responses around the deadline, slow frame ends
      - pass
+   * - restart_grant
+     - timeout 200 cycles, reads granted one or two cycles after a restart of their peer
+     - pass
 
 .. list-table:: Measured R rate with half the tags answered and rx writing the other half (seed 1)
    :header-rows: 1
@@ -520,6 +543,11 @@ cycles. In the deadline test no timeout came earlier than
 (seed 2). In ``deadline_close`` 83 (seed 15) and 59 (seed 16) requests expired after their header
 had matched in an accepted frame. Before the walk cleared marks, 14 and 16 tags were held back
 with no cause in the same two runs. In ``abandon_deadline`` 58 requests were abandoned less than 300 cycles before their deadline.
+In ``restart_grant`` 20 reads were granted in the cycle after a restart, and 15 of them expired
+before the sweep reached them. With the flag counting restarts only from the grant's own cycle, 16
+of 24 did so in the same test, and 11 tags kept a mark with no cause. A copy of the RTL that also
+counted a third registered copy of the restart failed the test, because the reads granted two
+cycles after a restart lost their marks.
 
 Nineteen faults planted by hand in a copy of the RTL were each caught by one of these tests, before
 the pick register and the sweep were added. A copy with the read side of the sweep turned off
@@ -578,6 +606,10 @@ its worst paths start at the unit's inputs.
      - c8436e8, with the restart flags of the deadline
      - +18 ps (no negative slack)
      - ``u_match.u_pending`` read pointer to ``u_tags.rd_done_q``
+   * - ``make synth SYNTH_TOP=hsk_complete``
+     - 961f921, with the header walk and the second copy of the restart
+     - +135 ps (no negative slack)
+     - ``cfg_i`` (``e2e_timeout``) to ``epoch_q``
 
 A change of text anywhere in the block makes synthesis draw every unit's cells anew, so a figure
 moves by tens of picoseconds, and sometimes far more, without a change in the unit itself. rx's
@@ -595,9 +627,14 @@ path from ``wr_alloc_q`` to ``u_rd_order.pick_next_q``. The restart flags of the
 flops. With them the worst path with an ideal clock runs from the walk of the pending headers
 through the commit into ``rd_done_q``, at +18 ps, which is logic that the flags do not touch, and
 the estimate of the layout meets the clock with 63 ps to spare on that path.
-The registered header walk that clears stale marks (34 flops over both pools) came after these
-runs, and complete has not been synthesized with it yet. It starts at the pending store's output
-and ends in the walk register, short of the commit logic.
+The registered header walk that clears stale marks (34 flops over both pools) and the second
+registered copy of the restart (14 flops) came next. On 961f921, which has both, the worst path
+with an ideal clock is the epoch counter's compare again, at +135 ps, and the commit from the
+pending store's read pointer into the tag rows has +303 ps. The estimate of the layout meets the
+clock with 13 ps to spare, on the path from ``wr_alloc_q`` to ``u_rd_order.pick_next_q``, which
+neither change touches, and the restart input reaches the restart flags with 296 ps to spare.
+The unit has 243,089 cells and 47,228 registers in that run, and still no path from an input to an
+output.
 
 In the unit-alone netlists the bank pairs of the read-data buffer cut the combinational cells
 between the bank outputs and the registers they feed from 15,400 to 8,224, and the loads on a bank
