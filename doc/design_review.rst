@@ -559,5 +559,7 @@ the fix now in the design or the specification, and the test or run that covers 
        deadline armed in s+2 got no restart flag. Its expiry then marks a generation that no answer
        can clear.
      - low
-     - See the complete document for the window of restarts that flag a grant.
-     - complete unit test of a grant in the cycle after a restart
+     - A second registered copy of the restart. The flag counts a restart of the tag's peer in the
+       arm's own cycle and the two before it. A restart three cycles before the arm is not counted,
+       because that grant is in the new generation or ended by tx, so its mark stays (DR-03).
+     - ``restart_grant`` (complete unit)
