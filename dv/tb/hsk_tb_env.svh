@@ -159,6 +159,19 @@ class tb_env;
   // every frame a node's MAC RX delivered while logging is on, with its first and last beat
   tb_wire_frame wire_rx[NumNodes][$];
 
+  // checks of slot 0 and element header CRCs on every frame sent, a MAC TX that takes a beat
+  // every cycle, and peers played by the peer model, which get the frames sent to them here
+  bit crc_check_on;
+  int count_crc_bad;
+  bit mac_tx_ready_all[NumNodes];
+  bit peer_emulated[MaxPeers];
+  tb_frame emulated_rx[MaxPeers][$];
+
+  // HBM accesses held back until a release cycle that the test sets later (0: not yet)
+  int hbm_hold_rd[NumNodes];
+  int hbm_hold_wr[NumNodes];
+  longint unsigned hbm_release[NumNodes];
+
   // Abandonment model. Requests from node a to node b belong to numbered sessions of the pair
   // (pair_epoch[a][b]). While an abandonment is under way (pair_open), a request accepted may
   // fall on either side of it; the pair settles once the wire shows both nodes echoing each
@@ -1138,6 +1151,57 @@ class tb_env;
     end
   endfunction
 
+  function void log_wire_frame(int node, int dst, link_hdr_t link, tb_frame frame);
+    int mask = (1 << TbSeqW) - 1;
+    tb_wire_frame seen = new();
+    seen.cycle = frame.beat_cycle[0];
+    seen.dst = dst;
+    seen.fclass = link.fclass;
+    seen.seq = int'(link.seq) & mask;
+    seen.req_ack_kind = link.req_ack_kind;
+    seen.req_ack_seq = int'(link.req_ack_seq) & mask;
+    seen.replay = 0;
+    seen.rsp_ack_kind = link.rsp_ack_kind;
+    seen.rsp_ack_seq = int'(link.rsp_ack_seq) & mask;
+    seen.bytes = frame.data.size();
+    seen.src = node;
+    seen.end_cycle = frame.beat_cycle[$];
+    seen.raw = frame;
+    wire_frames[node].push_back(seen);
+  endfunction
+
+  function string slot_bytes(logic [SlotW-1:0] slot);
+    string text = "";
+    for (int k = 0; k < SlotBytes; k++) text = {text, $sformatf("%02h", slot[k*8+:8])};
+    return text;
+  endfunction
+
+  // slot 0 and every element header of a frame carry the CRC of their own bytes
+  function void check_frame_crcs(int node, int dst, link_hdr_t link, tb_frame frame);
+    logic [SlotW-1:0] slot = frame_slot(frame, 0);
+    int index = 1;
+    if (!slot_crc_good(slot)) begin
+      count_crc_bad++;
+      error($sformatf("node%0d %s frame %0d to peer %0d at %0d: slot 0 CRC field %04h, its bytes give %04h (slot 0 %s)",
+                      node, link.fclass.name(), int'(link.seq), dst, frame.beat_cycle[0],
+                      {slot[(SlotBytes-1)*8+:8], slot[(SlotBytes-2)*8+:8]}, slot_crc(slot),
+                      slot_bytes(slot)));
+    end
+    if (link.fclass == ClassCtrl) return;
+    while (index * SlotBytes < frame.data.size()) begin
+      elem_hdr_t hdr;
+      slot = frame_slot(frame, index);
+      hdr = elem_hdr_t'(slot);
+      if (hdr.kind == ElemEnd) break;
+      if (!slot_crc_good(slot)) begin
+        count_crc_bad++;
+        error($sformatf("node%0d %s frame %0d to peer %0d at %0d: element header in slot %0d fails its CRC",
+                        node, link.fclass.name(), int'(link.seq), dst, frame.beat_cycle[0], index));
+      end
+      index += elem_slots(hdr);
+    end
+  endfunction
+
   // every frame a node sends: acknowledgement counts, and the request elements of each new
   // request frame with the cycle their header slot left the block
   function void on_wire_tx(int node, tb_frame frame);
@@ -1148,29 +1212,18 @@ class tb_env;
     int index;
     link = unpack_link(frame_slot(frame, 0));
     dst  = int'(link.dst_peer);
-    if (dst >= NumNodes) return;
+    if (crc_check_on) check_frame_crcs(node, dst, link, frame);
+    if (dst >= NumNodes) begin
+      if (wire_log_on) log_wire_frame(node, dst, link, frame);
+      return;
+    end
     track_session(node, dst, link);
     check_replay_copy(node, dst, link, frame);
     if (link.req_ack_kind == AckBusy) count_busy_sent[node][dst]++;
     if (link.req_ack_kind == AckNak) count_nak_sent[node][dst]++;
     if (link.rsp_ack_kind == AckNak) count_rsp_nak_sent[node][dst]++;
     if (link.fclass == ClassCtrl) count_ctrl_sent[node][dst]++;
-    if (wire_log_on) begin
-      tb_wire_frame seen = new();
-      seen.cycle = frame.beat_cycle[0];
-      seen.dst = dst;
-      seen.fclass = link.fclass;
-      seen.seq = int'(link.seq) & mask;
-      seen.req_ack_kind = link.req_ack_kind;
-      seen.req_ack_seq = int'(link.req_ack_seq) & mask;
-      seen.replay = 0;
-      seen.rsp_ack_kind = link.rsp_ack_kind;
-      seen.rsp_ack_seq = int'(link.rsp_ack_seq) & mask;
-      seen.bytes = frame.data.size();
-      seen.src = node;
-      seen.end_cycle = frame.beat_cycle[$];
-      wire_frames[node].push_back(seen);
-    end
+    if (wire_log_on) log_wire_frame(node, dst, link, frame);
     if (link.fclass != ClassReq) stages.on_tx(node, dst, link, frame, 0);
     if (link.fclass == ClassRsp) log_responses(node, dst, link, frame);
     if (link.fclass != ClassReq) return;

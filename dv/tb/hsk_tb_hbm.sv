@@ -22,6 +22,7 @@ module hsk_tb_hbm
     longint unsigned due;
     int beat;
     tb_hbm_event stage;
+    bit held;
   endclass
 
   // knobs
@@ -91,12 +92,18 @@ module hsk_tb_hbm
     return env.cycle + longint'($urandom_range(lat_max, lat_min));
   endfunction
 
+  function automatic bit on_hold(hbm_job job);
+    return job.held && (env.hbm_release[Node] == 0 || env.cycle < env.hbm_release[Node]);
+  endfunction
+
   // pick a random ID whose oldest job is due: order holds per ID only
   function automatic hbm_job pick(ref hbm_job jobs[int][$]);
     int ready_ids[$];
     int id;
     foreach (jobs[key]) begin
-      if (jobs[key].size() != 0 && jobs[key][0].due <= env.cycle) ready_ids.push_back(key);
+      if (jobs[key].size() != 0 && jobs[key][0].due <= env.cycle && !on_hold(jobs[key][0])) begin
+        ready_ids.push_back(key);
+      end
     end
     if (ready_ids.size() == 0) return null;
     id = ready_ids[$urandom_range(ready_ids.size()-1, 0)];
@@ -115,6 +122,10 @@ module hsk_tb_hbm
     job.resp = RespOkay;
     job.due = due_time();
     if (aw_stage.size() != 0) job.stage = aw_stage.pop_front();
+    if (env.hbm_hold_wr[Node] > 0) begin
+      env.hbm_hold_wr[Node]--;
+      job.held = 1;
+    end
     if (env.hbm_slow_wr[Node] > 0) begin
       env.hbm_slow_wr[Node]--;
       job.due = env.cycle + env.hbm_slow_cycles[Node];
@@ -318,6 +329,10 @@ module hsk_tb_hbm
         job.beat = 0;
         job.stage = env.stages.on_hbm_request(Node, 0, hbm_req_i.ar.addr, hbm_req_i.ar.user,
                                               ar_first);
+        if (env.hbm_hold_rd[Node] > 0) begin
+          env.hbm_hold_rd[Node]--;
+          job.held = 1;
+        end
         if (env.hbm_slow_rd[Node] > 0) begin
           env.hbm_slow_rd[Node]--;
           job.due = env.cycle + env.hbm_slow_cycles[Node];

@@ -51,6 +51,7 @@ module hsk_tb_mac_rx
     seen.bytes = delivered.data.size();
     seen.bad = delivered.bad;
     seen.replay = 0;
+    seen.raw = delivered;
     env.wire_rx[Node].push_back(seen);
   endfunction
 

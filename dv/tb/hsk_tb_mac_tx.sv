@@ -97,7 +97,9 @@ module hsk_tb_mac_tx
       end
 
       credit = (credit + BytesPerCycle > CreditCap) ? CreditCap : credit + BytesPerCycle;
-      tx_rsp_o.tready <= (credit > 0);
+      // a MAC that takes every beat owes no wire time
+      if (env.mac_tx_ready_all[Node] && credit < 0) credit = 0;
+      tx_rsp_o.tready <= (credit > 0) || env.mac_tx_ready_all[Node];
     end
   end
 

@@ -76,6 +76,7 @@ package hsk_tb_pkg;
     int src;
     longint unsigned end_cycle;
     bit bad;
+    tb_frame raw;
   endclass
 
   // one request element seen leaving a MAC for the first time
@@ -348,5 +349,7 @@ package hsk_tb_pkg;
   `include "hsk_tb_env.svh"
 
 tb_env env = new();
+
+  `include "hsk_tb_peer.svh"
 
 endpackage

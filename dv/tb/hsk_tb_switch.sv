@@ -105,6 +105,14 @@ module hsk_tb_switch
     return int'(mac[PeerW-1:0]);
   endfunction
 
+  // a destination that the peer model plays, or -1
+  function automatic int emulated_destination(tb_frame frame);
+    logic [47:0] mac;
+    for (int k = 0; k < 6; k++) mac[(5-k)*8+:8] = frame.data[k];
+    if (mac[47:PeerW] != MacPrefix || !env.peer_emulated[int'(mac[PeerW-1:0])]) return -1;
+    return int'(mac[PeerW-1:0]);
+  endfunction
+
   function automatic tb_frame copy_frame(tb_frame frame);
     tb_frame copy = new();
     copy.data = frame.data;
@@ -132,6 +140,11 @@ module hsk_tb_switch
         automatic tb_frame frame = env.net_tx[n].pop_front();
         automatic int dst = destination(frame);
         longint unsigned ready;
+        if (dst < 0 && emulated_destination(frame) >= 0) begin
+          frame.ready_cycle = env.cycle + env.sw_latency;
+          env.emulated_rx[emulated_destination(frame)].push_back(frame);
+          continue;
+        end
         if (dst < 0) begin
           env.error($sformatf("switch: frame from node%0d to an unknown MAC", n));
           continue;
