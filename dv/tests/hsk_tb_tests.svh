@@ -534,6 +534,7 @@
   `include "hsk_tb_tests_sessions.svh"
   `include "hsk_tb_tests_units.svh"
   `include "hsk_tb_tests_churn.svh"
+  `include "hsk_tb_tests_ports_link.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -644,6 +645,7 @@
       "unit_churn": test_unit_churn();
       "packed_replay": test_packed_replay();
       "restart_staged": test_restart_staged();
+      "abandon_answer", "restart_tag_pool", "link_off_replay", "abandon_open_frame", "ack_six_peers": run_ports_link(test_name);
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
