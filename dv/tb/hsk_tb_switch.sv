@@ -126,6 +126,17 @@ module hsk_tb_switch
     return int'(mac[PeerW-1:0]);
   endfunction
 
+  // the peer number that the peer model plays for this frame from node src, or -1
+  function automatic int model_destination(int src, tb_frame frame);
+    logic [47:0] mac;
+    int peer;
+    for (int k = 0; k < 6; k++) mac[(5-k)*8+:8] = frame.data[k];
+    peer = int'(mac[PeerW-1:0]);
+    if (mac[47:PeerW] != MacPrefix) return -1;
+    if (env.peer_emulated[peer] || (peer < NumNodes && env.sw_divert[src][peer])) return peer;
+    return -1;
+  endfunction
+
   function automatic tb_frame copy_frame(tb_frame frame);
     tb_frame copy = new();
     copy.data = frame.data;
@@ -152,14 +163,15 @@ module hsk_tb_switch
       while (env.net_tx[n].size() != 0) begin
         automatic tb_frame frame = env.net_tx[n].pop_front();
         automatic int dst = destination(frame);
+        automatic int played = model_destination(n, frame);
         longint unsigned ready;
-        if (dst < 0) begin
-          env.error($sformatf("switch: frame from node%0d to an unknown MAC", n));
+        if (played >= 0) begin
+          frame.ready_cycle = env.cycle + env.sw_latency;
+          env.peer_rx[played].push_back(frame);
           continue;
         end
-        if (env.sw_divert[n][dst]) begin
-          frame.ready_cycle = env.cycle + env.sw_latency;
-          env.diverted[dst].push_back(frame);
+        if (dst < 0) begin
+          env.error($sformatf("switch: frame from node%0d to an unknown MAC", n));
           continue;
         end
         if (env.sw_cut[n][dst]) begin
