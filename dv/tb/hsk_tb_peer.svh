@@ -583,11 +583,11 @@ class tb_peer;
 
   function string summary();
     return $sformatf(
-        "frames in req=%0d rsp=%0d ctrl=%0d out req=%0d rsp=%0d ctrl=%0d; NAKs req=%0d rsp=%0d; BUSYs req=%0d; replayed req=%0d rsp=%0d; timer req=%0d rsp=%0d; gaps req=%0d rsp=%0d; answered %0d; own reads %0d writes %0d answers %0d",
+        "frames in req=%0d rsp=%0d ctrl=%0d out req=%0d rsp=%0d ctrl=%0d; NAKs req=%0d rsp=%0d; BUSYs req=%0d; replayed req=%0d rsp=%0d; timer req=%0d rsp=%0d; gaps req=%0d rsp=%0d; duplicates req=%0d rsp=%0d; answered %0d; own reads %0d writes %0d answers %0d",
         count_rx[0], count_rx[1], count_rx[2], count_sent[0], count_sent[1], count_sent[2],
         count_naks[0], count_naks[1], count_busys[0], count_replayed[0], count_replayed[1],
-        count_expiries[0], count_expiries[1], count_gaps[0], count_gaps[1], count_answered,
-        count_reads, count_writes, count_answers);
+        count_expiries[0], count_expiries[1], count_gaps[0], count_gaps[1], count_dups[0],
+        count_dups[1], count_answered, count_reads, count_writes, count_answers);
   endfunction
 
 endclass
