@@ -427,14 +427,14 @@
       if (hdr[87:86] != 2'd0) begin
         env.error($sformatf("read in slot %0d: answer of kind %0d with status %0d", read_slot,
                             hdr[3:0], hdr[87:86]), 1);
-      end else if (hdr[3:0] == 4'(tb_peer::KindReadRsp)) begin
+      end else if (hdr[3:0] == 4'(ElemRdRsp)) begin
         for (int k = 0; k < SlotBytes; k++) begin
           if (answer.size() < 2 || answer[1][k*8+:8] != env.ref_read(0, read_hbm + longint'(k))) begin
             env.error($sformatf("read in slot %0d: read data byte %0d wrong", read_slot, k), 1);
             break;
           end
         end
-      end else if (hdr[3:0] != 4'(tb_peer::KindWriteRsp)) begin
+      end else if (hdr[3:0] != 4'(ElemWrRsp)) begin
         env.error($sformatf("read in slot %0d: answer of kind %0d", read_slot, hdr[3:0]), 1);
       end
     end
