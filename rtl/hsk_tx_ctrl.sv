@@ -186,6 +186,14 @@ module hsk_tx_ctrl
     return first[NumPeers-1:0] | first[2*NumPeers-1:NumPeers];
   endfunction
 
+  // at most one bit set, through one prefix OR tree
+  function automatic logic at_most_one(input logic [NumPeers-1:0] bits);
+    logic [NumPeers-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < NumPeers; shift *= 2) below |= below << shift;
+    return (bits & below) == '0;
+  endfunction
+
   // Longest wait first, round robin among equal waits. The waits are compared bit by bit from
   // the top, which keeps the 64-way choice to a few OR trees.
   function automatic logic [NumPeers-1:0] oldest(input logic [NumPeers-1:0] due,
@@ -248,8 +256,8 @@ module hsk_tx_ctrl
       due_q <= ctrl_due;
       first_q <= first_pick;
       next_q <= next_pick;
-      first_alone_q <= ((pickable | fresh) & ~first_pick) == '0;
-      next_alone_q <= ((pickable | fresh) & ~shown & ~next_pick) == '0;
+      first_alone_q <= at_most_one(pickable | fresh);
+      next_alone_q <= at_most_one((pickable | fresh) & ~shown);
       sent_valid_q <= ack_sent_valid_i;
       sent_peer_q <= ack_sent_peer_i;
       start_q <= ctrl_start_i;
@@ -266,6 +274,16 @@ module hsk_tx_ctrl
   assign ctrl_late_o = late_q & ~sent_q;
 
 `ifndef SYNTHESIS
+  // the pick takes one of the candidates, so "alone" needs no pick
+  a_first_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_most_one(
+      pickable | fresh
+  ) == (((pickable | fresh) & ~first_pick) == '0));
+  a_next_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_most_one(
+      (pickable | fresh) & ~shown
+  ) == (((pickable | fresh) & ~shown & ~next_pick) == '0));
+
   logic first_longest;
   always_comb begin
     int unsigned first_wait;
