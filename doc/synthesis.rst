@@ -665,67 +665,91 @@ files. Main had the same RTL for that unit when the run started.
    * - Measure
      - ``hsk_guard``
      - ``hsk_target``
+     - ``hsk_complete``
    * - Commit of the tree
      - 23c09ec
      - 23c09ec
+     - a0465d0
    * - Last change of the unit's own RTL files
      - e07b04d
      - c8436e8
+     - 961f921
    * - Cells after synthesis
      - 14,643
      - 193,537
+     - 241,811
    * - Registers
      - 3,021
      - 41,204
+     - 47,232
    * - Macros
      - 12
      - 44
+     - 8
    * - Worst slack after synthesis (ps)
      - 338.2
      - -401.8
+     - 362.1
    * - Input bits at 0 ps, with the credit
      - 1, 830
      - 1,053, 1,639
+     - 1,347, 3,034
    * - Utilization of the core
      - 42%
      - 49%
+     - 45%
    * - Clock tree at ``WC`` (ps)
      - latency 248.2 to 268.2, skew 20.0
      - latency 475.5 to 488.4, skew 12.9
+     - latency 441.7 to 450.4, skew 8.7
    * - Earliest clock latency at ``BC`` (ps)
      - 128.0
      - 231.2
+     - 217.7
    * - Hold buffers after the tree, after global routing
      - 4,174, 1,581
      - 45,708, 33,313
+     - 33,910, 18,710
    * - Every net routed
+     - yes
      - yes
      - yes
    * - Router DRC violations
      - 0
      - 0
+     - 0
    * - Setup slack at ``WC`` / ``BC`` (ps)
      - 286.9 / 429.2
      - 80.6 / 415.1
+     - 370.3 / 1,119.5
    * - Hold slack at ``WC`` / ``BC`` (ps)
      - 57.5 / 22.6
      - 62.9 / 5.5
+     - 72.0 / 32.5
    * - Routed netlist equal to the RTL (x free)
      - proved in 4 s
      - proved in 176 s
+     - proved in 96 s
    * - Run time, synthesis to proof
      - 2 minutes
      - 9 minutes
+     - 8 minutes
 
 Slacks are those of the clock's path group, and the reset pins have more slack at every corner.
 The worst slack after synthesis is taken with an ideal clock and before any repair. The input bits
 count the unit's input ports by their minimum delay in the final constraints. The guard's single
-bit at 0 ps is ``rst_ni``, and target's 1,053 are ``rst_ni`` and ``hbm_rsp_i``.
+bit at 0 ps is ``rst_ni``, target's 1,053 are ``rst_ni`` and ``hbm_rsp_i``, and complete's 1,347
+are ``rst_ni`` and ``fab_req_i``.
 
 Guard and target pass every check of the layout and are proved equal to their RTL with x free.
 Target's hold repair after the tree stopped at the flow's limit on buffers (45,708), and the repair
 after global routing closed hold with 33,313 more. Its worst hold slack at ``BC`` is 5.5 ps, which
 is inside the 10 ps margin that the repairs aim for but not negative.
+
+Complete passes every check as well, with hold closed after the tree and again after global
+routing. A first run of complete, from 1e9df1a, was stopped during global routing, because a
+further change of complete's deadline flag (961f921) landed on main a minute after it started.
+The run in the table is of the RTL with that change.
 
 Layouts with the block inputs at 0 ps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
