@@ -358,6 +358,14 @@
   bit open_frame_traffic;
   tb_txn open_frame_sent[$];
 
+  // a is older than b: incarnations as 16-bit serial numbers, then restart counts as 12-bit ones
+  function automatic bit session_older(logic [SessW-1:0] a, logic [SessW-1:0] b);
+    logic [IncW-1:0] inc_step = b[SessW-1-:IncW] - a[SessW-1-:IncW];
+    logic [RestartW-1:0] count_step = b[RestartW-1:0] - a[RestartW-1:0];
+    if (inc_step != 0) return inc_step < (1 << (IncW - 1));
+    return count_step != 0 && count_step < (1 << (RestartW - 1));
+  endfunction
+
   // One small request every few cycles, so that most frames carry one element and a new
   // request frame opens every few cycles.
   task automatic open_frame_load();
@@ -377,6 +385,9 @@
   // request was accepted before a newer session of node 1 reached node 0 belongs to the
   // abandoned stream: a request frame echoing that session must not carry it, nor may any frame
   // that starts a while after the session arrived. A new stream begins at sequence 0.
+  // Node 1 can restart again before any frame of its latest session has reached node 0, so node 0
+  // need not see every session. Each one it sees must be newer than the last, and it must end on
+  // node 1's session of the new incarnation with both sides up.
   task automatic test_abandon_open_frame();
     localparam int Slack = 16;
     int events = 16;
@@ -490,9 +501,49 @@
         end
       end
     end
+
+    // sessions only move forward and end on node 1's last one
+    for (int s = 1; s < sessions.size(); s++) begin
+      if (!session_older(sessions[s - 1], sessions[s])) begin
+        env.error($sformatf("node1 session %07h reached node0 at %0d after session %07h",
+                            sessions[s], arrived[s], sessions[s - 1]));
+      end
+    end
+    if (sessions.size() < 3 || sessions[1][SessW-1-:IncW] != sessions[0][SessW-1-:IncW]) begin
+      env.error("no restart of node1 reached node0 before its reset, so no abandonment was checked", 1);
+    end
+    if (sessions.size() != 0) begin
+      logic [SessW-1:0] last_echo = '0;
+      bit echo_seen = 0;
+      bit up;
+      for (int i = env.wire_frames[0].size() - 1; i >= 0; i--) begin
+        tb_wire_frame f = env.wire_frames[0][i];
+        if (f.dst != 1 || !slot_crc_good(frame_slot(f.raw, 0))) continue;
+        echo_seen = raw_link(f.raw).echo_valid;
+        last_echo = raw_link(f.raw).echo_sess;
+        break;
+      end
+      if (sessions[$][SessW-1-:IncW] != incarnation[1]) begin
+        env.error($sformatf("node1's last session at node0 is %07h, not one of incarnation %04h",
+                            sessions[$], incarnation[1]));
+      end
+      if (!echo_seen || last_echo != sessions[$]) begin
+        env.error($sformatf("node0's last frame to node1 echoes %07h%s, not node1's last session %07h",
+                            last_echo, echo_seen ? "" : " (none)", sessions[$]));
+      end
+      session_both(0, 1, up);
+      if (!up) env.error("node0 and node1 not in session at the end");
+    end
+
+    // every request answered
+    foreach (open_frame_sent[i]) begin
+      if (open_frame_sent[i].done_cycle == 0) begin
+        env.error($sformatf("no response to %s", open_frame_sent[i].describe()));
+      end
+    end
+
     $display("MEASURE abandon_open_frame_events=%0d sessions=%0d request_frames=%0d crc_bad=%0d misnumbered=%0d stale_in_new_session=%0d after_abandonment=%0d",
              events, sessions.size(), frames, env.count_crc_bad, misnumbered, stale, late);
-    if (sessions.size() < events) env.error($sformatf("node0 saw only %0d sessions of node1", sessions.size()), 1);
     env.crc_check_on = 0;
     for (int p = 16; p <= 16 + events; p++) begin
       env.part_rd_cap[0][p] = -1;
