@@ -10,10 +10,21 @@ cannot steer to. The same runs also count the test plan's cover points (Verifica
 points), so there is no separate run for them.
 
 ``make coverage`` does all of this and is part of ``make ci``. It fails when a testbench does not
-build, when a test fails that is not listed in ``dv/tests/known_issues.list``, when line or branch
-coverage of the whole of ``rtl/`` is below 90%, or when a cover point of
-``dv/coverage/cover_points.txt`` was not hit, is missing from the data, or is in the data but not
-in the list. The Makefile picks the target up from ``dv/coverage/coverage.mk``.
+build, when a test fails other than as a known issue (below), when line or branch coverage of the
+whole of ``rtl/`` is below 90%, or when a cover point of ``dv/coverage/cover_points.txt`` was not
+hit, is missing from the data, or is in the data but not in the list. The Makefile picks the
+target up from ``dv/coverage/coverage.mk``.
+
+Known issues come from two lists, ``dv/tests/known_issues.list``, which ``make test`` reads too,
+and ``dv/coverage/known_failures.txt`` for tests that fail in the Verilator build alone. A line
+names the test, the checks it may fail (rate figures, or in the second list also assertion
+labels, joined by commas) and the reason. ``dv/coverage/run.py`` runs a listed test past its
+assertions to its own report, so that a waiver never hides what the rest of the test would find.
+The test counts as a known issue only when it reached its final report, every failure it printed
+is one of its line's checks, and the report counts exactly its rate misses. A listed test that
+fails for any other reason, times out or crashes fails ``make coverage``. For example,
+``one_way_reads`` may read below its floor in this build, but a wrong data byte in it still fails
+the run.
 
 Running it
 ----------
@@ -187,8 +198,7 @@ waiting response to a peer that tx had just abandoned. The target's unit documen
 withdrawal, and the target's own copy of the assertion exempts the abandonment cycle, but tx's copy
 did not. tx's assertion now exempts it too, and the test passes in the Verilator build. The tx unit
 testbench's target model now withdraws such responses, so ``make test`` covers the case
-(``tx_seq3_5`` fails with the old assertion). ``dv/coverage/known_failures.txt``, which ``make
-coverage`` reads beside the known-issues list, is empty.
+(``tx_seq3_5`` fails with the old assertion).
 
 ``tx_seq3_5`` failed there as well, and the cause was in the tx unit testbench, not the RTL. A frame
 whose elements were all skipped after a restart carries slot 0 alone, and Verilator returned that

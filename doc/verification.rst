@@ -34,14 +34,16 @@ Testbench
        lanes, and that an atomic carries its operand's AWSIZE and address, as AXI5 requires.
        Unwritten bytes read as a fixed function of node and address. Every write and atomic it
        executes is reported to the reference model, which counts executions (see below). A test
-       can make the next reads or writes it accepts answer after a set number of cycles. With
+       can make the next reads or writes it accepts answer after a set number of cycles, or hold
+       them until a release cycle that it sets later, once it knows the moment it aims at. With
        ``+hbm_stray_rate`` it puts stray answers on idle response channels: R beats with a write
        ID and Bs with a read ID, which can match nothing the block has issued. With
        ``+hbm_id_hold`` it keeps ARREADY low while the read on AR has an ID with a read still
        outstanding, as an HBM network may under AXI.
    * - MAC transmit
      - Paces TREADY at 200 Gb/s (75 bytes a cycle) and charges 24 bytes of FCS, preamble and gap
-       per frame. It pads short frames to 60 bytes with zeros and hands whole frames to the
+       per frame. A test can instead have it take a beat every cycle (TREADY high), owing no wire
+       time. It pads short frames to 60 bytes with zeros and hands whole frames to the
        switch. It flags TVALID falling inside a frame, a beat that changes while not accepted, and
        TKEEP that is partial before TLAST or not contiguous.
    * - MAC receive
@@ -57,7 +59,31 @@ Testbench
        can also cut the path between two nodes, drop the next control frames of a pair, hold
        request frames until the test releases them, and deliver copies of control or request
        frames again after a delay (a late copy joins its output queue when due, so later frames
-       can overtake it).
+       can overtake it). The switch can also hand a node's frames for one peer to the peer
+       model instead, and cut the first element of a chosen kind inside its last slot, keeping a
+       set number of its bytes, while the FCS stays good. Such a frame reaches MAC RX whole in
+       its beats, with TUSER low, but with a data slot cut short.
+   * - Peer model
+     - ``tb_peer`` (``dv/tb/hsk_tb_peer.svh``) plays one far end of a node, written from the
+       frame format. It either stands in for a node (the switch diverts the node's frames for
+       that peer to the model and cuts the real node's path), or takes a peer number that no
+       node has, such as peers 13, 29, 43 and 58. It keeps a session with the node and both
+       go-back-N streams with a window of 64 frames. It replays from a NAK at once, from a BUSY
+       after its backoff, and from the oldest unacknowledged frame when its own retransmit timer
+       expires, and it NAKs a gap once and acknowledges after a set wait. Reads of the node are
+       answered at once from the reference memory, through the guard rows of the node the model
+       stands in for, and the answers are packed into response frames of up to a set number of
+       answers, which may wait a set time to fill. A test can queue request frames that it built
+       itself, for example a read header in a chosen slot behind writes, or let the model send
+       random reads and writes of 32 and 64 bytes from given partitions, up to 24 open. Their
+       writes join the reference model in send order, and their answers are checked for tag,
+       generation, partition, bytes, status and data. The model flags a frame from the node with
+       a bad link header or element CRC, a change of the node's session, and a node that stops
+       echoing the model's session. A stand-in hands each frame straight to the node's MAC RX
+       once the last one is taken. A wire-paced model shares MAC RX with the switch, so its
+       frames take the switch latency and follow each other at 75 bytes a cycle plus 24 bytes a
+       frame. The model runs once a cycle between clock edges and prints its counts in a
+       ``PEER`` line.
    * - Wire monitor
      - Reads slot 0 of every frame a node sends, with the cycle of each beat. It counts NAK,
        BUSY and control frames per node pair, marks replays (a request frame whose sequence
@@ -66,7 +92,11 @@ Testbench
        computed from the element header by the rule of the specification (Shaping), not taken
        from the design. A test can also have it compare every replayed data frame, after slot 0,
        with the first copy of the same frame (sender, peer, class, sessions and sequence number).
-       Frames whose slot 0 CRC is wrong are left out, because the peer discards them.
+       Frames whose slot 0 CRC is wrong are left out, because the peer discards them. While
+       logging is on, every frame sent and every frame MAC RX delivers is kept whole with the
+       cycles of its first and last beat, frames to peers outside the three nodes included. A
+       test can also have it check, as each frame leaves MAC TX, that slot 0 and every element
+       header carry the CRC of their own bytes.
    * - Stage tracker
      - Follows every access of a rate test from the ports and the wire (see Stage figures
        below) and prints, per node, where its cycles went, the tags in use, the frames sent by
@@ -597,6 +627,77 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        the pair has settled, and 80 requests follow.
      - Abandonment checks of the model, each restart count advanced, and the requests after the
        settle succeed.
+   * - short_last_slot
+     - Node 1 sends node 0 three frames in turn that the switch cuts inside the last slot of
+       their first element, keeping 8 of its 32 bytes with a good FCS: a write of block bytes
+       0x00 to 0x1F (one data slot), an 8-byte AtomicLoad ADD at block byte 0x10, and the
+       response frame to a 32-byte read of node 0.
+     - Each cut frame counted once in ``CNT_DISC_TRUNC`` and replayed by its sender, the write
+       and the atomic executed exactly once, every request OKAY with the model's data.
+   * - dense_answers, dense_answers_6, dense_answers_4
+     - Node 0 reads 32 bytes from a peer model standing in for node 1, 16 partitions at 16
+       reads each (every read tag), every handshake ready. The model answers each read at once
+       and packs up to 23 answers a frame (6 and 4, each frame waiting up to 16 cycles to fill,
+       ``+answers``, ``+answer_wait``) at the wire's pace. 1,000 cycles of warm-up and a
+       2,500-cycle window.
+     - No response frame NAKed (at the model and in ``CNT_NAK_TX``), replayed or left
+       unacknowledged for an interval, no sequence-gap discard, and at least 90% of the rate
+       that frames of that many answers allow, capped by the fabric's one read a cycle (32 bytes
+       a cycle, or 30.77 with four answers).
+   * - guard_commit_queue
+     - Node 0's HBM holds four reads of node 1's partition 2 for 1,500 cycles. Node 0 then
+       commits partition 2 read-only (row A), partitions 0 and 1 unchanged, and partition 2
+       read-write again (row C). 100 cycles after row C node 1 sends a write of partition 2.
+     - The write ends OKAY, so row C was in force at the next request frame, and no guard
+       violation is logged.
+   * - read_behind_writes
+     - A peer model standing in for node 1 sends idle node 0 request frames, beats back to back,
+       whose 32-byte read header sits in slot 1 or in any slot of beats 1 to 7, behind the fewest
+       or the most writes (3 to 10 slots each) that fill the slots before it. Frames whose read
+       is in an odd slot past the first carry one more write after it.
+     - The read's RX header beat to ARVALID at node 0's HBM within 8 cycles at every position
+       (``MEASURE read_behind_writes_worst``), read data as predicted, every write executed
+       exactly once.
+   * - abandon_answer
+     - 42 rounds. Node 0 sends node 1 two writes and two reads of a partition of their own,
+       which node 1's HBM holds. Then node 1 writes ``PEER_RESTART`` for node 0, or node 0 for
+       node 1 so that node 1's rx records the newer session from node 0's next frame, and the
+       HBM lets the answers go at offsets of -6 to 14 cycles from that moment (``+offset_lo``,
+       ``+offset_hi``). ``RTX_TIMEOUT`` is 1,024.
+     - No answer of a batch leaves node 1 in a response frame of another session pair than
+       the one its requests came in, and the abandonment checks of the model.
+   * - restart_tag_pool, restart_tag_pool_late
+     - Node 0 has a 2,000-cycle deadline. A round issues every read tag (256) and then every
+       write tag (128) to node 2, whose HBM answers each access 900 cycles after it arrives.
+       After one round all tags go to node 1 over a cut path, and ``PEER_RESTART`` for node 1 is
+       written 40 cycles before (120 cycles after, ``+restart_offset``) the deadline of the
+       median request. Five more rounds follow.
+     - Every request to node 1 ends with SLVERR, and in every round all 256 reads and all 128
+       writes are outstanding together.
+   * - link_off_replay
+     - Node 0 (``RTX_TIMEOUT`` 1,024, ``RETRY_LIMIT`` 2) sends a read to node 1 over a cut
+       path and clears ``LINK_EN`` 40 cycles after the frame starts, for six intervals. Then
+       the path returns and ``LINK_EN`` is set again.
+     - No frame starts on node 0's MAC TX while ``LINK_EN`` is clear, the read stays open,
+       no peer-down entry is logged, and the read completes once the link is back.
+   * - abandon_open_frame
+     - Node 0 sends node 1 a 32-byte read or write every 2 to 4 cycles, so a request frame
+       opens every few cycles. Node 1 restarts its session with node 0 16 times (``+events``),
+       at least one ``RTX_TIMEOUT`` of 1,024 apart, and the last time by a reset. Each restart
+       moves the traffic to a new partition.
+     - Slot 0 and element header CRCs of every frame node 0 sends. A request frame that echoes a
+       newer session of node 1 carries no partition whose requests were all accepted before that
+       session arrived, and neither does any frame that starts more than 16 cycles after a newer
+       session arrived. A new stream starts at sequence 0, and node 0 sees at least as many
+       sessions of node 1 as there were restarts.
+   * - ack_six_peers
+     - For 12,000 cycles node 0 reads and writes nodes 1 and 2, which read and write it, and
+       four wire-paced peer models (peers 13, 29, 43 and 58) read and write it with up to 24
+       requests each. Node 0's MAC TX takes a beat every cycle, and HBM answers in 100 to 300
+       cycles.
+     - Every request or response frame that node 0 takes from any of the six, or gets again as a
+       duplicate, is acknowledged or refused BUSY in a frame to its sender that starts within 16
+       cycles of its last beat. At least 1,000 frames checked.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -751,6 +852,87 @@ and the cycles in which an HBM R beat waited for RREADY (``HBMR``). An element c
 only from 10 cycles after its acceptance or its HBM answer, the idle latency to the wire, so that
 one passing through the pipeline does not count.
 
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Five units have a testbench of their own, because their corners are hard to steer to from the
+ports: target, tx, rx, complete and guard. Each lives in ``dv/unit/<unit>`` with its file list
+``tb_<unit>.f``, top ``tb_<unit>`` and ``tests.list``, and ``make test`` runs all five lists
+after the top-level one (``UNITS`` in the Makefile). Stand-ins for the neighbouring units and a
+reference written from the unit document check every output. Each unit document describes its
+testbench and every test. The guard's testbench (``tb_guard``) drives lookups on both ports,
+random frame boundaries and bursts of commits against a reference table. A target model counts
+every access per epoch until an answer drawn 10 to 1,500 cycles later. Every result must match
+the row in force in the cycle of its lookup, and whenever ``busy_o`` is low no commit may be
+pending and no access checked under a replaced row may still be in flight.
+
+The unit tests below reproduce the port cases inside one unit, where the cycle can be hit exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``rx_read_beats_10``, ``rx_read_beats_11``
+     - Eight rounds of a read whose header lands in each of beats 1 to 11, behind small writes,
+       mixed writes and atomics, or a read and writes, sometimes with a write after it, the node
+       idle and the beats back to back. The read must be pushed to the target within 6 cycles of
+       its beat, which with the target's 2 cycles to ARVALID gives the 8 of the requirement.
+   * - ``rx_trunc_12``
+     - Request and response frames cut short with a good FCS, keeping 1 to 31 bytes of their
+       last slot: a one-slot write (cut three ways), an atomic, a read and a write, two reads, a
+       read answer, an atomic answer and a frame of 23 read answers. Each must be discarded,
+       counted once as truncated, and taken when replayed whole. A frame whose padding alone is
+       cut short must be taken.
+   * - ``rx_rsp_burst_13``
+     - The answers of a whole tag pool back to back at the MAC model's pace: 32-byte read
+       answers 1 to 6 and 23 a frame, write answers, both classes in either order or shuffled,
+       and 64 and 256-byte reads. No response frame may be marked overrun.
+   * - ``tx_link_off``
+     - A read's frame goes to a peer that never answers, and ``LINK_EN`` is cleared 40 cycles
+       later for eight intervals. No replay, expiry or give-up while it is clear, and the replay
+       is delivered once it is set again.
+   * - ``tx_session_open``
+     - rx records a newer session of a peer in exactly the cycle a data frame (eight times) or a
+       replayed frame (at least once) to that peer opens. Such a frame must leave as a control
+       frame with a good CRC, and none of its elements after the restart.
+   * - ``tx_abandon_take``
+     - Answers to one peer wait at tx through 40 session restarts of that peer. No answer may be
+       taken in the cycle of the abandonment event.
+   * - ``tx_ack_age``
+     - Six peers both ways for 20,000 cycles, TREADY high, a frame end in about half the
+       cycles. Every acknowledgement must be taken by the MAC within 12 cycles of
+       ``ack_pending_i``, which rx raises 4 cycles after the frame's last beat.
+   * - ``target_abandon_head``
+     - 300 frames, a random source abandoned after 10% of them. Each abandonment waits for an
+       answer of its source at the head of the output and has tx ready in its cycle. Such an
+       answer taken is an error, and at least one abandonment must meet one.
+   * - ``complete_abandon_deadline``
+     - Timeout of 1,600 cycles, each of eight peers abandoned once, in the first third of the
+       test when at least three of its unanswered requests are due to time out 3 to 60 cycles
+       later. Deadline and sweep race for them, and every abandoned tag must be free of its
+       await flag 1,024 cycles after the abandonment.
+   * - ``complete_deadline_close``, ``_2``
+     - Timeout of 1,600 cycles on seeds 15 and 16, a third of the responses arriving around the
+       deadline and slow frame ends, so that headers match before their deadline and are walked
+       after it.
+   * - ``complete_restart_grant``
+     - Timeout of 200 cycles. Every 150 cycles a read that is never answered is granted one or
+       two cycles after a restart of its own peer. A read granted in the cycle after the restart
+       must end with SLVERR and leave no stale mark. One granted two cycles after a lone restart
+       must have its tag marked by 9/8 of the timeout after the grant.
+   * - ``guard_behind_three_1``
+     - Row A, two unchanged rows and row C committed while reads checked under the oldest row
+       wait 1,500 cycles at HBM. A write of partition 2 in a frame of its own, 100 cycles after
+       row C, must pass.
+   * - ``guard_random_2``, ``_3``
+     - 200 rounds of random rows of four partitions, commits one to six at a time, HBM latency
+       up to 300 or 1,500 cycles. After each round the traffic stops and ``busy_o`` must drop
+       within 20 cycles of the last answer.
+   * - ``guard_all_4``
+     - ``behind_three`` and 40 random rounds.
+
 Running
 -------
 
@@ -758,6 +940,17 @@ Tests are listed in ``dv/tests/tests.list``, one a line, as ``name seed plusargs
 file list is ``dv/tb.f`` and the top module is ``hsk_tb``. ``+test=NAME`` selects the program and
 ``+init=random`` marks a run whose design state starts random. The simulator and its options are
 described in ``tools/``.
+
+A test that fails on a known issue stays in the list. ``dv/tests/known_issues.list`` names it, a
+line each, with the rate figures it may miss (their ``MEASURE`` names, joined by commas) and the
+reason. The testbench prints every missed rate target as an error of the form ``rate miss
+<figure>: ...``. The test runner counts a listed test as a known issue only when it ran to its
+final report, that report counts exactly its errors, and every error it printed is a rate miss of
+a figure that its line names. For example, a ``throughput`` run that misses
+``throughput_rd_32_node0_bytes_per_cycle`` and nothing else is a known issue, while the same run
+with one wrong data byte fails. A timeout, a crash, an assertion, the watchdog or any other error
+fails a listed test as it fails any other. ``make coverage`` applies the same rule (Coverage, in
+the design documents).
 
 .. list-table::
    :header-rows: 1
@@ -1205,6 +1398,94 @@ and packed_replay passes there in 26 CPU seconds.
        SLVERR, none of them after the pair settled, and every later request succeeded. 0c4d005
        gave the same, with 1,023. 124 CPU seconds.
 
+Port cases
+~~~~~~~~~~
+
+The twelve top-level tests of the port cases and the rx and tx unit lists were run once each on
+their seeds on main, on aa6a87e or its parent, which differ only in tx's control-frame pick. The
+tx list and ack_six_peers were run on both with the same results. Beside them we ran latency,
+one_way_reads, one_way_reads_256, write_packing, ack_sent_cycle, peer_restart, restart_staged,
+link_truncate and smoke, and all of them pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - short_last_slot
+     - pass
+     - The write and atomic frames were cut to 104 bytes and the response frame to 72. Each was
+       counted once in ``CNT_DISC_TRUNC`` and replayed once, the write and the atomic executed
+       once, and the read returned its data.
+   * - dense_answers, dense_answers_6, dense_answers_4
+     - pass
+     - 31.62, 31.54 and 30.77 bytes a cycle (98.8%, 98.6% and 100% of 32, 32 and 30.77), with
+       5.58, 6.00 and 4.00 answers a frame. No response frame was NAKed or replayed, and none
+       waited for the retransmit timer.
+   * - guard_commit_queue
+     - pass
+     - The write was accepted 101 cycles after row C was committed and ended OKAY. ``BUSY``
+       cleared 1,453 cycles after row C, once HBM had answered the held reads.
+   * - read_behind_writes
+     - pass
+     - 6 cycles from the header beat to ARVALID at 57 of the 58 positions and 7 at the worst
+       (slot 31 in beat 7, behind the most writes), against 8.
+   * - abandon_answer
+     - pass
+     - 42 rounds. No answer of a batch left in a later session pair, and one left in its own
+       before the abandonment.
+   * - restart_tag_pool, restart_tag_pool_late
+     - pass
+     - All 256 reads and 128 writes were outstanding together in the round before the restart
+       and in all five after it. Every request to node 1 ended with SLVERR, the last one 2,445 and
+       2,602 cycles after the batch was issued. In restart_tag_pool 16 reads to node 2 of the first
+       round after the restart ended at their deadline, which the model allows for requests that
+       waited that long.
+   * - link_off_replay
+     - pass
+     - No frame started in 6,150 cycles with ``LINK_EN`` clear, no retransmit expiry was counted
+       and no peer-down entry logged, and the read completed once the link was back.
+   * - abandon_open_frame
+     - fails
+     - Node 1 restarted 16 times (15 ``PEER_RESTART`` commands and one reset), and the test
+       fails with "node0 saw only 13 sessions of node1". The sessions with restart counts 4, 9,
+       11 and 14 never reached node 0 in a frame. The other checks were clean: 2,235 request
+       frames, every slot 0 and element CRC good, no element of an abandoned stream sent, and
+       every new stream begun at sequence 0. The cause is not yet traced.
+   * - ack_six_peers
+     - pass
+     - 3,505 frames checked, the worst acknowledged 13 cycles after its last beat against 16,
+       none within 3 cycles of the bound. Each peer model had 900 to 942 of its own requests
+       answered, replayed 10 to 15 request frames and got 2 to 5 BUSY answers.
+   * - latency
+     - pass
+     - AR to the first TX beat 8 cycles, RX header beat to ARVALID 6, and good FCS to AWVALID 4
+       for a write whose header came in an earlier beat and 4 for one whose header is in the
+       last beat.
+   * - one_way_reads, one_way_reads_256
+     - pass
+     - 28.90 bytes a cycle (90.3% of 32) with no BUSY answer, and 64.92 (101.2% of 64.17) with 8.
+   * - write_packing, ack_sent_cycle
+     - pass
+     - 57.28 bytes a cycle (99.6%) with 3.99 writes a request frame. Acknowledgements at most 13
+       cycles after the frame under load and 14 while replays ran, none went back.
+
+All 13 rx unit tests pass. In ``rx_read_beats_10`` and ``_11`` a read header past beat 0 was
+pushed at most 6 cycles after its beat. In ``rx_rsp_burst_13`` no response frame was marked
+overrun, and the response data ring held at most 59 entries. All 8 tx unit tests pass.
+``tx_link_off`` saw no expiry, replay or give-up, ``tx_session_open`` hit 8 data and 3 replayed
+frames at a restart (10 control frames sent), ``tx_abandon_take`` withdrew 29 answers, and in
+``tx_ack_age`` every acknowledgement left within 8 cycles of ``ack_pending_i``, against 12.
+
+``make mutants`` on the same RTL killed 30 rows, with rows 10 and 31 waived and row 45 proved
+equivalent (Mutants, below).
+
+Not run here: the target, complete and guard unit lists, the rest of the top-level list, and
+``make coverage`` and ``make formal``. The full ``make test``, coverage and formal run in the
+final CI run, and the README reports them.
+
 Not yet covered
 ---------------
 
@@ -1582,6 +1863,12 @@ state of every row:
      - Survives ``rx_all_1`` and ``rx_rinit_7``. It drops the reset of the source of a waiting
        frame end, which is read only through its accept flag, and its miter proves it equal to
        the RTL.
+   * - 3, 5, 32, 33, 37, 39
+     - Their statements moved with the port fixes, so ``--renumber`` gave them their new lines.
+       Run again, they were killed by ``rx_all_1``, ``target_random_1`` (the cycle watchdog),
+       ``rx_all_1``, ``tx_small_1``, ``rx_all_1`` (the cycle watchdog) and ``guard``.
+   * - all rows
+     - Run again with the port fixes: 30 killed, rows 10 and 31 waived and row 45 equivalent.
 
 Gate-level simulation
 ---------------------
