@@ -707,5 +707,4 @@ All sixteen pass in the simulator, each in under ten seconds. The first eleven a
 testbench was built with Verilator, before atomics went to HBM at their own size, before stray
 answers were dropped and before the claim and the early decision. Run there with line coverage, they
 reached every line and every branch point of the target's RTL at that time. The Verilator runs have
-not been repeated since. The guard has no unit testbench in the project and is covered by the
-top-level tests.
+not been repeated since. The guard has a unit testbench of its own (``dv/unit/guard``).

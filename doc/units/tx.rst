@@ -817,7 +817,8 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``ack_pending_i`` to slot 0 taken by the MAC, six peers, TREADY high (``tx_ack_age``)
      - at most 8 cycles
    * - frames opened at a session restart of their peer (``tx_session_open``)
-     - 11 of 11 sent as control frames with a good CRC, none of their elements sent
+     - 11 frames opened in a restart cycle (8 new, 3 replayed), 10 control frames sent, every
+       CRC good, none of their elements sent
    * - ``LINK_EN`` clear for eight intervals with a frame unacknowledged (``tx_link_off``)
      - no frame, no expiry, no give-up, replay delivered once enabled
    * - NAK delivered to the replayed frame's slot 0
