@@ -53,6 +53,7 @@ module hsk_tx_ctrl
   localparam int unsigned WaitW = 4;
   localparam logic [WaitW-1:0] WaitMax = '1;
   localparam logic [WaitW-1:0] CutWait = WaitW'(2);
+  localparam int unsigned NumWaits = 2 ** WaitW;
 
   logic [TimerW-1:0] rtx_quarter_q;
   logic [TimerW-1:0] backoff_quarter_q;
@@ -86,6 +87,13 @@ module hsk_tx_ctrl
   logic next_ok;
   logic [NumPeers-1:0] shown;
   logic [PeerIdxW-1:0] shown_index;
+
+  // wait decode, and the longest waits as one-hot wait values
+  logic [NumWaits-1:0][NumPeers-1:0] at_wait;
+  logic [NumWaits-1:0] longest_all;
+  logic [NumWaits-1:0] longest_less_first;
+  logic [NumWaits-1:0] longest_less_next;
+  logic [NumWaits-1:0] longest_less_shown;
 
   // -------------------------------------------------------------------------
   // Ticks
@@ -194,18 +202,23 @@ module hsk_tx_ctrl
     return (bits & below) == '0;
   endfunction
 
-  // Longest wait first, round robin among equal waits. The waits are compared bit by bit from
-  // the top, which keeps the 64-way choice to a few OR trees.
-  function automatic logic [NumPeers-1:0] oldest(input logic [NumPeers-1:0] due,
-                                                 input logic [NumPeers-1:0][WaitW-1:0] waits,
-                                                 input logic [NumPeers-1:0] after);
+  // Longest wait first, round robin among equal waits. Every wait value has its own OR tree over
+  // the peers, which leaves only a 16-bit priority pick in series.
+  function automatic logic [NumWaits-1:0] longest(input logic [NumPeers-1:0] due,
+                                                  input logic [NumWaits-1:0][NumPeers-1:0] by_wait);
+    logic [NumWaits-1:0] present;
+    logic [NumWaits-1:0] above;
+    for (int value = 0; value < NumWaits; value++) present[value] = |(due & by_wait[value]);
+    above = present >> 1;
+    for (int shift = 1; shift < NumWaits; shift *= 2) above |= above >> shift;
+    return present & ~above;
+  endfunction
+
+  function automatic logic [NumPeers-1:0] oldest(
+      input logic [NumPeers-1:0] due, input logic [NumPeers-1:0][WaitW-1:0] waits,
+      input logic [NumWaits-1:0] wait_longest, input logic [NumPeers-1:0] after);
     logic [NumPeers-1:0] keep;
-    logic [NumPeers-1:0] with_bit;
-    keep = due;
-    for (int level = WaitW - 1; level >= 0; level--) begin
-      for (int peer = 0; peer < NumPeers; peer++) with_bit[peer] = keep[peer] && waits[peer][level];
-      if (with_bit != '0) keep = with_bit;
-    end
+    for (int peer = 0; peer < NumPeers; peer++) keep[peer] = due[peer] && wait_longest[waits[peer]];
     return round_robin(keep, after);
   endfunction
 
@@ -222,13 +235,28 @@ module hsk_tx_ctrl
   // is. A peer whose frame opened in the cycle before counts among them if it is due again.
   assign pickable = due_q & ~sent_q;
   assign fresh = ctrl_due & ~pickable;
+
+  for (genvar value = 0; value < NumWaits; value++) begin : gen_at_wait
+    for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_peer
+      assign at_wait[value][peer] = wait_q[peer] == WaitW'(value);
+    end
+  end
+
+  // The second pick leaves out the peer shown, which is known late in the cycle. The longest wait
+  // is found for all three cases in parallel, from flops only, and the shown peer selects one.
+  assign longest_all = longest(pickable, at_wait);
+  assign longest_less_first = longest(pickable & ~first_q, at_wait);
+  assign longest_less_next = longest(pickable & ~next_q, at_wait);
+  assign longest_less_shown = first_ok ? longest_less_first :
+      (next_ok ? longest_less_next : longest_all);
+
   assign first_pick = (pickable != '0) ? oldest(
-      pickable, wait_q, upper_q
+      pickable, wait_q, longest_all, upper_q
   ) : round_robin(
       fresh, upper_q
   );
-  assign next_pick = ((pickable & ~shown) != '0) ? oldest(
-      pickable & ~shown, wait_q, upper_q
+  assign next_pick = (longest_less_shown != '0) ? oldest(
+      pickable & ~shown, wait_q, longest_less_shown, upper_q
   ) : round_robin(
       fresh & ~shown, upper_q
   );
@@ -295,6 +323,16 @@ module hsk_tx_ctrl
     if (pickable[peer] && int'(wait_q[peer]) > int'(first_wait)) first_longest = 1'b0;
   end
 
+  logic next_longest;
+  always_comb begin
+    int unsigned next_wait;
+    next_wait = 0;
+    for (int peer = 0; peer < NumPeers; peer++) if (next_pick[peer]) next_wait = int'(wait_q[peer]);
+    next_longest = 1'b1;
+    for (int peer = 0; peer < NumPeers; peer++)
+    if (pickable[peer] && !shown[peer] && int'(wait_q[peer]) > int'(next_wait)) next_longest = 1'b0;
+  end
+
   a_pick_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pickable | fresh) != '0 |-> $onehot(
       first_pick
@@ -303,6 +341,9 @@ module hsk_tx_ctrl
   a_pick_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) first_longest)
   else $error("hsk_tx_ctrl: a due peer has waited longer than the one picked");
+  a_next_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_longest)
+  else $error("hsk_tx_ctrl: second pick has not waited longest apart from the peer shown");
   a_start_picked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_start_i |-> shown != '0)
   else $error("hsk_tx_ctrl: control frame opened with none picked");

@@ -331,15 +331,26 @@ saturating). Each cycle it registers two picks: the peer that has waited longest
 has waited longest apart from the peer shown to the packer in that cycle. Ties go round robin after
 the peer served last. The waits are compared only among the peers that were due in the cycle before
 (a register), less the peer of a frame that opened in that cycle, because the 64-way comparison is
-too deep to follow ``ack_pending_i`` and ``cfg_i`` in the same cycle. It takes four AND-OR levels,
-one for each bit of the wait from the top, and a prefix tree. A peer that is due now and not among
-those has waited least, and one of them is picked round robin when none of those is due. A peer
-whose slot 0 is built in the picking cycle is still counted as due, because rx clears its pending
-acknowledgement only a cycle later, and leaving the packer's choice out of the pick keeps that path
-within the clock. In the next cycle the first pick is shown unless a frame to that peer opened in
-the cycle before, and then the second pick stands in when it was computed without that peer.
-Otherwise nothing is shown for a cycle. An acknowledgement is therefore due at the packer from the
-second cycle after ``ack_pending_i`` rises.
+too deep to follow ``ack_pending_i`` and ``cfg_i`` in the same cycle. A peer that is due now and
+not among those has waited least, and one of them is picked round robin when none of those is due.
+A peer whose slot 0 is built in the picking cycle is still counted as due, because rx clears its
+pending acknowledgement only a cycle later, and leaving the packer's choice out of the pick keeps
+that path within the clock. In the next cycle the first pick is shown unless a frame to that peer
+opened in the cycle before, and then the second pick stands in when it was computed without that
+peer. Otherwise nothing is shown for a cycle. An acknowledgement is therefore due at the packer
+from the second cycle after ``ack_pending_i`` rises.
+
+We find the longest wait without comparing waits against each other. Each peer's wait is decoded
+to one of 16 values, and every value has its own OR tree over the peers that can be picked. The
+highest value with any peer is the longest wait, and the peers at that value go to the round-robin
+prefix tree. For example, with peers 3 and 9 at a wait of 5 and peer 12 at 2, value 5 is the highest
+present, so peers 3 and 9 remain and the one after the peer served last is picked. The second pick
+must leave out the peer shown, which is only known a few gates into the cycle (it depends on
+``sent_q``). To keep that off the OR trees, we compute the longest wait three times in parallel
+from flops: over all those peers, over all but the first pick, and over all but the second pick.
+The shown peer then selects one of the three 16-bit results. The picks are the same as those of a
+full comparison of the waits. Synthesis of tx alone (slow corner, ideal clock) gives the worst path
+into ``hsk_tx_ctrl``, to ``next_q``, a slack of 148 ps.
 
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
 with one exception: when the picked peer is the only one due and the data frame that would open is
@@ -702,8 +713,9 @@ Assertions
        within a frame, nothing taken for a held stream, no response taken for the peer named by
        ``abandon_o``, a grant never both sent and completed locally, one local error a cycle
    * - ``hsk_tx_ctrl``
-     - the picked peer is due and has waited longest, a control frame opens only with a pick, a
-       peer is not shown again in the cycle after its frame opened
+     - the picked peer is due and has waited longest, the second pick has waited longest apart
+       from the peer shown, a control frame opens only with a pick, a peer is not shown again in the
+       cycle after its frame opened
    * - ``hsk_tx_session``
      - no own restart in a cycle with a session restart, at rx's port or at the replay control's,
        own restarts spaced, a peer is given up only while it is not down
