@@ -666,51 +666,64 @@ files. Main had the same RTL for that unit when the run started.
      - ``hsk_guard``
      - ``hsk_target``
      - ``hsk_complete``
+     - ``hsk_tx``
    * - Commit of the tree
      - 23c09ec
      - 23c09ec
      - a0465d0
+     - f5488fb
    * - Last change of the unit's own RTL files
      - e07b04d
      - c8436e8
      - 961f921
+     - 93ffc1c
    * - Cells after synthesis
      - 14,643
      - 193,537
      - 241,811
+     - 217,793
    * - Registers
      - 3,021
      - 41,204
      - 47,232
+     - 35,713
    * - Macros
      - 12
      - 44
+     - 8
      - 8
    * - Worst slack after synthesis (ps)
      - 338.2
      - -401.8
      - 362.1
+     - -238.5
    * - Input bits at 0 ps, with the credit
      - 1, 830
      - 1,053, 1,639
      - 1,347, 3,034
+     - 2, 5,048
    * - Utilization of the core
      - 42%
      - 49%
      - 45%
+     - 47%
    * - Clock tree at ``WC`` (ps)
      - latency 248.2 to 268.2, skew 20.0
      - latency 475.5 to 488.4, skew 12.9
      - latency 441.7 to 450.4, skew 8.7
+     - latency 466.6 to 480.4, skew 13.8
    * - Earliest clock latency at ``BC`` (ps)
      - 128.0
      - 231.2
      - 217.7
+     - 227.1
    * - Hold buffers after the tree, after global routing
      - 4,174, 1,581
      - 45,708, 33,313
      - 33,910, 18,710
+     - 51,803, 9,390
    * - Every net routed
+     - yes
      - yes
      - yes
      - yes
@@ -718,28 +731,33 @@ files. Main had the same RTL for that unit when the run started.
      - 0
      - 0
      - 0
+     - 0
    * - Setup slack at ``WC`` / ``BC`` (ps)
      - 286.9 / 429.2
      - 80.6 / 415.1
      - 370.3 / 1,119.5
+     - -194.1 (fails) / 160.9
    * - Hold slack at ``WC`` / ``BC`` (ps)
      - 57.5 / 22.6
      - 62.9 / 5.5
      - 72.0 / 32.5
+     - 73.6 / 32.5
    * - Routed netlist equal to the RTL (x free)
      - proved in 4 s
      - proved in 176 s
      - proved in 96 s
+     - proved in 139 s
    * - Run time, synthesis to proof
      - 2 minutes
      - 9 minutes
      - 8 minutes
+     - 12 minutes
 
 Slacks are those of the clock's path group, and the reset pins have more slack at every corner.
 The worst slack after synthesis is taken with an ideal clock and before any repair. The input bits
 count the unit's input ports by their minimum delay in the final constraints. The guard's single
-bit at 0 ps is ``rst_ni``, target's 1,053 are ``rst_ni`` and ``hbm_rsp_i``, and complete's 1,347
-are ``rst_ni`` and ``fab_req_i``.
+bit at 0 ps is ``rst_ni``, target's 1,053 are ``rst_ni`` and ``hbm_rsp_i``, complete's 1,347 are
+``rst_ni`` and ``fab_req_i``, and tx's two are ``rst_ni`` and ``mac_tx_rsp_i``.
 
 Guard and target pass every check of the layout and are proved equal to their RTL with x free.
 Target's hold repair after the tree stopped at the flow's limit on buffers (45,708), and the repair
@@ -750,6 +768,75 @@ Complete passes every check as well, with hold closed after the tree and again a
 routing. A first run of complete, from 1e9df1a, was stopped during global routing, because a
 further change of complete's deadline flag (961f921) landed on main a minute after it started.
 The run in the table is of the RTL with that change.
+
+tx routes clean, meets hold at both corners and setup at ``BC``, and its routed netlist is proved
+equal to its RTL. It misses setup at ``WC`` by 194.1 ps on 16 outputs, with a total of -1,705.2 ps.
+Every failing path runs combinationally from rx's session state (``sess_up_i``) to an output of
+the unit. Between the two 1,200 ps port budgets and the 50 ps of uncertainty such a path has
+550 ps inside the unit, and the worst takes 739 ps. These are paths of the RTL, which needs a
+register on one side of each, so no layout setting was changed and tx was not laid out again. The
+hold repair after the tree stopped at the flow's limit on buffers (51,803), and the repair after
+global routing closed hold. The failing endpoints at ``WC``, each with its worst start point:
+
+.. list-table:: Setup misses of tx at ``WC``
+   :header-rows: 1
+
+   * - Endpoint
+     - Start point
+     - Slack (ps)
+   * - ``ack_sent_valid_o``
+     - ``sess_up_i[21]``
+     - -194.1
+   * - ``ack_sent_peer_o[1]``
+     - ``sess_up_i[21]``
+     - -177.1
+   * - ``link_peer_o[1]``
+     - ``sess_up_i[21]``
+     - -177.0
+   * - ``link_peer_o[0]``
+     - ``sess_up_i[21]``
+     - -131.5
+   * - ``ack_sent_peer_o[0]``
+     - ``sess_up_i[21]``
+     - -130.0
+   * - ``ack_sent_peer_o[2]``
+     - ``sess_up_i[20]``
+     - -112.4
+   * - ``desc_rd_valid_o``
+     - ``sess_up_i[49]``
+     - -105.1
+   * - ``grant_ready_o``
+     - ``sess_up_i[49]``
+     - -97.7
+   * - ``link_peer_o[2]``
+     - ``sess_up_i[20]``
+     - -91.1
+   * - ``rsp_ready_o``
+     - ``sess_up_i[49]``
+     - -87.3
+   * - ``link_peer_o[3]``
+     - ``sess_up_i[21]``
+     - -71.8
+   * - ``ack_sent_peer_o[3]``
+     - ``sess_up_i[21]``
+     - -70.3
+   * - ``link_peer_o[4]``
+     - ``sess_up_i[20]``
+     - -69.1
+   * - ``ack_sent_peer_o[4]``
+     - ``sess_up_i[20]``
+     - -67.9
+   * - ``link_peer_o[5]``
+     - ``sess_up_i[20]``
+     - -63.4
+   * - ``ack_sent_peer_o[5]``
+     - ``sess_up_i[20]``
+     - -59.3
+
+The same outputs failed in the layout of tx before the skew limit (section Earlier layouts), then
+from ``sess_restart_valid_i``. A first run of tx, from d6fe1f5 before the change of its
+control-frame pick (93ffc1c), stopped during global routing because the disk was full, and its
+figures are not kept.
 
 Layouts with the block inputs at 0 ps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
