@@ -667,62 +667,75 @@ files. Main had the same RTL for that unit when the run started.
      - ``hsk_target``
      - ``hsk_complete``
      - ``hsk_tx``
+     - ``hsk_rx``
    * - Commit of the tree
      - 23c09ec
      - 23c09ec
      - a0465d0
+     - f5488fb
      - f5488fb
    * - Last change of the unit's own RTL files
      - e07b04d
      - c8436e8
      - 961f921
      - 93ffc1c
+     - 68abffc
    * - Cells after synthesis
      - 14,643
      - 193,537
      - 241,811
      - 217,793
+     - 173,110
    * - Registers
      - 3,021
      - 41,204
      - 47,232
      - 35,713
+     - 34,421
    * - Macros
      - 12
      - 44
      - 8
      - 8
+     - 18
    * - Worst slack after synthesis (ps)
      - 338.2
      - -401.8
      - 362.1
      - -238.5
+     - -285.8
    * - Input bits at 0 ps, with the credit
      - 1, 830
      - 1,053, 1,639
      - 1,347, 3,034
      - 2, 5,048
+     - 1,156, 380
    * - Utilization of the core
      - 42%
      - 49%
      - 45%
      - 47%
+     - 44%
    * - Clock tree at ``WC`` (ps)
      - latency 248.2 to 268.2, skew 20.0
      - latency 475.5 to 488.4, skew 12.9
      - latency 441.7 to 450.4, skew 8.7
      - latency 466.6 to 480.4, skew 13.8
+     - latency 427.2 to 436.1, skew 8.9
    * - Earliest clock latency at ``BC`` (ps)
      - 128.0
      - 231.2
      - 217.7
      - 227.1
+     - 214.1
    * - Hold buffers after the tree, after global routing
      - 4,174, 1,581
      - 45,708, 33,313
      - 33,910, 18,710
      - 51,803, 9,390
+     - 20,386, 9,874
    * - Every net routed
+     - yes
      - yes
      - yes
      - yes
@@ -732,32 +745,38 @@ files. Main had the same RTL for that unit when the run started.
      - 0
      - 0
      - 0
+     - 0
    * - Setup slack at ``WC`` / ``BC`` (ps)
      - 286.9 / 429.2
      - 80.6 / 415.1
      - 370.3 / 1,119.5
      - -194.1 (fails) / 160.9
+     - 0.1 / 258.7
    * - Hold slack at ``WC`` / ``BC`` (ps)
      - 57.5 / 22.6
      - 62.9 / 5.5
      - 72.0 / 32.5
      - 73.6 / 32.5
+     - 74.4 / 28.1
    * - Routed netlist equal to the RTL (x free)
      - proved in 4 s
      - proved in 176 s
      - proved in 96 s
      - proved in 139 s
+     - proved in 104 s
    * - Run time, synthesis to proof
      - 2 minutes
      - 9 minutes
      - 8 minutes
+     - 12 minutes
      - 12 minutes
 
 Slacks are those of the clock's path group, and the reset pins have more slack at every corner.
 The worst slack after synthesis is taken with an ideal clock and before any repair. The input bits
 count the unit's input ports by their minimum delay in the final constraints. The guard's single
 bit at 0 ps is ``rst_ni``, target's 1,053 are ``rst_ni`` and ``hbm_rsp_i``, complete's 1,347 are
-``rst_ni`` and ``fab_req_i``, and tx's two are ``rst_ni`` and ``mac_tx_rsp_i``.
+``rst_ni`` and ``fab_req_i``, tx's two are ``rst_ni`` and ``mac_tx_rsp_i``, and rx's 1,156 are
+``rst_ni`` and ``mac_rx_req_i``. Hold buffers count every pass of the repair in each stage.
 
 Guard and target pass every check of the layout and are proved equal to their RTL with x free.
 Target's hold repair after the tree stopped at the flow's limit on buffers (45,708), and the repair
@@ -837,6 +856,13 @@ The same outputs failed in the layout of tx before the skew limit (section Earli
 from ``sess_restart_valid_i``. A first run of tx, from d6fe1f5 before the change of its
 control-frame pick (93ffc1c), stopped during global routing because the disk was full, and its
 figures are not kept.
+
+rx passes every check. Its worst setup path at ``WC`` has 0.1 ps to spare and runs from ``rst_ni``
+to the MAC RX ready (``mac_rx_rsp_o``), which is ``rst_ni`` itself. The path has no logic, but the
+ready is taken from the reset net after the buffering that the flow gives its tens of thousands of
+loads, so the 550 ps between the port budgets is nearly all spent in buffers. A small change of the
+reset tree can turn it negative, and a register or a separate branch for the ready would remove the
+risk.
 
 Layouts with the block inputs at 0 ps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
