@@ -859,10 +859,10 @@ figures are not kept.
 
 rx passes every check. Its worst setup path at ``WC`` has 0.1 ps to spare and runs from ``rst_ni``
 to the MAC RX ready (``mac_rx_rsp_o``), which is ``rst_ni`` itself. The path has no logic, but the
-ready is taken from the reset net after the buffering that the flow gives its tens of thousands of
-loads, so the 550 ps between the port budgets is nearly all spent in buffers. A small change of the
-reset tree can turn it negative, and a register or a separate branch for the ready would remove the
-risk.
+ready is taken from the reset net behind six hold buffers, which ``rst_ni`` needs at 0 ps of minimum
+delay, and behind the buffering of its tens of thousands of loads. So the 550 ps between the port
+budgets is nearly all spent in buffers, and a small change of the reset net can turn it negative.
+A register or a separate branch of ``rst_ni`` for the ready would remove the risk.
 
 Layouts with the block inputs at 0 ps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
