@@ -261,36 +261,21 @@ module hsk_tx_ctrl
       fresh & ~shown, upper_q
   );
 
-  // The picks are one-hot by construction, so their indices are encoded before the register and
-  // the shown index needs no encoder on flops that start from any value.
-  logic [PeerIdxW-1:0] first_index;
-  logic [PeerIdxW-1:0] next_index;
-  logic [PeerIdxW-1:0] first_index_q;
-  logic [PeerIdxW-1:0] next_index_q;
-
-  hsk_onehot_index #(
-      .Width(NumPeers)
-  ) u_first_index (
-      .onehot_i(first_pick),
-      .index_o (first_index)
-  );
-
-  hsk_onehot_index #(
-      .Width(NumPeers)
-  ) u_next_index (
-      .onehot_i(next_pick),
-      .index_o (next_index)
-  );
-
-  assign shown_index = first_ok ? first_index_q : next_index_q;
+  // The index is encoded here rather than by hsk_onehot_index, whose immediate one-hot check
+  // would fire on the picks' flops before reset when they start from random values. The check
+  // is kept as a concurrent assertion under reset at the end of the module.
+  always_comb begin
+    shown_index = '0;
+    for (int peer = 0; peer < NumPeers; peer++) begin
+      if (shown[peer]) shown_index |= PeerIdxW'(peer);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q <= '0;
       first_q <= '0;
       next_q <= '0;
-      first_index_q <= '0;
-      next_index_q <= '0;
       first_alone_q <= 1'b0;
       next_alone_q <= 1'b0;
       sent_valid_q <= 1'b0;
@@ -302,8 +287,6 @@ module hsk_tx_ctrl
       due_q <= ctrl_due;
       first_q <= first_pick;
       next_q <= next_pick;
-      first_index_q <= first_index;
-      next_index_q <= next_index;
       first_alone_q <= at_most_one(pickable | fresh);
       next_alone_q <= at_most_one((pickable | fresh) & ~shown);
       sent_valid_q <= ack_sent_valid_i;
@@ -364,10 +347,9 @@ module hsk_tx_ctrl
   a_next_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_longest)
   else $error("hsk_tx_ctrl: second pick has not waited longest apart from the peer shown");
-  a_shown_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      shown != '0 |-> shown == NumPeers'(1) << shown_index)
-  else $error("hsk_tx_ctrl: shown index does not match the peer shown");
+  a_shown_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(shown))
+  else $error("hsk_tx_ctrl: more than one peer shown");
   a_start_picked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_start_i |-> shown != '0)
   else $error("hsk_tx_ctrl: control frame opened with none picked");
