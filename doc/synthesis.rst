@@ -672,13 +672,13 @@ files. Main had the same RTL for that unit when the run started.
      - 23c09ec
      - 23c09ec
      - a0465d0
-     - f5488fb
+     - 99989f3
      - f5488fb
    * - Last change of the unit's own RTL files
      - e07b04d
      - c8436e8
      - 961f921
-     - 93ffc1c
+     - 0555dcc
      - 68abffc
    * - Cells after synthesis
      - 14,643
@@ -762,7 +762,7 @@ files. Main had the same RTL for that unit when the run started.
      - proved in 4 s
      - proved in 176 s
      - proved in 96 s
-     - proved in 139 s
+     - proved in 153 s
      - proved in 104 s
    * - Run time, synthesis to proof
      - 2 minutes
@@ -793,9 +793,9 @@ equal to its RTL. It misses setup at ``WC`` by 194.1 ps on 16 outputs, with a to
 Every failing path runs combinationally from rx's session state (``sess_up_i``) to an output of
 the unit. Between the two 1,200 ps port budgets and the 50 ps of uncertainty such a path has
 550 ps inside the unit, and the worst takes 739 ps. These are paths of the RTL, which needs a
-register on one side of each, so no layout setting was changed and tx was not laid out again. The
-hold repair after the tree stopped at the flow's limit on buffers (51,803), and the repair after
-global routing closed hold. The failing endpoints at ``WC``, each with its worst start point:
+register on one side of each, so no layout setting was changed for them. The hold repair after
+the tree stopped at the flow's limit on buffers (51,803), and the repair after global routing
+closed hold. The failing endpoints at ``WC``, each with its worst start point:
 
 .. list-table:: Setup misses of tx at ``WC``
    :header-rows: 1
@@ -853,9 +853,15 @@ global routing closed hold. The failing endpoints at ``WC``, each with its worst
      - -59.3
 
 The same outputs failed in the layout of tx before the skew limit (section Earlier layouts), then
-from ``sess_restart_valid_i``. A first run of tx, from d6fe1f5 before the change of its
-control-frame pick (93ffc1c), stopped during global routing because the disk was full, and its
-figures are not kept.
+from ``sess_restart_valid_i``.
+
+tx changed three times while it was being laid out, so it was run four times. The run from d6fe1f5
+stopped during global routing because the disk was full. The run from f5488fb, with the
+control-frame pick by wait value (93ffc1c), finished and gave the figures in the table, apart from
+139 s for the proof. The run from ef2098f, with the picks encoded before their registers (2b28491),
+was stopped when the next change landed. The table gives the run from 99989f3,
+whose only change of tx since f5488fb is the encoding of the shown peer's index (0555dcc).
+Synthesis gave the same number of cells, and every layout figure came out as before.
 
 rx passes every check. Its worst setup path at ``WC`` has 0.1 ps to spare and runs from ``rst_ni``
 to the MAC RX ready (``mac_rx_rsp_o``), which is ``rst_ni`` itself. The path has no logic, but the
@@ -863,6 +869,11 @@ ready is taken from the reset net behind six hold buffers, which ``rst_ni`` need
 delay, and behind the buffering of its tens of thousands of loads. So the 550 ps between the port
 budgets is nearly all spent in buffers, and a small change of the reset net can turn it negative.
 A register or a separate branch of ``rst_ni`` for the ready would remove the risk.
+
+``make pnr-credit`` over all eight units passes. It read these five layouts and those of CSR,
+ingress and the shaper from 13d8cec, whose reports were copied into the same build folder. The
+CSR's 103.6 ps is still the earliest ``BC`` latency of any unit, so the 100 ps credit holds, and
+among the five units here the guard's 128.0 ps is the earliest.
 
 Layouts with the block inputs at 0 ps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -987,10 +998,8 @@ of hold margin). The stages before global routing gave the same tree and the sam
 ingress now passes every check with 30.8 ps of setup slack at ``WC``.
 
 The credit check over CSR, ingress and the shaper passes, with the CSR's 103.6 ps as the smallest
-``BC`` latency. ``make pnr`` still fails its check over all eight units, because rx, tx, target,
-guard and complete were not laid out with these constraints. Their RTL is changing elsewhere, and
-the guard's synthesis and proof for layout (``make pnr-proof-hsk_guard``) pass with the new
-constraints, which every other unit also reads without error.
+``BC`` latency. The other five units were laid out afterwards on their final RTL (section Layouts
+of the final RTL).
 
 Layouts of 6a18753
 ^^^^^^^^^^^^^^^^^^
@@ -1483,22 +1492,18 @@ The earlier rounds, on the RTL of 84bbbdc, are kept for comparison. With x free,
 taken as don't care both were proved in about four minutes.
 
 The proof of a routed netlist is the same job with ``6_final.v`` in place of the synthesized one,
-and layout adds buffers and resizes cells but does not move or merge registers. rx and target were
-not laid out in this round, so their routed netlists were not proved.
+and layout adds buffers and resizes cells but does not move or merge registers. The routed
+netlists of rx and target on their final RTL are proved with x free (section Layouts of the final
+RTL).
 
 Not run
 ^^^^^^^
 
-* Layouts of rx, tx, target and complete with their current RTL. Their RTL was changing on other
-  branches, and the last layout of complete is of its RTL before the split. Guard and shaper have
-  layouts with the current configuration from the round before (section Layouts after the change).
-  ``make pnr-credit`` reads the layout folders of the tree it runs in, so here it read CSR and
-  ingress and failed on the other six. With every earlier layout it would still fail on rx, tx,
-  target and complete.
-* Proofs of rx's and target's routed netlists, because they were not laid out. rx's synthesized
-  netlist was proved, and target's gave no answer (section Proofs).
-* A full proof of target's netlist from main. It needs the padded read in ``hsk_fifo``.
+* Layouts of CSR, ingress and the shaper on the final tree. Their RTL and constraints have not
+  changed since 13d8cec but for comments, so their layouts of that commit stand (section Layouts
+  with the block inputs at 0 ps). The check of the credit over all eight units read the reports of
+  those three runs, copied into the build folder of the other five.
+* A layout of tx that meets setup. It needs a register on one side of each path that misses
+  (section Layouts of the final RTL), which is a change to tx's RTL.
 * A reduced size of any unit. Every unit was run at full size.
 * Whole-block layout, which would give the block's own tree and so the true bound on the credit.
-  Until all eight units have a layout with the current configuration, ``make pnr`` fails its
-  credit check.
