@@ -648,6 +648,233 @@ edge at ``BC``, set the credit to 100 ps in place of 200 ps. The CSR's tree is n
 103.6 ps (section Layouts with the block inputs at 0 ps). Registering wide inputs in the RTL would
 move that padding to other paths, not remove it.
 
+Layouts of the final RTL
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Guard, target, complete, tx and rx were laid out again once their fixes at the ports had landed on
+main. The configuration and constraints are those of the section below, with the block inputs at
+0 ps, the 100 ps credit on unit inputs and the 40 ps skew limit. Each unit ran alone, by
+``make pnr PNR_UNITS=<unit> PNR_CORES=4`` at lower priority, on a machine shared with other jobs
+(between 12 and 55 runnable jobs on its eight cores). Every unit was run at full size. The table
+names the commit that each run started from and the last commit that changed the unit's own RTL
+files. Main had the same RTL for that unit when the run started.
+
+.. list-table:: Unit layouts of the final RTL
+   :header-rows: 1
+
+   * - Measure
+     - ``hsk_guard``
+     - ``hsk_target``
+     - ``hsk_complete``
+     - ``hsk_tx``
+     - ``hsk_rx``
+   * - Commit of the tree
+     - 23c09ec
+     - 23c09ec
+     - a0465d0
+     - 99989f3
+     - f5488fb
+   * - Last change of the unit's own RTL files
+     - e07b04d
+     - c8436e8
+     - 961f921
+     - 0555dcc
+     - 68abffc
+   * - Cells after synthesis
+     - 14,643
+     - 193,537
+     - 241,811
+     - 217,793
+     - 173,110
+   * - Registers
+     - 3,021
+     - 41,204
+     - 47,232
+     - 35,713
+     - 34,421
+   * - Macros
+     - 12
+     - 44
+     - 8
+     - 8
+     - 18
+   * - Worst slack after synthesis (ps)
+     - 338.2
+     - -401.8
+     - 362.1
+     - -238.5
+     - -285.8
+   * - Input bits at 0 ps, with the credit
+     - 1, 830
+     - 1,053, 1,639
+     - 1,347, 3,034
+     - 2, 5,048
+     - 1,156, 380
+   * - Utilization of the core
+     - 42%
+     - 49%
+     - 45%
+     - 47%
+     - 44%
+   * - Clock tree at ``WC`` (ps)
+     - latency 248.2 to 268.2, skew 20.0
+     - latency 475.5 to 488.4, skew 12.9
+     - latency 441.7 to 450.4, skew 8.7
+     - latency 466.6 to 480.4, skew 13.8
+     - latency 427.2 to 436.1, skew 8.9
+   * - Earliest clock latency at ``BC`` (ps)
+     - 128.0
+     - 231.2
+     - 217.7
+     - 227.1
+     - 214.1
+   * - Hold buffers after the tree, after global routing
+     - 4,174, 1,581
+     - 45,708, 33,313
+     - 33,910, 18,710
+     - 51,803, 9,390
+     - 20,386, 9,874
+   * - Every net routed
+     - yes
+     - yes
+     - yes
+     - yes
+     - yes
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Setup slack at ``WC`` / ``BC`` (ps)
+     - 286.9 / 429.2
+     - 80.6 / 415.1
+     - 370.3 / 1,119.5
+     - -194.1 (fails) / 160.9
+     - 0.1 / 258.7
+   * - Hold slack at ``WC`` / ``BC`` (ps)
+     - 57.5 / 22.6
+     - 62.9 / 5.5
+     - 72.0 / 32.5
+     - 73.6 / 32.5
+     - 74.4 / 28.1
+   * - Routed netlist equal to the RTL (x free)
+     - proved in 4 s
+     - proved in 176 s
+     - proved in 96 s
+     - proved in 153 s
+     - proved in 104 s
+   * - Run time, synthesis to proof
+     - 2 minutes
+     - 9 minutes
+     - 8 minutes
+     - 12 minutes
+     - 12 minutes
+
+Slacks are those of the clock's path group, and the reset pins have more slack at every corner.
+The worst slack after synthesis is taken with an ideal clock and before any repair. The input bits
+count the unit's input ports by their minimum delay in the final constraints. The guard's single
+bit at 0 ps is ``rst_ni``, target's 1,053 are ``rst_ni`` and ``hbm_rsp_i``, complete's 1,347 are
+``rst_ni`` and ``fab_req_i``, tx's two are ``rst_ni`` and ``mac_tx_rsp_i``, and rx's 1,156 are
+``rst_ni`` and ``mac_rx_req_i``. Hold buffers count every pass of the repair in each stage.
+
+Guard and target pass every check of the layout and are proved equal to their RTL with x free.
+Target's hold repair after the tree stopped at the flow's limit on buffers (45,708), and the repair
+after global routing closed hold with 33,313 more. Its worst hold slack at ``BC`` is 5.5 ps, which
+is inside the 10 ps margin that the repairs aim for but not negative.
+
+Complete passes every check as well, with hold closed after the tree and again after global
+routing. A first run of complete, from 1e9df1a, was stopped during global routing, because a
+further change of complete's deadline flag (961f921) landed on main a minute after it started.
+The run in the table is of the RTL with that change.
+
+tx routes clean, meets hold at both corners and setup at ``BC``, and its routed netlist is proved
+equal to its RTL. It misses setup at ``WC`` by 194.1 ps on 16 outputs, with a total of -1,705.2 ps.
+Every failing path runs combinationally from rx's session state (``sess_up_i``) to an output of
+the unit. Between the two 1,200 ps port budgets and the 50 ps of uncertainty such a path has
+550 ps inside the unit, and the worst takes 739 ps. These are paths of the RTL, which needs a
+register on one side of each, so no layout setting was changed for them. The hold repair after
+the tree stopped at the flow's limit on buffers (51,803), and the repair after global routing
+closed hold. The failing endpoints at ``WC``, each with its worst start point:
+
+.. list-table:: Setup misses of tx at ``WC``
+   :header-rows: 1
+
+   * - Endpoint
+     - Start point
+     - Slack (ps)
+   * - ``ack_sent_valid_o``
+     - ``sess_up_i[21]``
+     - -194.1
+   * - ``ack_sent_peer_o[1]``
+     - ``sess_up_i[21]``
+     - -177.1
+   * - ``link_peer_o[1]``
+     - ``sess_up_i[21]``
+     - -177.0
+   * - ``link_peer_o[0]``
+     - ``sess_up_i[21]``
+     - -131.5
+   * - ``ack_sent_peer_o[0]``
+     - ``sess_up_i[21]``
+     - -130.0
+   * - ``ack_sent_peer_o[2]``
+     - ``sess_up_i[20]``
+     - -112.4
+   * - ``desc_rd_valid_o``
+     - ``sess_up_i[49]``
+     - -105.1
+   * - ``grant_ready_o``
+     - ``sess_up_i[49]``
+     - -97.7
+   * - ``link_peer_o[2]``
+     - ``sess_up_i[20]``
+     - -91.1
+   * - ``rsp_ready_o``
+     - ``sess_up_i[49]``
+     - -87.3
+   * - ``link_peer_o[3]``
+     - ``sess_up_i[21]``
+     - -71.8
+   * - ``ack_sent_peer_o[3]``
+     - ``sess_up_i[21]``
+     - -70.3
+   * - ``link_peer_o[4]``
+     - ``sess_up_i[20]``
+     - -69.1
+   * - ``ack_sent_peer_o[4]``
+     - ``sess_up_i[20]``
+     - -67.9
+   * - ``link_peer_o[5]``
+     - ``sess_up_i[20]``
+     - -63.4
+   * - ``ack_sent_peer_o[5]``
+     - ``sess_up_i[20]``
+     - -59.3
+
+The same outputs failed in the layout of tx before the skew limit (section Earlier layouts), then
+from ``sess_restart_valid_i``.
+
+tx changed three times while it was being laid out, so it was run four times. The run from d6fe1f5
+stopped during global routing because the disk was full. The run from f5488fb, with the
+control-frame pick by wait value (93ffc1c), finished and gave the figures in the table, apart from
+139 s for the proof. The run from ef2098f, with the picks encoded before their registers (2b28491),
+was stopped when the next change landed. The table gives the run from 99989f3,
+whose only change of tx since f5488fb is the encoding of the shown peer's index (0555dcc).
+Synthesis gave the same number of cells, and every layout figure came out as before.
+
+rx passes every check. Its worst setup path at ``WC`` has 0.1 ps to spare and runs from ``rst_ni``
+to the MAC RX ready (``mac_rx_rsp_o``), which is ``rst_ni`` itself. The path has no logic, but the
+ready is taken from the reset net behind six hold buffers, which ``rst_ni`` needs at 0 ps of minimum
+delay, and behind the buffering of its tens of thousands of loads. So the 550 ps between the port
+budgets is nearly all spent in buffers, and a small change of the reset net can turn it negative.
+A register or a separate branch of ``rst_ni`` for the ready would remove the risk.
+
+``make pnr-credit`` over all eight units passes. It read these five layouts and those of CSR,
+ingress and the shaper from 13d8cec, whose reports were copied into the same build folder. The
+CSR's 103.6 ps is still the earliest ``BC`` latency of any unit, so the 100 ps credit holds, and
+among the five units here the guard's 128.0 ps is the earliest.
+
 Layouts with the block inputs at 0 ps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -771,10 +998,8 @@ of hold margin). The stages before global routing gave the same tree and the sam
 ingress now passes every check with 30.8 ps of setup slack at ``WC``.
 
 The credit check over CSR, ingress and the shaper passes, with the CSR's 103.6 ps as the smallest
-``BC`` latency. ``make pnr`` still fails its check over all eight units, because rx, tx, target,
-guard and complete were not laid out with these constraints. Their RTL is changing elsewhere, and
-the guard's synthesis and proof for layout (``make pnr-proof-hsk_guard``) pass with the new
-constraints, which every other unit also reads without error.
+``BC`` latency. The other five units were laid out afterwards on their final RTL (section Layouts
+of the final RTL).
 
 Layouts of 6a18753
 ^^^^^^^^^^^^^^^^^^
@@ -1267,22 +1492,18 @@ The earlier rounds, on the RTL of 84bbbdc, are kept for comparison. With x free,
 taken as don't care both were proved in about four minutes.
 
 The proof of a routed netlist is the same job with ``6_final.v`` in place of the synthesized one,
-and layout adds buffers and resizes cells but does not move or merge registers. rx and target were
-not laid out in this round, so their routed netlists were not proved.
+and layout adds buffers and resizes cells but does not move or merge registers. The routed
+netlists of rx and target on their final RTL are proved with x free (section Layouts of the final
+RTL).
 
 Not run
 ^^^^^^^
 
-* Layouts of rx, tx, target and complete with their current RTL. Their RTL was changing on other
-  branches, and the last layout of complete is of its RTL before the split. Guard and shaper have
-  layouts with the current configuration from the round before (section Layouts after the change).
-  ``make pnr-credit`` reads the layout folders of the tree it runs in, so here it read CSR and
-  ingress and failed on the other six. With every earlier layout it would still fail on rx, tx,
-  target and complete.
-* Proofs of rx's and target's routed netlists, because they were not laid out. rx's synthesized
-  netlist was proved, and target's gave no answer (section Proofs).
-* A full proof of target's netlist from main. It needs the padded read in ``hsk_fifo``.
+* Layouts of CSR, ingress and the shaper on the final tree. Their RTL and constraints have not
+  changed since 13d8cec but for comments, so their layouts of that commit stand (section Layouts
+  with the block inputs at 0 ps). The check of the credit over all eight units read the reports of
+  those three runs, copied into the build folder of the other five.
+* A layout of tx that meets setup. It needs a register on one side of each path that misses
+  (section Layouts of the final RTL), which is a change to tx's RTL.
 * A reduced size of any unit. Every unit was run at full size.
 * Whole-block layout, which would give the block's own tree and so the true bound on the credit.
-  Until all eight units have a layout with the current configuration, ``make pnr`` fails its
-  credit check.
