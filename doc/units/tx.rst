@@ -768,8 +768,12 @@ pick, on the path from ``sess_up_i`` to ``ack_sent_valid_o``, which is no longer
 test for a data frame to the picked peer now depends on ``sess_up_i`` through one select only (see
 ``hsk_tx_pack``), and the comparison of waits starts from registers, so ``ack_pending_i`` and
 ``cfg_i`` reach the pick only through the round-robin choice among the peers that have just fallen
-due. The layout itself has not been run again. The next step is to take ``sess_up_i`` out of the
-frame choice as well.
+due. The layout of this RTL (``make pnr``, see the synthesis document) routes clean and meets hold
+at both corners, but misses setup at ``WC`` by 194.1 ps on 16 outputs, every one a path from
+``sess_up_i`` through the frame choice and the front end to ``ack_sent_valid_o``,
+``ack_sent_peer_o``, ``link_peer_o``, ``desc_rd_valid_o``, ``grant_ready_o`` or ``rsp_ready_o``.
+The worst takes 739 ps where the port budgets leave 550 ps. The fix is a register on one side of
+these paths, which means taking ``sess_up_i`` out of the same-cycle frame choice.
 
 Results
 ^^^^^^^
