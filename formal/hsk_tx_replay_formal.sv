@@ -8,6 +8,7 @@ module hsk_tx_replay_formal
     input logic                        rst_ni,
     // frame builder
     input logic                        start_valid_i,
+    input logic                        start_cancel_i,
     input logic      [       1:0]      start_stream_i,
     input logic                        beat_valid_i,
     input logic                        beat_last_i,
@@ -112,6 +113,7 @@ module hsk_tx_replay_formal
       .inflight_i     ('0),
       .win_ok_o       (win_ok),
       .start_valid_i,
+      .start_cancel_i,
       .start_stream_i,
       .start_seq_o    (start_seq),
       .beat_valid_i,
@@ -228,6 +230,8 @@ module hsk_tx_replay_formal
         building_q     <= 1'b1;
         first_beat_q   <= 1'b1;
         build_stream_q <= start_stream_i;
+      end else if (start_cancel_i) begin
+        building_q <= 1'b0;
       end else if (beat_valid_i) begin
         first_beat_q <= 1'b0;
         if (beat_last_i) building_q <= 1'b0;
@@ -316,6 +320,14 @@ module hsk_tx_replay_formal
       end else if (building_q && restarting[build_stream_q]) begin
         build_stale_q <= 1'b1;
       end
+    end
+  end
+
+  // A frame of a restarting peer may be dropped before its first line.
+  always_comb begin
+    if (rst_ni && start_cancel_i) begin
+      assume (building_q && first_beat_q && !beat_valid_i && !start_valid_i);
+      assume (build_stale_q || restarting[build_stream_q]);
     end
   end
 
