@@ -722,16 +722,23 @@ module tb_complete;
   endtask
 
   // The model marks a timeout of the new stream at once, and the design by the latest expiry.
+  // The random tag can still hold the mark of an earlier shot, so we also accept the second mark,
+  // which is kept on the row's own generation and peer.
   task automatic check_shot_marks();
     for (int i = shot_checks.size() - 1; i >= 0; i--) begin
       req_c r;
       int   t;
+      bit   first_mark;
+      bit   second_mark;
       r = shot_checks[i];
       if (cycle < r.grant_cycle + e2e_timeout * 9 / 8 + 16) continue;
       t = r.rtag;
       if (!tag_marked(0, t)) fail($sformatf("model holds no mark for read tag %0d", t));
-      if (!(dut.u_rd_deadline.stale_q[t] && int'(dut.u_rd_deadline.stale_gen_q[t]) == r.rgen
-            && int'(dut.u_rd_deadline.stale_peer_q[t]) == r.peer)) begin
+      first_mark = dut.u_rd_deadline.stale_q[t] && int'(dut.u_rd_deadline.stale_gen_q[t]) == r.rgen
+          && int'(dut.u_rd_deadline.stale_peer_q[t]) == r.peer;
+      second_mark = dut.u_rd_deadline.second_q[t] && int'(dut.u_rd_deadline.gen_i[t]) == r.rgen
+          && int'(dut.u_rd_deadline.peer_i[t]) == r.peer;
+      if (!first_mark && !second_mark) begin
         fail($sformatf(
              "read tag %0d granted two cycles after a restart of peer %0d timed out with no mark",
              t,
