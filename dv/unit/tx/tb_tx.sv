@@ -378,15 +378,15 @@ module tb_tx;
       if (grant_valid && grant_ready) begin
         int qid;
         qid = int'(grant.qid);
+        // A locally completed qid stays busy until its local error, as in ingress. Freed here, it
+        // could be drawn again in this edge and overwrite the descriptor that tx reads at it.
         if (down_model[grant.peer]) begin
           lerr_expect.push_back(qid);
           lerr_expect_at.push_back(cycle);
-          qid_busy[qid] = 0;
         end else if (table_q[qid].stream_gen != stream_gen[grant.peer]) begin
           // accepted before the peer's last abandonment: completed locally, never sent
           lerr_expect.push_back(qid);
           lerr_expect_at.push_back(cycle + 2);
-          qid_busy[qid] = 0;
           voids_expected++;
         end else begin
           expect_q[2*int'(grant.peer)].push_back(expected_request(qid));
@@ -439,6 +439,7 @@ module tb_tx;
           fail($sformatf("local error for qid %0d, which was sent or never granted", lerr.qid));
         end else begin
           if (lerr.status != RespSlvErr) fail("local error status is not SLVERR");
+          qid_busy[lerr_expect[found]] = 0;
           lerr_expect.delete(found);
           lerr_expect_at.delete(found);
           lerrs_seen++;
@@ -446,6 +447,7 @@ module tb_tx;
       end
       if (lerr_expect.size() != 0 && lerr_expect_at[0] < cycle - 1) begin
         fail("local completion later than expected");
+        foreach (lerr_expect[i]) qid_busy[lerr_expect[i]] = 0;
         lerr_expect.delete();
         lerr_expect_at.delete();
       end
