@@ -560,6 +560,14 @@ class tb_env;
     wr_log[t.target][key].push_back(t);
   endfunction
 
+  // An expected execution, and its write-log entry, for requests that a test or the peer model
+  // builds itself. Verilator reads a queue inside an associative array through another class
+  // handle as constant, so the push must happen in a method of this class.
+  function void push_exec(int node, int key, tb_txn t, bit logged = 1'b1);
+    exec_q[node][key].push_back(t);
+    if (logged) wr_log[node][key].push_back(t);
+  endfunction
+
   function bit exec_optional(tb_txn t);
     return t.may_fail || t.abandoned || t.exec_bytes.size() == 0;
   endfunction

@@ -474,7 +474,7 @@ class tb_peer;
       env.ref_mem[node][req.hbm_block+b] = value;
     end
     t.exec_addr = req.hbm_block + req.first_byte;
-    env.exec_q[node][peer*MaxParts+req.part].push_back(t);
+    env.push_exec(node, peer * MaxParts + req.part, t, 1'b0);
     body.push_back(request_header(ElemWrReq, req));
     body.push_back(mask_slot);
     foreach (data[i]) body.push_back(data[i]);

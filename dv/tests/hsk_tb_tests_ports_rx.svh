@@ -358,8 +358,7 @@
       end
       body.push_back(data);
     end
-    env.exec_q[0][key].push_back(t);
-    env.wr_log[0][key].push_back(t);
+    env.push_exec(0, key, t);
     writes.push_back(t);
   endfunction
 
