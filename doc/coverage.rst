@@ -234,9 +234,13 @@ seconds of build.
 Nine tests failed in the Verilator build and are dropped. Five are in the known-issues list
 (``throughput`` and the four response-unit rate tests). ``one_way_reads`` reads 87.5% of the link
 there against 90.3% in ``make test``, because its rate sits at the floor and the random streams of
-the two simulators differ. ``tx_small_8``, ``tx_seq3_5`` and ``tx_full_6`` stop on tx fetch's
-assertion that the descriptor matches its grant, and pass in the simulator. That is not yet
-traced. These four are in ``dv/coverage/known_failures.txt``.
+the two simulators differ, and it is in ``dv/coverage/known_failures.txt``. ``tx_small_8``,
+``tx_seq3_5`` and ``tx_full_6`` stopped on tx fetch's assertion that the descriptor matches its
+grant. The cause was in the tx unit testbench: its shaper model freed a locally completed qid in
+the edge at which tx read that qid's descriptor, and could draw it again in the same edge, so the
+order of two processes decided which descriptor tx got. The qid now stays busy until its local
+error is seen, and the three pass in the Verilator build. They are still left out of the list
+above, which was chosen before the fix.
 
 Exclusions
 ----------
