@@ -119,18 +119,19 @@ words or fewer is built from flops instead, because a macro would be mostly empt
    * - Response data ring
      - ``u_rx.u_rspdata``
      - 2
-     - 8 x 1024
-     - flops
-     - 
-     - 
+     - 32 x 1024
+     - 64x256
+     - 4
+     - 8
 
-That gives 127 macros: 16 of 256x256, 16 of 64x256, 77 of 128x64, 6 of 256x32 and 12 of 64x28.
+The netlist of ``make synth`` on this tree holds 139 macros: 16 of 256x256, 30 of 64x256, 81 of
+128x64, 6 of 256x34 and 6 of 64x28. Some rows above are from earlier rounds and do not add up to it.
 
 The macros have no write mask and one port, like the wrapper. Their read data is only guaranteed in
 the cycle after the read, because a write may change it. The behavioural model holds its read data
 across writes, so a caller that reads ``rdata_o`` later than the cycle after its read passes in
-simulation and fails in silicon. ``hsk_rx_rspdata`` does this with its held beat, which is safe only
-while its banks stay at 16 words or fewer and are built from flops.
+simulation and fails in silicon. ``hsk_rx_rspdata`` keeps its read-ahead beat, so it copies the
+beat into a register in the cycle after its read and never reads the macro output later.
 
 Results
 -------
@@ -512,6 +513,19 @@ each lane decided after the lanes before it, into the held counts, and the tree 
 behind the chain did not shorten it. Ingress's RTL did not change, and its path from the accept
 queue's read pointer into the lookup register moved from +49.0 to -163.8 ps with the cells drawn
 anew around it.
+
+Tree of the fixes at the ports
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+One run of ``make synth`` on d9bff3e, whose RTL is that of the layouts of the final RTL below, gave
+1,104,295 cells (213,674 registers), -180.1 ps of worst slack, -20,097 ps of total negative slack
+and a layout estimate that misses the clock by 4 ps on a path from ``fab_req_i`` to ``fab_rsp_o``
+(netlist sum fada48172f8add17). The worst path ending in each unit: csr +539.4 ps, ingress
++128.9 ps, shaper -106.5 ps (``second_q``), tx +99.5 ps, rx -180.1 ps
+(``u_frame.u_reserve.held_q``), guard +35.5 ps, target +85.3 ps, complete +164.6 ps, outputs
++27.3 ps and from ``rst_ni`` +234.1 ps. The shaper's RTL did not change in this round, and two
+earlier runs of this round gave rx -20.8 and +0.9 ps and the shaper -35.9 and -23.4 ps, so a
+unit's slack moves by up to 200 ps with changes elsewhere in the block.
 
 Tree with the reset timed
 ^^^^^^^^^^^^^^^^^^^^^^^^^
