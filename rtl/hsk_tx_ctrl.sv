@@ -315,26 +315,23 @@ module hsk_tx_ctrl
       (pickable | fresh) & ~shown
   ) == (((pickable | fresh) & ~shown & ~next_pick) == '0));
 
-  logic first_longest;
-  always_comb begin
-    int unsigned first_wait;
-    first_wait = 0;
-    for (int peer = 0; peer < NumPeers; peer++)
-    if (first_pick[peer]) first_wait = int'(wait_q[peer]);
-    first_longest = 1'b1;
-    for (int peer = 0; peer < NumPeers; peer++)
-    if (pickable[peer] && int'(wait_q[peer]) > int'(first_wait)) first_longest = 1'b0;
-  end
+  // no candidate has waited longer than the pick
+  function automatic logic waited_longest(input logic [NumPeers-1:0] pick,
+                                          input logic [NumPeers-1:0] candidates,
+                                          input logic [NumPeers-1:0][WaitW-1:0] waits);
+    int unsigned pick_wait;
+    pick_wait = 0;
+    for (int peer = 0; peer < NumPeers; peer++) if (pick[peer]) pick_wait = int'(waits[peer]);
+    for (int peer = 0; peer < NumPeers; peer++) begin
+      if (candidates[peer] && int'(waits[peer]) > pick_wait) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
+  logic first_longest;
   logic next_longest;
-  always_comb begin
-    int unsigned next_wait;
-    next_wait = 0;
-    for (int peer = 0; peer < NumPeers; peer++) if (next_pick[peer]) next_wait = int'(wait_q[peer]);
-    next_longest = 1'b1;
-    for (int peer = 0; peer < NumPeers; peer++)
-    if (pickable[peer] && !shown[peer] && int'(wait_q[peer]) > int'(next_wait)) next_longest = 1'b0;
-  end
+  assign first_longest = waited_longest(first_pick, pickable, wait_q);
+  assign next_longest  = waited_longest(next_pick, pickable & ~shown, wait_q);
 
   a_pick_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pickable | fresh) != '0 |-> $onehot(
