@@ -94,7 +94,9 @@ DECERR and a fault-log entry.
 
 Each request holds a tag from the read pool (256 tags) or the write pool (128 tags) until its
 response has been handshaken. A read takes a read tag, a write or AtomicStore a write tag, and an
-atomic that returns data one of each. Locally failed requests take a tag too, so their responses
+atomic that returns data one of each. Such an atomic gives its write tag back once its B has been
+handshaken and its read tag once its R has, so a new write can take the write tag while the atomic's
+R still waits. Locally failed requests take a tag too, so their responses
 keep their place in the AXI ID order. A request takes its tags a few cycles after its handshake (two
 at idle). While its pool is empty, up to three more requests that need that pool can be accepted,
 and they wait for a tag. Up to 259 requests that take a read tag, or 131 that take a write tag, can

@@ -496,19 +496,20 @@ flight, and so do writes still waiting for their frame end.
 Reset and stray answers
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-HBM is not reset with us, so after a reset it can still return R beats and B responses to requests
-issued before it. We take every such answer whose ID has nothing outstanding and drop it. An R beat
-counts as known when its unit has a read outstanding, or when it carries an atomic ID and that source's atomic
-still waits for its R. A B counts as known when its source has a write outstanding, or when it
-carries an atomic ID and that source's atomic still waits for its B. Anything else, including an R
-with a write ID and a B with a read ID, is counted on ``count_o`` and popped from its buffer without touching the response
-data buffer, the hazard table, the epoch counts or the completions.
+The slave interface of the HBM network at this port is reset with the block, but the network may
+still return R beats and B responses to requests issued before the reset. We take every such answer
+whose ID has nothing outstanding and drop it. An R beat counts as known when its unit has a read
+outstanding, or when it carries an atomic ID and that source's atomic still waits for its R. A B
+counts as known when its source has a write outstanding, or when it carries an atomic ID and that
+source's atomic still waits for its B. Anything else, including an R with a write ID and a B with a
+read ID, is counted on ``count_o`` and popped from its buffer without touching the response data
+buffer, the hazard table, the epoch counts or the completions.
 
 For example, an R with ID {1, 0x5A} offered in the first cycle after reset is taken one cycle later,
 because RREADY is held low until the first edge after reset, and it is dropped since unit 0x5A has
-no read outstanding. A late answer to an ID that has been issued again since the reset would be taken as the new
-request's answer, which is why the link must stay disabled until HBM has answered everything from
-before the reset.
+no read outstanding. A late answer to an ID that has been issued again since the reset would be
+taken as the new request's answer, which is why the link must stay disabled until the network will
+return nothing more for requests issued before the reset.
 
 Sizes and timing
 ^^^^^^^^^^^^^^^^
