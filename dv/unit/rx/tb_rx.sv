@@ -1299,6 +1299,8 @@ module tb_rx;
   // -------------------------------------------------------------------------
 
   localparam int MacCreditCap = 256;
+  localparam int unsigned DenseFrameSizes[8] = '{1, 2, 3, 5, 8, 16, 23, 46};
+  localparam int unsigned BacklogRoundTrip = 64;
   localparam int MacBytesPerCycle = 75;
   int unsigned peak_items = 0;
   int unsigned peak_ring = 0;
@@ -1318,7 +1320,7 @@ module tb_rx;
 
   // Beats of a frame go back to back, and a frame starts once the credit, which grows by the
   // wire's bytes a cycle, is positive again, as in the top-level MAC model.
-  task automatic send_paced(input frame_t fs[$]);
+  task automatic send_paced(input frame_t fs[$], input int unsigned overhead = WireOverhead);
     int credit;
     credit = MacCreditCap;
     foreach (fs[i]) begin
@@ -1331,7 +1333,7 @@ module tb_rx;
         mac.tvalid = 1'b0;
         credit = (credit + MacBytesPerCycle > MacCreditCap) ? MacCreditCap : credit + MacBytesPerCycle;
       end
-      credit -= int'(n * SlotBytes + WireOverhead);
+      credit -= int'(n * SlotBytes + overhead);
       for (int b = 0; b < (n + 3) / 4; b++) begin
         @(negedge clk);
         mac.tvalid = 1'b1;
@@ -1415,6 +1417,239 @@ module tb_rx;
     end
     $display("MEASURE rx_rsp_burst_%0d_%0d_%0d frames=%0d peak_items=%0d peak_ring=%0d lane_lost=%0d",
              kind, bytes, per_frame, fs.size(), peak_items, peak_ring, lane_lost);
+    check_link(src);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Answers without data: bursts and a backlog, at the wire's rate
+  // -------------------------------------------------------------------------
+
+  // preamble and gap between frames on the wire, the FCS left out so that frames come early
+  localparam int unsigned FrameGapBytes = 20;
+
+  function automatic elem_t refused_read(input int unsigned rtag);
+    return make_rsp(ElemRdRsp, rtag, 0, 31, (rtag % 2 == 0) ? RespSlvErr : RespDecErr);
+  endfunction
+
+  function automatic elem_t data_read(input int unsigned rtag, input int unsigned slots);
+    int unsigned first;
+    first = 32 * $urandom_range(0, 8 - slots);
+    return make_rsp(ElemRdRsp, rtag, first, first + 32 * slots - 1, RespOkay);
+  endfunction
+
+  // Answers in frames of up to per_frame, back to back at the wire's rate. Every frame is whole,
+  // good and in order, so every one must be taken at its first arrival.
+  task automatic dense_burst(input int unsigned src, input elem_t answers[$],
+                             input int unsigned per_frame, input string label);
+    frame_t fs[$];
+    outcome_e outs[$];
+    int unsigned overrun0;
+    int unsigned waited;
+    overrun0 = overrun_count;
+    peak_items = 0;
+    peak_ring = 0;
+    lane_lost = 0;
+    while (answers.size() != 0) begin
+      frame_t f;
+      f = new_frame(ClassRsp, src, model[src].expected[1] + fs.size());
+      while (answers.size() != 0 && f.elems.size() < per_frame) begin
+        f.elems.push_back(answers[0]);
+        if (frame_slot_count(f) > MaxFrameSlots) begin
+          void'(f.elems.pop_back());
+          break;
+        end
+        void'(answers.pop_front());
+      end
+      fs.push_back(f);
+    end
+    foreach (fs[i]) begin
+      outs.push_back(predict(fs[i]));
+      if (outs[i] != OutAccept) fail($sformatf("%s: frame %0d predicted %s", label, i, outs[i].name()));
+    end
+    send_paced(fs, FrameGapBytes);
+    waited = 0;
+    while (rsp_fend_seen.size() < obs_rsp_fend + fs.size() && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (10) @(posedge clk);
+    foreach (fs[i]) check_frame(fs[i], outs[i]);
+    if (obs_rsp != got_rsp.size()) fail("extra response headers");
+    if (overrun_count != overrun0) begin
+      fail($sformatf("%s: %0d of %0d whole response frames in order were not taken (overrun)",
+                     label, overrun_count - overrun0, fs.size()));
+    end
+    $display("MEASURE rx_%s frames=%0d peak_items=%0d peak_ring=%0d", label, fs.size(), peak_items,
+             peak_ring);
+    check_link(src);
+  endtask
+
+  task automatic rsp_dense(input int unsigned src);
+    elem_t answers[$];
+
+    // the read pool refused, in full frames: 46 a frame five times, then 26
+    for (int t = 0; t < MaxRdTags; t++) answers.push_back(refused_read(t));
+    dense_burst(src, answers, 46, "dense_refused_46");
+
+    // both pools in one-answer frames, and in frames of other sizes
+    foreach (DenseFrameSizes[k]) begin
+      answers.delete();
+      for (int t = 0; t < MaxWrTags; t++) answers.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+      for (int t = 0; t < MaxRdTags; t++) answers.push_back(refused_read(t));
+      answers.shuffle();
+      dense_burst(src, answers, DenseFrameSizes[k], $sformatf("dense_pools_%0d", DenseFrameSizes[k]));
+    end
+
+    // Ring: the lane works through answers without data while answers with data queue behind them
+    for (int slots = 1; slots <= 8; slots++) begin
+      int unsigned refused;
+      refused = (slots < 4) ? 128 : 192;
+      answers.delete();
+      for (int t = 0; t < MaxWrTags; t++) answers.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+      for (int t = 0; t < refused; t++) answers.push_back(refused_read(MaxRdTags - 1 - t));
+      for (int t = 0; t < MaxRdTags - refused; t++) answers.push_back(data_read(t, slots));
+      dense_burst(src, answers, 46, $sformatf("dense_ring_%0d", slots));
+    end
+  endtask
+
+  // Closed loop: the peer holds an answer for every tag and sends them at the wire's rate, and each
+  // tag that rx hands to complete is issued again and answered again after a short round trip, so
+  // that nearly every live answer can wait in rx at once. Read tags are answered with the given
+  // data slots (0 for refused reads, 9 for a random size).
+  typedef struct {
+    int unsigned due;
+    bit write;
+    int unsigned tag;
+  } reissue_t;
+
+  task automatic rsp_backlog(input int unsigned src, input int unsigned slots,
+                             input int unsigned per_frame, input int unsigned total,
+                             input string label);
+    elem_t ready[$];
+    reissue_t reissue[$];
+    frame_t fs[$];
+    outcome_e outs[$];
+    int unsigned sent;
+    int unsigned overrun0;
+    int unsigned seen;
+    bit sending;
+    overrun0 = overrun_count;
+    peak_items = 0;
+    peak_ring = 0;
+    for (int t = 0; t < MaxWrTags; t++) ready.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+    for (int t = 0; t < MaxRdTags; t++) ready.push_back(refused_read(t));
+    ready.shuffle();
+    sent = 0;
+    seen = got_rsp.size();
+    sending = 1;
+    fork
+      // peer: a frame whenever the wire has room, of whatever answers it holds
+      begin
+        int credit;
+        credit = MacCreditCap;
+        while (sent < total) begin
+          frame_t f;
+          slot_t slots_of[$];
+          int unsigned n;
+          int unsigned idle;
+          idle = 0;
+          while ((credit <= 0 || ready.size() == 0) && idle < 2000) begin
+            @(negedge clk);
+            mac.tvalid = 1'b0;
+            credit = (credit + MacBytesPerCycle > MacCreditCap) ? MacCreditCap : credit + MacBytesPerCycle;
+            idle++;
+          end
+          if (ready.size() == 0) begin
+            fail($sformatf("%s: no answer came back for 2000 cycles", label));
+            break;
+          end
+          f = new_frame(ClassRsp, src, model[src].expected[1]);
+          while (ready.size() != 0 && f.elems.size() < per_frame) begin
+            f.elems.push_back(ready[0]);
+            if (frame_slot_count(f) > MaxFrameSlots) begin
+              void'(f.elems.pop_back());
+              break;
+            end
+            void'(ready.pop_front());
+          end
+          sent += f.elems.size();
+          fs.push_back(f);
+          outs.push_back(predict(f));
+          frame_slots(f, slots_of);
+          n = slots_of.size();
+          credit -= int'(n * SlotBytes + FrameGapBytes);
+          for (int b = 0; b < (n + 3) / 4; b++) begin
+            @(negedge clk);
+            mac.tvalid = 1'b1;
+            mac.t = '0;
+            for (int j = 0; j < 4; j++) begin
+              if (b * 4 + j < n) begin
+                mac.t.data[SlotW*j+:SlotW] = slots_of[b*4+j];
+                mac.t.keep[SlotBytes*j+:SlotBytes] = '1;
+              end
+            end
+            mac.t.last = (b == (n + 3) / 4 - 1);
+            credit = (credit + MacBytesPerCycle > MacCreditCap) ? MacCreditCap : credit + MacBytesPerCycle;
+          end
+          frames_sent++;
+        end
+        @(negedge clk);
+        mac.tvalid = 1'b0;
+        sending = 0;
+      end
+      // fabric: a tag whose answer reached complete is issued again and answered after the round
+      // trip, which is long enough that a frame's data is checked before the tag's next answer
+      begin
+        while (sending) begin
+          @(posedge clk);
+          while (seen < got_rsp.size()) begin
+            cpl_rsp_t g;
+            g = got_rsp[seen++];
+            reissue.push_back('{
+                due: cycle + BacklogRoundTrip + $urandom_range(0, 8),
+                write: (g.kind == ElemWrRsp),
+                tag: (g.kind == ElemWrRsp) ? int'(g.wtag) : int'(g.rtag)
+            });
+          end
+          while (reissue.size() != 0 && reissue[0].due <= cycle) begin
+            reissue_t r;
+            r = reissue.pop_front();
+            if (r.write) ready.push_back(make_rsp(ElemWrRsp, r.tag, 0, 3, RespOkay));
+            else if (slots == 0) ready.push_back(refused_read(r.tag));
+            else ready.push_back(data_read(r.tag, (slots > 8) ? $urandom_range(1, 8) : slots));
+          end
+        end
+      end
+      // frames are checked as they end, before their tags are answered again
+      begin
+        int unsigned checked;
+        int unsigned waited;
+        checked = 0;
+        waited = 0;
+        while ((sending || checked < fs.size()) && waited < 4000) begin
+          if (checked < fs.size() && rsp_fend_seen.size() > obs_rsp_fend) begin
+            repeat (2) @(posedge clk);
+            check_frame(fs[checked], outs[checked]);
+            if (outs[checked] != OutAccept) fail($sformatf("%s: frame %0d predicted %s", label,
+                                                           checked, outs[checked].name()));
+            checked++;
+            waited = 0;
+          end else begin
+            @(posedge clk);
+            waited++;
+          end
+        end
+        if (checked != fs.size()) fail($sformatf("%s: %0d of %0d frames ended", label, checked, fs.size()));
+      end
+    join
+    repeat (10) @(posedge clk);
+    if (obs_rsp != got_rsp.size()) fail("extra response headers");
+    if (overrun_count != overrun0) begin
+      fail($sformatf("%s: %0d of %0d whole response frames in order were not taken (overrun)",
+                     label, overrun_count - overrun0, fs.size()));
+    end
+    $display("MEASURE rx_%s frames=%0d answers=%0d peak_items=%0d peak_ring=%0d", label, fs.size(),
+             sent, peak_items, peak_ring);
     check_link(src);
   endtask
 
@@ -1911,6 +2146,15 @@ module tb_rx;
       repeat (6) rsp_burst(2, 4, 0, 46);
       rsp_burst(1, 0, 64, 46);
       rsp_burst(2, 0, 256, 46);
+    end
+
+    // answers without data faster than the lane takes them, and a backlog of every live answer
+    if (test == "rsp_dense") rsp_dense(1);
+    if (test == "rsp_backlog") begin
+      rsp_backlog(1, 0, 46, 3000, "backlog_refused_46");
+      rsp_backlog(2, 1, 4, 3000, "backlog_32_4");
+      rsp_backlog(1, 1, 23, 3000, "backlog_32_23");
+      rsp_backlog(2, 9, 46, 3000, "backlog_mixed_46");
     end
 
     // floods: full frames back to back from peers 3 and 4, with a go-back-N sender
