@@ -26,7 +26,7 @@ proc read_asap7_slow {platform} {
     lappend cell_libs $lib_dir/asap7sc7p5t_$group
   }
   read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs
-  read_liberty {*}[lsort [glob $lib_dir/fakeram7_*.lib]]
+  read_liberty {*}[lsort [glob $lib_dir/fakeram7_*.lib]] $lib_dir/fakeregfile_128x64.lib
   read_lef $platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-  read_lef {*}[lsort [glob $platform/lef/fakeram7_*.lef]]
+  read_lef {*}[lsort [glob $platform/lef/fakeram7_*.lef]] $platform/lef/fakeregfile_128x64.lef
 }

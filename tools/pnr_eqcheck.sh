@@ -16,7 +16,7 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
              SEQ_RVT_SS_nldm_220123.lib; do
   libs+=("$lib_dir/asap7sc7p5t_$group")
 done
-libs+=($(ls "$lib_dir"/fakeram7_*.lib | sort))
+libs+=($(ls "$lib_dir"/fakeram7_*.lib | sort) "$lib_dir/fakeregfile_128x64.lib")
 
 # eqcheck wants its inputs one folder below the one it runs in, and no symbolic links
 rm -rf "$check_dir"
