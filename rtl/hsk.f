@@ -2,6 +2,7 @@ rtl/hsk_pkg.sv
 rtl/hsk_shaper_pkg.sv
 rtl/hsk_fifo.sv
 rtl/hsk_ram_1p.sv
+rtl/hsk_ram_2p.sv
 rtl/hsk_onehot_index.sv
 -f rtl/csr.f
 -f rtl/ingress.f

@@ -91,7 +91,7 @@ module hsk_rx
   // parser
   logic [SlotsPerBeat-1:0] item_push;
   rx_item_t [SlotsPerBeat-1:0] item_new;
-  logic [7:0] rsp_free;
+  logic [RspItemCountW-1:0] rsp_free;
   logic req_open;
   logic hdr_crc_bad;
   logic wr_look_valid;
@@ -252,18 +252,19 @@ module hsk_rx
   logic resolve_ok;
   logic [RdTagW-1:0] resolve_rtag;
   logic resolve_all;
+  logic [RingBeatsW-1:0] rsp_ring_beats;
   logic rsp_busy;
 
   // A frame end that comes in a beat without headers is written into the frame's newest item in
   // the queue, so that it costs the lane no cycle of its own. The write is made a cycle later, to
-  // keep the frame decision's accept off the queue's entries. The beat pushes nothing, so the newest
-  // item is still the frame's then, and with three items stored now the lane cannot have taken it.
+  // keep the frame decision's accept off the queue's banks. The beat pushes nothing, so the newest
+  // item is still the frame's then, and with three items held now the lane cannot have taken it.
   // With fewer the end goes in as an item, which the lane then has the time to take.
   logic rsp_end_only;
   logic rsp_amend;
   logic rsp_amend_q;
+  logic rsp_amend_ok;
   logic [SlotsPerBeat-1:0] rsp_store;
-  logic [7:0] rsp_count;
   rx_rsp_item_t rsp_end_item;
   rx_rsp_item_t rsp_end_item_q;
   rx_rsp_item_t rsp_end_mask;
@@ -281,10 +282,10 @@ module hsk_rx
     rsp_end_mask = '0;
     rsp_end_mask.is_end = 1'b1;
     rsp_end_mask.accept = 1'b1;
+    rsp_end_mask.ring_beats = '1;
   end
 
-  assign rsp_count = 8'(ItemDepth) - rsp_free;
-  assign rsp_amend = rsp_end_only && (rsp_count > 8'd2);
+  assign rsp_amend = rsp_end_only && rsp_amend_ok;
   assign rsp_store = rsp_amend ? '0 : rsp_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,9 +300,9 @@ module hsk_rx
     if (rsp_amend) rsp_end_item_q <= rsp_end_item;
   end
 
-  hsk_rx_items #(
+  hsk_rx_rsp_queue #(
       .item_t(rx_rsp_item_t),
-      .Depth (ItemDepth)
+      .Depth (RspItemDepth)
   ) u_rsp_queue (
       .clk_i,
       .rst_ni,
@@ -311,6 +312,7 @@ module hsk_rx
       .pop_valid_o(rsp_item_valid),
       .pop_item_o(rsp_item),
       .free_o(rsp_free),
+      .amend_ok_o(rsp_amend_ok),
       .amend_valid_i(rsp_amend_q),
       .amend_mask_i(rsp_end_mask),
       .amend_item_i(rsp_end_item_q)
@@ -335,6 +337,7 @@ module hsk_rx
       .resolve_ok_o(resolve_ok),
       .resolve_rtag_o(resolve_rtag),
       .resolve_all_o(resolve_all),
+      .ring_beats_o(rsp_ring_beats),
       .rsp_busy_i(rsp_busy)
   );
 
@@ -356,6 +359,7 @@ module hsk_rx
       .resolve_rtag_i(resolve_rtag),
       .resolve_all_i(resolve_all),
       .end_i(rsp_fend_valid_o),
+      .end_beats_i(rsp_ring_beats),
       .busy_o(rsp_busy),
       .rdb_wr_o
   );
@@ -386,7 +390,7 @@ module hsk_rx
       .rd_data_o(land_rd_data_o)
   );
 
-  if (2 ** RspTagW <= ItemDepth + 4) begin : g_tag_check
+  if (2 ** RspTagW <= RspItemDepth + 4) begin : g_tag_check
     $error("response frame numbers can repeat within the item queue");
   end
 

@@ -7,28 +7,29 @@ module hsk_rx_elem
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // items
-    input  logic                                       item_valid_i,
-    input  rx_rsp_item_t                               item_i,
-    output logic                                       item_ready_o,
-    input  logic         [MaxPeers-1:0][ResetGenW-1:0] reset_gen_i,
+    input  logic                                         item_valid_i,
+    input  rx_rsp_item_t                                 item_i,
+    output logic                                         item_ready_o,
+    input  logic         [  MaxPeers-1:0][ResetGenW-1:0] reset_gen_i,
     // response headers to complete
-    output logic                                       rsp_hdr_valid_o,
-    output cpl_rsp_t                                   rsp_hdr_o,
-    input  logic                                       rsp_hdr_ok_i,
-    output logic                                       rsp_fend_valid_o,
-    output logic                                       rsp_fend_accept_o,
+    output logic                                         rsp_hdr_valid_o,
+    output cpl_rsp_t                                     rsp_hdr_o,
+    input  logic                                         rsp_hdr_ok_i,
+    output logic                                         rsp_fend_valid_o,
+    output logic                                         rsp_fend_accept_o,
     // response data writer
-    output logic                                       rsp_begin_o,
-    output logic         [ RspTagW-1:0]                rsp_tag_o,
-    output logic                                       resolve_valid_o,
-    output logic         [ElemIdxW-1:0]                resolve_idx_o,
-    output logic                                       resolve_ok_o,
-    output logic         [  RdTagW-1:0]                resolve_rtag_o,
-    output logic                                       resolve_all_o,
-    input  logic                                       rsp_busy_i
+    output logic                                         rsp_begin_o,
+    output logic         [   RspTagW-1:0]                rsp_tag_o,
+    output logic                                         resolve_valid_o,
+    output logic         [  ElemIdxW-1:0]                resolve_idx_o,
+    output logic                                         resolve_ok_o,
+    output logic         [    RdTagW-1:0]                resolve_rtag_o,
+    output logic                                         resolve_all_o,
+    output logic         [RingBeatsW-1:0]                ring_beats_o,
+    input  logic                                         rsp_busy_i
 );
 
   logic p1_valid_q;
@@ -114,6 +115,7 @@ module hsk_rx_elem
   logic [PeerW-1:0] wait_src_q;
   logic [ResetGenW-1:0] wait_gen_q;
   logic wait_accept_q;
+  logic [RingBeatsW-1:0] wait_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,6 +123,7 @@ module hsk_rx_elem
       wait_src_q <= '0;
       wait_gen_q <= '0;
       wait_accept_q <= 1'b0;
+      wait_beats_q <= '0;
     end else begin
       if (rsp_done) rsp_wait_q <= 1'b0;
       if (p2_end && !end_now) begin
@@ -128,9 +131,13 @@ module hsk_rx_elem
         wait_src_q <= p2_q.src;
         wait_gen_q <= p2_q.gen;
         wait_accept_q <= p2_q.accept;
+        wait_beats_q <= p2_q.ring_beats;
       end
     end
   end
+
+  // beats in the ring of the frame that is ending
+  assign ring_beats_o = rsp_wait_q ? wait_beats_q : p2_q.ring_beats;
 
   assign rsp_fend_valid_o = end_now || rsp_done;
   assign rsp_fend_accept_o = end_now ? (p2_q.accept && (reset_gen_i[p2_q.src] == p2_q.gen)) :

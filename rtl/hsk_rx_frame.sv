@@ -536,6 +536,7 @@ module hsk_rx_frame
       .rsp_tag_i(start.rsp_tag),
       .src_i(frame_src),
       .take_i(frame_take),
+      .take_held_i(cur_take_q),
       .killed_i(frame_killed),
       .bad_through_i(bad_through),
       .accept_i(rsp_accept),

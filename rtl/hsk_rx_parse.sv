@@ -22,7 +22,7 @@ module hsk_rx_parse
     // items for the frame stage
     output logic         [ SlotsPerBeat-1:0]                               item_valid_o,
     output rx_item_t     [ SlotsPerBeat-1:0]                               item_o,
-    input  logic         [              7:0]                               rsp_free_i,
+    input  logic         [RspItemCountW-1:0]                               rsp_free_i,
     output logic                                                           req_open_o,
     output logic                                                           hdr_crc_bad_o,
     // first write header of the beat, for its guard lookup in this cycle
@@ -51,6 +51,7 @@ module hsk_rx_parse
 
   localparam int unsigned BeatCountW = 5;
   localparam int unsigned MaxBeatIdx = (1 << BeatCountW) - 1;
+  localparam int unsigned MaxRingBeats = (MaxFrameSlots + SlotsPerBeat - 1) / SlotsPerBeat;
 
   // header fields that the walk needs, decoded for both frame classes
   typedef struct packed {
@@ -165,6 +166,7 @@ module hsk_rx_parse
   logic malformed_q;
   logic land_fail_q;
   logic overrun_q;
+  logic [RingBeatsW-1:0] ring_beats_q;
   logic [ElemIdxW-1:0] elem_count_q;
   logic [RspTagW-1:0] rsp_tag_q;
   logic alloc_bank_q;
@@ -226,9 +228,10 @@ module hsk_rx_parse
   // had been lost on the wire.
   logic admit;
 
-  assign admit  = link_ok && ((link.fclass != ClassRsp) || (rsp_free_i >= 8'(SlotsPerBeat + 2)));
+  assign admit  = link_ok && ((link.fclass != ClassRsp) ||
+                             (rsp_free_i >= RspItemCountW'(SlotsPerBeat + 2)));
   assign fclass = first_beat ? link.fclass : fclass_q;
-  assign drop   = first_beat ? !admit : drop_q;
+  assign drop = first_beat ? !admit : drop_q;
 
   // -------------------------------------------------------------------------
   // Element headers of each lane
@@ -381,15 +384,22 @@ module hsk_rx_parse
   // discarded at its end. Room for two whole beats of items is asked for, this one and the one in
   // the frame stage, so that the check waits for nothing in this cycle, and one entry stays free
   // for the frame's end. Request frames never overrun.
-  assign elems_fit = (rsp_free_i >= 8'(2 * SlotsPerBeat + 1));
+  assign elems_fit = (rsp_free_i >= RspItemCountW'(2 * SlotsPerBeat + 1));
   assign overrun = (fclass == ClassRsp) && ((first_beat ? 1'b0 : overrun_q) ||
       ((is_elem != '0) && !elems_fit) || ((rsp_lane != '0) && (ring_free_i < RspRingCountW'(2))));
   assign write_elems = !overrun && !drop;
 
   // The walk of a first beat runs before the slot 0 checks, so a dropped frame's first beat can
   // show response data lanes. It must not reach the ring, where it would carry the number of the
-  // next response frame.
-  assign ring_store = (rsp_lane != '0) && !overrun && !drop;
+  // next response frame. Beats past the longest frame are not stored either, so that a frame's count
+  // of ring beats stays within its field. Such a frame is malformed and discarded anyway.
+  assign ring_store = (rsp_lane != '0) && !overrun && !drop &&
+      (slot_base < FrameSlotIdxW'(MaxRingBeats * SlotsPerBeat));
+
+  // ring beats of the frame so far, this beat's included
+  logic [RingBeatsW-1:0] ring_beats;
+
+  assign ring_beats = (first_beat ? '0 : ring_beats_q) + RingBeatsW'(ring_store);
 
   // -------------------------------------------------------------------------
   // Landing line allocation, banks alternating so that neighbours never share a bank
@@ -500,6 +510,7 @@ module hsk_rx_parse
   assign fin.overrun = overrun;
   assign fin.malformed = (first_beat ? 1'b0 : malformed_q) || bad_at[SlotsPerBeat] ||
       (beat_idx_q == BeatCountW'(MaxBeatIdx)) || (int'(present_end) > MaxFrameSlots);
+  assign fin.ring_beats = ring_beats;
 
   always_comb begin
     rx_start_t start;
@@ -614,6 +625,7 @@ module hsk_rx_parse
       malformed_q      <= 1'b0;
       land_fail_q      <= 1'b0;
       overrun_q        <= 1'b0;
+      ring_beats_q     <= '0;
       elem_count_q     <= '0;
       rsp_tag_q        <= '0;
       alloc_bank_q     <= 1'b0;
@@ -641,6 +653,7 @@ module hsk_rx_parse
       malformed_q <= fin.malformed;
       land_fail_q <= land_fail;
       overrun_q <= overrun;
+      ring_beats_q <= ring_beats;
       elem_count_q <= elem_count_at[SlotsPerBeat];
       alloc_bank_q <= alloc_bank_q ^ alloc_total[0];
       ctx_hdr_slot_q <= own_hdr_slot[SlotsPerBeat-1];

@@ -7,12 +7,17 @@ package hsk_rx_pkg;
   // Response frames are numbered so that a beat in the ring is never taken for a beat of another
   // frame. Frames without data leave no beat behind, so the number must outlast every frame that
   // can wait in the item queue.
-  localparam int unsigned RspTagW = 8;
+  localparam int unsigned RspTagW = 10;
   localparam int unsigned ItemDepth = 128;
+  // response lane queue, enough for an answer to every tag of both pools
+  localparam int unsigned RspItemDepth = 512;
+  localparam int unsigned RspItemCountW = $clog2(RspItemDepth + 1);
   // beats of the response data ring
-  localparam int unsigned RspRingDepth = 64;
+  localparam int unsigned RspRingDepth = 512;
   localparam int unsigned RspRingCountW = $clog2(RspRingDepth + 1);
   localparam int unsigned FrameSlotIdxW = 7;
+  // ring beats of one frame, 12 at most
+  localparam int unsigned RingBeatsW = 4;
 
   // slot 0 of a frame that passed the link checks
   typedef struct packed {
@@ -62,6 +67,7 @@ package hsk_rx_pkg;
     logic early_end;
     logic overrun;
     logic malformed;
+    logic [RingBeatsW-1:0] ring_beats;
   } rx_fin_t;
 
   // what the parser hands to the element pipeline, in arrival order
@@ -112,6 +118,7 @@ package hsk_rx_pkg;
     logic [SlotIdxW-1:0] rot;
     logic [ElemIdxW-1:0] elem_idx;
     logic has_data;
+    logic [RingBeatsW-1:0] ring_beats;
   } rx_rsp_item_t;
 
   // read waiting in the read lane, with the count of writes it must not pass; the guard fields

@@ -21,6 +21,7 @@ module hsk_rx_rsp_feed
     // frame state
     input  logic         [       PeerW-1:0]                src_i,
     input  logic                                           take_i,
+    input  logic                                           take_held_i,
     input  logic                                           killed_i,
     input  logic         [SlotsPerBeat-1:0]                bad_through_i,
     input  logic                                           accept_i,
@@ -76,9 +77,17 @@ module hsk_rx_rsp_feed
     end
   end
 
+  // From beat 1 on, a frame that is not taken queues only its end, so that duplicates and gaps
+  // cost the lane little. Beat 0 is queued whole, because its stream decision comes late in the
+  // cycle.
+  logic later_keep;
+
+  assign later_keep = is_start_i || take_held_i;
+
   always_comb begin
     for (int j = 0; j < SlotsPerBeat; j++) begin
-      push_o[j] = valid_i[j] && item_i[j].rsp_frame && !(start_merged && j == 0);
+      push_o[j] = valid_i[j] && item_i[j].rsp_frame && !(start_merged && j == 0) &&
+          (later_keep || item_i[j].is_end);
       item_o[j] = '{
           is_start: rsp_start[j],
           is_elem: item_i[j].is_elem,
@@ -96,7 +105,8 @@ module hsk_rx_rsp_feed
           status: elem_i[j].status,
           rot: elem_i[j].rot,
           elem_idx: elem_i[j].elem_idx,
-          has_data: elem_i[j].has_data
+          has_data: elem_i[j].has_data,
+          ring_beats: item_i[j].fin.ring_beats
       };
     end
   end

@@ -1,8 +1,9 @@
 // Response data: beats with response data wait in a ring until complete has answered for their
 // elements, then the data slots of matched elements are written to the read-data buffer.
-// The ring is two one-port banks (even and odd beats), and where the parser writes a bank the read
-// waits a cycle. The head beat is read ahead into a holding register, even before its frame begins,
-// so that it leaves in the cycle its last element is answered.
+// The ring is two one-port banks (even and odd beats) that hold each beat with its lanes' element
+// numbers, and where the parser writes a bank the read waits a cycle. The head beat is read ahead
+// into a holding register, even before its frame begins, so that it leaves in the cycle its last
+// element is answered. A frame is done once as many of its beats have left as the parser stored.
 module hsk_rx_rspdata
   import hsk_pkg::*;
   import hsk_rx_pkg::*;
@@ -28,14 +29,15 @@ module hsk_rx_rspdata
     input  logic         [       RdTagW-1:0] resolve_rtag_i,
     input  logic                             resolve_all_i,
     input  logic                             end_i,
+    input  logic         [   RingBeatsW-1:0] end_beats_i,
     output logic                             busy_o,
     // read-data buffer
     output rdb_wr_t      [SlotsPerBlock-1:0] rdb_wr_o
 );
 
   localparam int unsigned BankDepth = RingDepth / 2;
+  localparam int unsigned MetaW = $bits(rx_rsp_beat_t);
 
-  rx_rsp_beat_t meta_q[RingDepth];
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
@@ -52,17 +54,16 @@ module hsk_rx_rspdata
   logic hold_valid_q;
   logic hold_bank_q;
   rx_rsp_beat_t hold_meta_q;
+  rx_rsp_beat_t hold_meta;
   logic hold_current;
   logic hold_retire;
   logic read;
   logic [1:0] bank_req;
   logic [1:0] bank_we;
   logic [1:0][PtrW-2:0] bank_addr;
-  logic [1:0][DataW-1:0] bank_rdata;
-  logic head_current;
+  logic [1:0][MetaW+DataW-1:0] bank_rdata;
 
-  assign head_current = (count_q != '0) && (meta_q[rd_ptr_q].rsp_tag == tag_i);
-  assign hold_current = hold_valid_q && active_q && (hold_meta_q.rsp_tag == tag_i);
+  assign hold_current = hold_valid_q && active_q && (hold_meta.rsp_tag == tag_i);
   assign read = (count_q != '0) && (!hold_valid_q || hold_retire) &&
       !(wr_valid_i && (wr_ptr_q[0] == rd_ptr_q[0]));
 
@@ -77,19 +78,15 @@ module hsk_rx_rspdata
   for (genvar b = 0; b < 2; b++) begin : g_bank
     hsk_ram_1p #(
         .Depth(BankDepth),
-        .Width(DataW)
+        .Width(MetaW + DataW)
     ) u_ram (
         .clk_i,
         .req_i  (bank_req[b]),
         .we_i   (bank_we[b]),
         .addr_i (bank_addr[b]),
-        .wdata_i(wr_data_i),
+        .wdata_i({wr_beat_i, wr_data_i}),
         .rdata_o(bank_rdata[b])
     );
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_valid_i) meta_q[wr_ptr_q] <= wr_beat_i;
   end
 
   // -------------------------------------------------------------------------
@@ -105,6 +102,7 @@ module hsk_rx_rspdata
   // is kept in flops from then on.
   logic read_q;
   logic [DataW-1:0] hold_data_q;
+  logic [MetaW+DataW-1:0] read_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,26 +112,38 @@ module hsk_rx_rspdata
     end
   end
 
+  assign read_word = bank_rdata[hold_bank_q];
+
   always_ff @(posedge clk_i) begin
-    if (read_q) hold_data_q <= bank_rdata[hold_bank_q];
+    if (read_q) begin
+      hold_data_q <= read_word[DataW-1:0];
+      hold_meta_q <= rx_rsp_beat_t'(read_word[MetaW+DataW-1:DataW]);
+    end
   end
 
-  assign hold_data = read_q ? bank_rdata[hold_bank_q] : hold_data_q;
+  assign hold_data = read_q ? read_word[DataW-1:0] : hold_data_q;
+  assign hold_meta = read_q ? rx_rsp_beat_t'(read_word[MetaW+DataW-1:DataW]) : hold_meta_q;
 
   // an answer of this cycle counts already
   always_comb begin
     for (int j = 0; j < SlotsPerBeat; j++) begin
       logic now;
-      now = resolve_valid_i && (resolve_idx_i == hold_meta_q.lane_elem[j]);
-      lane_ready[j] = !hold_meta_q.lane_data[j] || resolved_q[hold_meta_q.lane_elem[j]] || now ||
+      now = resolve_valid_i && (resolve_idx_i == hold_meta.lane_elem[j]);
+      lane_ready[j] = !hold_meta.lane_data[j] || resolved_q[hold_meta.lane_elem[j]] || now ||
           resolve_all_i;
       lane_ok[j] = now ? resolve_ok_i :
-          (resolved_q[hold_meta_q.lane_elem[j]] && ok_q[hold_meta_q.lane_elem[j]]);
-      lane_rtag[j] = now ? resolve_rtag_i : rtag_q[hold_meta_q.lane_elem[j]];
+          (resolved_q[hold_meta.lane_elem[j]] && ok_q[hold_meta.lane_elem[j]]);
+      lane_rtag[j] = now ? resolve_rtag_i : rtag_q[hold_meta.lane_elem[j]];
     end
   end
 
   assign hold_retire = hold_current && (lane_ready == '1);
+
+  // beats of the current frame that have left, this cycle's included
+  logic [RingBeatsW-1:0] retired_q;
+  logic [RingBeatsW-1:0] retired_now;
+
+  assign retired_now = retired_q + RingBeatsW'(hold_retire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,8 +152,8 @@ module hsk_rx_rspdata
       count_q      <= '0;
       hold_valid_q <= 1'b0;
       hold_bank_q  <= 1'b0;
-      hold_meta_q  <= '0;
       active_q     <= 1'b0;
+      retired_q    <= '0;
     end else begin
       if (wr_valid_i) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (read) rd_ptr_q <= rd_ptr_q + 1'b1;
@@ -151,13 +161,13 @@ module hsk_rx_rspdata
       if (read) begin
         hold_valid_q <= 1'b1;
         hold_bank_q  <= rd_ptr_q[0];
-        hold_meta_q  <= meta_q[rd_ptr_q];
       end else if (hold_retire) begin
         hold_valid_q <= 1'b0;
       end
       // the next frame may begin in the cycle this one ends
       if (end_i) active_q <= 1'b0;
       if (begin_i) active_q <= 1'b1;
+      retired_q <= begin_i ? '0 : retired_now;
     end
   end
 
@@ -195,8 +205,8 @@ module hsk_rx_rspdata
       if (hold_retire) begin
         for (int j = 0; j < SlotsPerBeat; j++) begin
           logic [SlotIdxW-1:0] bank;
-          bank = SlotIdxW'(hold_meta_q.slot_base + FrameSlotIdxW'(j));
-          if (hold_meta_q.lane_data[j] && lane_ok[j]) bank_valid_q[bank] <= 1'b1;
+          bank = SlotIdxW'(hold_meta.slot_base + FrameSlotIdxW'(j));
+          if (hold_meta.lane_data[j] && lane_ok[j]) bank_valid_q[bank] <= 1'b1;
         end
       end
     end
@@ -206,7 +216,7 @@ module hsk_rx_rspdata
     if (hold_retire) begin
       for (int j = 0; j < SlotsPerBeat; j++) begin
         logic [SlotIdxW-1:0] bank;
-        bank = SlotIdxW'(hold_meta_q.slot_base + FrameSlotIdxW'(j));
+        bank = SlotIdxW'(hold_meta.slot_base + FrameSlotIdxW'(j));
         bank_rtag_q[bank] <= lane_rtag[j];
         bank_data_q[bank] <= hold_data[SlotW*j+:SlotW];
       end
@@ -222,7 +232,7 @@ module hsk_rx_rspdata
   // The frame may end in the cycle that its last beat leaves the ring, a cycle before its slots
   // reach the read-data buffer, because complete reads a response's data no earlier than three
   // cycles after the frame's end.
-  assign busy_o = head_current || (hold_current && !hold_retire);
+  assign busy_o = (retired_now < end_beats_i);
   assign free_o = RspRingCountW'(RingDepth) - RspRingCountW'(count_q);
 
 `ifndef SYNTHESIS
@@ -230,6 +240,8 @@ module hsk_rx_rspdata
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> int'(count_q) < RingDepth);
   a_banks_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(bank_valid_q) <= SlotsPerBeat);
+  a_end_counts_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_i |-> retired_now == end_beats_i);
   a_hold_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       end_i && !begin_i |-> !hold_current || hold_retire);

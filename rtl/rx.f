@@ -4,6 +4,7 @@ rtl/hsk_rx_session.sv
 rtl/hsk_rx_freelist.sv
 rtl/hsk_rx_parse.sv
 rtl/hsk_rx_items.sv
+rtl/hsk_rx_rsp_queue.sv
 rtl/hsk_rx_reserve.sv
 rtl/hsk_rx_line_return.sv
 rtl/hsk_rx_rsp_feed.sv

@@ -1,4 +1,4 @@
-// Behavioural models of the ASAP7 fakeram7 macros for gate-level simulation
+// Behavioural models of the ASAP7 fakeram7 and fakeregfile macros for gate-level simulation
 `timescale 1ns / 1ps
 
 module hsk_gate_fakeram #(
@@ -241,4 +241,45 @@ module fakeram7_2048x39 (
       .wd_in,
       .rd_out
   );
+endmodule
+
+// One write port with a bit mask and one read port. As in the one-port model, a port with an unknown
+// enable or address spoils what it might have reached.
+module fakeregfile_128x64 (
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] mem[128];
+
+  initial begin
+    if ($test$plusargs("init=random")) begin
+      for (int unsigned word = 0; word < 128; word++) mem[word] = {$urandom, $urandom};
+      rdata_out = {$urandom, $urandom};
+    end
+  end
+
+  always @(posedge wclk) begin
+    if (wen_in === 1'b1 && !$isunknown(waddr_in)) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end else if (wen_in !== 1'b0) begin
+      for (int unsigned word = 0; word < 128; word++) mem[word] <= 'x;
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in === 1'b1 && !$isunknown(raddr_in)) begin
+      rdata_out <= mem[raddr_in];
+    end else if (ren_in !== 1'b0) begin
+      rdata_out <= 'x;
+    end
+  end
+
 endmodule

@@ -16,8 +16,10 @@ export SYNTH_NETLIST_FILES = $(abspath $(LAYOUT_NETLIST))
 export SDC_FILE            = $(abspath $(LAYOUT_DIR)hsk_layout.sdc)
 
 # RAM macros
-export ADDITIONAL_LEFS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram7_*.lef))
-export ADDITIONAL_LIBS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib))
+export ADDITIONAL_LEFS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram7_*.lef)) \
+                         $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)) \
+                         $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)macro_place.tcl)
