@@ -153,16 +153,21 @@ module hsk_rx_reserve
     if (wr_push_i) wr_pushed = needs(wr_push_atomic_i ? ElemAtReq : ElemWrReq, wr_push_lines_i);
   end
 
-  // The needs of the reserved lanes are summed as a tree of narrow adds and joined to the held
-  // count, less the pushes, at the end, which keeps the lane chain's result off a chain of wide
-  // adds.
+  // The needs of the reserved lanes are summed as a tree of narrow adds, and the sum selects among
+  // the held counts less the pushes plus each possible sum, formed from flops. This keeps the lane
+  // chain's result off a wide add.
   logic [NumRes-1:0][ResW-1:0] held_left;
+  logic [NumRes-1:0][2**BeatCountW-1:0][ResW-1:0] held_next;
   logic [NumRes-1:0][BeatCountW-1:0] beat_taken;
 
   always_comb begin
     for (int r = 0; r < NumRes; r++) begin
       logic [SlotsPerBeat-1:0][BeatCountW-1:0] taken;
       held_left[r] = held_q[r] - ResW'(rd_pushed[r]) - ResW'(wr_pushed[r]);
+      // entries past a whole beat repeat the last, so that the sum indexes without a range check
+      for (int t = 0; t < 2 ** BeatCountW; t++) begin
+        held_next[r][t] = held_left[r] + ResW'((t < SlotsPerBeat) ? t : SlotsPerBeat);
+      end
       for (int j = 0; j < SlotsPerBeat; j++) begin
         taken[j] = BeatCountW'(reserve_o[j] && need[j][r]);
       end
@@ -179,7 +184,7 @@ module hsk_rx_reserve
     if (!rst_ni) begin
       held_q <= '0;
     end else begin
-      for (int r = 0; r < NumRes; r++) held_q[r] <= held_left[r] + ResW'(beat_taken[r]);
+      for (int r = 0; r < NumRes; r++) held_q[r] <= held_next[r][beat_taken[r]];
     end
   end
 

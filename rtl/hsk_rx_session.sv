@@ -68,9 +68,13 @@ module hsk_rx_session #(
           up_q[check_peer_i] <= 1'b1;
         end
       end
-      if (down_valid_i) begin
-        restart_q[down_peer_i] <= restart_q[down_peer_i] + 1'b1;
-        up_q[down_peer_i] <= 1'b0;
+      // Each entry counts up from its own flops, so that the peer number only enables the write
+      // and no select of the table follows it.
+      for (int p = 0; p < NumPeers; p++) begin
+        if (down_valid_i && (down_peer_i == PeerIdxW'(p))) begin
+          restart_q[p] <= restart_q[p] + 1'b1;
+          up_q[p] <= 1'b0;
+        end
       end
     end
   end
