@@ -187,6 +187,7 @@ module hsk_rx_frame
   logic [1:0][SeqW-1:0] end_seq;
   logic [1:0] end_intact;
   logic [1:0] end_refused;
+  logic [1:0] end_overrun;
   ack_kind_e ack_req_kind;
   logic [SeqW-1:0] ack_req_seq;
   ack_kind_e ack_rsp_kind;
@@ -211,6 +212,7 @@ module hsk_rx_frame
       .end_seq_i(end_seq),
       .end_intact_i(end_intact),
       .end_refused_i(end_refused),
+      .end_overrun_i(end_overrun),
       .reset_i(stream_reset),
       .ack_peer_i(PeerIdxW'(link_peer_i)),
       .ack_req_kind_o(ack_req_kind),
@@ -384,15 +386,17 @@ module hsk_rx_frame
       end_seq <= '0;
       end_intact <= '0;
       end_refused <= '0;
+      end_overrun <= '0;
     end else begin
       end_valid[0] <= end_live && req_frame && !end_down;
       end_valid[1] <= end_live && rsp_frame && !end_down;
       end_peer <= {2{PeerIdxW'(frame_src)}};
       end_seq <= {2{SeqW'(frame_seq)}};
-      end_intact[0] <= frame_intact;
-      end_intact[1] <= frame_intact && !fin.overrun;
+      end_intact <= {2{frame_intact}};
       end_refused[0] <= frame_refused;
       end_refused[1] <= 1'b0;
+      end_overrun[0] <= 1'b0;
+      end_overrun[1] <= fin.overrun;
     end
   end
 

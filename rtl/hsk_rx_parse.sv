@@ -159,13 +159,13 @@ module hsk_rx_parse
   logic in_frame_q;
   logic [BeatCountW-1:0] beat_idx_q;
   logic drop_q;
+  logic no_lane_q;
   fclass_e fclass_q;
   logic [FrameSlotIdxW-1:0] next_hdr_q;
   logic done_q;
   logic bad_q;
   logic malformed_q;
   logic land_fail_q;
-  logic overrun_q;
   logic [RingBeatsW-1:0] ring_beats_q;
   logic [ElemIdxW-1:0] elem_count_q;
   logic [RspTagW-1:0] rsp_tag_q;
@@ -223,15 +223,18 @@ module hsk_rx_parse
       (link.dst_peer == cfg_i.own_peer) && (int'(link.src_peer) < Cfg.NumPeers) &&
       (link.fclass != fclass_e'(2'd3));
 
-  // The response lane is written a cycle later, so up to a beat of items may be on its way to it
-  // already. A response frame without room for its slot 0 and its end is dropped whole, as if it
-  // had been lost on the wire.
-  logic admit;
+  // A response frame goes to the lane whole or not at all. At its slot 0 the lane must have room
+  // for the longest frame, 46 headers and an end of its own, and for the beat of items in the frame
+  // stage, which the count does not hold yet, and the ring for 12 beats and the one on its way.
+  // Otherwise the frame is overrun: it still goes through the frame stage, which makes its stream
+  // decision, but none of its items and beats go to the lane.
+  logic no_lane;
 
-  assign admit  = link_ok && ((link.fclass != ClassRsp) ||
-                             (rsp_free_i >= RspItemCountW'(SlotsPerBeat + 2)));
   assign fclass = first_beat ? link.fclass : fclass_q;
-  assign drop = first_beat ? !admit : drop_q;
+  assign drop = first_beat ? !link_ok : drop_q;
+  assign no_lane = first_beat ? ((link.fclass == ClassRsp) &&
+      ((rsp_free_i < RspItemCountW'(MaxFrameSlots + SlotsPerBeat)) ||
+       (ring_free_i < RspRingCountW'(MaxRingBeats + 1)))) : no_lane_q;
 
   // -------------------------------------------------------------------------
   // Element headers of each lane
@@ -365,8 +368,6 @@ module hsk_rx_parse
   // -------------------------------------------------------------------------
 
   logic start_item;
-  logic elems_fit;
-  logic overrun;
   logic write_elems;
 
   assign start_item = first_beat && !drop;
@@ -380,20 +381,13 @@ module hsk_rx_parse
     end
   end
 
-  // A response frame that finds the response lane or the ring full stores nothing more and is
-  // discarded at its end. Room for two whole beats of items is asked for, this one and the one in
-  // the frame stage, so that the check waits for nothing in this cycle, and one entry stays free
-  // for the frame's end. Request frames never overrun.
-  assign elems_fit = (rsp_free_i >= RspItemCountW'(2 * SlotsPerBeat + 1));
-  assign overrun = (fclass == ClassRsp) && ((first_beat ? 1'b0 : overrun_q) ||
-      ((is_elem != '0) && !elems_fit) || ((rsp_lane != '0) && (ring_free_i < RspRingCountW'(2))));
-  assign write_elems = !overrun && !drop;
+  assign write_elems = !no_lane && !drop;
 
   // The walk of a first beat runs before the slot 0 checks, so a dropped frame's first beat can
   // show response data lanes. It must not reach the ring, where it would carry the number of the
   // next response frame. Beats past the longest frame are not stored either, so that a frame's count
   // of ring beats stays within its field. Such a frame is malformed and discarded anyway.
-  assign ring_store = (rsp_lane != '0) && !overrun && !drop &&
+  assign ring_store = (rsp_lane != '0) && !no_lane && !drop &&
       (slot_base < FrameSlotIdxW'(MaxRingBeats * SlotsPerBeat));
 
   // ring beats of the frame so far, this beat's included
@@ -507,7 +501,7 @@ module hsk_rx_parse
   assign frame_end = s1_valid_q && s1_last_q && !drop;
   assign fin.fcs_bad = s1_user_q;
   assign fin.early_end = !done_at[SlotsPerBeat] && (next_at[SlotsPerBeat] > whole_end);
-  assign fin.overrun = overrun;
+  assign fin.overrun = no_lane;
   assign fin.malformed = (first_beat ? 1'b0 : malformed_q) || bad_at[SlotsPerBeat] ||
       (beat_idx_q == BeatCountW'(MaxBeatIdx)) || (int'(present_end) > MaxFrameSlots);
   assign fin.ring_beats = ring_beats;
@@ -560,6 +554,7 @@ module hsk_rx_parse
       item_o[j].req_frame = (fclass == ClassReq);
       item_o[j].rsp_frame = (fclass == ClassRsp);
       item_o[j].crc_ok = lane_crc_ok[j];
+      item_o[j].no_lane = no_lane;
       item_o[j].fin = fin;
       if (first_beat && j == 0) begin
         item_o[j].is_start = 1'b1;
@@ -618,13 +613,13 @@ module hsk_rx_parse
       in_frame_q       <= 1'b0;
       beat_idx_q       <= '0;
       drop_q           <= 1'b0;
+      no_lane_q        <= 1'b0;
       fclass_q         <= ClassReq;
       next_hdr_q       <= '0;
       done_q           <= 1'b0;
       bad_q            <= 1'b0;
       malformed_q      <= 1'b0;
       land_fail_q      <= 1'b0;
-      overrun_q        <= 1'b0;
       ring_beats_q     <= '0;
       elem_count_q     <= '0;
       rsp_tag_q        <= '0;
@@ -643,16 +638,16 @@ module hsk_rx_parse
       if (s1_last_q) beat_idx_q <= '0;
       if (first_beat) begin
         beat_idx_q <= s1_last_q ? '0 : BeatCountW'(1);
-        drop_q <= !admit;
+        drop_q <= !link_ok;
+        no_lane_q <= no_lane;
         fclass_q <= link.fclass;
-        if (admit && link.fclass == ClassRsp) rsp_tag_q <= rsp_tag_q + 1'b1;
+        if (link_ok && link.fclass == ClassRsp) rsp_tag_q <= rsp_tag_q + 1'b1;
       end
       next_hdr_q <= next_at[SlotsPerBeat];
       done_q <= done_at[SlotsPerBeat];
       bad_q <= bad_at[SlotsPerBeat];
       malformed_q <= fin.malformed;
       land_fail_q <= land_fail;
-      overrun_q <= overrun;
       ring_beats_q <= ring_beats;
       elem_count_q <= elem_count_at[SlotsPerBeat];
       alloc_bank_q <= alloc_bank_q ^ alloc_total[0];

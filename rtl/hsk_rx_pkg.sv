@@ -78,6 +78,7 @@ package hsk_rx_pkg;
     logic req_frame;
     logic rsp_frame;
     logic crc_ok;
+    logic no_lane;
     rx_fin_t fin;
     logic [PayloadBits-1:0] payload;
   } rx_item_t;

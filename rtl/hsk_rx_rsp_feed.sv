@@ -86,8 +86,8 @@ module hsk_rx_rsp_feed
 
   always_comb begin
     for (int j = 0; j < SlotsPerBeat; j++) begin
-      push_o[j] = valid_i[j] && item_i[j].rsp_frame && !(start_merged && j == 0) &&
-          (later_keep || item_i[j].is_end);
+      push_o[j] = valid_i[j] && item_i[j].rsp_frame && !item_i[j].no_lane &&
+          !(start_merged && j == 0) && (later_keep || item_i[j].is_end);
       item_o[j] = '{
           is_start: rsp_start[j],
           is_elem: item_i[j].is_elem,

@@ -22,6 +22,8 @@ module hsk_rx_stream #(
     input  logic               [         1:0][    SeqW-1:0] end_seq_i,
     input  logic               [         1:0]               end_intact_i,
     input  logic               [         1:0]               end_refused_i,
+    // a whole frame that the response lane had no room for
+    input  logic               [         1:0]               end_overrun_i = '0,
     // session restart or peer down
     input  logic               [NumPeers-1:0]               reset_i,
     // acknowledgement state for tx
@@ -88,6 +90,11 @@ module hsk_rx_stream #(
           if (end_refused_i[c]) begin
             end_new[c].kind = AckBusy;
             end_new[c].busy_hold = 1'b1;
+          end else if (end_overrun_i[c]) begin
+            // NAKed at every arrival that overruns, because a NAK sent once for this expected
+            // value would leave a replay that overruns again to the retransmit timer
+            end_new[c].kind = AckNak;
+            end_new[c].nak_sent = 1'b1;
           end else begin
             end_new[c].expected = end_old[c].expected + 1'b1;
             end_new[c].nak_sent = 1'b0;

@@ -676,6 +676,7 @@ module tb_rx;
   int unsigned refusal_count = 0;
   tgt_refusal_t last_refusal;
   int unsigned overrun_count = 0;
+  int unsigned overrun_src = 0;
   int unsigned trunc_count = 0;
 
   always @(posedge clk iff rst_n) begin
@@ -698,7 +699,10 @@ module tb_rx;
       refusal_count++;
       last_refusal = refusal;
     end
-    if (dut.u_frame.end_live && dut.u_frame.rsp_frame && dut.u_frame.fin.overrun) overrun_count++;
+    if (dut.u_frame.end_live && dut.u_frame.rsp_frame && dut.u_frame.fin.overrun) begin
+      overrun_count++;
+      overrun_src = dut.u_frame.frame_src;
+    end
     if (rx_count.truncated) trunc_count++;
   end
 
@@ -1653,6 +1657,136 @@ module tb_rx;
     check_link(src);
   endtask
 
+  // Another peer fills the lane from empty to just short of the room that a frame needs, and the
+  // given frame comes right behind, so that it finds the lane full. Returns the frames of the
+  // other peer that were taken.
+  task automatic fill_then(input int unsigned other, input frame_t last, output int unsigned taken);
+    frame_t fs[$];
+    link_state_t ls;
+    while (dut.u_rsp_queue.count_q != 0) @(posedge clk);
+    for (int i = 0; i < 18; i++) begin
+      frame_t f;
+      f = new_frame(ClassRsp, other, model[other].expected[1] + i);
+      for (int k = 0; k < 46; k++) f.elems.push_back(refused_read(200 + k));
+      fs.push_back(f);
+    end
+    fs.push_back(last);
+    send_paced(fs, FrameGapBytes);
+    repeat (8) @(posedge clk);
+    sample_link(other, ls);
+    taken = int'(ls.rsp_seq - 16'(model[other].expected[1]));
+    model[other].expected[1] = ls.rsp_seq;
+    model[other].nak_sent[1] = (ls.rsp_kind == AckNak);
+  endtask
+
+  // More answers than the tags allow, from a go-back-N sender: whole response frames in order
+  // that find the lane full cannot be taken, and each such arrival must leave NAK(expected)
+  // pending, so that the sender replays at once and never waits for its retransmit timer.
+  task automatic rsp_overrun(input int unsigned src, input int unsigned other,
+                             input int unsigned count);
+    frame_t fs[$];
+    int unsigned first_seq;
+    int unsigned base;
+    int unsigned rounds;
+    int unsigned accepts;
+    int unsigned overrun0;
+    int unsigned fend0;
+    int unsigned other_taken;
+    link_state_t ls;
+    first_seq = model[src].expected[1];
+    other_taken = 0;
+    overrun0 = overrun_count;
+    fend0 = rsp_fend_seen.size();
+    for (int i = 0; i < count; i++) begin
+      frame_t f;
+      f = new_frame(ClassRsp, src, first_seq + i);
+      for (int k = 0; k < 46; k++) f.elems.push_back(refused_read(200 + (i * 46 + k) % 56));
+      fs.push_back(f);
+    end
+    base = 0;
+    rounds = 0;
+    while (base < count && rounds < 100) begin
+      frame_t round[$];
+      for (int i = base; i < count; i++) round.push_back(fs[i]);
+      send_paced(round, FrameGapBytes);
+      repeat (8) @(posedge clk);
+      sample_link(src, ls);
+      rounds++;
+      if (trace) $display("[%0d] round %0d: %s(%0d) queue %0d free %0d p1 %0d/%0d wait %0d", cycle, rounds,
+          ls.rsp_kind.name(), ls.rsp_seq, dut.u_rsp_queue.count_q, dut.u_rsp_queue.free_o,
+          dut.u_elem.p1_valid_q, dut.u_elem.p1_hold, dut.u_elem.rsp_wait_q);
+      if (int'(ls.rsp_seq - 16'(first_seq)) < int'(base) ||
+          int'(ls.rsp_seq - 16'(first_seq)) > int'(count)) begin
+        fail($sformatf("overrun round %0d: expected value %0d outside %0d to %0d", rounds,
+                       ls.rsp_seq, first_seq + base, first_seq + count));
+        break;
+      end
+      base = int'(ls.rsp_seq - 16'(first_seq));
+      if (base < count && (ls.rsp_kind != AckNak)) begin
+        fail($sformatf("overrun round %0d: frame %0d not taken and %s(%0d) presented, not a NAK",
+                       rounds, first_seq + base, ls.rsp_kind.name(), ls.rsp_seq));
+      end
+      if (base == count && (ls.rsp_kind != AckAck)) fail("every frame taken but no ACK presented");
+
+      // After the first round the replay of the NAKed frame finds the lane full again, and it
+      // must be NAKed again.
+      if (rounds == 1 && base < count) begin
+        int unsigned overruns;
+        int unsigned taken;
+        overruns = overrun_count;
+        fill_then(other, fs[base], taken);
+        other_taken += taken;
+        if (overrun_count == overruns || overrun_src != src) begin
+          fail("overrun: the replay found room in the lane");
+        end
+        sample_link(src, ls);
+        if (ls.rsp_kind != AckNak || ls.rsp_seq != 16'(first_seq + base)) begin
+          fail($sformatf("overrun: replay of frame %0d overran and %s(%0d) presented", first_seq +
+                         base, ls.rsp_kind.name(), ls.rsp_seq));
+        end
+      end
+    end
+    if (base < count) fail($sformatf("overrun: stalled at frame %0d", first_seq + base));
+    if (overrun_count == overrun0) fail("overrun: the lane never filled, so nothing was checked");
+
+    // a duplicate that finds the lane full is acknowledged again
+    begin
+      frame_t dup;
+      int unsigned taken;
+      dup = new_frame(ClassRsp, src, first_seq + base - 1);
+      dup.elems.push_back(refused_read(200));
+      overrun0 = overrun_count;
+      fill_then(other, dup, taken);
+      other_taken += taken;
+    end
+    if (overrun_count == overrun0 || overrun_src != src) begin
+      fail("overrun: the duplicate found room in the lane");
+    end
+    if (!ack_pending[src]) fail("overrun: a duplicate that overran was not acknowledged again");
+    sample_link(src, ls);
+    if (ls.rsp_kind != AckAck || ls.rsp_seq != 16'(first_seq + base)) begin
+      fail($sformatf("overrun: duplicate answered %s(%0d), not ACK(%0d)", ls.rsp_kind.name(),
+                     ls.rsp_seq, first_seq + base));
+    end
+
+    // the lane drains, and every frame was taken exactly once
+    repeat (1200) @(posedge clk);
+    accepts = 0;
+    for (int k = fend0; k < rsp_fend_seen.size(); k++) accepts += rsp_fend_seen[k];
+    if (accepts != base + other_taken) begin
+      fail($sformatf("overrun: %0d frames accepted at the lane, %0d taken", accepts,
+                     base + other_taken));
+    end
+    if (dut.u_rsp_queue.count_q != 0 || dut.u_rspdata.count_q != 0) fail("overrun: lane not drained");
+    $display("MEASURE rx_rsp_overrun frames=%0d rounds=%0d", base, rounds);
+    model[src].expected[1] = first_seq + base;
+    model[src].nak_sent[1] = 0;
+    model[src].kind[1] = AckAck;
+    obs_rsp = got_rsp.size();
+    obs_rsp_fend = rsp_fend_seen.size();
+    obs_ack = got_ack_in.size();
+  endtask
+
   // -------------------------------------------------------------------------
   // Latency probes
   // -------------------------------------------------------------------------
@@ -2150,6 +2284,7 @@ module tb_rx;
 
     // answers without data faster than the lane takes them, and a backlog of every live answer
     if (test == "rsp_dense") rsp_dense(1);
+    if (test == "rsp_overrun") rsp_overrun(2, 1, 40);
     if (test == "rsp_backlog") begin
       rsp_backlog(1, 0, 46, 3000, "backlog_refused_46");
       rsp_backlog(2, 1, 4, 3000, "backlog_32_4");
