@@ -861,7 +861,7 @@ module tb_rx;
                 g.peer != PeerW'(f.src) || g.status != h.status) begin
               fail("response header differs");
             end
-            if (rsp_has_data(h) && h.rtag < 200) begin
+            if (rsp_has_data(h) && h.rtag < 200 && !rdb_check_off) begin
               for (int s = h.first_byte[7:5]; s <= h.last_byte[7:5]; s++) begin
                 int unsigned bank;
                 bank = (s + g.rot) % 8;
@@ -1305,6 +1305,7 @@ module tb_rx;
   localparam int MacCreditCap = 256;
   localparam int unsigned DenseFrameSizes[8] = '{1, 2, 3, 5, 8, 16, 23, 46};
   localparam int unsigned BacklogRoundTrip = 64;
+  bit rdb_check_off = 0;
   localparam int MacBytesPerCycle = 75;
   int unsigned peak_items = 0;
   int unsigned peak_ring = 0;
@@ -1527,7 +1528,8 @@ module tb_rx;
   } reissue_t;
 
   task automatic rsp_backlog(input int unsigned src, input int unsigned slots,
-                             input int unsigned per_frame, input int unsigned total,
+                             input int unsigned per_frame, input int unsigned data_per_frame,
+                             input int unsigned total, input int unsigned round_trip,
                              input string label);
     elem_t ready[$];
     reissue_t reissue[$];
@@ -1536,6 +1538,7 @@ module tb_rx;
     int unsigned sent;
     int unsigned overrun0;
     int unsigned seen;
+    int unsigned limit;
     bit sending;
     overrun0 = overrun_count;
     peak_items = 0;
@@ -1567,8 +1570,10 @@ module tb_rx;
             fail($sformatf("%s: no answer came back for 2000 cycles", label));
             break;
           end
+          // a frame that holds answers with data takes at most data_per_frame
           f = new_frame(ClassRsp, src, model[src].expected[1]);
-          while (ready.size() != 0 && f.elems.size() < per_frame) begin
+          limit = rsp_has_data(ready[0].hdr) ? data_per_frame : per_frame;
+          while (ready.size() != 0 && f.elems.size() < limit) begin
             f.elems.push_back(ready[0]);
             if (frame_slot_count(f) > MaxFrameSlots) begin
               void'(f.elems.pop_back());
@@ -1602,7 +1607,8 @@ module tb_rx;
         sending = 0;
       end
       // fabric: a tag whose answer reached complete is issued again and answered after the round
-      // trip, which is long enough that a frame's data is checked before the tag's next answer
+      // trip. Below 64 cycles the tag's next answer can overwrite its read data before the frame is
+      // checked, so the data is not compared then.
       begin
         while (sending) begin
           @(posedge clk);
@@ -1610,7 +1616,7 @@ module tb_rx;
             cpl_rsp_t g;
             g = got_rsp[seen++];
             reissue.push_back('{
-                due: cycle + BacklogRoundTrip + $urandom_range(0, 8),
+                due: cycle + round_trip + $urandom_range(0, 8),
                 write: (g.kind == ElemWrRsp),
                 tag: (g.kind == ElemWrRsp) ? int'(g.wtag) : int'(g.rtag)
             });
@@ -2286,10 +2292,17 @@ module tb_rx;
     if (test == "rsp_dense") rsp_dense(1);
     if (test == "rsp_overrun") rsp_overrun(2, 1, 40);
     if (test == "rsp_backlog") begin
-      rsp_backlog(1, 0, 46, 3000, "backlog_refused_46");
-      rsp_backlog(2, 1, 4, 3000, "backlog_32_4");
-      rsp_backlog(1, 1, 23, 3000, "backlog_32_23");
-      rsp_backlog(2, 9, 46, 3000, "backlog_mixed_46");
+      rsp_backlog(1, 0, 46, 46, 3000, BacklogRoundTrip, "backlog_refused_46");
+      rsp_backlog(2, 1, 4, 4, 3000, BacklogRoundTrip, "backlog_32_4");
+      rsp_backlog(1, 1, 23, 23, 3000, BacklogRoundTrip, "backlog_32_23");
+      rsp_backlog(2, 9, 46, 46, 3000, BacklogRoundTrip, "backlog_mixed_46");
+      rdb_check_off = 1;
+      rsp_backlog(1, 1, 4, 4, 3000, 0, "backlog_32_4_at_once");
+      rsp_backlog(2, 1, 46, 46, 3000, 0, "backlog_32_46_at_once");
+      rsp_backlog(1, 9, 8, 8, 3000, 0, "backlog_mixed_8_at_once");
+      rsp_backlog(2, 1, 46, 2, 3000, 0, "backlog_32_2_at_once");
+      rsp_backlog(1, 3, 46, 1, 3000, 0, "backlog_96_1_at_once");
+      rdb_check_off = 0;
     end
 
     // floods: full frames back to back from peers 3 and 4, with a go-back-N sender
