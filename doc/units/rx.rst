@@ -33,7 +33,10 @@ own guard lookup port.
    * - ``hsk_rx_req``
      - read and write lanes, guard lookups, pushes to the target, frame ends
    * - ``hsk_rx_items``
-     - response lane queue (128 items, up to four in and one out a cycle)
+     - request lane queues in flops (up to four in and one out a cycle)
+   * - ``hsk_rx_rsp_queue``
+     - response lane queue (512 items in four register-file banks, up to four in and one out a
+       cycle)
    * - ``hsk_rx_elem``
      - response lane: headers to complete, data results, response frame ends
    * - ``hsk_rx_session``
@@ -43,7 +46,7 @@ own guard lookup port.
    * - ``hsk_rx_land``, ``hsk_rx_freelist``
      - landing buffer, line assembly, line free lists
    * - ``hsk_rx_rspdata``
-     - response data ring and read-data buffer writes
+     - response data ring (512 beats) and read-data buffer writes
 
 In what follows, cycle 0 is the cycle in which a beat is on the MAC port. The parser works on it in
 cycle 1 and the frame stage in cycle 2.
@@ -69,9 +72,9 @@ neither for the CRCs nor for the slot 0 checks. A header with a bad CRC still se
 and the frame is refused at its end anyway. So does an unknown kind, or a first byte above the last.
 
 The parser hands the frame stage one item per lane: slot 0 of the first beat and every header it
-found. The frame's end and its ending status (bad FCS, element cut short, malformed) ride on the
-beat. Write data goes to the landing buffer and beats with response data go to the response ring,
-one cycle later.
+found. The frame's end and its ending status (bad FCS, element cut short, malformed, overrun, and
+the number of ring beats that the frame stored) ride on the beat. Write data goes to the landing
+buffer and beats with response data go to the response ring, one cycle later.
 
 Frame stage
 ^^^^^^^^^^^
@@ -217,6 +220,10 @@ Frame outcomes
      - undone (``fdec`` and ``fend`` accept 0)
      - BUSY(seq) pending, gap NAKs held back
      - yes
+   * - sequence equal, response frame good, overrun
+     - dropped
+     - NAK(expected) pending at every such arrival
+     - yes
    * - sequence equal, bad FCS, bad element CRC, element cut short, malformed
      - undone
      - none
@@ -236,10 +243,19 @@ is answered with a control frame. ``sess_restart`` pulses for every newer sessio
 A frame that echoes our current session marks the session up. Both happen at slot 0, before the
 frame's FCS is known, because slot 0 has its own CRC. ``peer_down`` advances our restart count for
 the peer, resets its streams and takes the session down, and a frame of that peer still arriving is
-then refused. Response frames are never refused BUSY. A response frame that finds the response lane
-full is discarded (overrun), and the gap NAK or the retransmit timer brings it back. The lane is
-sized so that this does not happen when every answer we have outstanding arrives at once (see
-Response lane sizing).
+then refused.
+
+Response frames are never refused BUSY. A response frame that finds no room in the response lane
+for a whole frame is overrun (see Response lane). It still makes the same stream decision as any
+other frame, so a duplicate is acknowledged again and a gap is NAKed once, but an overrun frame is
+never taken. An in-order one is answered NAK(expected) at every arrival that overruns, and it sets
+the stream's NAK-sent bit, so that the gap frames behind it are not NAKed again. A NAK sent only
+once for each expected value would not do: when the replay of that frame overruns again, nothing
+would answer it, and the sender would wait for its retransmit timer although nothing was lost. The
+protocol model of the receive pipeline (``rx_pipeline``) checks this rule. Overrun cannot happen
+when every answer is for a tag that we still hold (see Response lane sizing). It can happen for
+answers that this does not cover, such as a late answer to a request that we ended by its deadline
+and whose tag we have issued again. An in-order frame that overran is not counted.
 
 The acknowledgement and session state of the peer that tx asks about (``link_peer_i``) is read from
 flops in the same cycle. The acknowledgement fields are picked in two AND-OR levels, first by the
@@ -268,13 +284,8 @@ At the top level, ``peer_restart``, ``restart_lost_reads``, ``seq_wrap_lost_ack`
 Response lane
 ^^^^^^^^^^^^^
 
-Response frames go through a queue of 128 items: each header, with slot 0 riding on the first
-item of its beat and the frame's end on the last item. When a frame's last beat holds no header
-(only data or padding), its end is written into the frame's newest item in the queue instead, so a
-frame of 4 read answers, whose last beat carries the fourth answer's data alone, costs the lane 4
-cycles and not 5. The item is written a cycle later, which keeps the frame decision off the queue's
-entries, so it needs three items in the queue when the end arrives. With fewer, the end goes in as
-an item of its own, which costs a cycle that the lane has to spare. The lane takes one item a cycle, sends taken
+Response frames go through a queue of 512 items: each header, with slot 0 riding on the first
+item of its beat and the frame's end on the last item. The lane takes one item a cycle, sends taken
 headers to complete (``rsp_hdr_o``) and records complete's answer for the data writer. A response
 frame's end waits until all its data is in the read-data buffer, and items of later response frames
 wait behind it, so complete always sees the headers of one frame followed by its ``rsp_fend``. The
@@ -284,12 +295,52 @@ stage when its last header is answered and its data has left the ring, and the n
 header goes to complete in that same cycle (complete counts a header by the cycle after it). The
 read-data buffer is written a cycle after the end, which is safe because complete reads a
 response's data no earlier than three cycles after it. Apart from an end item of its own, a frame
-costs the lane one cycle a header. The stream has already been updated in the frame stage. If the peer's streams are reset between the frame stage
-and ``rsp_fend`` (peer down, or a newer session), the frame ends with accept 0 and its remaining
-headers are not sent.
+costs the lane one cycle a header. The stream has already been updated in the frame stage. If the
+peer's streams are reset between the frame stage and ``rsp_fend`` (peer down, or a newer session),
+the frame ends with accept 0 and its remaining headers are not sent.
 
-The queue is written in cycle 2, so the parser admits the elements of a response beat only while
-the queue has room for two beats of items and the frame's end.
+When a frame's last beat holds no header (only data or padding), its end is written into the
+frame's newest item in the queue instead, so a frame of 4 read answers, whose last beat carries the
+fourth answer's data alone, costs the lane 4 cycles and not 5. The item is written a cycle later,
+which keeps the frame decision off the queue, so it needs three items held when the end arrives.
+With fewer, the end goes in as an item of its own, which costs a cycle that the lane has to spare.
+
+A frame that is not taken (a duplicate or a gap) still sends its end to the lane, which then drains
+its ring beats, but from beat 1 on none of its other items. Beat 0 goes in whole, because the
+stream decision comes late in its cycle, so such a frame costs the lane at most four items, and a
+cycle for each beat that it left in the ring.
+
+The queue holds items in four banks of 128 words (``fakeregfile_128x64``, one write and one read
+port, behind the ``hsk_ram_2p`` wrapper). Item n goes to bank n mod 4, so the four items of a beat
+always go to four different banks. The frame stage's items are staged in flops for a cycle, which
+keeps the stream decision off the macros' pins, and written in the next. The banks are read in
+order, one item a cycle, into a head of four items in flops, from which the lane takes its item.
+While the banks are empty, staged items go straight into the head, as far as it has room, and the
+rest into the banks. With nothing held at all, the frame stage's first item goes to the lane in its
+own cycle, so an idle response header reaches complete as early as before. An amend finds the newest
+item wherever it is. In the banks it is a whole-word write from a copy of the newest item in flops,
+and the read of that word waits a cycle when it falls in the same cycle. On its way to the head, or
+in the head, the amend is applied to the flops.
+
+.. list-table:: Response queue state
+   :header-rows: 1
+
+   * - Part
+     - Holds
+   * - staging register
+     - the items of the beat from the frame stage, in arrival order
+   * - banks
+     - items written and not yet read, up to 512
+   * - read in flight
+     - the item read from a bank in the cycle before
+   * - head
+     - up to four items, the oldest first, for the lane
+
+The parser admits a response frame to the lane whole or not at all. At its slot 0 the queue must
+have room for the longest frame (46 headers and an end of its own) and for the beat of items in the
+frame stage, 51 items in all, and the ring for 12 beats and the beat on its way. A frame that finds
+less is overrun: it still passes through the frame stage, which makes its stream decision (see
+Frame outcomes), but none of its items and beats reach the lane or the ring.
 
 Landing buffer
 ^^^^^^^^^^^^^^
@@ -309,97 +360,139 @@ list. If a write finds too few free lines, it fails its reservation and the fram
 Response data
 ^^^^^^^^^^^^^
 
-Beats of a response frame that carry data slots are written into a 64-beat ring (two one-port banks,
-even and odd beats), with each data lane's element number and the frame's number. The banks are RAM
-macros in synthesis, whose read data holds only in the cycle after the read, so the beat read ahead
-is copied into flops in that cycle and waits there. The writer takes
-only beats of the frame that the response lane is on. Frame numbers have eight bits, because frames
-without data leave no beat in the ring, and a smaller number could come round again while up to 128
-frames wait in the queue. Only frames that passed the link checks write the ring. The walk of a
-first beat does not wait for those checks, and a dropped frame's first beat would otherwise enter
-the ring under the number of the next response frame. When complete answers a header
-(``rsp_hdr_ok_i``), the lane records the element's result. A beat leaves the ring once every element
-with data in it has a result, and its slots of matched elements are written to bank (frame slot mod
-8) of the read-data buffer, word = read tag. At a response frame's end every element without a
-result counts as unmatched. ``rsp_hdr_o.rot`` is
-(frame slot of the first data slot - first block slot) mod 8. A response frame that finds the ring
-full is discarded (overrun).
+Beats of a response frame that carry data slots are written into a 512-beat ring (two one-port
+banks, even and odd beats). Each beat is stored with the frame's number, its first frame slot and
+each data lane's element number, in the same RAM word as its data. The banks are RAM macros in
+synthesis, whose read data holds only in the cycle after the read, so the beat read ahead is copied
+into flops in that cycle and waits there. The writer takes only beats of the frame that the
+response lane is on. Frame numbers have ten bits, because frames without data leave no beat in the
+ring, and a smaller number could come round again while up to 512 frames wait in the queue. Only
+frames that passed the link checks write the ring. The walk of a first beat does not wait for those
+checks, and a dropped frame's first beat would otherwise enter the ring under the number of the
+next response frame. When complete answers a header (``rsp_hdr_ok_i``), the lane records the
+element's result. A beat leaves the ring once every element with data in it has a result, and its
+slots of matched elements are written to bank (frame slot mod 8) of the read-data buffer, word =
+read tag. At a response frame's end every element without a result counts as unmatched.
+``rsp_hdr_o.rot`` is (frame slot of the first data slot - first block slot) mod 8.
+
+The parser counts the beats that each frame stores in the ring, and the frame's end item carries
+the count (at most 12). The ring counts the beats of the lane's frame that have left, and the frame
+may end once the two agree. The frame number of the beat read ahead still decides whether that
+beat belongs to the lane's frame, because the beat can be read before its frame begins.
 
 Response lane sizing
 ^^^^^^^^^^^^^^^^^^^^
 
 The lane takes one header a cycle, as complete does and as the fabric issues requests, so answers
-wait only while the wire brings them faster than that. Every answer belongs to one of our
-outstanding tags (256 reads and 128 writes), and we size the queue and the ring for the worst burst
-these allow: every outstanding answer sent at once, in full frames, back to back at the wire's 75
-bytes a cycle with 24 bytes of framing per frame.
+wait only while the wire brings them faster than that. Every answer that waits in rx holds its tag,
+because complete frees a tag only after the lane has handed it the header. The queue therefore
+never holds more than the two pools, 256 read and 128 write answers, plus a few items that are not
+answers: ends of their own (only while fewer than three items are held) and beat 0 and the end of
+frames that are not taken. We size the queue and the ring for any arrival of the answers to tags
+that we still hold, with frames back to back at the wire's 75 bytes a cycle and 20 bytes of preamble
+and gap per frame. The FCS is left out of the wire time, which brings frames a little early.
 
-For example, a full frame of 32-byte read answers holds 23 of them in 47 slots and takes 20.4 cycles
-on the wire, which is 1.13 answers a cycle. The read pool arrives as 11 such frames and one of 3 in
-about 227 cycles, while the lane needs 256, so about 30 headers wait when the last frame ends. The
-beats of a frame arrive back to back, ahead of its wire time, which adds most of a frame at the peak.
-A small frame of n such answers has 2n + 1 slots and takes (64n + 56) / 75 cycles, 4.2 cycles for 4
-answers, 5.0 for 5 and 5.9 for 6. The lane keeps up with 4 and 5 answers a frame and falls behind by
-0.13 headers a frame with 6.
+A frame of n answers with d data slots each has 1 + n(1 + d) slots. Answers without data (write
+answers, SLVERR and DECERR read answers, AtomicStore answers) take one slot, so a full frame holds
+46 of them and takes (47 x 32 + 20) / 75 = 20.3 cycles, which is 2.26 answers a cycle. A full frame
+of 32-byte read answers holds 23 and brings 1.13 a cycle. Answers of 64 bytes or more come slower
+than the lane takes them.
 
-.. list-table:: Peaks of the unit testbench (``+test=rsp_burst``), every answer once
+.. list-table:: Peaks of the unit testbench with both pools answered at once, every answer once
    :header-rows: 1
 
-   * - Burst
-     - Answers a cycle on the wire
-     - Items in the queue
-     - Ring beats
-   * - 256 reads of 32 bytes, 23 a frame
-     - 1.13
-     - 40
-     - 21
-   * - 256 reads of 32 bytes, 1 to 3 a frame
-     - 0.63, 0.82, 0.91
-     - 0, 3, 3
-     - 1, 3, 3
-   * - 256 reads of 32 bytes, 4, 5 or 6 a frame
-     - 0.96, 1.00, 1.02
-     - 5, 5, 14
-     - 4, 3, 9
-   * - 128 writes, 46 a frame
-     - 2.25
-     - 80
+   * - Answers a frame
+     - Answers without data, a cycle
+     - Queue peak, both pools without data (``rsp_dense``)
+     - 32-byte read answers, a cycle
+     - Queue and ring peak, read pool of 32 bytes (``rsp_burst``)
+   * - 1
+     - 0.89
      - 0
-   * - 128 writes, then 256 reads of 32 bytes
-     - 2.25, then 1.13
-     - 111
-     - 59
-   * - 256 reads of 32 bytes, then 128 writes
-     - 1.13, then 2.25
-     - 111
-     - 21
-   * - 256 reads of 64 or 256 bytes, full frames
-     - 0.75, 0.25
-     - 4, 0
-     - 3, 1
-   * - both pools in random order, reads of one to eight slots (six runs)
-     - 
-     - 50 or fewer
-     - 30 or fewer
+     - 0.65
+     - 0, 1
+   * - 2
+     - 1.29
+     - 90
+     - 0.83
+     - 4, 3
+   * - 3
+     - 1.52
+     - 135
+     - 0.92
+     - 3, 3
+   * - 5
+     - 1.77
+     - 170
+     - 1.01
+     - 5, 3
+   * - 8
+     - 1.95
+     - 191
+     - 1.06
+     -
+   * - 16
+     - 2.13
+     - 209
+     - 1.12
+     -
+   * - 23
+     - 2.19
+     - 214
+     - 1.13
+     - 40, 21
+   * - 46
+     - 2.26
+     - 219
+     -
+     -
 
-Both pools at once are the worst case. Their 384 headers arrive in about 284 cycles, so about 100
-wait when the last frame ends, and when the read answers come last, every two of them hold a ring
-beat. The parser admits a beat only with nine items and two ring beats free, so the queue needs
-111 + 9 items and the ring 59 + 2 beats, against 128 and 64.
+A frame of one answer without data is 84 bytes on the wire, 0.89 a cycle, and costs the lane one
+item, so one-answer frames never build a queue. The read pool refused in full frames (46 five
+times, then 26) peaks at 150 items.
 
-The bound assumes that the burst finds the queue empty. While the lane works off a backlog it frees
-our tags at one a cycle, and the fabric can issue new reads as fast. If the peer still holds a
-backlog of our answers when these reach it, it keeps the wire above one answer a cycle, and its
-backlog moves over to us. In the worst case nearly the whole read pool then waits in rx, which these
-sizes do not cover. A lane of two headers a cycle would close the case, since it would drain faster
-than the fabric issues and faster than the wire brings 32-byte answers, but complete takes one
-header a cycle.
+The ring fills most when the lane is busy with answers without data while answers with data queue
+behind them. In ``rsp_dense`` the 128 write answers and 128 or 192 refused reads come first and the
+rest of the read pool follows with 1 to 8 data slots an answer. The queue peaks at 189 items and the
+ring at 115 beats (answers of 7 slots). Both pools at once therefore never need more than 220 items
+and 115 beats.
 
-The sizing also takes every read answer to carry data. A read answered SLVERR or DECERR is one slot,
-like a write answer, so a full frame of them holds 46 answers at 2.26 a cycle. 256 refused reads sent
-back to back in full frames overrun from the fifth frame on, and a mix of write answers, refused reads
-and 32-byte reads can need about 142 items and 74 ring beats. In both cases the dropped frames are
-NAKed and replayed, so no answer is lost, but the link carries each of them more than once.
+The backlog case is the larger one. While the lane works off a backlog it frees our tags at one a
+cycle, and the fabric can issue new requests as fast. If the peer still holds answers of ours when
+these reach it, it keeps the wire above one answer a cycle and its backlog moves over to us. In
+``rsp_backlog`` the peer starts with an answer for every tag and answers each tag again after a
+round trip, at the wire's rate, with or without data. With no round trip the queue peaks at 377
+items, and the ring at 249 beats when answers without data come in full frames and 32-byte answers
+two a frame (``0, h, d, h | d``), so that every such answer holds a beat of its own. Such a frame
+brings two beats in 2.4 cycles, faster than any other shape, and the read pool bounds it at 256
+beats. Answers with more data come too slowly to hold more (141 beats with 96-byte answers one a
+frame).
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Case
+     - Items
+     - Ring beats
+   * - both pools at once, worst frame size and order (``rsp_dense``)
+     - 219
+     - 115
+   * - backlog, tags answered again after 64 cycles (``rsp_backlog``)
+     - 318
+     - 189
+   * - backlog, tags answered again at once (``rsp_backlog``)
+     - 377
+     - 249
+   * - room that a frame must find at its slot 0
+     - 51
+     - 13
+   * - size
+     - 512
+     - 512
+
+Answers that the tags do not cover can still fill the lane, for example late answers to tags that
+we ended by their deadline and issued again, or a damaged frame and its replay that both wait. Such
+frames are overrun and answered as Frame outcomes describes.
 
 Counters
 ^^^^^^^^
@@ -516,16 +609,26 @@ The reservations are compared against both the target's counts and those its cla
 sources, and the frame's source picks among the results, so the source compare does not sit in front
 of the compares.
 
+The response queue writes its banks from the staging register, so the stream decision that the
+frame stage puts into a response item ends at flops. Its bank addresses and write enables come from
+the write pointer and the staged count, and the head takes a bank's read data through a four-way
+select. The ring's retire decision starts at the read data of the beat read ahead in the cycle
+after the read, and the frame end compares two four-bit counts. A peer's restart count counts up
+from its own flops, so the peer number of ``peer_down`` only enables the write and no 64-way select
+of the table follows it.
+
 In the whole-block synthesis of the current tree at the slow corner (``make synth``) rx's worst
-path misses the clock by 289 ps. It runs from the frame stage's items through the lane chain of
-reservation decisions, in which each lane is decided after the lanes before it, into the held
-counts (``u_frame.u_reserve.held_q``). The reserved needs of a beat are summed as a tree of narrow
-adds and joined to the held count less the pushes at the end, which keeps a chain of wide adds off
-the path, but the lane chain in front of it still sets it. The same path met the clock by 161 ps on
-an earlier tree, and missed by 144 to 223 ps on others. Two runs of one tree give the same netlist,
-but a change of RTL in any unit draws every unit's cells anew, so the figure moves by up to 300 ps
-from one tree to the next. Cutting the lane chain (deciding the lanes of a beat against counts of
-the beat before, with the held count corrected a cycle later) is not done.
+path misses the clock by 124 ps. It runs from tx's acknowledgement-sent flag, which arrives about
+2,070 ps into the cycle, through the clear of the pending bits into the stream state
+(``u_frame.u_stream.stream_q``). In a synthesis of rx alone (``make synth SYNTH_TOP=hsk_rx``) the
+worst path misses by 269 ps and runs from the claim counts (``claim_i``) through the lane chain of
+reservation decisions, in which each lane is decided after the lanes before it, into the held counts
+(``u_frame.u_reserve.held_q``). The reserved needs of a beat are summed as a tree of narrow adds, and
+the sum selects among the held count less the pushes plus each possible sum, formed from flops, so no
+add follows the lane chain, but the chain itself still sets the path. Two runs of one tree give the
+same netlist, but a change of RTL in any unit draws every unit's cells anew, so these figures move
+by up to 300 ps from one tree to the next. Cutting the lane chain (deciding the lanes of a beat
+against counts of the beat before, with the held count corrected a cycle later) is not done.
 
 Combinational paths
 ^^^^^^^^^^^^^^^^^^^
@@ -601,6 +704,22 @@ read header lands in each of beats 1 to 11, behind 32-byte writes, behind writes
 random sizes, and behind a read and writes. Every such read must be pushed within six cycles of its
 beat.
 
+Three tests load the response lane with answers that come faster than one a cycle, paced at 75
+bytes a cycle with 20 bytes between frames. Every frame in them is whole and good, so the testbench
+expects every one in order to be taken at its first arrival.
+
+- ``+test=rsp_dense`` sends the read pool refused (SLVERR and DECERR) in full frames, 46 five times
+  and then 26, both pools without data in frames of 1, 2, 3, 5, 8, 16, 23 and 46 answers, and both
+  pools with the write answers and 128 or 192 refused reads ahead of reads with 1 to 8 data slots.
+- ``+test=rsp_backlog`` answers every tag once and then answers each tag again after the lane has
+  handed it to complete, 64 cycles later with full data checks, and at once in shapes that fill the
+  queue or the ring most, with headers and frame outcomes checked.
+- ``+test=rsp_overrun`` sends more answers than the tags allow from a go-back-N sender, 40 full
+  frames of refused reads replayed from each NAK. After every round that left a frame not taken, the
+  acknowledgement state must be NAK(expected). The replay of a NAKed frame that finds the lane full
+  again must be NAKed again, and a duplicate that finds it full must be acknowledged again. Every
+  frame must be taken exactly once in the end.
+
 The line-rate test (``+test=line_rate``) streams full frames of every element mix (reads, writes,
 atomics, a mix of the three, read responses, write responses, a mix of both) and frames of one or
 two 32-byte reads or read responses, paced at the MAC's 75 bytes a cycle with 24 bytes of framing.
@@ -614,4 +733,6 @@ reachability, so the proof is unbounded, ``hsk_rx_stream_ack`` in ``make formal`
 value moves only by one accepted frame or to zero on a reset, a NAK is raised only by a frame end,
 once until a frame is taken and never while a BUSY is held, BUSY is presented only while held, and
 the check sees the update of a frame ending in the same cycle. Each of these properties failed on a
-copy of the module with a planted fault.
+copy of the module with a planted fault. The proof leaves the overrun input at its default of zero,
+so the NAK of an in-order frame that overran, which repeats at every arrival, is covered by
+``+test=rsp_overrun`` and by the protocol model, not by the proof.
