@@ -676,6 +676,7 @@ module tb_rx;
   int unsigned refusal_count = 0;
   tgt_refusal_t last_refusal;
   int unsigned overrun_count = 0;
+  int unsigned overrun_src = 0;
   int unsigned trunc_count = 0;
 
   always @(posedge clk iff rst_n) begin
@@ -698,7 +699,10 @@ module tb_rx;
       refusal_count++;
       last_refusal = refusal;
     end
-    if (dut.u_frame.end_live && dut.u_frame.rsp_frame && dut.u_frame.fin.overrun) overrun_count++;
+    if (dut.u_frame.end_live && dut.u_frame.rsp_frame && dut.u_frame.fin.overrun) begin
+      overrun_count++;
+      overrun_src = dut.u_frame.frame_src;
+    end
     if (rx_count.truncated) trunc_count++;
   end
 
@@ -857,7 +861,7 @@ module tb_rx;
                 g.peer != PeerW'(f.src) || g.status != h.status) begin
               fail("response header differs");
             end
-            if (rsp_has_data(h) && h.rtag < 200) begin
+            if (rsp_has_data(h) && h.rtag < 200 && !rdb_check_off) begin
               for (int s = h.first_byte[7:5]; s <= h.last_byte[7:5]; s++) begin
                 int unsigned bank;
                 bank = (s + g.rot) % 8;
@@ -1299,6 +1303,9 @@ module tb_rx;
   // -------------------------------------------------------------------------
 
   localparam int MacCreditCap = 256;
+  localparam int unsigned DenseFrameSizes[8] = '{1, 2, 3, 5, 8, 16, 23, 46};
+  localparam int unsigned BacklogRoundTrip = 64;
+  bit rdb_check_off = 0;
   localparam int MacBytesPerCycle = 75;
   int unsigned peak_items = 0;
   int unsigned peak_ring = 0;
@@ -1318,7 +1325,7 @@ module tb_rx;
 
   // Beats of a frame go back to back, and a frame starts once the credit, which grows by the
   // wire's bytes a cycle, is positive again, as in the top-level MAC model.
-  task automatic send_paced(input frame_t fs[$]);
+  task automatic send_paced(input frame_t fs[$], input int unsigned overhead = WireOverhead);
     int credit;
     credit = MacCreditCap;
     foreach (fs[i]) begin
@@ -1331,7 +1338,7 @@ module tb_rx;
         mac.tvalid = 1'b0;
         credit = (credit + MacBytesPerCycle > MacCreditCap) ? MacCreditCap : credit + MacBytesPerCycle;
       end
-      credit -= int'(n * SlotBytes + WireOverhead);
+      credit -= int'(n * SlotBytes + overhead);
       for (int b = 0; b < (n + 3) / 4; b++) begin
         @(negedge clk);
         mac.tvalid = 1'b1;
@@ -1416,6 +1423,374 @@ module tb_rx;
     $display("MEASURE rx_rsp_burst_%0d_%0d_%0d frames=%0d peak_items=%0d peak_ring=%0d lane_lost=%0d",
              kind, bytes, per_frame, fs.size(), peak_items, peak_ring, lane_lost);
     check_link(src);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Answers without data: bursts and a backlog, at the wire's rate
+  // -------------------------------------------------------------------------
+
+  // preamble and gap between frames on the wire, the FCS left out so that frames come early
+  localparam int unsigned FrameGapBytes = 20;
+
+  function automatic elem_t refused_read(input int unsigned rtag);
+    return make_rsp(ElemRdRsp, rtag, 0, 31, (rtag % 2 == 0) ? RespSlvErr : RespDecErr);
+  endfunction
+
+  function automatic elem_t data_read(input int unsigned rtag, input int unsigned slots);
+    int unsigned first;
+    first = 32 * $urandom_range(0, 8 - slots);
+    return make_rsp(ElemRdRsp, rtag, first, first + 32 * slots - 1, RespOkay);
+  endfunction
+
+  // Answers in frames of up to per_frame, back to back at the wire's rate. Every frame is whole,
+  // good and in order, so every one must be taken at its first arrival.
+  task automatic dense_burst(input int unsigned src, input elem_t answers[$],
+                             input int unsigned per_frame, input string label);
+    frame_t fs[$];
+    outcome_e outs[$];
+    int unsigned overrun0;
+    int unsigned waited;
+    overrun0 = overrun_count;
+    peak_items = 0;
+    peak_ring = 0;
+    lane_lost = 0;
+    while (answers.size() != 0) begin
+      frame_t f;
+      f = new_frame(ClassRsp, src, model[src].expected[1] + fs.size());
+      while (answers.size() != 0 && f.elems.size() < per_frame) begin
+        f.elems.push_back(answers[0]);
+        if (frame_slot_count(f) > MaxFrameSlots) begin
+          void'(f.elems.pop_back());
+          break;
+        end
+        void'(answers.pop_front());
+      end
+      fs.push_back(f);
+    end
+    foreach (fs[i]) begin
+      outs.push_back(predict(fs[i]));
+      if (outs[i] != OutAccept) fail($sformatf("%s: frame %0d predicted %s", label, i, outs[i].name()));
+    end
+    send_paced(fs, FrameGapBytes);
+    waited = 0;
+    while (rsp_fend_seen.size() < obs_rsp_fend + fs.size() && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (10) @(posedge clk);
+    foreach (fs[i]) check_frame(fs[i], outs[i]);
+    if (obs_rsp != got_rsp.size()) fail("extra response headers");
+    if (overrun_count != overrun0) begin
+      fail($sformatf("%s: %0d of %0d whole response frames in order were not taken (overrun)",
+                     label, overrun_count - overrun0, fs.size()));
+    end
+    $display("MEASURE rx_%s frames=%0d peak_items=%0d peak_ring=%0d", label, fs.size(), peak_items,
+             peak_ring);
+    check_link(src);
+  endtask
+
+  task automatic rsp_dense(input int unsigned src);
+    elem_t answers[$];
+
+    // the read pool refused, in full frames: 46 a frame five times, then 26
+    for (int t = 0; t < MaxRdTags; t++) answers.push_back(refused_read(t));
+    dense_burst(src, answers, 46, "dense_refused_46");
+
+    // both pools in one-answer frames, and in frames of other sizes
+    foreach (DenseFrameSizes[k]) begin
+      answers.delete();
+      for (int t = 0; t < MaxWrTags; t++) answers.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+      for (int t = 0; t < MaxRdTags; t++) answers.push_back(refused_read(t));
+      answers.shuffle();
+      dense_burst(src, answers, DenseFrameSizes[k], $sformatf("dense_pools_%0d", DenseFrameSizes[k]));
+    end
+
+    // Ring: the lane works through answers without data while answers with data queue behind them
+    for (int slots = 1; slots <= 8; slots++) begin
+      int unsigned refused;
+      refused = (slots < 4) ? 128 : 192;
+      answers.delete();
+      for (int t = 0; t < MaxWrTags; t++) answers.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+      for (int t = 0; t < refused; t++) answers.push_back(refused_read(MaxRdTags - 1 - t));
+      for (int t = 0; t < MaxRdTags - refused; t++) answers.push_back(data_read(t, slots));
+      dense_burst(src, answers, 46, $sformatf("dense_ring_%0d", slots));
+    end
+  endtask
+
+  // Closed loop: the peer holds an answer for every tag and sends them at the wire's rate, and each
+  // tag that rx hands to complete is issued again and answered again after a short round trip, so
+  // that nearly every live answer can wait in rx at once. Read tags are answered with the given
+  // data slots (0 for refused reads, 9 for a random size).
+  typedef struct {
+    int unsigned due;
+    bit write;
+    int unsigned tag;
+  } reissue_t;
+
+  task automatic rsp_backlog(input int unsigned src, input int unsigned slots,
+                             input int unsigned per_frame, input int unsigned data_per_frame,
+                             input int unsigned total, input int unsigned round_trip,
+                             input string label);
+    elem_t ready[$];
+    reissue_t reissue[$];
+    frame_t fs[$];
+    outcome_e outs[$];
+    int unsigned sent;
+    int unsigned overrun0;
+    int unsigned seen;
+    int unsigned limit;
+    bit sending;
+    overrun0 = overrun_count;
+    peak_items = 0;
+    peak_ring = 0;
+    for (int t = 0; t < MaxWrTags; t++) ready.push_back(make_rsp(ElemWrRsp, t, 0, 3, RespOkay));
+    for (int t = 0; t < MaxRdTags; t++) ready.push_back(refused_read(t));
+    ready.shuffle();
+    sent = 0;
+    seen = got_rsp.size();
+    sending = 1;
+    fork
+      // peer: a frame whenever the wire has room, of whatever answers it holds
+      begin
+        int credit;
+        credit = MacCreditCap;
+        while (sent < total) begin
+          frame_t f;
+          slot_t slots_of[$];
+          int unsigned n;
+          int unsigned idle;
+          idle = 0;
+          while ((credit <= 0 || ready.size() == 0) && idle < 2000) begin
+            @(negedge clk);
+            mac.tvalid = 1'b0;
+            credit = (credit + MacBytesPerCycle > MacCreditCap) ? MacCreditCap : credit + MacBytesPerCycle;
+            idle++;
+          end
+          if (ready.size() == 0) begin
+            fail($sformatf("%s: no answer came back for 2000 cycles", label));
+            break;
+          end
+          // a frame that holds answers with data takes at most data_per_frame
+          f = new_frame(ClassRsp, src, model[src].expected[1]);
+          limit = rsp_has_data(ready[0].hdr) ? data_per_frame : per_frame;
+          while (ready.size() != 0 && f.elems.size() < limit) begin
+            f.elems.push_back(ready[0]);
+            if (frame_slot_count(f) > MaxFrameSlots) begin
+              void'(f.elems.pop_back());
+              break;
+            end
+            void'(ready.pop_front());
+          end
+          sent += f.elems.size();
+          fs.push_back(f);
+          outs.push_back(predict(f));
+          frame_slots(f, slots_of);
+          n = slots_of.size();
+          credit -= int'(n * SlotBytes + FrameGapBytes);
+          for (int b = 0; b < (n + 3) / 4; b++) begin
+            @(negedge clk);
+            mac.tvalid = 1'b1;
+            mac.t = '0;
+            for (int j = 0; j < 4; j++) begin
+              if (b * 4 + j < n) begin
+                mac.t.data[SlotW*j+:SlotW] = slots_of[b*4+j];
+                mac.t.keep[SlotBytes*j+:SlotBytes] = '1;
+              end
+            end
+            mac.t.last = (b == (n + 3) / 4 - 1);
+            credit = (credit + MacBytesPerCycle > MacCreditCap) ? MacCreditCap : credit + MacBytesPerCycle;
+          end
+          frames_sent++;
+        end
+        @(negedge clk);
+        mac.tvalid = 1'b0;
+        sending = 0;
+      end
+      // fabric: a tag whose answer reached complete is issued again and answered after the round
+      // trip. Below 64 cycles the tag's next answer can overwrite its read data before the frame is
+      // checked, so the data is not compared then.
+      begin
+        while (sending) begin
+          @(posedge clk);
+          while (seen < got_rsp.size()) begin
+            cpl_rsp_t g;
+            g = got_rsp[seen++];
+            reissue.push_back('{
+                due: cycle + round_trip + $urandom_range(0, 8),
+                write: (g.kind == ElemWrRsp),
+                tag: (g.kind == ElemWrRsp) ? int'(g.wtag) : int'(g.rtag)
+            });
+          end
+          while (reissue.size() != 0 && reissue[0].due <= cycle) begin
+            reissue_t r;
+            r = reissue.pop_front();
+            if (r.write) ready.push_back(make_rsp(ElemWrRsp, r.tag, 0, 3, RespOkay));
+            else if (slots == 0) ready.push_back(refused_read(r.tag));
+            else ready.push_back(data_read(r.tag, (slots > 8) ? $urandom_range(1, 8) : slots));
+          end
+        end
+      end
+      // frames are checked as they end, before their tags are answered again
+      begin
+        int unsigned checked;
+        int unsigned waited;
+        checked = 0;
+        waited = 0;
+        while ((sending || checked < fs.size()) && waited < 4000) begin
+          if (checked < fs.size() && rsp_fend_seen.size() > obs_rsp_fend) begin
+            repeat (2) @(posedge clk);
+            check_frame(fs[checked], outs[checked]);
+            if (outs[checked] != OutAccept) fail($sformatf("%s: frame %0d predicted %s", label,
+                                                           checked, outs[checked].name()));
+            checked++;
+            waited = 0;
+          end else begin
+            @(posedge clk);
+            waited++;
+          end
+        end
+        if (checked != fs.size()) fail($sformatf("%s: %0d of %0d frames ended", label, checked, fs.size()));
+      end
+    join
+    repeat (10) @(posedge clk);
+    if (obs_rsp != got_rsp.size()) fail("extra response headers");
+    if (overrun_count != overrun0) begin
+      fail($sformatf("%s: %0d of %0d whole response frames in order were not taken (overrun)",
+                     label, overrun_count - overrun0, fs.size()));
+    end
+    $display("MEASURE rx_%s frames=%0d answers=%0d peak_items=%0d peak_ring=%0d", label, fs.size(),
+             sent, peak_items, peak_ring);
+    check_link(src);
+  endtask
+
+  // Another peer fills the lane from empty to just short of the room that a frame needs, and the
+  // given frame comes right behind, so that it finds the lane full. Returns the frames of the
+  // other peer that were taken.
+  task automatic fill_then(input int unsigned other, input frame_t last, output int unsigned taken);
+    frame_t fs[$];
+    link_state_t ls;
+    while (dut.u_rsp_queue.count_q != 0) @(posedge clk);
+    for (int i = 0; i < 18; i++) begin
+      frame_t f;
+      f = new_frame(ClassRsp, other, model[other].expected[1] + i);
+      for (int k = 0; k < 46; k++) f.elems.push_back(refused_read(200 + k));
+      fs.push_back(f);
+    end
+    fs.push_back(last);
+    send_paced(fs, FrameGapBytes);
+    repeat (8) @(posedge clk);
+    sample_link(other, ls);
+    taken = int'(ls.rsp_seq - 16'(model[other].expected[1]));
+    model[other].expected[1] = ls.rsp_seq;
+    model[other].nak_sent[1] = (ls.rsp_kind == AckNak);
+  endtask
+
+  // More answers than the tags allow, from a go-back-N sender: whole response frames in order
+  // that find the lane full cannot be taken, and each such arrival must leave NAK(expected)
+  // pending, so that the sender replays at once and never waits for its retransmit timer.
+  task automatic rsp_overrun(input int unsigned src, input int unsigned other,
+                             input int unsigned count);
+    frame_t fs[$];
+    int unsigned first_seq;
+    int unsigned base;
+    int unsigned rounds;
+    int unsigned accepts;
+    int unsigned overrun0;
+    int unsigned fend0;
+    int unsigned other_taken;
+    link_state_t ls;
+    first_seq = model[src].expected[1];
+    other_taken = 0;
+    overrun0 = overrun_count;
+    fend0 = rsp_fend_seen.size();
+    for (int i = 0; i < count; i++) begin
+      frame_t f;
+      f = new_frame(ClassRsp, src, first_seq + i);
+      for (int k = 0; k < 46; k++) f.elems.push_back(refused_read(200 + (i * 46 + k) % 56));
+      fs.push_back(f);
+    end
+    base = 0;
+    rounds = 0;
+    while (base < count && rounds < 100) begin
+      frame_t round[$];
+      for (int i = base; i < count; i++) round.push_back(fs[i]);
+      send_paced(round, FrameGapBytes);
+      repeat (8) @(posedge clk);
+      sample_link(src, ls);
+      rounds++;
+      if (trace) $display("[%0d] round %0d: %s(%0d) queue %0d free %0d p1 %0d/%0d wait %0d", cycle, rounds,
+          ls.rsp_kind.name(), ls.rsp_seq, dut.u_rsp_queue.count_q, dut.u_rsp_queue.free_o,
+          dut.u_elem.p1_valid_q, dut.u_elem.p1_hold, dut.u_elem.rsp_wait_q);
+      if (int'(ls.rsp_seq - 16'(first_seq)) < int'(base) ||
+          int'(ls.rsp_seq - 16'(first_seq)) > int'(count)) begin
+        fail($sformatf("overrun round %0d: expected value %0d outside %0d to %0d", rounds,
+                       ls.rsp_seq, first_seq + base, first_seq + count));
+        break;
+      end
+      base = int'(ls.rsp_seq - 16'(first_seq));
+      if (base < count && (ls.rsp_kind != AckNak)) begin
+        fail($sformatf("overrun round %0d: frame %0d not taken and %s(%0d) presented, not a NAK",
+                       rounds, first_seq + base, ls.rsp_kind.name(), ls.rsp_seq));
+      end
+      if (base == count && (ls.rsp_kind != AckAck)) fail("every frame taken but no ACK presented");
+
+      // After the first round the replay of the NAKed frame finds the lane full again, and it
+      // must be NAKed again.
+      if (rounds == 1 && base < count) begin
+        int unsigned overruns;
+        int unsigned taken;
+        overruns = overrun_count;
+        fill_then(other, fs[base], taken);
+        other_taken += taken;
+        if (overrun_count == overruns || overrun_src != src) begin
+          fail("overrun: the replay found room in the lane");
+        end
+        sample_link(src, ls);
+        if (ls.rsp_kind != AckNak || ls.rsp_seq != 16'(first_seq + base)) begin
+          fail($sformatf("overrun: replay of frame %0d overran and %s(%0d) presented", first_seq +
+                         base, ls.rsp_kind.name(), ls.rsp_seq));
+        end
+      end
+    end
+    if (base < count) fail($sformatf("overrun: stalled at frame %0d", first_seq + base));
+    if (overrun_count == overrun0) fail("overrun: the lane never filled, so nothing was checked");
+
+    // a duplicate that finds the lane full is acknowledged again
+    begin
+      frame_t dup;
+      int unsigned taken;
+      dup = new_frame(ClassRsp, src, first_seq + base - 1);
+      dup.elems.push_back(refused_read(200));
+      overrun0 = overrun_count;
+      fill_then(other, dup, taken);
+      other_taken += taken;
+    end
+    if (overrun_count == overrun0 || overrun_src != src) begin
+      fail("overrun: the duplicate found room in the lane");
+    end
+    if (!ack_pending[src]) fail("overrun: a duplicate that overran was not acknowledged again");
+    sample_link(src, ls);
+    if (ls.rsp_kind != AckAck || ls.rsp_seq != 16'(first_seq + base)) begin
+      fail($sformatf("overrun: duplicate answered %s(%0d), not ACK(%0d)", ls.rsp_kind.name(),
+                     ls.rsp_seq, first_seq + base));
+    end
+
+    // the lane drains, and every frame was taken exactly once
+    repeat (1200) @(posedge clk);
+    accepts = 0;
+    for (int k = fend0; k < rsp_fend_seen.size(); k++) accepts += rsp_fend_seen[k];
+    if (accepts != base + other_taken) begin
+      fail($sformatf("overrun: %0d frames accepted at the lane, %0d taken", accepts,
+                     base + other_taken));
+    end
+    if (dut.u_rsp_queue.count_q != 0 || dut.u_rspdata.count_q != 0) fail("overrun: lane not drained");
+    $display("MEASURE rx_rsp_overrun frames=%0d rounds=%0d", base, rounds);
+    model[src].expected[1] = first_seq + base;
+    model[src].nak_sent[1] = 0;
+    model[src].kind[1] = AckAck;
+    obs_rsp = got_rsp.size();
+    obs_rsp_fend = rsp_fend_seen.size();
+    obs_ack = got_ack_in.size();
   endtask
 
   // -------------------------------------------------------------------------
@@ -1911,6 +2286,23 @@ module tb_rx;
       repeat (6) rsp_burst(2, 4, 0, 46);
       rsp_burst(1, 0, 64, 46);
       rsp_burst(2, 0, 256, 46);
+    end
+
+    // answers without data faster than the lane takes them, and a backlog of every live answer
+    if (test == "rsp_dense") rsp_dense(1);
+    if (test == "rsp_overrun") rsp_overrun(2, 1, 40);
+    if (test == "rsp_backlog") begin
+      rsp_backlog(1, 0, 46, 46, 3000, BacklogRoundTrip, "backlog_refused_46");
+      rsp_backlog(2, 1, 4, 4, 3000, BacklogRoundTrip, "backlog_32_4");
+      rsp_backlog(1, 1, 23, 23, 3000, BacklogRoundTrip, "backlog_32_23");
+      rsp_backlog(2, 9, 46, 46, 3000, BacklogRoundTrip, "backlog_mixed_46");
+      rdb_check_off = 1;
+      rsp_backlog(1, 1, 4, 4, 3000, 0, "backlog_32_4_at_once");
+      rsp_backlog(2, 1, 46, 46, 3000, 0, "backlog_32_46_at_once");
+      rsp_backlog(1, 9, 8, 8, 3000, 0, "backlog_mixed_8_at_once");
+      rsp_backlog(2, 1, 46, 2, 3000, 0, "backlog_32_2_at_once");
+      rsp_backlog(1, 3, 46, 1, 3000, 0, "backlog_96_1_at_once");
+      rdb_check_off = 0;
     end
 
     // floods: full frames back to back from peers 3 and 4, with a go-back-N sender
