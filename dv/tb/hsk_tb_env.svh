@@ -176,6 +176,10 @@ class tb_env;
   int count_crc_bad;
   bit mac_tx_ready_all[NumNodes];
 
+  // status with which a node's HBM answers every access of a partition (0: OKAY, as modelled);
+  // only the peer model serves it
+  int hbm_err_status[NumNodes][MaxParts];
+
   // HBM accesses held back until a release cycle that the test sets later (0: not yet)
   int hbm_hold_rd[NumNodes];
   int hbm_hold_wr[NumNodes];
@@ -352,7 +356,7 @@ class tb_env;
 
   // status and mapping of a request, before its data
   function void log_decerr(tb_txn t);
-    if (t.exp_resp == RespDecErr) decerr_log[t.node].push_back(t);
+    if (t.exp_resp == RespDecErr && t.target < 0) decerr_log[t.node].push_back(t);
   endfunction
 
   function void predict_route(tb_txn t);
@@ -395,6 +399,10 @@ class tb_env;
       t.may_fail = 1;
     end else if (!guard_check(peer, t.part, t.kind, remote_lo, remote_lo + (hi - lo), hbm_lo)) begin
       t.exp_resp = RespSlvErr;
+      return;
+    end
+    if (hbm_err_status[peer][t.part] != 0) begin
+      t.exp_resp = 2'(hbm_err_status[peer][t.part]);
       return;
     end
     t.exp_resp = RespOkay;

@@ -39,6 +39,11 @@ class tb_peer;
   int max_elems = 6;
   bit sending;
 
+  // Answers collect while hold_answers is set and go out once it clears. With take_writes the
+  // node's writes are executed into the reference HBM of the node the peer stands in for.
+  bit hold_answers;
+  bit take_writes;
+
   // A stand-in for a node hands each frame straight to the node's MAC RX once it has taken the
   // last one. A wire-paced peer shares MAC RX with the switch, so its frames take the switch
   // latency and the next one starts only after the last one's wire time.
@@ -294,6 +299,11 @@ class tb_peer;
     int last = int'(hdr[76:69]);
     longint unsigned hbm_lo;
     slot_q answer;
+    logic [1:0] status;
+    if (hdr[3:0] == 4'(ElemWrReq) && take_writes) begin
+      serve_write(element);
+      return;
+    end
     if (hdr[3:0] != 4'(ElemRdReq)) begin
       env.error($sformatf("peer%0d: element of kind %0d from node%0d, the peer serves reads only",
                           peer, hdr[3:0], node));
@@ -303,7 +313,13 @@ class tb_peer;
     rsp[3:0] = 4'(ElemRdRsp);
     rsp[76:61] = hdr[76:61];
     if (env.guard_check(peer, int'(hdr[9:4]), KindRead, block + first, block + last, hbm_lo)) begin
-      answer.push_back(with_crc(rsp));
+      status = 2'(env.hbm_err_status[peer][int'(hdr[9:4])]);
+    end else begin
+      status = RespSlvErr;
+    end
+    rsp[87:86] = status;
+    answer.push_back(with_crc(rsp));
+    if (status == RespOkay) begin
       for (int s = first / SlotBytes; s <= last / SlotBytes; s++) begin
         logic [SlotW-1:0] data;
         for (int k = 0; k < SlotBytes; k++) begin
@@ -311,13 +327,56 @@ class tb_peer;
         end
         answer.push_back(data);
       end
-    end else begin
-      rsp[87:86] = RespSlvErr;
-      answer.push_back(with_crc(rsp));
     end
+    queue_answer(answer);
+  endfunction
+
+  function void queue_answer(slot_q answer);
     answers.push_back(answer);
     answer_cycle.push_back(env.cycle);
     count_answered++;
+  endfunction
+
+  // A write the guard allows executes here, as the node's HBM would, in the order its frames are
+  // taken. Its answer carries the status the test set for its partition.
+  function void serve_write(slot_q element);
+    logic [SlotW-1:0] hdr = element[0];
+    logic [SlotW-1:0] rsp = '0;
+    longint unsigned block = longint'(hdr[60:29]) << 8;
+    int part = int'(hdr[9:4]);
+    int first = int'(hdr[68:61]);
+    int last = int'(hdr[76:69]);
+    longint unsigned hbm_lo;
+    byte unsigned written[longint unsigned];
+    slot_q answer;
+    rsp[28:0] = hdr[28:0];
+    rsp[3:0] = 4'(ElemWrRsp);
+    rsp[76:61] = hdr[76:61];
+    if (!env.guard_check(peer, part, KindWrite, block + first, block + last, hbm_lo)) begin
+      rsp[87:86] = RespSlvErr;
+    end else if (env.hbm_err_status[peer][part] != 0) begin
+      rsp[87:86] = 2'(env.hbm_err_status[peer][part]);
+    end else begin
+      for (int b = first; b <= last; b++) begin
+        int s = 2 + b / SlotBytes - first / SlotBytes;
+        if (!element[1][b] || s >= element.size()) continue;
+        written[hbm_lo+longint'(b-first)] = element[s][(b%SlotBytes)*8+:8];
+      end
+      env.on_hbm_exec(peer, {PeerW'(node), PartW'(part)}, 6'd0, hbm_lo, 7, written, '0);
+      foreach (written[a]) env.hbm_mem[peer][a] = written[a];
+    end
+    answer.push_back(with_crc(rsp));
+    queue_answer(answer);
+  endfunction
+
+  // answers still held, in a random order of the seed
+  function void shuffle_answers();
+    slot_q held[$] = answers;
+    int order[$];
+    foreach (held[i]) order.push_back(i);
+    order.shuffle();
+    answers.delete();
+    foreach (order[i]) answers.push_back(held[order[i]]);
   endfunction
 
   // an answer to one of our own reads or writes
@@ -556,7 +615,7 @@ class tb_peer;
     end
 
     // new frames
-    if (can_open(1) && answers.size() != 0
+    if (can_open(1) && answers.size() != 0 && !hold_answers
         && (answers.size() >= max_answers || env.cycle - answer_cycle[0] >= longint'(fill_wait))) begin
       send_new(1, answer_frame());
       return;
