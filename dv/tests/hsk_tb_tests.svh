@@ -536,6 +536,7 @@
   `include "hsk_tb_tests_churn.svh"
   `include "hsk_tb_tests_ports_rx.svh"
   `include "hsk_tb_tests_ports_link.svh"
+  `include "hsk_tb_tests_bursts.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -648,6 +649,7 @@
       "restart_staged": test_restart_staged();
       "short_last_slot", "dense_answers", "guard_commit_queue", "read_behind_writes": run_ports_rx(test_name);
       "abandon_answer", "restart_tag_pool", "link_off_replay", "abandon_open_frame", "ack_six_peers": run_ports_link(test_name);
+      "rsp_error_burst", "rsp_pools_burst", "rsp_single_burst", "rsp_mixed_burst": run_bursts(test_name);
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
