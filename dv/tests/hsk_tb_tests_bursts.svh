@@ -192,7 +192,7 @@
     end
     if (env.count_nak_sent[0][1] != naks_before || env.count_rsp_nak_sent[0][1] != rsp_naks_before
         || counts[4] != 0) begin
-      env.error($sformatf("%s: node0 sent the peer %0d frames with a NAK (%0d for responses), CNT_NAK_TX %0d",
+      env.error($sformatf("%s: node0 sent the peer %0d frames with a request NAK and %0d with a response NAK, CNT_NAK_TX %0d",
                           label, env.count_nak_sent[0][1] - naks_before,
                           env.count_rsp_nak_sent[0][1] - rsp_naks_before, counts[4]), 1);
     end
