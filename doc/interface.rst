@@ -316,6 +316,14 @@ reserve its resources at the target. An older frame is a duplicate: it is droppe
 again. A newer frame shows a gap: it is dropped and the gap is answered with one NAK. A frame that
 ends in any other way is discarded whole, and all its early effects are undone.
 
+Response space is reserved up front, so a response frame whose answers are all for requests that
+the receiver still holds tags for is never short of room. A response frame that also carries
+answers beyond those (late answers to requests that already ended at their deadline) can find the
+receiver's response queue short. It is then overrun: it is not taken, it counts in
+``CNT_DISC_REFUSED``, and if it is in order it is answered NAK(expected) at each such arrival. Its
+stream decision is otherwise that of a whole frame, so a duplicate is acknowledged again and a gap
+is NAKed once.
+
 A request or response frame may hold no elements, when an abandonment dropped its elements after the
 frame had opened. It is taken and acknowledged like any other.
 

@@ -331,7 +331,8 @@ read of a WO register.
      - ``CNT_DISC_REFUSED``
      - RO
      - 0
-     - frames refused for want of a reservation
+     - request frames refused for want of a reservation, and in-order response frames that found
+       the response queue or ring short
    * - 0x45C
      - ``CNT_DISC_SESSION``
      - RO

@@ -568,7 +568,7 @@ module hsk_rx_frame
         else if ((req_frame || rsp_frame) && !frame_take) begin
           count_o.seq_gap   <= frame_newer;
           count_o.duplicate <= !frame_newer;
-        end else if (req_frame && frame_refused) begin
+        end else if ((req_frame && frame_refused) || (rsp_frame && fin.overrun)) begin
           count_o.refused <= 1'b1;
         end
       end

@@ -248,8 +248,9 @@ then refused.
 Response frames are never refused BUSY. A response frame that finds no room in the response lane
 for a whole frame is overrun (see Response lane). It still makes the same stream decision as any
 other frame, so a duplicate is acknowledged again and a gap is NAKed once, but an overrun frame is
-never taken. An in-order one is answered NAK(expected) at every arrival that overruns, and it sets
-the stream's NAK-sent bit, so that the gap frames behind it are not NAKed again. A NAK sent only
+never taken. An in-order one counts as refused and is answered NAK(expected) at every arrival
+that overruns. It sets the stream's NAK-sent bit, so that the gap frames behind it are not NAKed
+again. A NAK sent only
 once for each expected value would not do: when the replay of that frame overruns again, nothing
 would answer it, and the sender would wait for its retransmit timer although nothing was lost. The
 protocol model of the receive pipeline (``rx_pipeline``) checks this rule. Overrun cannot happen
@@ -518,7 +519,8 @@ reason only, the first that applies in the order of the table.
    * - ``duplicate``, ``seq_gap``
      - whole frame with an older or newer sequence number
    * - ``refused``
-     - frame refused BUSY (reservation or frame number)
+     - request frame refused BUSY (reservation or frame number), or in-order response frame not
+       taken because it overran
    * - ``nak_tx``, ``busy_tx``
      - per peer, tx takes acknowledgement state with a NAK or BUSY for a frame (once a frame)
 

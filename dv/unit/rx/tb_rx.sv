@@ -672,6 +672,8 @@ module tb_rx;
   // each frame decision comes first and its fend repeats it
   tgt_fend_t fdec_open[$];
   int unsigned refused_count = 0;
+  int unsigned overrun_refused_count = 0;
+  logic end_rsp_q = 1'b0;
   int unsigned busy_count = 0;
   int unsigned refusal_count = 0;
   tgt_refusal_t last_refusal;
@@ -693,7 +695,12 @@ module tb_rx;
         void'(fdec_open.pop_front());
       end
     end
-    if (rx_count.refused) refused_count++;
+    // the count comes a cycle after the frame end, and a response frame counts only when it overran
+    if (rx_count.refused) begin
+      if (end_rsp_q) overrun_refused_count++;
+      else refused_count++;
+    end
+    end_rsp_q <= dut.u_frame.end_live && dut.u_frame.rsp_frame;
     if (rx_count.busy_tx.valid) busy_count++;
     if (refusal.valid) begin
       refusal_count++;
@@ -1754,6 +1761,7 @@ module tb_rx;
     end
     if (base < count) fail($sformatf("overrun: stalled at frame %0d", first_seq + base));
     if (overrun_count == overrun0) fail("overrun: the lane never filled, so nothing was checked");
+    if (overrun_refused_count == 0) fail("overrun: no in-order frame that overran counted as refused");
 
     // a duplicate that finds the lane full is acknowledged again
     begin
