@@ -84,7 +84,11 @@ model:
 	model/run.sh gbn_busy alias_a $(MODEL_TIMED) MSGS_A=1 DOWNS=4 DOWNS_AT=0 HOLDS=1
 	model/run.sh gbn_busy alias_b $(MODEL_TIMED) MSGS_A=1 DOWNS=8 DOWNS_AT=1 HOLDS=1 EPOCHS=10
 	model/run.sh gbn_busy recover $(MODEL_TIMED) MSGS_A=2 MSGS_B=1 RESETS=1
-	model/run.sh rx_pipeline rx_pipeline
+	model/run.sh gbn_busy gbn_overrun RESETS=0 DOWNS=0 LOSSES=1 BUSYS=0 OVERRUNS=2
+	model/run.sh gbn_busy overrun_timed $(MODEL_TIMED) MSGS_A=3 MSGS_B=3 OVERRUNS=4
+	model/run.sh rx_pipeline rx_requests RSP_FRAMES=false
+	model/run.sh rx_pipeline rx_responses REQ_FRAMES=false
+	model/run.sh rx_pipeline rx_classes PEERS=1
 
 # one-line RTL faults against the tests that should catch them
 

@@ -14,6 +14,7 @@ const
   LOSSES: 2;         -- frames lost, corrupted or truncated in all
   DUPS: 1;           -- frames duplicated in all
   BUSYS: 1;          -- BUSY refusals in all
+  OVERRUNS: 0;       -- in-order frames dropped for a short response queue in all
   EPOCHS: 8;         -- ghost stream epochs, enough for the events above
   LIFE: 1;           -- acks a frame may fall behind before the switch must have dropped it
   HOLDS: 0;          -- data frames the switch may hold back while later frames pass
@@ -35,6 +36,7 @@ const
   ACK_WINDOW: true;    -- acks outside the sender's outstanding window are ignored
   SPACING: true;       -- a restart within the tick of the last advance waits for the next tick
   FLOOR_NEWER: true;   -- ghost: recording a newer session abandons the old receive stream
+  OVERRUN_NAK_EVERY: true;  -- an in-order frame that overran is NAKed at every arrival
 
 type
   node_t: 0..1;
@@ -47,6 +49,7 @@ type
   count_t: 0..MSGS_A;
   fill_t: 0..CHAN;
   ack_e: enum { AckAck, AckNak, AckBusy };
+  verdict_e: enum { Whole, Refused, Overran };
 
   frame_t: record
     ctrl: boolean;
@@ -99,6 +102,7 @@ type
     g_rx_count: idx_t;    -- ghost: deliveries in all
     g_busies: 0..BUSYS;   -- ghost: BUSY answers in all
     g_wait_busies: 0..BUSYS;  -- ghost: BUSY answers known when the backoff started
+    g_overran: boolean;   -- ghost: the expected frame overran and has not been taken since
     -- pacing within a tick
     spaced: boolean;      -- the restart count advanced in this tick
     pending: boolean;     -- a restart waits for the next tick
@@ -117,6 +121,7 @@ var
   losses_left: 0..LOSSES;
   dups_left: 0..DUPS;
   busys_left: 0..BUSYS;
+  overruns_left: 0..OVERRUNS;
   holds_left: 0..HOLDS;
 
 -- serial arithmetic
@@ -167,6 +172,7 @@ begin
   node[n].busy_hold := false;
   node[n].ack_kind := AckAck;
   node[n].ack_pending := false;
+  node[n].g_overran := false;
 end;
 
 procedure reset_tx(n: node_t);
@@ -300,13 +306,22 @@ begin
 end;
 
 -- receiver side of a data frame in a current session
-procedure take_data(n: node_t; f: frame_t; refuse: boolean);
+procedure take_data(n: node_t; f: frame_t; verdict: verdict_e);
 var off: seq_t;
 begin
   off := seq_off(f.seq, node[n].expect);
-  if off = 0 then
+  if off = 0 & verdict = Overran then
+    -- only response frames overrun, and a response stream is never held by BUSY
+    assert !node[n].busy_hold "overrun on a stream held by BUSY";
+    node[n].g_overran := true;
+    if OVERRUN_NAK_EVERY | !node[n].nak_sent then
+      node[n].nak_sent := true;
+      node[n].ack_kind := AckNak;
+      node[n].ack_pending := true;
+    end;
+  elsif off = 0 then
     node[n].busy_hold := false;
-    if refuse then
+    if verdict = Refused then
       node[n].ack_kind := AckBusy;
       node[n].busy_hold := BUSY_HOLD;
       node[n].g_busies := node[n].g_busies + 1;
@@ -325,6 +340,7 @@ begin
       node[n].expect := seq_inc(node[n].expect);
       node[n].nak_sent := false;
       node[n].ack_kind := AckAck;
+      node[n].g_overran := false;
     end;
     node[n].ack_pending := true;
   elsif off < SEQ_N / 2 then
@@ -341,7 +357,7 @@ begin
 end;
 
 -- rx of node n takes the head-eligible frame i sent by the other node
-procedure receive(n: node_t; i: fill_t; refuse: boolean);
+procedure receive(n: node_t; i: fill_t; verdict: verdict_e);
 var f: frame_t;
 var p: node_t;
 begin
@@ -380,7 +396,7 @@ begin
 
   take_ack(n, f.ack_kind, f.ack_seq, f.g_busies);
   if !f.ctrl then
-    take_data(n, f, refuse);
+    take_data(n, f, verdict);
   end;
 end;
 
@@ -448,6 +464,8 @@ begin
     if node[n].pending then
       restart(n);
     end;
+    -- the NAK of an overrun brings the frame again within the interval
+    assert !node[n].g_overran "an overrun frame waited for the retransmit timer";
     if node[n].g_recovering then
       if both_up(n) | (node[0].queued = 0 & node[1].queued = 0) then
         node[n].g_recovering := false;
@@ -541,14 +559,24 @@ ruleset n: node_t do
     rule "receive frame"
       deliverable(1 - n, i)
     ==>
-      receive(n, i, false);
+      receive(n, i, Whole);
     end;
 
     rule "receive frame, refuse busy"
       busys_left > 0 & deliverable(1 - n, i) & !chan[1 - n].slot[i].ctrl
     ==>
       busys_left := busys_left - 1;
-      receive(n, i, true);
+      receive(n, i, Refused);
+    end;
+
+    -- Overruns are spent only on the expected frame, because a gap or duplicate that
+    -- overran is answered like a whole one.
+    rule "receive frame, overrun"
+      overruns_left > 0 & deliverable(1 - n, i) & !chan[1 - n].slot[i].ctrl
+      & chan[1 - n].slot[i].seq = node[n].expect
+    ==>
+      overruns_left := overruns_left - 1;
+      receive(n, i, Overran);
     end;
 
     rule "lose frame"
@@ -585,6 +613,8 @@ end;
 
 startstate
 begin
+  -- overruns belong to the response class and BUSY to the request class
+  assert OVERRUNS = 0 | BUSYS = 0 "one stream class per run";
   for n: node_t do
     undefine node[n];
     node[n].inc := 0;
@@ -617,6 +647,7 @@ begin
   losses_left := LOSSES;
   dups_left := DUPS;
   busys_left := BUSYS;
+  overruns_left := OVERRUNS;
   holds_left := HOLDS;
 end;
 
