@@ -1,11 +1,11 @@
 Protocol models
 ===============
 
-The link protocol (go-back-N streams with BUSY refusals and sessions) and the receive
-pipeline that runs it were model-checked with Murphi models before their RTL was written.
-Both models are in ``model/`` and run with ``make model``, which is not part of CI. This
-page says what each model covers, what it leaves out and what it found. The rules at the
-end are binding on the RTL and are repeated in the interface specification.
+The link protocol (go-back-N streams with BUSY refusals, overruns and sessions) and the
+receive pipeline that runs it were model-checked with Murphi models before their RTL was
+written. Both models are in ``model/`` and run with ``make model``, which is not part of
+CI. This page says what each model covers, what it leaves out and what it found. The
+rules at the end are binding on the RTL and belong in the interface specification.
 
 Go-back-N with BUSY and sessions
 --------------------------------
@@ -17,12 +17,20 @@ echoed receiver session, the sequence number and one acknowledgement (ACK, NAK o
 with a sequence number). A node sends a data frame per message.
 
 The channel of each direction is a FIFO with a budget of losses (a lost, corrupted or
-truncated frame is simply gone), duplications and BUSY refusals. Control frames may be
-overtaken by later frames, because the switch may hold acknowledgements back. Nothing
-else is reordered, as one switch path keeps order. The retransmit timer, the end of a
-BUSY backoff, a peer-down (or CSR restart command) and a node reset with a new
+truncated frame is simply gone), duplications, BUSY refusals and overruns. Control frames
+may be overtaken by later frames, because the switch may hold acknowledgements back.
+Nothing else is reordered, as one switch path keeps order. The retransmit timer, the end
+of a BUSY backoff, a peer-down (or CSR restart command) and a node reset with a new
 incarnation are events that can fire at any time. The receiver can refuse the expected
-frame with BUSY.
+frame with BUSY, or drop it as overrun and answer NAK with its own number.
+
+BUSY belongs to the request class and overrun to the response class, so a run uses one or
+the other, and the stream in it stands for a stream of that class. An overrun of a gap or
+a duplicate is answered like a whole frame, so only an overrun of the expected frame costs
+budget. An overrun is not the same as a loss of the expected frame followed by a gap. The
+NAK comes even when no later frame is in flight, and it comes again when the replayed
+frame overruns once more, where a gap would not be NAKed a second time. Both change when
+the sender replays, so the model has the overrun as an event of its own.
 
 A frame carries ghost fields that the hardware does not have: the stream epoch of the
 sender (it advances every time the sender restarts its send stream), the message index
@@ -42,10 +50,12 @@ down, and one answer to a wrong echo. Timers expire only at ticks. A restart (pe
 restart command) advances the restart count at once if it has not advanced in this tick,
 and otherwise at the next tick (``SPACING``). ``DOWNS_AT`` picks the node that restarts.
 
-The timed runs add two checks. A frame sent before its receiver restarted is never
+The timed runs add further checks. A frame sent before its receiver restarted is never
 delivered, and a node that records a newer session of its peer never delivers an older
 stream of that peer again (``FLOOR_NEWER``). After a node reset, both nodes must echo each
 other's current sessions within ``RECOVER_T`` ticks while either has a message waiting.
+An expected frame that overran is taken before the next tick, so its NAK and not the
+retransmit timer brings it back.
 
 The model checks these properties:
 
@@ -62,11 +72,11 @@ The model checks these properties:
 Sizes and run times
 ~~~~~~~~~~~~~~~~~~~
 
-The model is run twice with different constants, because one run with sessions, channel
-faults and sequence wrap together did not finish within five minutes. The times below
-are from one run of ``make model`` on the shared 8-core machine, with two verifier threads
-each (``MODEL_THREADS``). The whole target took 7 minutes including the C builds, and every
-run stayed under the five-minute limit.
+The untimed model is run three times with different constants, because one run with
+sessions, channel faults and sequence wrap together did not finish within five minutes.
+The times below are from one run of ``make model`` on the shared 8-core machine while other
+jobs kept it busy, with two verifier threads each (``MODEL_THREADS``). The whole target took
+10 minutes including the C builds, and every run stayed under the five-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -80,22 +90,29 @@ run stayed under the five-minute limit.
        from node 0 (the sequence wraps), one loss, one duplication, one BUSY, no
        resets
      - 2,055,448
-     - 107 s
+     - 77 s
    * - ``gbn_sessions``
      - as above with one frame in flight each way, two messages and no duplication or
        BUSY, plus one peer-down and one node reset, 2-bit incarnation and restart
        count
      - 249,196
-     - 12 s
+     - 5 s
+   * - ``gbn_overrun``
+     - as ``gbn_link`` with two overruns of the response stream in place of the BUSY
+     - 1,698,635
+     - 74 s
 
-With two losses the link run grows to 3,953,786 states (315 s) and finds nothing more.
+With two losses the link run grows to 3,953,786 states (315 s) and finds nothing more, and
+with three overruns ``gbn_overrun`` grows to 2,489,389 states (96 s) and finds nothing more.
 
 The timed runs use a 3-bit restart count, so that half its space is four advances, and a
 frame lifetime of two ticks, in which the count can advance three times. ``alias_a`` holds a
 frame of node 0 while node 0 restarts up to four times, so the frame's own session grows
 old. ``alias_b`` holds a frame of node 0 while node 1 restarts up to eight times, a full wrap
 of the count, so the session that the frame echoes grows old. ``recover`` resets node 1 while
-both nodes have messages to send, with no frame lost. The times are from the same run.
+both nodes have messages to send, with no frame lost. ``overrun_timed`` sends three messages
+each way on response streams and lets up to four expected frames overrun, the same one
+again after its replay included. The times are from the same run.
 
 .. list-table::
    :header-rows: 1
@@ -111,20 +128,27 @@ both nodes have messages to send, with no frame lost. The times are from the sam
    * - ``alias_b``
      - as above with eight restarts of node 1
      - 13,705
-     - under 1 s
+     - 1 s
    * - ``recover``
      - two messages from node 0 and one from node 1, one reset of node 1
      - 37,968
-     - 2 s
+     - 1 s
+   * - ``overrun_timed``
+     - three messages each way, four overruns, no reset
+     - 611,875
+     - 25 s
 
 What the model leaves out: more than one stream per node pair (the two classes are
-independent streams with the same rules), the retry limit as a count (a peer-down can
+independent streams, and a run stands for one of them), the retry limit as a count (a peer-down can
 happen at any time instead), timer values other than the tick, and any message from the
 response class waiting on a request. Node 1 sends no data in the untimed runs, so that the
 case of a peer with nothing to send is always present. The timed runs also leave out
 losses, duplicates and BUSY, and they bound the network delay by one interval; the
 requests behind the messages, and so the abandonment rule's SLVERR and its 1,024-cycle
-bound, are not modelled at all.
+bound, are not modelled at all. The timed runs send too few messages to wrap the 2-bit
+sequence, because they bound a frame's life in ticks and not in acknowledgements, and an
+overtaken control frame would then alias (the 16-bit sequence space rules this out on the
+wire). Overruns are not combined with sessions, resets or held frames.
 
 The model finds no way for a pair to stay out of session after a node reset while a
 message waits. ``recover`` passes even with ``RECOVER_T`` = 1: with nothing lost, the protocol
@@ -138,24 +162,61 @@ Receive pipeline
 ----------------
 
 ``model/rx_pipeline.m`` follows the stream table of rx cycle by cycle. One beat arrives
-per cycle from the MAC, with no backpressure. One-beat frames come from two sources, in
-any order, back to back or with idle cycles between them. A frame's first
-beat reads the stream table (expected sequence number, NAK-sent and BUSY-hold flags) in
-the read stage. Its last beat carries the FCS verdict and whether every element got its
-reservation, and the frame is decided (accept, BUSY, gap NAK, duplicate) and the table
-written in the decision stage. In every cycle tx may sample the acknowledgement state of
-one source and clear its pending bit. Sources are a scalarset, so the symmetric half of
-the state space is not explored.
+per cycle from the MAC, with no backpressure. One-beat request and response frames come
+from two peers, in any order, back to back or with idle cycles between them. Each peer has
+a request and a response stream. A frame's first beat reads its stream's entry (expected
+sequence number, NAK-sent and BUSY-hold flags) in the read stage. Its last beat carries
+the FCS verdict, whether every element of a request frame got its reservation, and whether
+a response frame found the response queue short (overrun). The frame is decided (accept,
+BUSY, NAK, duplicate) and the entry written in the decision stage. In every cycle tx may
+sample the acknowledgements of one peer, which clears the pending bits of both its streams
+and turns their NAK or BUSY back into an ACK. Peers are a scalarset, so the symmetric half
+of the state space is not explored.
+
+A response frame that overran is decided like any other whole frame, except that it is
+never taken. In order it is answered NAK with its own number, and the NAK-sent flag is set
+so that the gap frames behind it are not NAKed again. For example, with response frames 4,
+5 and 6 on their way and 5 expected, frame 5 overruns and is answered NAK(5), frame 6 is
+dropped as a gap without a second NAK, and the sender replays from 5 a round trip later.
+If frame 5 overruns again, it is answered NAK(5) again.
 
 The model checks that no frame is accepted twice or out of order, that a good in-order
-frame is never dropped (which would cost a NAK and a replay at line rate), that the
-reads of an accepted frame were issued at its header, and that acknowledgement news is
-never lost.
+frame is never dropped unless it overran (any other drop would cost a NAK and a replay at
+line rate), that the reads of an accepted frame were issued at its header, that
+acknowledgement news is never lost, that only a request stream held by BUSY reports BUSY,
+and that an in-order frame that overran leaves a NAK pending.
 
-With the read stage one cycle ahead of the decision stage, the model passes with 320,016
-states in 186 s in the same run of ``make model``. Longer frames add only time between a header
-and its decision, so they are left out (``LONG_FRAMES`` adds two-beat frames). Sessions,
-the guard lookup and the element work are not modelled here.
+The read stage is one cycle ahead of the decision stage. All four streams of two peers at
+once did not finish within five minutes, so the model is run three times, and each run
+has two streams: the same class from two peers, or both classes of one peer. Two streams
+that differ in both peer and class meet in no run. They share no table entry, and a bypass
+that left out the peer or the class compare is caught by one of the three runs. The times
+are from the same run of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Streams
+     - States
+     - Time
+   * - ``rx_requests``
+     - request streams of two peers, with BUSY
+     - 605,022
+     - 219 s
+   * - ``rx_responses``
+     - response streams of two peers, with overrun
+     - 125,010
+     - 47 s
+   * - ``rx_classes``
+     - request and response stream of one peer, with BUSY and overrun
+     - 550,000
+     - 74 s
+
+Longer frames add only time between a header and its decision, so they are left out
+(``LONG_FRAMES`` adds two-beat frames). Sessions, the guard lookup and the element work
+are not modelled here, and neither is the response queue itself, only its verdict at a
+frame's end.
 
 Results
 -------
@@ -206,6 +267,16 @@ counterexample. The switches are constants at the top of each model.
    * - Set wins over clear (``SET_WINS``)
      - tx samples the acknowledgement state in the cycle a duplicate is decided, and the
        news is lost, so the duplicate is never re-acknowledged.
+   * - Bypass compares the class (``BYPASS_CLASS``)
+     - Request frame 0 and response frame 0 of one peer come back to back. The response
+       frame reads the table while the request frame is accepted, takes the request
+       stream's new expected value through the bypass, and is dropped as a duplicate.
+   * - NAK at every in-order overrun (``OVERRUN_NAK_EVERY``)
+     - Response frame 0 overruns and is answered NAK(0), which tx sends. Its replay
+       overruns too, but NAK-sent is still set, so no NAK follows and the stream waits for
+       the sender's retransmit timer although nothing was lost. The same happens when
+       frame 0 was lost and NAKed as a gap before its replay overran. In ``overrun_timed``
+       the frame is not taken before the next tick.
    * - Restart spacing, own session (``SPACING`` in ``alias_a``)
      - Node 0 sends frame 0, which the switch holds, and restarts four times within one
        tick. Node 1 records the newest session from node 0's control frame. Frame 0 then
@@ -263,18 +334,22 @@ Streams
 10. A gap is NAKed once (the NAK-sent flag clears when the expected value advances).
     After BUSY(k) the stream sends no gap NAK until frame k arrives again, accepted or
     refused. A duplicate sets acknowledgement pending.
-11. rx presents NAK or BUSY until tx has sent it once and then reports ACK with the same
+11. A whole, good response frame that overran is never taken and is otherwise decided
+    like any whole frame. In order, it is answered NAK(expected) at every arrival and sets
+    NAK-sent. A gap is NAKed under rule 10, and a duplicate sets acknowledgement pending.
+    Response frames are never refused BUSY, and request frames never overrun.
+12. rx presents NAK or BUSY until tx has sent it once and then reports ACK with the same
     number. News decided in the cycle of ``ack_sent`` stays pending, and a NAK or BUSY
     decided in that cycle is kept.
 
 Receive pipeline
 ~~~~~~~~~~~~~~~~
 
-12. A frame is decided, and its stream entry written, at most one cycle after a frame
+13. A frame is decided, and its stream entry written, at most one cycle after a frame
     that starts on the next cycle reads the stream table for its header. The header read
     must bypass the decision written in the same cycle for the same source and class
     (compare both, since another source may be deciding).
-13. A frame is taken only if its header was classified as taken. Reads are issued early
+14. A frame is taken only if its header was classified as taken. Reads are issued early
     only for such frames and are undone if the frame is then discarded.
 
 Tests
@@ -319,3 +394,12 @@ Each counterexample becomes a directed test in the top-level testbench.
    * - Ack in the sent cycle
      - Deliver a duplicate frame in the cycle tx samples the acknowledgement for its
        source. A re-acknowledgement must follow within 16 cycles.
+   * - Request and response back to back
+     - Send a request frame and then a response frame from one peer on consecutive
+       cycles, each with its stream's expected sequence number. Both must be taken.
+   * - Overrun twice
+     - Make the expected response frame from a peer find the response queue short, with
+       later frames of that stream behind it, and make its replay overrun again. Each
+       arrival must be answered NAK with the frame's sequence number within 16 cycles, the later frames
+       must get no NAK of their own, and the frame must be taken at its third arrival with
+       no retransmit timer expiry.
