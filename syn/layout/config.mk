@@ -47,5 +47,13 @@ ifeq ($(LAYOUT_UNIT),hsk_ingress)
 export PRE_GLOBAL_ROUTE_TCL = $(abspath $(LAYOUT_DIR)grt_margins.tcl)
 endif
 
+# rx stacks 24 macros in two columns a side. The 256-bit data pins of each outer column leave
+# through the channel to the inner one, which at 12 um took about 15% more wires than it has
+# tracks, so rx gets wider channels and a larger core.
+ifeq ($(LAYOUT_UNIT),hsk_rx)
+export MACRO_CHANNEL    = 36
+export CORE_UTILIZATION = 35
+endif
+
 # Per-corner slack for the report check
 export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_DIR)corner_slack.tcl)

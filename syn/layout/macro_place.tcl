@@ -14,7 +14,7 @@ set core_y0 [expr {[$core yMin] / double($dbu)}]
 set core_x1 [expr {[$core xMax] / double($dbu)}]
 set core_y1 [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
-set channel 12.0
+set channel [expr {[info exists ::env(MACRO_CHANNEL)] ? $::env(MACRO_CHANNEL) : 12.0}]
 
 proc macro_size {inst dbu} {
   set master [$inst getMaster]
