@@ -47,10 +47,12 @@ ifeq ($(LAYOUT_UNIT),hsk_ingress)
 export PRE_GLOBAL_ROUTE_TCL = $(abspath $(LAYOUT_DIR)grt_margins.tcl)
 endif
 
-# rx stacks 24 macros in two columns a side. The 256-bit data pins of each outer column leave
-# through the channel to the inner one, which at 12 um took about 15% more wires than it has
-# tracks, so rx gets wider channels and a larger core.
+# rx stacks 24 macros in two columns a side. Split by name, the left side took all ten macros of
+# the landing buffer, and the wires from their 256-bit data pins came to about 1.5 times the tracks
+# near the inner column. rx therefore places its banks balanced over the two sides, with wider
+# channels and a larger core.
 ifeq ($(LAYOUT_UNIT),hsk_rx)
+export MACRO_SIDES      = balanced
 export MACRO_CHANNEL    = 36
 export CORE_UTILIZATION = 35
 endif

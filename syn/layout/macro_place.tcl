@@ -49,6 +49,35 @@ foreach name $names {
   set stacked [expr {$stacked + $height + 2 * $halo_y}]
 }
 
+# With MACRO_SIDES set to balanced, each bank (the macros of one RAM wrapper) goes whole to the
+# side that has less stacked so far, in name order. rx needs this: split by name, its left side
+# took every landing-buffer macro and its pins congested the channels there.
+if {[info exists ::env(MACRO_SIDES)] && $::env(MACRO_SIDES) eq "balanced"} {
+  set groups {}
+  foreach name $names {
+    set key [regsub {\.u_ram\..*$} $name {}]
+    dict lappend groups $key $name
+  }
+  set left {}
+  set right {}
+  set left_height 0.0
+  set right_height 0.0
+  dict for {key members} $groups {
+    set height_sum 0.0
+    foreach name $members {
+      lassign [macro_size [$block findInst $name] $dbu] width height
+      set height_sum [expr {$height_sum + $height + 2 * $halo_y}]
+    }
+    if {$left_height <= $right_height} {
+      lappend left {*}$members
+      set left_height [expr {$left_height + $height_sum}]
+    } else {
+      lappend right {*}$members
+      set right_height [expr {$right_height + $height_sum}]
+    }
+  }
+}
+
 # Columns from the edge inwards, each filled bottom to top
 proc place_side {names side} {
   upvar block block dbu dbu core_x0 core_x0 core_y0 core_y0 core_x1 core_x1 core_y1 core_y1
