@@ -40,6 +40,12 @@ module tb_tx;
 `else
   localparam int unsigned AckBound = 60;
 `endif
+  // The specification puts every acknowledgement on the wire within 16 cycles of the end of the
+  // frame it answers, leaving out cycles in which MAC TX holds TREADY low against TVALID. rx
+  // raises ack_pending_i 4 cycles after that frame's last beat, which leaves tx the rest.
+  localparam int unsigned AckWireBound = 16;
+  localparam int unsigned RxAckLatency = 4;
+  localparam int unsigned AckAgeBound = AckWireBound - RxAckLatency;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -156,6 +162,13 @@ module tb_tx;
     if (errors > 20) $fatal(1, "too many errors");
   endfunction
 
+  // A missed latency target names its MEASURE figure, so that a known issue can waive that figure
+  // and nothing else.
+  function automatic void rate_miss(input string figure, input string msg);
+    errors++;
+    $display("ERROR [%0d] rate miss %s: %s", cycle, figure, msg);
+  endfunction
+
   function automatic logic [SlotW-1:0] pattern(input int a, input int b, input int c);
     logic [SlotW-1:0] value;
     int unsigned word;
@@ -195,6 +208,9 @@ module tb_tx;
   int peer_limit = 0;
   int frame_end_pct = 0;
   bit full_writes = 0;
+  bit reads_only = 0;
+  // share of the link state changes that draw any acknowledgement kind rather than ACK
+  int kind_pct = 100;
 
   // switch and far end: losses per mille, refusals, unreachable peers
   int loss_pm = 0;
@@ -311,7 +327,7 @@ module tb_tx;
     req_desc_t d;
     int kind;
     int tries;
-    kind = full_writes ? 5 : $urandom_range(0, 9);
+    kind = full_writes ? 5 : reads_only ? 0 : $urandom_range(0, 9);
     d = '0;
     d.kind = (kind < 5) ? ReqRead : (kind < 9) ? ReqWrite : ReqAtomic;
     tries = 0;
@@ -602,6 +618,9 @@ module tb_tx;
     int due_other;
     bit data;
     longint pend_since;
+    // oldest news carried, the cycle rx reported it and the stalled cycles before it
+    longint news_at;
+    longint news_stalls;
   } sample_t;
   sample_t samples[$];
   // the cycle from which tx's streams to a peer are restarted, and the cycle of rx's last session
@@ -610,9 +629,41 @@ module tb_tx;
   longint rx_restart_at[TbPeers];
   int stale_frames = 0;
   longint slot0_taken_at = -1;
+  longint slot0_taken_stalls = 0;
   int ack_wire_max = 0;
   int ack_wire_limit = 0;
   int ack_wire_late = 0;
+  // News of each peer that no frame carries yet: the cycle of its oldest frame end in rx, and the
+  // stalled cycles of MAC TX up to then. Ages leave the stalled cycles out, as the bound does.
+  longint news_at[TbPeers];
+  longint news_stalls[TbPeers];
+  longint stall_count = 0;
+  int news_peer = -1;
+  int age_max = 0;
+  int age_limit = 0;
+  int age_late = 0;
+  int age_hist[33];
+  int refreshes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) stall_count <= 0;
+    else stall_count <= stall_count + longint'(mac_req.tvalid && !mac_rsp.tready);
+  end
+
+  // acknowledgement kinds of a slot 0 sampled again for the same frame: a NAK or BUSY already
+  // counted as sent stays, unless the stream has moved on since
+  function automatic link_state_t merge_acks(input link_state_t old_state,
+                                             input link_state_t new_state);
+    link_state_t merged;
+    merged = old_state;
+    merged.req_seq = new_state.req_seq;
+    merged.rsp_seq = new_state.rsp_seq;
+    merged.req_kind = (new_state.req_kind == AckAck && new_state.req_seq == old_state.req_seq) ?
+        old_state.req_kind : new_state.req_kind;
+    merged.rsp_kind = (new_state.rsp_kind == AckAck && new_state.rsp_seq == old_state.rsp_seq) ?
+        old_state.rsp_kind : new_state.rsp_kind;
+    return merged;
+  endfunction
   longint command_return[TbPeers];
 
   always @(posedge clk) begin
@@ -622,7 +673,24 @@ module tb_tx;
       sess_restart_valid <= 1'b0;
     end else begin
       sample_t sample;
-      if (ack_sent_valid) begin
+      if (ack_sent_valid && !(dut.u_pack.start || dut.u_pack.rp_start || dut.u_pack.ctrl_start))
+          begin
+        // the link state sampled again for the open data frame, whose first beat waits
+        int last;
+        last = samples.size() - 1;
+        refreshes++;
+        if (last < 0 || samples[last].peer != int'(ack_sent_peer) || !samples[last].data) begin
+          fail("acknowledgement sampled again with no open data frame to that peer");
+        end else begin
+          samples[last].state = merge_acks(samples[last].state, state_table[ack_sent_peer]);
+          if (samples[last].news_at < 0) begin
+            samples[last].news_at = news_at[ack_sent_peer];
+            samples[last].news_stalls = news_stalls[ack_sent_peer];
+          end
+        end
+        news_at[ack_sent_peer] = -1;
+        if (link_peer != ack_sent_peer) fail("link_peer differs from ack_sent_peer");
+      end else if (ack_sent_valid) begin
         sample.peer = ack_sent_peer;
         sample.state = state_table[ack_sent_peer];
         sample.up = sess_up[ack_sent_peer];
@@ -631,6 +699,9 @@ module tb_tx;
         sample.due_other = -1;
         sample.data = dut.u_pack.start || dut.u_pack.rp_start;
         sample.pend_since = ack_pending[ack_sent_peer] ? pending_since[ack_sent_peer] : -1;
+        sample.news_at = news_at[ack_sent_peer];
+        sample.news_stalls = news_stalls[ack_sent_peer];
+        news_at[ack_sent_peer] = -1;
         for (int p = 0; p < TbPeers; p++) begin
           if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 2 &&
               cycle - restart_at[p] > 3)
@@ -639,9 +710,14 @@ module tb_tx;
         samples.push_back(sample);
         if (link_peer != ack_sent_peer) fail("link_peer differs from ack_sent_peer");
       end
+      // a frame ends in rx just as a replayed frame opens, from its peer or another one
+      if (news_on_replay && dut.u_pack.rp_start && pend_once < 0) begin
+        pend_once = ($urandom_range(0, 1) == 0) ? int'(dut.u_pack.rp_peer) :
+            (int'(dut.u_pack.rp_peer) + 1) % peer_limit;
+      end
       // a frame from one of the first peers ends in rx and leaves an acknowledgement pending
       if (frame_end_pct > 0 && pend_once < 0 && $urandom_range(0, 99) < frame_end_pct)
-        pend_once = $urandom_range(0, peer_limit - 1);
+        pend_once = (news_peer >= 0) ? news_peer : $urandom_range(0, peer_limit - 1);
       for (int p = 0; p < TbPeers; p++) begin
         logic set;
         set = pending_on && $urandom_range(0, 250 * TbPeers - 1) < 3;
@@ -659,12 +735,23 @@ module tb_tx;
         end
         if (set && (!ack_pending[p] || (ack_sent_valid && ack_sent_peer == p)))
           pending_since[p] = cycle;
+        if (set && news_at[p] < 0) begin
+          news_at[p] = cycle;
+          news_stalls[p] = stall_count + longint'(mac_req.tvalid && !mac_rsp.tready);
+        end
         if (set) ack_pending[p] <= 1'b1;
         else if (ack_sent_valid && ack_sent_peer == p) ack_pending[p] <= 1'b0;
+        // like rx, a NAK or BUSY that tx has sampled turns back into an ACK of the same number
+        if (ack_sent_valid && ack_sent_peer == p) begin
+          if (state_table[p].req_kind != AckAck) state_table[p].req_kind <= AckAck;
+          if (state_table[p].rsp_kind != AckAck) state_table[p].rsp_kind <= AckAck;
+        end
         if ($urandom_range(0, 99) == 0) begin
-          state_table[p].req_kind <= ack_kind_e'($urandom);
+          state_table[p].req_kind <= ($urandom_range(0, 99) < kind_pct) ? ack_kind_e'($urandom) :
+              AckAck;
           state_table[p].req_seq <= $urandom;
-          state_table[p].rsp_kind <= ack_kind_e'($urandom);
+          state_table[p].rsp_kind <= ($urandom_range(0, 99) < kind_pct) ? ack_kind_e'($urandom) :
+              AckAck;
           state_table[p].rsp_seq <= $urandom;
           state_table[p].peer_sess <= $urandom;
           state_table[p].peer_sess_valid <= $urandom;
@@ -787,6 +874,15 @@ module tb_tx;
       refuse_next[s] = 0;
     end
   endtask
+
+  // session restarts of peer 1 now and then
+  longint next_restart_at = 0;
+  always @(posedge clk) begin
+    if (rst_n && restart_period > 0 && cycle >= next_restart_at) begin
+      if (force_restart < 0 && next_restart_at != 0) force_restart = 1;
+      next_restart_at = cycle + restart_period - 50 + $urandom_range(0, 100);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Counter events, abandonments, stream generations and the restart command
@@ -950,7 +1046,10 @@ module tb_tx;
     if (rst_n) begin
       if (in_frame && !mac_req.tvalid) fail("TVALID low inside a frame");
       if (mac_req.tvalid && first_tvalid_at < 0) first_tvalid_at = cycle;
-      if (mac_req.tvalid && mac_rsp.tready && !in_frame) slot0_taken_at = cycle;
+      if (mac_req.tvalid && mac_rsp.tready && !in_frame) begin
+        slot0_taken_at = cycle;
+        slot0_taken_stalls = stall_count;
+      end
       if (mac_req.tvalid && mac_req.t.user) fail("TUSER set");
       if (!cfg.link_en && mac_req.tvalid && !in_frame) fail("frame started with the link disabled");
       if (mac_req.tvalid && mac_rsp.tready) begin
@@ -1018,6 +1117,20 @@ module tb_tx;
     if (sample.data && cls == ClassCtrl && !stale) fail("data frame turned into a control frame");
     stale_frames += int'(stale);
     if (!crc_ok) fail("slot 0 CRC");
+    // oldest acknowledgement in this slot 0, from rx's report to the first beat taken by the MAC
+    if (sample.news_at >= 0) begin
+      int age;
+      age = int'(slot0_taken_at - sample.news_at - 1 - (slot0_taken_stalls - sample.news_stalls));
+      age_hist[(age > 32) ? 32 : age]++;
+      if (age > age_max) age_max = age;
+      if (age_limit > 0 && age > age_limit) begin
+        age_late++;
+        if (age_late <= 10) begin
+          $display("[%0d] acknowledgement to peer %0d reported at %0d, frame opened at %0d, first beat at %0d: age %0d",
+                   cycle, peer, sample.news_at + 1, sample.at, slot0_taken_at, age);
+        end
+      end
+    end
     // acknowledgement pending to its slot 0 taken by the MAC
     if (sample.pend_since >= 0) begin
       int wire_delay;
@@ -1137,7 +1250,8 @@ module tb_tx;
     int peer;
     peer = stream / 2;
     if (unreachable[peer] && first_lost_at[peer] < 0) first_lost_at[peer] = cycle;
-    if (unreachable[peer] || lose_next[stream] || $urandom_range(0, 999) < loss_pm) begin
+    if (unreachable[peer] || lose_next[stream] || $urandom_range(0, 999) < loss_pm ||
+        (peer == replay_loss_peer && $urandom_range(0, 99) < 8)) begin
       lose_next[stream] = 0;
       lost_frames++;
       return;
@@ -1404,6 +1518,170 @@ module tb_tx;
     drain();
   endtask
 
+  // Runs the load set up by the caller and checks that every acknowledgement that rx reports is
+  // in a slot 0 that the MAC takes within AckAgeBound cycles, stalled cycles left out.
+  task automatic run_ack_load(input string label, input int cycles);
+    string hist;
+    int refreshes0;
+    refreshes0 = refreshes;
+    age_max = 0;
+    age_late = 0;
+    foreach (age_hist[a]) age_hist[a] = 0;
+    age_limit = AckAgeBound;
+    kind_pct = 5;
+    traffic_on = 1;
+    wait_cycles(cycles);
+    traffic_on = 0;
+    frame_end_pct = 0;
+    wait_cycles(100);
+    age_limit = 0;
+    kind_pct = 100;
+    hist = "";
+    foreach (age_hist[a]) if (age_hist[a] != 0) hist = {hist, $sformatf(" %0d:%0d", a, age_hist[a])};
+    $display("ages %s:%s", label, hist);
+    $display("MEASURE tx_%s_ack_age_max=%0d late=%0d bound=%0d resampled=%0d", label, age_max,
+             age_late, AckAgeBound, refreshes - refreshes0);
+    if (age_late != 0) begin
+      rate_miss($sformatf("tx_%s_ack_age_max", label), $sformatf(
+                "%0d acknowledgements later than %0d cycles, the worst %0d", age_late,
+                AckAgeBound, age_max));
+    end
+  endtask
+
+  // A frame to the peer whose first beat waits in the output for a lead, while frames from that
+  // peer end in rx: requests and answers to peer 1 trickle in, so first beats are held back.
+  task automatic test_ack_hold();
+    only_peer = 1;
+    rsp_peer = 1;
+    peer_limit = 4;
+    news_peer = 1;
+    reads_only = 1;
+    tready_pct = 100;
+    ack_max = 30;
+    foreach (hold_rate[i]) begin
+      grant_pct = hold_rate[i];
+      rsp_pct = 50 - hold_rate[i];
+      frame_end_pct = 10;
+      run_ack_load($sformatf("hold_%0d", hold_rate[i]), 6000);
+    end
+    reads_only = 0;
+    news_peer = -1;
+    peer_limit = 0;
+    only_peer = -1;
+    rsp_peer = -1;
+    drain();
+  endtask
+  int hold_rate[3] = '{30, 40, 50};
+
+  // Long request frames to peer 1 (four 256-byte writes, 11 beats) while frames from peer 1 end
+  // in rx at random times, with the MAC at 200 Gb/s and then taking a beat every cycle.
+  task automatic test_ack_long_frame();
+    only_peer = 1;
+    peer_limit = 4;
+    news_peer = 1;
+    full_writes = 1;
+    grant_pct = 100;
+    rsp_pct = 0;
+    ack_max = 30;
+    tready_pct = 59;
+    frame_end_pct = 8;
+    run_ack_load("long_59", 8000);
+    tready_pct = 100;
+    frame_end_pct = 8;
+    run_ack_load("long_100", 8000);
+    // answers to peer 1 between the writes, and news from peers 0 to 3
+    news_peer = -1;
+    rsp_peer = 1;
+    rsp_pct = 30;
+    tready_pct = 70;
+    frame_end_pct = 20;
+    run_ack_load("long_mixed", 8000);
+    full_writes = 0;
+    news_peer = -1;
+    peer_limit = 0;
+    only_peer = -1;
+    rsp_peer = -1;
+    drain();
+  endtask
+
+  // Long frames to peers 1 and 2 are lost on the way to peer 2 and replayed go-back-N, while
+  // frames from peers 0 to 2 end in rx at random times and in the cycle a replayed frame opens.
+  // A replayed frame cannot be ended early, so news that comes in its first cycles waits for up
+  // to 12 beats.
+  task automatic test_ack_replay();
+    news_on_replay = 1;
+    peer_limit = 3;
+    full_writes = 1;
+    grant_pct = 100;
+    rsp_pct = 0;
+    ack_max = 30;
+    tready_pct = 70;
+    frame_end_pct = 10;
+    replay_loss_peer = 2;
+    run_ack_load("replay_writes", 8000);
+    // reads pile up behind a slow MAC into frames of up to 47 slots
+    full_writes = 0;
+    reads_only = 1;
+    tready_pct = 30;
+    frame_end_pct = 6;
+    run_ack_load("replay_reads", 8000);
+    replay_loss_peer = -1;
+    news_on_replay = 0;
+    reads_only = 0;
+    peer_limit = 0;
+    drain();
+  endtask
+  int replay_loss_peer = -1;
+  bit news_on_replay = 0;
+
+  // Many peers owe control frames at once: news, requests and answers of 24 peers, and a quarter
+  // of the peers out of session and probed on the same ticks.
+  task automatic test_ack_many();
+    peer_limit = 24;
+    grant_pct = 100;
+    rsp_pct = 60;
+    ack_max = 30;
+    tready_pct = 100;
+    for (int p = TbPeers - TbPeers / 4; p < TbPeers; p++) begin
+      sess_up[p] = 1'b0;
+      peer_wanted[p] = 1'b1;
+    end
+    frame_end_pct = 70;
+    run_ack_load("many_100", 8000);
+    tready_pct = 70;
+    frame_end_pct = 50;
+    run_ack_load("many_70", 8000);
+    for (int p = TbPeers - TbPeers / 4; p < TbPeers; p++) begin
+      peer_wanted[p] = 1'b0;
+      sess_up[p] = 1'b1;
+    end
+    peer_limit = 0;
+    drain();
+  endtask
+
+  // Session restarts of peer 1 every 150 to 250 cycles while requests, answers and news for it
+  // keep coming.
+  task automatic test_ack_restart();
+    only_peer = 1;
+    rsp_peer = 1;
+    peer_limit = 4;
+    news_peer = 1;
+    grant_pct = 70;
+    rsp_pct = 40;
+    ack_max = 30;
+    tready_pct = 80;
+    frame_end_pct = 10;
+    restart_period = 200;
+    run_ack_load("restart", 8000);
+    restart_period = 0;
+    news_peer = -1;
+    peer_limit = 0;
+    only_peer = -1;
+    rsp_peer = -1;
+    drain();
+  endtask
+  int restart_period = 0;
+
   initial begin
     string test;
     int latency;
@@ -1429,6 +1707,7 @@ module tb_tx;
       own_restart_at[p] = -1;
       command_return[p] = -1;
       first_lost_at[p] = -1;
+      news_at[p] = -1;
     end
     foreach (nak_at[s]) begin
       nak_at[s] = -1;
@@ -1459,12 +1738,21 @@ module tb_tx;
         "session_open": test_session_open();
         "abandon_take": test_abandon_take();
         "ack_age": test_ack_age();
+        "ack_hold": test_ack_hold();
+        "ack_long_frame": test_ack_long_frame();
+        "ack_replay": test_ack_replay();
+        "ack_many": test_ack_many();
+        "ack_restart": test_ack_restart();
         default: fail($sformatf("no test %s", test));
       endcase
       $display("frames req=%0d rsp=%0d ctrl=%0d elements=%0d", frames_seen[0], frames_seen[1],
                frames_seen[2], elements_seen);
-      if (errors == 0) $display("TEST PASSED tb_tx %s", test);
-      else $fatal(1, "TEST FAILED tb_tx %s: %0d errors", test, errors);
+      if (errors == 0) begin
+        $display("TEST PASSED tb_tx %s", test);
+      end else begin
+        $display("TEST tx_%s FAILED with %0d errors (%0d cycles)", test, errors, cycle);
+        $fatal(1, "test failed");
+      end
       $finish;
     end
 
@@ -1644,6 +1932,7 @@ module tb_tx;
     end
     acks.delete();
     samples.delete();
+    foreach (news_at[p]) news_at[p] = -1;
     frame_slots.delete();
     lerr_expect.delete();
     lerr_expect_at.delete();
