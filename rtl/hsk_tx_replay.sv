@@ -401,7 +401,8 @@ module hsk_tx_replay
 
   assign rp_active_o = rp_active_q;
   assign rp_stream_o = rp_stream_q;
-  assign rp_valid_o = rp_active_q && !rp_in_frame_q && !rp_abort_q && !restarting[rp_stream_q];
+  assign rp_valid_o = rp_active_q && !rp_in_frame_q && !rp_abort_q && !restarting[rp_stream_q] &&
+      !backoff_q[rp_stream_q];
   assign rp_seq_o = rp_seq_q;
   assign rp_line_o = rp_line_q;
 
@@ -429,8 +430,9 @@ module hsk_tx_replay
           rp_in_frame_q <= 1'b0;
           rp_seq_q <= rp_seq_q + 1'b1;
         end
-        // A BUSY or a restart stops the replay at the next frame boundary.
-        if (rp_active_q && (restarting[rp_stream_q] ||
+        // A BUSY or a restart stops the replay at the next frame boundary. A BUSY in the cycle the
+        // stream was loaded is seen a cycle later, in its backoff flag.
+        if (rp_active_q && (restarting[rp_stream_q] || backoff_q[rp_stream_q] ||
                             ack_busy[rp_stream_q[0]] && ack_stream[rp_stream_q[0]] == rp_stream_q))
           rp_abort_q <= 1'b1;
         if (rp_done) rp_active_q <= 1'b0;
