@@ -78,6 +78,8 @@ module hsk_tx
   localparam int unsigned ElemSlots = 2 + SlotsPerBlock;
   localparam int unsigned LineW = $clog2(Cfg.NumReplayLines);
   localparam int unsigned LineCountW = $clog2(Cfg.NumReplayLines + 1);
+  // acknowledgement ages in cycles, saturating
+  localparam int unsigned AgeW = 4;
 
   // replay control
   logic [1:0][LineCountW-1:0] avail;
@@ -170,6 +172,9 @@ module hsk_tx
   logic ctrl_alone;
   logic ctrl_pending;
   logic [NumPeers-1:0] ctrl_late;
+  logic [NumPeers-1:0] ctrl_owed;
+  logic [NumPeers-1:0][AgeW-1:0] ctrl_age;
+  logic mac_stall;
   logic [NumPeers-1:0] probes_out;
 
   // sessions
@@ -258,6 +263,7 @@ module hsk_tx
       .ack_sent_valid_i  (pack_ack_sent),
       .ack_sent_peer_i   (pack_ack_peer),
       .ctrl_start_i      (pack_ctrl_start),
+      .stall_i           (mac_stall),
       .rtx_tick_o        (rtx_tick),
       .backoff_tick_o    (backoff_tick),
       .spacing_tick_o    (spacing_tick),
@@ -266,6 +272,8 @@ module hsk_tx
       .ctrl_alone_o      (ctrl_alone),
       .ctrl_pending_o    (ctrl_pending),
       .ctrl_late_o       (ctrl_late),
+      .owed_o            (ctrl_owed),
+      .age_o             (ctrl_age),
       .probes_out_o      (probes_out)
   );
 
@@ -395,6 +403,9 @@ module hsk_tx
       .ctrl_start_o    (pack_ctrl_start),
       .ctrl_pending_i  (ctrl_pending),
       .ctrl_late_i     (ctrl_late),
+      .owed_i          (ctrl_owed),
+      .age_i           (ctrl_age),
+      .stall_o         (mac_stall),
       .link_peer_o,
       .link_state_i,
       .ack_sent_valid_o(pack_ack_sent),

@@ -6,51 +6,58 @@
 // peer that has waited longest is picked a cycle ahead of the packer, together with the longest
 // waiting of the others, so that control frames can open back to back. Peers that have waited too
 // long are reported to the packer, which then ends a data frame it is building for another peer.
+// Waits count only cycles in which MAC TX does not stall, and the packer reads them as the age of
+// the news that no frame carries yet.
 module hsk_tx_ctrl
   import hsk_pkg::*;
 #(
     parameter hsk_cfg_t Cfg = DefaultCfg,
     localparam int unsigned NumPeers = Cfg.NumPeers,
-    localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1
+    localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1,
+    localparam int unsigned WaitW = 4
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // only the link enable, the intervals and the retry limit are used
-    input  csr_cfg_t                cfg_i,
+    input  csr_cfg_t                           cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     [MaxPeers-1:0] peer_wanted_i,
-    input  logic     [MaxPeers-1:0] ack_pending_i,
-    input  logic     [MaxPeers-1:0] sess_up_i,
-    input  logic                    sess_answer_valid_i,
-    input  logic     [   PeerW-1:0] sess_answer_peer_i,
-    input  logic     [NumPeers-1:0] down_i,
-    input  logic                    own_restart_i,
-    input  logic     [PeerIdxW-1:0] own_restart_peer_i,
-    input  logic                    restart_valid_i,
-    input  logic     [   PeerW-1:0] restart_peer_i,
+    input  logic     [MaxPeers-1:0]            peer_wanted_i,
+    input  logic     [MaxPeers-1:0]            ack_pending_i,
+    input  logic     [MaxPeers-1:0]            sess_up_i,
+    input  logic                               sess_answer_valid_i,
+    input  logic     [   PeerW-1:0]            sess_answer_peer_i,
+    input  logic     [NumPeers-1:0]            down_i,
+    input  logic                               own_restart_i,
+    input  logic     [PeerIdxW-1:0]            own_restart_peer_i,
+    input  logic                               restart_valid_i,
+    input  logic     [   PeerW-1:0]            restart_peer_i,
     // frames opened by the packer
-    input  logic                    ack_sent_valid_i,
-    input  logic     [   PeerW-1:0] ack_sent_peer_i,
-    input  logic                    ctrl_start_i,
+    input  logic                               ack_sent_valid_i,
+    input  logic     [   PeerW-1:0]            ack_sent_peer_i,
+    input  logic                               ctrl_start_i,
+    // MAC TX holds a beat back this cycle
+    input  logic                               stall_i,
     // ticks
-    output logic                    rtx_tick_o,
-    output logic                    backoff_tick_o,
-    output logic                    spacing_tick_o,
+    output logic                               rtx_tick_o,
+    output logic                               backoff_tick_o,
+    output logic                               spacing_tick_o,
     // control frame due
-    output logic                    ctrl_valid_o,
-    output logic     [PeerIdxW-1:0] ctrl_peer_o,
-    output logic                    ctrl_alone_o,
-    output logic                    ctrl_pending_o,
-    output logic     [NumPeers-1:0] ctrl_late_o,
+    output logic                               ctrl_valid_o,
+    output logic     [PeerIdxW-1:0]            ctrl_peer_o,
+    output logic                               ctrl_alone_o,
+    output logic                               ctrl_pending_o,
+    output logic     [NumPeers-1:0]            ctrl_late_o,
+    // per peer: owed a frame, and the age of the news that no frame carries yet
+    output logic     [NumPeers-1:0]            owed_o,
+    output logic     [NumPeers-1:0][WaitW-1:0] age_o,
     // peers whose probes ran out
-    output logic     [NumPeers-1:0] probes_out_o
+    output logic     [NumPeers-1:0]            probes_out_o
 );
 
   // quarter-interval ticks since a peer's last session frame
   localparam logic [2:0] AgeReady = 3'd5;
   // cycles a control frame has been due, and the wait after which the open data frame is ended
-  localparam int unsigned WaitW = 4;
   localparam logic [WaitW-1:0] WaitMax = '1;
   localparam logic [WaitW-1:0] CutWait = WaitW'(2);
   localparam int unsigned NumWaits = 2 ** WaitW;
@@ -150,15 +157,21 @@ module hsk_tx_ctrl
       end
     end
 
-    // The wait and the late flag see a frame to the peer a cycle late, from flops, which keeps
-    // them off the packer's frame choice. A flag raised in the cycle of that frame is masked then.
+    // The wait is the age of what no frame to the peer carries yet, in cycles that MAC TX does not
+    // stall, as the acknowledgement bound counts them. It and the late flag see a frame to the peer
+    // a cycle late, from flops, which keeps them off the packer's frame choice. A peer still due in
+    // the cycle after its frame opened has news of that cycle, so its wait starts again from there.
+    // A session frame alone has no latency bound, so its wait stops at 1: any acknowledgement that
+    // has waited 2 goes first, and it never ends a data frame.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q[peer] <= '0;
         late_q[peer] <= 1'b0;
       end else begin
-        if (!ctrl_due[peer] || sent_q[peer]) wait_q[peer] <= '0;
-        else if (wait_q[peer] != WaitMax) wait_q[peer] <= wait_q[peer] + 1'b1;
+        if (!ctrl_due[peer]) wait_q[peer] <= '0;
+        else if (sent_q[peer]) wait_q[peer] <= WaitW'(!stall_i);
+        else if (!stall_i && wait_q[peer] != WaitMax && (ack_pending_i[peer] || wait_q[peer] == '0))
+          wait_q[peer] <= wait_q[peer] + 1'b1;
         late_q[peer] <= ctrl_due[peer] && !sent_q[peer] && wait_q[peer] >= CutWait;
       end
     end
@@ -303,6 +316,11 @@ module hsk_tx_ctrl
   assign ctrl_alone_o = first_ok ? first_alone_q : next_alone_q;
   assign ctrl_pending_o = first_q != '0;
   assign ctrl_late_o = late_q & ~sent_q;
+  assign owed_o = due_q & ~sent_q;
+
+  for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_age
+    assign age_o[peer] = sent_q[peer] ? '0 : wait_q[peer];
+  end
 
 `ifndef SYNTHESIS
   // the pick takes one of the candidates, so "alone" needs no pick

@@ -8,7 +8,9 @@
 // waiting for data that is not yet fetched. A replayed frame gets a fresh slot 0 and reads the
 // rest of its lines from the replay buffer, one a cycle, as fast as the output drains. A due
 // control frame (slot 0 alone) opens ahead of any other frame at a frame boundary, and control
-// frames can follow each other every cycle.
+// frames can follow each other every cycle. Every acknowledgement must reach the wire within a
+// fixed age, so slot 0 is sampled again while a frame's first beat waits, and frames end early
+// when the age of what they carry, or of what waits for them, leaves no more time.
 module hsk_tx_pack
   import hsk_pkg::*;
 #(
@@ -19,7 +21,8 @@ module hsk_tx_pack
     localparam int unsigned SeqW = Cfg.SeqW,
     localparam int unsigned NumPeers = Cfg.NumPeers,
     localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1,
-    localparam int unsigned StreamW = PeerIdxW + 1
+    localparam int unsigned StreamW = PeerIdxW + 1,
+    localparam int unsigned AgeW = 4
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -54,6 +57,10 @@ module hsk_tx_pack
     output logic                                   ctrl_start_o,
     input  logic                                   ctrl_pending_i,
     input  logic        [ NumPeers-1:0]            ctrl_late_i,
+    // per peer: owed a frame, age of the news no frame carries yet, and a stall of MAC TX
+    input  logic        [ NumPeers-1:0]            owed_i,
+    input  logic        [ NumPeers-1:0][ AgeW-1:0] age_i,
+    output logic                                   stall_o,
     // link state for slot 0
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
@@ -121,12 +128,43 @@ module hsk_tx_pack
   endfunction
 
   localparam logic [SlotW-1:0] StateMask = state_bits();
+  // Slot 0 bits of the acknowledgement fields, which are sampled again, and of their two kinds.
+  // The link header fills slot 0 above the Ethernet header.
+  localparam int unsigned EthBits = SlotW - $bits(link_hdr_t);
+  localparam link_hdr_t AckFields = '{
+      req_ack_kind: AckBusy,
+      req_ack_seq: '1,
+      rsp_ack_kind: AckBusy,
+      rsp_ack_seq: '1,
+      fclass: ClassReq,
+      default: '0
+  };
+  localparam link_hdr_t AckKindFields = '{
+      req_ack_kind: AckBusy,
+      rsp_ack_kind: AckBusy,
+      fclass: ClassReq,
+      default: '0
+  };
+  localparam link_hdr_t AckKindsAck = '{
+      req_ack_kind: AckAck,
+      rsp_ack_kind: AckAck,
+      fclass: ClassReq,
+      default: '0
+  };
+  localparam logic [SlotW-1:0] AckMask = {AckFields, EthBits'(0)};
+  localparam logic [SlotW-1:0] AckKindMask = {AckKindFields, EthBits'(0)};
+  localparam logic [SlotW-1:0] AckKinds = {AckKindsAck, EthBits'(0)};
   localparam logic [SlotW-1:0] KindMask = kind_bits(1'b0);
   localparam logic [SlotW-1:0] CtrlKind = kind_bits(1'b1);
   localparam logic [15:0] ZeroCrc = crc16_tree('0);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned LeadBeats = 2;
+  // Cycles from rx's report of an acknowledgement to its first beat on the wire: 16 from the end
+  // of the answered frame, of which rx takes 4. Stalled cycles do not count.
+  localparam int unsigned AckBudget = 12;
+  // a replay opens only with this many beats queued at most, so it never queues behind a frame
+  localparam int unsigned ReplayQueue = 2;
 
   // frame state
   logic open_q;
@@ -148,20 +186,33 @@ module hsk_tx_pack
   logic [6:0] frame_rsv_q;
   logic [3:0] frame_beats_q;
 
-  // output register pair
+  // output queue
   axis_t out_beat;
-  axis_t out_head;
-  logic out_valid;
+  axis_t out_in;
   logic out_show;
-  logic out_release;
-  logic out_shown_q;
-  logic [OutCountW-1:0] out_firsts_q;
+  logic out_go;
+  logic out_held;
+  logic out_youngest_head;
   logic out_offer_first;
   logic out_leaving;
   logic out_room;
-  logic out_push_ready;
   logic [OutCountW-1:0] out_count;
   logic must_push;
+
+  // acknowledgement deadlines of the open frame
+  logic [AgeW-1:0] carry_age;
+  logic first_due;
+  logic first_close;
+  logic own_cut;
+  logic own_close;
+  logic stall;
+
+  // slot 0 sampled again
+  logic refresh_ok;
+  logic refresh_alone;
+  logic refresh;
+  logic refresh_done;
+  logic refresh_q;
 
   // candidate for the next frame
   logic cand_valid;
@@ -186,6 +237,7 @@ module hsk_tx_pack
   logic rp_wins;
   logic rp_last_q;
   logic rp_go;
+  logic rp_ready;
   logic rp_start;
   logic rp_read;
   logic rp_room;
@@ -230,10 +282,12 @@ module hsk_tx_pack
   logic [SlotW-1:0] slot0_built;
   logic [15:0] crc_fixed;
   logic [15:0] crc_fixed_q;
+  logic [15:0] crc_state;
 
   assign out_room = out_count < OutCountW'(OutDepth);
-  assign out_leaving = out_show && mac_tx_rsp_i.tready;
   assign must_push = (on_wire_q || out_offer_first) && out_count == OutCountW'(1) && out_leaving;
+  assign stall = out_show && !mac_tx_rsp_i.tready;
+  assign stall_o = stall;
 
   // -------------------------------------------------------------------------
   // Next frame
@@ -265,11 +319,49 @@ module hsk_tx_pack
   assign same_if_ok = (rp_open && rp_first_wins) ? rp_peer == ctrl_peer_i :
       cand_peer == ctrl_peer_i;
   assign same_if_not = rp_open && rp_peer == ctrl_peer_i;
+
+  // In the cycle a replayed frame pushes its last line, a due control frame opens, so that its
+  // slot 0 follows the replay with no gap. No data frame can open in that cycle, so the control
+  // frame goes even when a frame to the same peer would carry the acknowledgement later.
+  logic rp_tail;
+  logic ctrl_alone;
+  assign rp_tail = rp_frame_q && rp_pend_q && rp_pend_last_q;
+  assign ctrl_alone = ctrl_alone_i && !rp_tail;
   assign ctrl_go = ctrl_valid_i && (!slot0_pending_q || ctrl_q) &&
-      !(ctrl_alone_i && (cand_ok ? same_if_ok : same_if_not));
-  assign rp_go = rp_open && rp_wins && !slot0_pending_q && !ctrl_go;
+      !(ctrl_alone && (cand_ok ? same_if_ok : same_if_not));
+  // A replayed frame cannot be ended early, so it opens only when the output holds few beats:
+  // its first beat then never waits behind an older frame, and what falls due meanwhile waits
+  // for it alone.
+  assign rp_ready = out_count <= OutCountW'(ReplayQueue);
+  assign rp_go = rp_open && rp_wins && rp_ready && !slot0_pending_q && !ctrl_go;
   assign s0_peer = ctrl_go ? ctrl_peer_i : (rp_go ? rp_peer : cand_peer);
   assign s0_class = ctrl_go ? ClassCtrl : (rp_go ? rp_class : cand_class);
+
+  // While the first beat of a data frame has not been shown, news for its peer is sampled into
+  // its slot 0 rather than left to the next frame: the frame's peer is named to rx, which takes
+  // the news as sent, and the acknowledgement fields are loaded again. Sessions, class and
+  // sequence number stay as at open. rx has turned a NAK or BUSY that it showed into an ACK with
+  // the same number, so a slot 0 that carries one is not sampled again.
+  //
+  // The sample goes through the frame choice unchanged: it is taken only in a cycle in which
+  // every frame that could open is for the same peer (the head element's, a control frame's, no
+  // replay), so the peer named to rx needs no new select. A frame that opens in that cycle takes
+  // the sample itself.
+  assign refresh_ok = open_q && !slot0_pending_q && !void_q && !on_wire_q &&
+      !out_offer_first && (slot0_raw_q & AckKindMask) == AckKinds;
+  assign refresh_alone = cand_peer == frame_peer_q && !rp_open &&
+      (!ctrl_valid_i || ctrl_peer_i == frame_peer_q);
+  assign refresh_done = refresh && !start && !ctrl_start;
+
+  // Slot 0 is rebuilt a cycle after it is sampled: into the hold register while the first beat
+  // is there, else over lane 0 of that beat in the output queue. A frame whose slot 0 is sampled
+  // again opened cycles before, so the rebuilt slot 0 leaves out the session-restart change.
+  logic slot0_load;
+  logic rewrite;
+  logic [SlotW-1:0] slot0_again;
+  assign slot0_load = slot0_pending_q || (refresh_q && frame_beats_q == '0);
+  assign rewrite = refresh_q && frame_beats_q != '0;
+  assign slot0_again = {crc_fixed_q ^ crc_state ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
 
   // slot 0
   always_comb begin
@@ -301,8 +393,6 @@ module hsk_tx_pack
   // cycle with the CRC of everything else, and the link state's share of the CRC is added in the
   // next. The CRC is linear, so the two shares and the CRC of an all-zero slot combine by XOR.
   // Slot 0 then stands in for held lane 0 right at the output and hold muxes.
-  logic [15:0] crc_state;
-
   assign crc_fixed = crc16_tree(slot0_raw & ~StateMask);
   assign crc_state = crc16_tree(slot0_raw_q & StateMask);
 
@@ -326,7 +416,7 @@ module hsk_tx_pack
   assign rp_void = rp_frame_q && (rp_void_q || slot0_stale);
 
   assign link_peer_o = s0_peer;
-  assign ack_sent_valid_o = start || rp_start || ctrl_start;
+  assign ack_sent_valid_o = start || rp_start || ctrl_start || refresh;
   assign ack_sent_peer_o = s0_peer;
   assign ctrl_start_o = ctrl_start;
   assign start_valid_o = start;
@@ -348,11 +438,44 @@ module hsk_tx_pack
   assign open_fits = elem_valid_i && head_slots != '0 && head_slots < 4'd4;
 
   // A control frame to another peer that has waited too long ends the data frame at the next
-  // element boundary. One to the frame's own peer waits for the frame to end, because cutting
-  // frames to a peer that answers back to back would halve the frames of a one-way load.
+  // element boundary.
   logic ctrl_urgent;
   assign ctrl_urgent = (ctrl_late_i & ~(NumPeers'(1) << PeerIdxW'(frame_peer_q))) != '0;
-  assign cut = ctrl_urgent && quad_q == '0 && !fresh_q;
+
+  // An acknowledgement for the frame's own peer, or the one its slot 0 carries, ends the frame
+  // only when it would otherwise reach the wire too late. Cutting for every acknowledgement would
+  // halve the frames of a one-way load, whose answers come back from the same peer all the time.
+  hsk_tx_ack #(
+      .NumPeers(NumPeers),
+      .Budget  (AckBudget),
+      .CountW  (OutCountW)
+  ) u_ack (
+      .clk_i,
+      .rst_ni,
+      .owed_i,
+      .age_i,
+      .stall_i      (stall),
+      .start_i      (start),
+      .start_peer_i (cand_peer),
+      .open_i       (open_q),
+      .frame_peer_i (frame_peer_q),
+      .first_held_i (frame_beats_q == '0),
+      .hold_count_i (hold_count_q),
+      .head_slots_i (head_slots),
+      .out_count_i  (out_count),
+      .restart_valid_i,
+      .restart_peer_i,
+      .sample_ok_i  (refresh_ok),
+      .peer_alone_i (refresh_alone),
+      .own_cut_o    (own_cut),
+      .own_close_o  (own_close),
+      .first_close_o(first_close),
+      .first_due_o  (first_due),
+      .sample_o     (refresh),
+      .carry_age_o  (carry_age)
+  );
+
+  assign cut = (ctrl_urgent || own_cut || first_close) && quad_q == '0 && !fresh_q;
 
   // held slots first, then slots of the head element from the current group of four
   always_comb begin
@@ -391,6 +514,7 @@ module hsk_tx_pack
     if (rp_frame_q) begin
       // replayed frame: next line while the output keeps room for the line in flight
       rp_read = rp_more_q && rp_room;
+      ctrl_start = rp_tail && ctrl_go;
     end else if (ctrl_q) begin
       // control frame: slot 0 alone, and the next control frame may open behind it
       if (out_room) begin
@@ -419,9 +543,9 @@ module hsk_tx_pack
         pop  = 1'b1;
       end else if (ctrl_go) begin
         ctrl_start = 1'b1;
-      end else if (rp_go) begin
-        rp_start = 1'b1;
-        rp_read  = rp_room;
+      end else if (rp_open && rp_wins) begin
+        rp_start = rp_go;
+        rp_read  = rp_go && rp_room;
       end else if (cand_ok) begin
         start = 1'b1;
         take_open = open_fits;
@@ -471,8 +595,8 @@ module hsk_tx_pack
         take_open = start && open_fits;
         pop = take_open;
       end
-    end else if (!fresh_q && ctrl_urgent && out_room) begin
-      // a control frame has waited too long
+    end else if (!fresh_q && (ctrl_urgent || own_close || first_close) && out_room) begin
+      // an acknowledgement has waited too long
       push = 1'b1;
       push_last = 1'b1;
       push_count = hold_count_q;
@@ -561,7 +685,7 @@ module hsk_tx_pack
         out_beat.keep[lane*SlotBytes+:SlotBytes] = '1;
       end
     end
-    if (slot0_pending_q) out_beat.data[SlotW-1:0] = slot0_built;
+    if (slot0_load) out_beat.data[SlotW-1:0] = slot0_built;
     out_beat.last = push_last;
     out_beat.user = !ctrl_push && !void_push && frame_beats_q == '0;
   end
@@ -632,16 +756,30 @@ module hsk_tx_pack
         for (int unsigned lane = 1; lane < SlotsPerBeat; lane++)
         hold_q[lane] <= elem_data_i[lane-1];
       end
-      slot0_raw_q <= slot0_raw;
-      crc_fixed_q <= crc_fixed;
     end else if (hold_shift) begin
       for (int unsigned lane = 0; lane < SlotsPerBeat; lane++) hold_q[lane] <= combined[4+lane];
     end else if (hold_load) begin
       for (int unsigned lane = 0; lane < SlotsPerBeat; lane++) hold_q[lane] <= combined[lane];
-      if (slot0_pending_q) hold_q[0] <= slot0_built;
-    end else if (slot0_pending_q) begin
+      if (slot0_load) hold_q[0] <= slot0_built;
+    end else if (slot0_load) begin
       hold_q[0] <= slot0_built;
     end
+  end
+
+  // Slot 0 as sampled. A new sample for the open frame loads only the acknowledgement fields,
+  // which come from rx unchanged, so the sample adds no logic after link_state_i.
+  always_ff @(posedge clk_i) begin
+    if (start || rp_start || ctrl_start) begin
+      slot0_raw_q <= slot0_raw;
+      crc_fixed_q <= crc_fixed;
+    end else if (refresh) begin
+      slot0_raw_q <= (slot0_raw_q & ~AckMask) | (slot0_raw & AckMask);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) refresh_q <= 1'b0;
+    else refresh_q <= refresh_done;
   end
 
   // replay and line accounting
@@ -676,93 +814,61 @@ module hsk_tx_pack
   // Output
   // -------------------------------------------------------------------------
 
-  // The queue is split by lanes so that no array goes over the size that synthesis builds from
-  // registers. All parts move together.
-  axis_t out_in;
-  logic [SlotsPerBeat-1:0] lane_push_ready;
-  logic [SlotsPerBeat-1:0] lane_pop_valid;
-
+  // A held first beat goes without its lead when nothing more can join its frame, when a control
+  // frame was picked a cycle before, or when the news it carries has reached the budget.
   assign out_in = rp_push ? rp_beat : out_beat;
+  assign out_go = (!elem_more_i && !stage_follows_i) || ctrl_pending_i || first_due;
 
-  for (genvar lane = 0; lane < SlotsPerBeat; lane++) begin : gen_out_lane
-    hsk_fifo #(
-        .data_t(logic [SlotW+SlotBytes-1:0]),
-        .Depth (OutDepth)
-    ) u_out_lane (
-        .clk_i,
-        .rst_ni,
-        .push_valid_i(push || rp_push),
-        .push_ready_o(lane_push_ready[lane]),
-        .push_data_i ({out_in.keep[lane*SlotBytes+:SlotBytes], out_in.data[lane*SlotW+:SlotW]}),
-        .pop_valid_o (lane_pop_valid[lane]),
-        .pop_ready_i (mac_tx_rsp_i.tready && out_release),
-        .pop_data_o  ({out_head.keep[lane*SlotBytes+:SlotBytes], out_head.data[lane*SlotW+:SlotW]}),
-        .count_o     ()
-    );
-  end
-
-  hsk_fifo #(
-      .data_t(logic [1:0]),
-      .Depth (OutDepth)
-  ) u_out_last (
+  hsk_tx_out #(
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .Depth     (OutDepth),
+      .LeadBeats (LeadBeats)
+  ) u_out (
       .clk_i,
       .rst_ni,
-      .push_valid_i(push || rp_push),
-      .push_ready_o(out_push_ready),
-      .push_data_i ({out_in.last, out_in.user}),
-      .pop_valid_o (out_valid),
-      .pop_ready_i (mac_tx_rsp_i.tready && out_release),
-      .pop_data_o  ({out_head.last, out_head.user}),
-      .count_o     (out_count)
+      .push_valid_i   (push || rp_push),
+      .push_beat_i    (out_in),
+      .count_o        (out_count),
+      .go_i           (out_go),
+      .rewrite_valid_i(rewrite),
+      .rewrite_slot_i (slot0_again),
+      .show_o         (out_show),
+      .leaving_o      (out_leaving),
+      .held_o         (out_held),
+      .youngest_head_o(out_youngest_head),
+      .mac_tx_req_o,
+      .mac_tx_rsp_i
   );
 
-  // First beats of data frames are marked in TUSER inside the queue. Such a beat is held back
-  // until the frame has a lead of LeadBeats in the output, or its last beat is queued, or nothing
-  // more can join it, or a control frame was picked a cycle before. Otherwise a frame fed slower
-  // than the wire runs dry after a few beats and must close, and every new frame costs its framing
-  // on the wire. A beat released alone counts as on the wire in that cycle, so must_push still
-  // closes the frame. Every term comes from flops, so TVALID depends on no input of the unit.
-  assign out_release = !out_head.user || out_head.last || out_shown_q ||
-      out_count >= OutCountW'(LeadBeats) || (!elem_more_i && !stage_follows_i) || ctrl_pending_i;
-  assign out_show = out_valid && out_release;
-
   // the open frame's first beat is the youngest marked beat
-  assign out_offer_first = out_show && out_head.user && out_firsts_q == OutCountW'(1) &&
-      open_q && frame_beats_q != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_shown_q  <= 1'b0;
-      out_firsts_q <= '0;
-    end else begin
-      out_shown_q <= out_show && !mac_tx_rsp_i.tready;
-      out_firsts_q <= out_firsts_q + OutCountW'(push && out_beat.user) -
-          OutCountW'(out_leaving && out_head.user);
-    end
-  end
-
-  always_comb begin
-    mac_tx_req_o = '0;
-    mac_tx_req_o.t = out_head;
-    mac_tx_req_o.t.user = 1'b0;
-    mac_tx_req_o.tvalid = out_show;
-  end
+  assign out_offer_first = out_show && out_youngest_head && open_q && frame_beats_q != '0;
 
 `ifndef SYNTHESIS
   logic wire_in_frame_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wire_in_frame_q <= 1'b0;
-    else if (out_leaving) wire_in_frame_q <= !out_head.last;
+    else if (out_leaving) wire_in_frame_q <= !mac_tx_req_o.t.last;
   end
 
-  // held first beat
-  localparam int unsigned HoldBound = 16;
-  logic out_held;
+  // A held first beat is the open frame's, and its carried age grows in every held cycle, so no
+  // beat is held longer than the budget.
+  localparam int unsigned HoldBound = AckBudget + 1;
   logic [4:0] held_cycles_q;
-  assign out_held = out_valid && !out_release;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) held_cycles_q <= '0;
     else held_cycles_q <= out_held ? held_cycles_q + 1'b1 : '0;
+  end
+
+  // A frame that opens with news too old to reach the wire in time (behind a replay, say) is
+  // exempt from the age check of its first beat: it is pushed and released at once instead.
+  logic late_open_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) late_open_q <= 1'b0;
+    else if (start) begin
+      late_open_q <= int'(age_i[PeerIdxW'(cand_peer)]) + ((out_count > 2) ? int'(out_count) : 2) +
+          2 > int'(AckBudget);
+    end
   end
 
   a_hold_bounded :
@@ -772,32 +878,49 @@ module hsk_tx_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_held |-> out_count < OutCountW'(LeadBeats) && open_q && !on_wire_q)
   else $error("hsk_tx_pack: held beat is not the open frame's only queued beat");
-  a_firsts_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_firsts_q <= out_count)
-  else $error("hsk_tx_pack: marked beat count out of range");
+  a_held_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_held |-> carry_age < AgeW'(AckBudget))
+  else $error("hsk_tx_pack: first beat held past the age of what it carries");
+  a_carry_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_offer_first && !late_open_q |-> int'(carry_age) <= int'(AckBudget))
+  else $error("hsk_tx_pack: first beat shown after the age budget of its slot 0");
+  a_first_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_q && !fresh_q && !ctrl_q && !rp_frame_q && first_close && out_room |-> close)
+  else $error("hsk_tx_pack: first beat kept in the hold register past its time");
+  a_own_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && quad_q == '0 && !fresh_q |-> !own_cut)
+  else $error("hsk_tx_pack: element taken that makes the peer's acknowledgement late");
+  a_refresh_unshown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refresh |-> open_q && !on_wire_q && !out_offer_first && !slot0_pending_q)
+  else $error("hsk_tx_pack: slot 0 sampled again after its beat was shown");
+  a_refresh_peer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refresh |-> s0_peer == frame_peer_q && (!start || cand_peer == frame_peer_q))
+  else $error("hsk_tx_pack: slot 0 sample names another peer");
+  a_again_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refresh_q |-> !slot0_pending_q)
+  else $error("hsk_tx_pack: slot 0 rebuilt while a new frame's slot 0 is completed");
+  a_replay_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_start |-> out_count <= OutCountW'(ReplayQueue))
+  else $error("hsk_tx_pack: replayed frame opened behind a long output");
 
   a_replay_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rp_frame_q |-> !open_q && !ctrl_q && !start && !push && !drop)
   else $error("hsk_tx_pack: new frame activity inside a replayed frame");
   a_replay_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_push |-> out_push_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rp_push |-> out_room)
   else $error("hsk_tx_pack: replayed beat without room");
-  a_out_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_pop_valid == {SlotsPerBeat{out_valid}} && lane_push_ready == {SlotsPerBeat{out_push_ready}})
-  else $error("hsk_tx_pack: output queue lanes out of step");
   a_tvalid_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wire_in_frame_q |-> out_show)
   else $error("hsk_tx_pack: TVALID dropped inside a frame");
-  a_tdata_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_show && !mac_tx_rsp_i.tready |=> out_show && $stable(
-      out_head
-  ))
-  else $error("hsk_tx_pack: beat changed while not accepted");
   a_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> out_room && out_push_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> out_room)
   else $error("hsk_tx_pack: output overflow");
   a_push_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
