@@ -30,7 +30,12 @@ The unit has these parts:
    * - ``hsk_tx_fetch``
      - three-stage fetch of descriptors and data into a four-entry element queue
    * - ``hsk_tx_pack``
-     - slot 0, packing element slots into beats, frame ends, output to the MAC
+     - slot 0, packing element slots into beats, frame ends
+   * - ``hsk_tx_ack``
+     - acknowledgement deadlines of the open frame: when it ends, when its first beat goes, when
+       its slot 0 takes the link state again
+   * - ``hsk_tx_out``
+     - output queue to the MAC, with the first beat of a data frame held back
    * - ``hsk_tx_replay``, ``hsk_tx_replay_buf``
      - sequence numbers, frame chains per stream, acknowledgements, go-back-N replay, retransmit
        timers, replay lines and their free list
@@ -57,14 +62,17 @@ Packing and frame ends
 A frame opens when the packer is idle and an element is queued or on its way (control frames are
 the exception, see Sessions and control frames). In the opening cycle
 we sample ``link_state_i`` for that peer and the stream's sequence number, and ``ack_sent_valid_o``
-pulses. The link state comes back combinationally through rx, so slot 0 is registered together
-with the CRC of all its other fields, and the link state's share of the CRC is added in the next
-cycle (the CRC is linear, so the shares combine by XOR). Every CRC-16 in tx, here and in the
-element header, is the package function ``crc16_tree``, one XOR tree per bit, which rx uses too.
-Slot 0 is the first slot of a hold register of up to four slots. Each cycle, up to four slots of the
-head element join the held slots. A full beat is pushed to the four-entry output queue only once a
-later slot of the frame exists, because until then the held slots may still have to become the last
-beat.
+pulses. It also pulses, with ``link_peer_o`` naming the open frame's peer, when that frame's slot 0
+takes the link state again before its first beat has left (see Acknowledgement latency). rx treats
+both alike: it clears the peer's pending acknowledgements, and a frame end in the same cycle sets
+them again, so news of that cycle goes with a later frame. The link state comes back
+combinationally through rx, so slot 0 is registered together with the CRC of all its other
+fields, and the link state's share of the CRC is added in the next cycle (the CRC is linear, so
+the shares combine by XOR). Every CRC-16 in tx, here and in the element header, is the package
+function ``crc16_tree``, one XOR tree per bit, which rx uses too. Slot 0 is the first slot of a
+hold register of up to four slots. Each cycle, up to four slots of the head element join the held
+slots. A full beat is pushed to the four-entry output queue only once a later slot of the frame
+exists, because until then the held slots may still have to become the last beat.
 
 When the frame opens from a queued element of at most three slots (a read request, or the answer to
 a read of up to 64 bytes), that element joins slot 0 in the opening cycle, in lanes 1 to 3 of the
@@ -81,7 +89,10 @@ The frame ends (the held slots are pushed with TLAST) in these cases:
 * the frame is on the wire and the beat now leaving the output queue is its last one, so TVALID
   would drop next cycle;
 * a control frame to another peer has been due for two cycles, and the head element's last slots
-  have just been packed or no element is at hand.
+  have just been packed or no element is at hand;
+* an acknowledgement would otherwise reach the wire too late: the one that slot 0 carries, while
+  the first beat is still in the hold register, or news for the frame's own peer that came after
+  its first beat left (see Acknowledgement latency).
 
 The third rule is what keeps TVALID high inside every frame. We never wait for an element that is
 not yet fetched. If the MAC drains the output faster than elements arrive, the frame simply ends
@@ -97,7 +108,8 @@ frame is held back in the output queue (TVALID low) until one of these holds:
 * the output queue holds at least two beats, so the frame has a lead;
 * the beat is also the last one of its frame;
 * nothing more can join the frame (no further element queued and none following in the fetch stage);
-* a control frame was picked in the cycle before.
+* a control frame was picked in the cycle before;
+* the news that slot 0 carries has reached the age budget of Acknowledgement latency.
 
 Each of these comes from a flop (the last one from the pick register of Sessions and control
 frames), so TVALID depends on no input of the unit.
@@ -106,11 +118,11 @@ The first beat is marked in the queue's TUSER bit, which is cleared towards the 
 as on the wire, for the third rule, only from the cycle its first beat is shown. Until then the
 packer keeps filling it as if it had not started. Once shown, a beat stays valid until it is taken.
 A one-beat frame is never held, so an idle read, answer or control frame is as fast as before, and
-replayed frames are never held. With the hold and the element taken in the opening cycle, the
-response frames of ``one_way_reads`` (make test) carry about five answers (349 bytes on average), and
-the test reads 28.7 bytes a cycle. A lead of one beat (no hold) gave 28.8 with 219-byte frames and
-a lead of three beats 28.5 with 423-byte frames, so the lead is kept at two. What is left of that
-test's loss is the read tags' round trip (see Line rate).
+replayed frames are never held. With the hold and the element taken in the opening cycle,
+``one_way_reads`` (make test) reads 29.4 bytes a cycle. A lead of one beat (no hold) gave 28.8 with
+219-byte frames and a lead of three beats 28.5 with 423-byte frames, so the lead is kept at two.
+Releasing a held beat earlier than the acknowledgement budget asks for costs the test too: at 9
+cycles it read 28.6. What is left of that test's loss is the read tags' round trip (see Line rate).
 
 The output queue is four beats deep so that the packer can run ahead of the MAC. A 256-byte write
 takes the packer three cycles for its 2.5 beats, and the MAC takes beats in bursts when its credit
@@ -232,17 +244,18 @@ small elements of one stream a cycle. Neither is built.
      - Now
    * - reads of 32 / 64 / 224 / 256 bytes
      - 12.2 to 14.4 / 22.6 to 31.9 / 47.1 / 48.3 to 48.4
-     - 15.1 to 15.4 / 28.0 to 29.3 / 48.5 / 50.3 to 50.4
+     - 13.4 to 17.2 / 26.2 to 28.1 / 48.1 / 50.5 to 51.2
    * - writes of 32 / 64 / 224 / 256 bytes
      - 12.2 to 14.1 / 24.0 to 24.4 / 47.2 to 47.5 / 49.0 to 49.5
-     - 14.1 to 14.8 / 25.7 to 25.8 / 47.4 / 49.8 to 50.1
+     - 13.6 to 15.7 / 25.4 to 25.5 / 46.9 to 48.2 / 49.7 to 50.5
 
-32-byte reads now run at 94 to 97% of tx's limit. The reads of 224 and 256 bytes lose the rest to
-request frames that the peer refuses BUSY and that are replayed (24 to 28 in the window).
+The two nodes share the 32-byte reads unevenly, and together they run at 96% of tx's limit. The
+reads of 224 and 256 bytes lose the rest to request frames that the peer refuses BUSY and that are
+replayed (24 to 28 in the window).
 
 With one node reading 32-byte blocks from the other (``one_way_reads``), the answering tx sends
 nothing but answers, and its limit of one a cycle is the test's own rate of 32 bytes a cycle. The
-test reads 28.7. What is missing is the read tags' round trip: 256 tags at 0.9 reads a cycle come
+test reads 29.4. What is missing is the read tags' round trip: 256 tags at 0.9 reads a cycle come
 back after about 285 cycles, and one read a cycle needs 256. A longer first-beat hold builds longer
 frames but adds to that round trip (see Packing and frame ends).
 
@@ -327,8 +340,14 @@ its last frame, so two of them are always more than one interval and at most fiv
 ``RTX_TIMEOUT`` = 1,024 a probe becomes due 1,029 to 1,285 cycles after the last frame to that peer.
 
 ``hsk_tx_ctrl`` counts for every peer the cycles its control frame has been due (four bits,
-saturating). Each cycle it registers two picks: the peer that has waited longest, and the one that
-has waited longest apart from the peer shown to the packer in that cycle. Ties go round robin after
+saturating), leaving out cycles in which the MAC stalls a beat, so that the wait is the age of the
+news that no frame carries yet, counted as the acknowledgement bound counts it. After a frame to
+the peer opens the wait starts again, from 1 if the peer is still due a cycle later, because that
+is news of the cycle after the sample. A peer due only for a session probe or answer counts to 1
+and stops: those frames have no latency bound, so an acknowledgement that has waited two cycles
+goes ahead of any number of them, and they never end a data frame. Each cycle it registers two
+picks: the peer that has waited longest, and the one that has waited longest apart from the peer
+shown to the packer in that cycle. Ties go round robin after
 the peer served last. The waits are compared only among the peers that were due in the cycle before
 (a register), less the peer of a frame that opened in that cycle, because the 64-way comparison is
 too deep to follow ``ack_pending_i`` and ``cfg_i`` in the same cycle. A peer that is due now and
@@ -359,11 +378,11 @@ packer cycles, one to build slot 0 and one to push it as a one-slot last beat, a
 frame can open in the cycle of that push, so control frames leave one a cycle. ``hsk_tx_ctrl`` also
 reports every peer whose control frame has been due for two cycles (``ctrl_late``, from flops). A
 data frame that is being built for another peer is then ended at its next element boundary, and
-the control frame opens in the same cycle (see Packing and frame ends). A control frame due to the
-peer of the frame being built waits for that frame, and the next data frame to the peer carries it
-when no other peer is due. Cutting those too would halve the request frames of a one-way write
-load, whose answers come back from the same peer all the time (``write_packing`` in make test needs
-3.6 writes a frame).
+the control frame opens in the same cycle (see Packing and frame ends). News for the peer of the
+frame being built goes into that frame's slot 0 while its first beat waits, and otherwise ends the
+frame only when the next frame to the peer would leave too late (see Acknowledgement latency).
+Ending it for every acknowledgement would halve the request frames of a one-way write load, whose
+answers come back from the same peer all the time.
 
 For example, with frames to peer 3 waiting and an acknowledgement pending for peer 5, the frame on
 the wire ends, a control frame to peer 5 goes next, and the frame to peer 3 follows it. If the
@@ -373,37 +392,88 @@ sent. At idle a control frame reaches TVALID four cycles after ``ack_pending_i``
 Acknowledgement latency
 """""""""""""""""""""""
 
-An acknowledgement must reach the wire within 16 cycles of the end of the frame it answers. rx
-raises ``ack_pending_i`` 4 cycles after that frame's last beat, so tx has 12 cycles. Count cycle 0
-as the first cycle in which ``ack_pending_i[p]`` is high, with TREADY high every cycle:
+An acknowledgement must reach the wire within 16 cycles of the end of the frame it answers, not
+counting the cycles in which the MAC holds TREADY low against TVALID. rx raises ``ack_pending_i``
+4 cycles after that frame's last beat, so tx has 12 cycles (``AckBudget`` in ``hsk_tx_pack``) from
+the first cycle in which it sees the news. Every age in tx counts the same way and stands still in
+a stalled cycle. A frame carries all the news that rx shows in the cycle its slot 0 is sampled.
 
-* p can be shown to the packer from cycle 1, and from cycle 2 if others are due;
-* in cycle 2 the wait of p reaches two, and ``ctrl_late[p]`` is high from cycle 3;
-* a data frame being built for another peer ends at the next element boundary, at the latest in
-  cycle 5, because an element of ten slots takes three packer cycles, and the first control frame
-  opens in that cycle;
-* a slot 0 pushed in cycle 6 is at the head of the output queue in cycle 7, behind at most two beats
-  of the data frame, because the packer pushes at most one beat a cycle and the first beat of a
-  frame is held for a lead of two beats only;
-* so the MAC takes it in cycle 9 at the latest.
+``hsk_tx_ack`` decides for the open data frame, from flops, in three ways:
 
-Acknowledgements that waited longer than p go first, one a cycle. rx ends at most one frame a cycle,
-so each of them became pending at least one cycle before p, and the cut that they caused began that
-much earlier. The bound of 9 cycles (13 from the answered frame's last beat) therefore holds for any
-number of peers, with two small additions. A cycle in which no pick can be shown (a frame to the
-first pick's peer opened just before, and the second pick was computed with that peer in it) adds
-one cycle, and so does each session probe or answer older than p that fell due on the same quarter
-tick. Three cases are outside the bound. A data frame to p itself is not cut, so an acknowledgement
-that becomes due just after such a frame opened waits for it (up to 12 beats more, so the 16 cycles
-can be missed when frames to p are longer than about seven beats). A replayed frame already on the
-wire is never cut either (up to 12 beats more). TREADY low delays everything by the cycles it is
-low.
+* Carried age. When a data frame opens, its carried age starts at the age of the news for its peer
+  (0 when there is none). While the first beat is still in the hold register, the frame ends once
+  the carried age plus the beats queued ahead of it (at least one) reaches 12. Pushed in that
+  cycle, the beat is on the wire by an age of 12, because the sum grows by at most one a cycle. A
+  first beat held in the output for its lead goes when the carried age reaches 12.
+* Slot 0 sampled again. While a data frame's first beat has not been shown, news for its peer goes
+  into that slot 0 rather than waiting for the next frame. In that cycle ``link_peer_o`` names the
+  frame's peer, ``ack_sent_valid_o`` pulses, and the acknowledgement fields of slot 0 are loaded
+  again. Sessions, class and sequence number stay as sampled at open. In the next cycle slot 0 is
+  rebuilt into the hold register, or written over lane 0 of the queued first beat. If that beat is
+  at the head of the queue in that cycle, lane 0 goes to the MAC straight from the rebuilt slot 0,
+  so the beat never waits for the rewrite. A sample is taken only when nothing that could open
+  in the cycle names another peer (the head element is for the same peer, no replay waits, and a
+  control frame shown is for that peer), so the peer select of the frame choice is unchanged. It is
+  not taken for a slot 0 that carries a NAK or BUSY, because rx has turned that back into an ACK
+  with the same number and a new sample would lose it, nor after a restart of the peer, because the
+  frame keeps the old session.
+* Same-peer cut. News for the frame's peer that comes after its first beat has left waits for the
+  next frame to that peer, and the frame takes its next element only if that frame would still be
+  in time. With the news at age a, n beats queued, h slots held and an element of s slots, the
+  element is taken while a + max(n + ceil((h + s) / 4), ceil(s / 4) + 1) is at most 12, the age at
+  which the next frame's first beat would leave if the frame ended after the element. Otherwise
+  the frame ends before the element, and the next frame, for the same peer or a control frame to
+  it, carries the news. With no element at hand, the frame ends when a + max(n + 1, 2) reaches 12.
+
+For example, with 256-byte writes to one peer a frame of four writes has 11 beats. News that comes
+before the frame's first beat leaves goes into its slot 0. News that comes later reaches the next
+frame, which follows without a gap, at an age of 12 at most, so no frame is cut and
+``write_packing`` (make test) keeps 3.99 writes a frame.
+
+A replayed frame cannot be ended early. It opens only when the output holds at most two beats, so
+its first beat never waits behind an older frame, and a due control frame opens in the cycle in
+which the replay pushes its last line, so its slot 0 follows the replay with no gap.
+
+.. list-table:: Worst case from the first cycle in which tx sees the news (cycle 0)
+   :header-rows: 1
+
+   * - Delay source
+     - Worst case
+   * - first beat held for its lead or waiting for slots
+     - on the wire at 12 (carried age)
+   * - data frame to the same peer
+     - sampled into its slot 0 in cycle 1 if its first beat has not left, else the next frame to
+       the peer at 12
+   * - data frame to another peer
+     - ended at the next element boundary by cycle 5, control frame on the wire by cycle 10 behind
+       at most three queued beats
+   * - control frames to several peers
+     - one a cycle, longest wait first, at most two session frames ahead, within 12
+   * - replayed frame of 12 beats
+     - 14 for news of cycle 0, 13 for news of cycle 1, 12 from cycle 2 on
+   * - MAC stalls
+     - not counted, and no age advances
+
+Control frames to several peers are bounded because rx ends at most one frame a cycle, so every
+acknowledgement ahead of p became pending at least a cycle earlier and the cut or the control
+frames it caused began that much earlier. A session frame can only take the picks of cycles 0 and
+1, before p's wait reaches 2.
+
+The replayed frame is the one case outside the bound. Say a replay of 12 beats to peer q opens in
+cycle 0, the cycle in which news for another peer p appears, which the picks see only from cycle 1.
+Its beats leave in cycles 2 to 13. The control frame to p opens in cycle 12, as the replay pushes
+its last line, its slot 0 is pushed in cycle 13 and leaves in cycle 14, 18 cycles after the end of
+the answered frame. News of cycle 1, for any peer and q too, leaves in cycle 13 (17 cycles). An
+11-beat replay gives 13 and 12. Meeting the bound there would take a replayed frame that can end
+early, which go-back-N does not allow, or the news in the frame choice a cycle earlier, straight
+from ``ack_pending_i``, which adds an input path of the kind that already misses timing (see
+Input-to-output paths).
 
 ``tx_ack_age`` (unit tests) runs six peers with requests and answers both ways, TREADY high and a
 frame end from one of the six peers in half the cycles, and checks every acknowledgement against the
-12 cycles. The worst it saw was 8 cycles. With the earlier round-robin pick, in which no frame
-opened in the cycle after another and no data frame was ended for a control frame, the same test
-saw 16.
+12 cycles. The worst it saw was 8 cycles. The tests ``tx_ack_hold``, ``tx_ack_long_frame``,
+``tx_ack_replay``, ``tx_ack_many`` and ``tx_ack_restart`` check every acknowledgement against the 12
+cycles with stalls left out (see Results).
 
 Restarts and stream generations
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -527,7 +597,9 @@ locked the walker leaves its chain alone and the packer opens no new frame for i
 the packer one frame at a time from the chain, with its sequence number, until it has sent the
 newest frame of the stream. Acks that arrive meanwhile free nothing until the lock is released, and
 the frames they cover are still sent (the peer drops them as duplicates). A BUSY or a session
-restart for the locked stream ends the replay at the next frame boundary.
+restart for the locked stream ends the replay at the next frame boundary. A BUSY that arrives in
+the very cycle the engine loads the stream is seen a cycle later in the stream's backoff flag, which
+withdraws the replay before its first frame, so the backoff holds then too.
 
 The packer opens a replayed frame like a new one: it samples ``link_state_i``, pulses
 ``ack_sent_valid_o`` and builds a new slot 0 with current acknowledgements and sessions, the
@@ -543,7 +615,8 @@ Replayed and new frames share the link. At a frame boundary a waiting replay goe
 frame of its own side (requests, or responses and control) and before the other side when its
 own side is behind in the deficit counter, and replayed slots are counted in that counter. A due
 control frame always goes first, and replayed and new frames alternate while both wait, so the
-element queue waits for at most one replayed frame.
+element queue waits for at most one replayed frame. A replay whose turn it is waits until the
+output holds at most two beats (see Acknowledgement latency); no new frame opens meanwhile.
 
 Timers, backoff and retries
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -693,10 +766,21 @@ Assertions
      - Checks
    * - ``hsk_tx_pack``
      - nothing else on the output inside a replayed frame or while a control frame is pushed, TVALID
-       held inside a frame, beat stable while not accepted, no output overflow, frame at most 47
-       slots, lines written within the reservation, elements packed only into their own stream, an
-       element taken in the opening cycle fits beside slot 0, a frame turned into a control frame
-       before its first beat only, no frame opened with the link disabled
+       held inside a frame, no output overflow, frame at most 47 slots, lines written within the
+       reservation, elements packed only into their own stream, an element taken in the opening
+       cycle fits beside slot 0, a frame turned into a control frame before its first beat only, no
+       frame opened with the link disabled, a first beat held no longer than the age budget and
+       shown within it (unless its frame opened with older news), the frame ended when its first
+       beat would otherwise be late, no element taken that makes the peer's acknowledgement late,
+       slot 0 sampled again only before its beat is shown and only for the frame's peer, a replay
+       opened behind at most two beats
+   * - ``hsk_tx_ack``
+     - no frame ended for its own peer without news waiting, slot 0 sampled again only for an owed
+       peer
+   * - ``hsk_tx_out``
+     - count and marked beats in range, no push into a full queue, the youngest marked entry keeps
+       its mark, lane 0 rewritten only while a marked beat is queued and before it is shown, beat
+       stable while not accepted
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
@@ -761,19 +845,22 @@ them must fit the input and output delays together.
 The list was made from the elaborated unit by following every input through combinational cells
 to the outputs, with registers and registered RAM reads as the end points.
 
-The synthesis step of ``make pnr`` for tx alone (``PNR_UNITS=hsk_tx``, run without the layout
-stages) estimates that the laid-out unit misses 333 MHz at the slow corner by 59 ps, on the path
-from ``grant_i`` to ``rsp_ready_o``. The same step gave 155 ps for the tree before the oldest-first
-pick, on the path from ``sess_up_i`` to ``ack_sent_valid_o``, which is no longer the latest. The
-test for a data frame to the picked peer now depends on ``sess_up_i`` through one select only (see
-``hsk_tx_pack``), and the comparison of waits starts from registers, so ``ack_pending_i`` and
-``cfg_i`` reach the pick only through the round-robin choice among the peers that have just fallen
-due. The layout of this RTL (``make pnr``, see the synthesis document) routes clean and meets hold
-at both corners, but misses setup at ``WC`` by 194.1 ps on 16 outputs, every one a path from
-``sess_up_i`` through the frame choice and the front end to ``ack_sent_valid_o``,
-``ack_sent_peer_o``, ``link_peer_o``, ``desc_rd_valid_o``, ``grant_ready_o`` or ``rsp_ready_o``.
-The worst takes 739 ps where the port budgets leave 550 ps. The fix is a register on one side of
-these paths, which means taking ``sess_up_i`` out of the same-cycle frame choice.
+Unit synthesis of this RTL (``make synth`` with ``SYNTH_TOP=hsk_tx``, ideal clocks, wires by
+fan-out) puts the worst of these paths at -129 ps, from ``rsp_i`` to ``desc_rd_valid_o``, and the
+paths from ``sess_up_i`` at -33 ps to ``ack_sent_valid_o``, 0 ps to ``ack_sent_peer_o`` and +53 ps
+to ``link_peer_o``. Its estimate of the laid-out unit misses 333 MHz by 99 ps. The acknowledgement
+deadlines add only terms from flops to the frame choice, and one more input from a flop to the OR
+that forms ``ack_sent_valid_o``. The synthesis spreads these slacks widely: leaving out one
+redundant term from flops moved ``ack_sent_valid_o`` by 84 ps, so small differences between runs
+say little. The lane 0 that goes straight to the MAC after a new sample of slot 0 runs from flops
+through the CRC share of the link state, with 73 ps to spare in the same estimate.
+
+The unit has not been laid out on this RTL. Its last layout routed clean and met hold at both
+corners, but missed setup at ``WC`` by 194.1 ps on 16 outputs, every one a path from ``sess_up_i``
+through the frame choice and the front end to ``ack_sent_valid_o``, ``ack_sent_peer_o``,
+``link_peer_o``, ``desc_rd_valid_o``, ``grant_ready_o`` or ``rsp_ready_o``. The worst took 739 ps
+where the port budgets leave 550 ps. The fix is a register on one side of these paths, which means
+taking ``sess_up_i`` out of the same-cycle frame choice.
 
 Results
 ^^^^^^^
@@ -791,12 +878,15 @@ taken before a restart are never sent in the new session, that restart commands 
 more than an interval apart, and the counter events against the NAKs and BUSYs that the far end sent
 and the replays seen on the wire. Every slot 0 must carry a good CRC, a data or replayed frame
 opened in the cycle of a session restart of its peer must leave as a control frame, no answer may be
-taken in the cycle of its peer's abandonment, and no frame may start while the link is disabled. The
-build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence space many times with lost
-acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
+taken in the cycle of its peer's abandonment, and no frame may start while the link is disabled.
+Its rx model turns a NAK or BUSY that tx has sampled back into an ACK, as rx does, and every slot 0
+must carry the link state sampled for its frame: the acknowledgement fields of the last sample when
+slot 0 was sampled again. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence
+space many times with lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
 
-The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Four directed
-tests follow:
+The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Nine directed
+tests follow. The last five check every acknowledgement against the 12 cycles of Acknowledgement
+latency, with stalled cycles left out, and report a miss as a missed figure.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -815,6 +905,21 @@ tests follow:
    * - ``tx_ack_age``
      - six peers both ways with TREADY high and a frame end in half the cycles, every
        acknowledgement on the wire within 12 cycles of ``ack_pending_i`` (64 peers built)
+   * - ``tx_ack_hold``
+     - one-slot reads and answers to one peer trickle in (30 to 50% of cycles together), so first
+       beats wait for slots and for their lead, while frames from that peer end in rx
+   * - ``tx_ack_long_frame``
+     - 256-byte writes to one peer back to back (frames of 11 beats), the MAC ready in 59% and then
+       100% of cycles, then with answers between the writes and frame ends from four peers
+   * - ``tx_ack_replay``
+     - frames of writes and then of reads piled up behind a slow MAC, to three peers, one in 12 of
+       one peer's frames lost and replayed, and a frame end in the cycle each replay opens
+   * - ``tx_ack_many``
+     - 64 peers built, requests, answers and frame ends of 24 of them, 16 others out of session and
+       probed on the same ticks
+   * - ``tx_ack_restart``
+     - session restarts of one peer every 150 to 250 cycles while its requests, answers and frame
+       ends keep coming
 
 Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
 200 and ``RETRY_LIMIT`` = 4.
@@ -832,6 +937,12 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
      - 6 to 12 cycles
    * - ``ack_pending_i`` to slot 0 taken by the MAC, six peers, TREADY high (``tx_ack_age``)
      - at most 8 cycles
+   * - acknowledgement age, stalls left out (``tx_ack_hold``, ``tx_ack_long_frame``,
+       ``tx_ack_many``, ``tx_ack_restart``)
+     - at most 12 cycles over 13,500 acknowledgements (at most 6 and 11 in ``tx_ack_many``)
+   * - the same behind replays (``tx_ack_replay``)
+     - 13 cycles for 1 of 813 acknowledgements with frames of writes, at most 7 with frames of
+       reads
    * - frames opened at a session restart of their peer (``tx_session_open``)
      - 11 frames opened in a restart cycle (8 new, 3 replayed), 10 control frames sent, every
        CRC good, none of their elements sent
@@ -852,7 +963,7 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - requests of an old generation granted after a restart
      - 8 of 8 completed with SLVERR, none sent
    * - 256-byte writes for one peer, MAC ready 59% of cycles, slots a frame
-     - 40.7 to 40.9 (four writes; 14.8 with 3-bit sequence numbers, where the window of four frames
+     - 40.9 (four writes; 19.0 with 3-bit sequence numbers, where the window of four frames
        limits)
    * - request share with both classes backlogged
      - 49 to 53%
