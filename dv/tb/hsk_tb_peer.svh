@@ -39,6 +39,18 @@ class tb_peer;
   int max_elems = 6;
   bit sending;
 
+  // Own traffic of one size (0: 32 or 64 bytes at random), of reads only, and a random wait of up
+  // to traffic_gap cycles after each request frame of it.
+  int own_bytes = 0;
+  bit own_reads_only;
+  int traffic_gap = 0;
+  longint unsigned next_traffic;
+
+  // SLVERR answers to our reads are taken (the node's HBM answers errors), and a newer session of
+  // the node restarts our streams as a receiver does, in place of an error.
+  bit slverr_ok;
+  bit follow_restarts;
+
   // A stand-in for a node hands each frame straight to the node's MAC RX once it has taken the
   // last one. A wire-paced peer shares MAC RX with the switch, so its frames take the switch
   // latency and the next one starts only after the last one's wire time.
@@ -80,6 +92,8 @@ class tb_peer;
   longint unsigned write_base;
   tb_peer_req reads[int];
   tb_peer_req writes[int];
+  // reads dropped when the node restarted its session, by tag
+  tb_peer_req lost_reads[int];
   int next_rtag;
   int next_wtag;
   int rgen[ReadTags];
@@ -98,6 +112,11 @@ class tb_peer;
   int count_reads;
   int count_writes;
   int count_answers;
+  int count_slverr;
+  int count_served_writes;
+  int count_restarts;
+  int count_lost;
+  int count_lost_answered;
 
   function new(int node, int peer, int incarnation);
     this.node = node;
@@ -218,8 +237,12 @@ class tb_peer;
 
     // session
     if (have_sess && link[45:18] != node_sess) begin
-      env.error($sformatf("peer%0d: node%0d changed its session from %07h to %07h", peer, node,
-                          node_sess, link[45:18]));
+      if (follow_restarts) begin
+        restart_streams();
+      end else begin
+        env.error($sformatf("peer%0d: node%0d changed its session from %07h to %07h", peer, node,
+                            node_sess, link[45:18]));
+      end
     end
     have_sess = 1;
     node_sess = link[45:18];
@@ -294,8 +317,12 @@ class tb_peer;
     int last = int'(hdr[76:69]);
     longint unsigned hbm_lo;
     slot_q answer;
+    if (hdr[3:0] == 4'(ElemWrReq)) begin
+      serve_write(element);
+      return;
+    end
     if (hdr[3:0] != 4'(ElemRdReq)) begin
-      env.error($sformatf("peer%0d: element of kind %0d from node%0d, the peer serves reads only",
+      env.error($sformatf("peer%0d: element of kind %0d from node%0d, the peer serves reads and writes",
                           peer, hdr[3:0], node));
       return;
     end
@@ -320,6 +347,44 @@ class tb_peer;
     count_answered++;
   endfunction
 
+  // A write is executed at once in the HBM of the node the peer stands in for, through that
+  // node's guard rows, and answered with a write response.
+  function void serve_write(slot_q element);
+    logic [SlotW-1:0] hdr = element[0];
+    logic [SlotW-1:0] rsp = '0;
+    longint unsigned block = longint'(hdr[60:29]) << 8;
+    int first = int'(hdr[68:61]);
+    int last = int'(hdr[76:69]);
+    int part = int'(hdr[9:4]);
+    longint unsigned hbm_lo;
+    slot_q answer;
+    rsp[28:0] = hdr[28:0];
+    rsp[3:0] = 4'(ElemWrRsp);
+    rsp[76:61] = hdr[76:61];
+    if (element.size() != 3 + last / SlotBytes - first / SlotBytes) begin
+      env.error($sformatf("peer%0d: write element of %0d slots from node%0d for bytes %0d..%0d",
+                          peer, element.size(), node, first, last));
+      return;
+    end
+    if (env.guard_check(peer, part, KindWrite, block + first, block + last, hbm_lo)) begin
+      byte unsigned written[longint unsigned];
+      for (int b = first; b <= last; b++) begin
+        if (!element[1][b]) continue;
+        written[hbm_lo + longint'(b - first)] =
+            element[2 + b / SlotBytes - first / SlotBytes][(b % SlotBytes) * 8+:8];
+      end
+      env.on_hbm_exec(peer, HbmUserW'(node * MaxParts + part), 6'd0, hbm_lo, 7, written, '0);
+      foreach (written[addr]) env.hbm_mem[peer][addr] = written[addr];
+    end else begin
+      rsp[87:86] = RespSlvErr;
+    end
+    answer.push_back(with_crc(rsp));
+    answers.push_back(answer);
+    answer_cycle.push_back(env.cycle);
+    count_answered++;
+    count_served_writes++;
+  endfunction
+
   // an answer to one of our own reads or writes
   function void check_answer(slot_q element);
     logic [SlotW-1:0] hdr = element[0];
@@ -338,6 +403,15 @@ class tb_peer;
     end
     req = is_write ? (writes.exists(tag) ? writes[tag] : null) :
         (reads.exists(tag) ? reads[tag] : null);
+    // The specification leaves open whether a read that the node took just before abandoning its
+    // streams, and whose HBM access was still out, is answered in the new session. Such an answer
+    // is counted, and matched no further.
+    if (!is_write && lost_reads.exists(tag) && lost_reads[tag].gen == gen
+        && (req == null || req.gen != gen)) begin
+      lost_reads.delete(tag);
+      count_lost_answered++;
+      return;
+    end
     if (req == null) begin
       env.error($sformatf("peer%0d: %s answer tag %0d matches no open request", peer,
                           is_write ? "write" : "read", tag));
@@ -347,6 +421,8 @@ class tb_peer;
         || req.last_byte != last_byte) begin
       env.error($sformatf("peer%0d: %s answer tag %0d gen %0d partition %0d bytes %0d..%0d differs from its request",
                           peer, is_write ? "write" : "read", tag, gen, part, first_byte, last_byte));
+    end else if (status == RespSlvErr && !is_write && slverr_ok) begin
+      count_slverr++;
     end else if (status != RespOkay) begin
       env.error($sformatf("peer%0d: %s tag %0d answered with status %0d", peer,
                           is_write ? "write" : "read", tag, status));
@@ -385,6 +461,34 @@ class tb_peer;
     if ((kind == AckNak || kind == AckBusy) && n != tx_next[fclass]) begin
       replay_from[fclass] = n;
       replay_at[fclass] = env.cycle + longint'((kind == AckBusy) ? backoff_cycles : 0);
+    end
+  endfunction
+
+  // The node abandoned its streams with us. Both our receive and send streams begin again at 0,
+  // and the answers we hold for it and our open reads are dropped. An open write may or may not
+  // have executed, which the reference memory cannot follow, so tests that restart use reads.
+  function void restart_streams();
+    count_restarts++;
+    count_lost += open_count();
+    if (writes.num() != 0) begin
+      env.error($sformatf("peer%0d: %0d writes open when node%0d restarted its session", peer,
+                          writes.num(), node));
+    end
+    foreach (reads[tag]) lost_reads[tag] = reads[tag];
+    reads.delete();
+    writes.delete();
+    answers.delete();
+    answer_cycle.delete();
+    ack_due = 0;
+    for (int c = 0; c < 2; c++) begin
+      rx_seen[c] = 0;
+      rx_next[c] = 0;
+      nak_due[c] = 0;
+      nak_held[c] = 0;
+      tx_body[c].delete();
+      tx_base[c] = 0;
+      tx_next[c] = 0;
+      replay_from[c] = -1;
     end
   endfunction
 
@@ -486,10 +590,10 @@ class tb_peer;
     int count = $urandom_range(max_elems, 1);
     for (int i = 0; i < count && open_count() < max_open; i++) begin
       tb_peer_req req = new();
-      int bytes = $urandom_range(1, 0) ? 64 : 32;
+      int bytes = (own_bytes != 0) ? own_bytes : ($urandom_range(1, 0) ? 64 : 32);
       longint unsigned remote;
       longint unsigned hbm;
-      req.is_write = $urandom_range(1, 0);
+      req.is_write = own_reads_only ? 1'b0 : 1'($urandom_range(1, 0));
       req.tag = free_tag(req.is_write);
       if (req.tag < 0) break;
       req.part = parts[$urandom_range(parts.size() - 1, 0)];
@@ -565,10 +669,13 @@ class tb_peer;
       send_new(0, requests.pop_front());
       return;
     end
-    if (can_open(0) && sending && open_count() < max_open) begin
+    if (can_open(0) && sending && open_count() < max_open && env.cycle >= next_traffic) begin
       slot_q body = traffic_frame();
       if (body.size() != 0) begin
         send_new(0, body);
+        if (traffic_gap != 0) begin
+          next_traffic = env.cycle + longint'($urandom_range(traffic_gap, 0));
+        end
         return;
       end
     end
