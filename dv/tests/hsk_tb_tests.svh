@@ -535,6 +535,7 @@
   `include "hsk_tb_tests_units.svh"
   `include "hsk_tb_tests_churn.svh"
   `include "hsk_tb_tests_ports_rx.svh"
+  `include "hsk_tb_tests_acks.svh"
   `include "hsk_tb_tests_ports_link.svh"
 
   // -------------------------------------------------------------------------
@@ -648,6 +649,7 @@
       "restart_staged": test_restart_staged();
       "short_last_slot", "dense_answers", "guard_commit_queue", "read_behind_writes": run_ports_rx(test_name);
       "abandon_answer", "restart_tag_pool", "link_off_replay", "abandon_open_frame", "ack_six_peers": run_ports_link(test_name);
+      "ack_two_way", "ack_long_frame": run_acks(test_name);
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -1,6 +1,5 @@
 // Test programs for abandonment windows, the tag pools, LINK_EN and acknowledgement timing
 
-  localparam int AckWithin = 16;
   localparam int DeadlineShort = 2000;
   localparam int ReadPool = 256;
   localparam int WritePool = 128;
@@ -564,59 +563,6 @@
     end
   endtask
 
-  // Every request or response frame that node b takes from a, or gets again as a duplicate,
-  // must be acknowledged in a frame to a that starts within AckWithin cycles of its last beat.
-  function automatic void acks_within(int a, int b, ref int checked, ref int late, ref int worst,
-                                      ref int near);
-    int expected[2] = '{-1, -1};
-    int base = 0;
-    for (int k = 0; k < env.wire_rx[b].size(); k++) begin
-      tb_wire_frame f = env.wire_rx[b][k];
-      int c = int'(f.fclass);
-      bit duplicate;
-      bit taken = 0;
-      longint unsigned answered = 0;
-      if (f.src != a || c > 1 || f.bad || !slot_crc_good(frame_slot(f.raw, 0))) continue;
-      if (expected[c] < 0) expected[c] = f.seq;
-      if (serial_older(expected[c], f.seq)) continue;
-      duplicate = serial_older(f.seq, expected[c]);
-      while (base < env.wire_frames[b].size() && env.wire_frames[b][base].cycle <= f.end_cycle) base++;
-      for (int m = base; m < env.wire_frames[b].size(); m++) begin
-        tb_wire_frame g = env.wire_frames[b][m];
-        ack_kind_e kind = c ? g.rsp_ack_kind : g.req_ack_kind;
-        int number = c ? g.rsp_ack_seq : g.req_ack_seq;
-        if (g.dst != a || kind == AckNone) continue;
-        if (serial_older(f.seq, number)) begin
-          answered = g.cycle;
-          taken = 1;
-          break;
-        end
-        if (!duplicate && kind == AckBusy && number == f.seq) begin
-          answered = g.cycle;
-          break;
-        end
-      end
-      if (taken && !duplicate) expected[c] = (f.seq + 1) & ((1 << TbSeqW) - 1);
-      checked++;
-      if (answered != 0 && int'(answered - f.end_cycle) > worst) worst = int'(answered - f.end_cycle);
-      if (answered != 0 && answered + 3 > f.end_cycle + AckWithin) near++;
-      if (answered == 0 || answered > f.end_cycle + AckWithin) begin
-        string ahead = "";
-        late++;
-        for (int m = base; m < env.wire_frames[b].size() && late <= 8; m++) begin
-          tb_wire_frame g = env.wire_frames[b][m];
-          if (answered != 0 && g.cycle >= answered) break;
-          if (answered == 0 && g.cycle > f.end_cycle + 4 * AckWithin) break;
-          ahead = {ahead, $sformatf(" %s to %0d at %0d (%0d bytes);", g.fclass.name(), g.dst, g.cycle,
-                                    g.bytes)};
-        end
-        env.error($sformatf("node%0d acknowledged %s frame %0d%s of peer %0d, which ended at %0d, at %0d; before it:%s",
-                            b, c ? "response" : "request", f.seq, duplicate ? " (duplicate)" : "",
-                            a, f.end_cycle, answered, ahead));
-      end
-    end
-  endfunction
-
   // Node 0 reads and writes nodes 1 and 2, which read and write it, and four peers played by
   // the peer model read and write it too, up to 24 requests each. Node 0 holds up to 64 fabric
   // requests and its MAC TX takes a beat every cycle.
@@ -624,13 +570,10 @@
     int emulated[4] = '{13, 29, 43, 58};
     int load_cycles = 12000;
     int peer_elems = 2;
-    int near = 0;
     tb_peer peers[$];
     bit ticking = 1;
     int all[$];
-    int checked = 0;
-    int late = 0;
-    int worst = 0;
+    ack_tally_t tally = '{default: 0};
     longint unsigned stop_at;
     void'($value$plusargs("load_cycles=%d", load_cycles));
     void'($value$plusargs("peer_elems=%d", peer_elems));
@@ -701,7 +644,8 @@
 
     all = '{1, 2};
     foreach (peers[i]) all.push_back(peers[i].peer);
-    foreach (all[i]) acks_within(all[i], 0, checked, late, worst, near);
+    // duplicates are measured too, and a frame never answered is late
+    foreach (all[i]) ack_latency(all[i], 0, 0, tally);
     foreach (peers[i]) begin
       $display("MEASURE ack_six_peers_peer%0d reads=%0d writes=%0d answers=%0d frames=%0d control=%0d replays=%0d busy=%0d",
                peers[i].peer, peers[i].count_reads, peers[i].count_writes, peers[i].count_answers,
@@ -709,8 +653,8 @@
                peers[i].count_busys[0]);
     end
     $display("MEASURE ack_six_peers_frames=%0d late=%0d within_3_of_bound=%0d worst_cycles=%0d bound=%0d",
-             checked, late, near, worst, AckWithin);
-    if (checked < 1000) env.error($sformatf("only %0d frames to node0 were checked", checked), 1);
+             tally.checked, tally.late, tally.near, tally.worst, AckWithin);
+    if (tally.checked < 1000) env.error($sformatf("only %0d frames to node0 were checked", tally.checked), 1);
     env.mac_tx_ready_all[0] = 0;
   endtask
 

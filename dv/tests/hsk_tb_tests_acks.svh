@@ -1,0 +1,514 @@
+// Test programs for acknowledgement latency at the ports
+
+  localparam int AckWithin = 16;
+  localparam int AckPeer = 1;
+  localparam int AckAnswers = 15;
+  localparam int AckCheckedLeast = 200;
+
+  typedef struct {
+    int checked;
+    int late;
+    int worst;
+    int near;
+    int refused;
+    int left;
+    int dropped;
+  } ack_tally_t;
+
+  // -------------------------------------------------------------------------
+  // Measurement
+  // -------------------------------------------------------------------------
+
+  // Cycles in which a node's MAC TX held a beat (TVALID high, TREADY low), in order. TVALID never
+  // drops inside a frame, so these are the cycles from a frame's first TVALID to its first beat
+  // and the gaps between its beats. A frame's first TVALID is the last frame start logged at or
+  // before its first beat.
+  function automatic void tx_held_cycles(int node, ref longint unsigned held[$]);
+    int start = 0;
+    held.delete();
+    for (int m = 0; m < env.wire_frames[node].size(); m++) begin
+      tb_frame raw = env.wire_frames[node][m].raw;
+      longint unsigned first_valid = raw.beat_cycle[0];
+      while (start + 1 < env.log_tx_start[node].size()
+             && env.log_tx_start[node][start+1] <= raw.beat_cycle[0]) begin
+        start++;
+      end
+      if (start < env.log_tx_start[node].size()
+          && env.log_tx_start[node][start] <= raw.beat_cycle[0]) begin
+        first_valid = env.log_tx_start[node][start];
+      end
+      for (longint unsigned t = first_valid; t < raw.beat_cycle[0]; t++) held.push_back(t);
+      for (int k = 1; k < raw.beat_cycle.size(); k++) begin
+        for (longint unsigned t = raw.beat_cycle[k-1] + 1; t < raw.beat_cycle[k]; t++) begin
+          held.push_back(t);
+        end
+      end
+    end
+  endfunction
+
+  // entries of a sorted list up to and including a cycle
+  function automatic int count_upto(ref longint unsigned list[$], input longint unsigned upto);
+    int lo = 0;
+    int hi = list.size();
+    while (lo < hi) begin
+      int mid = (lo + hi) / 2;
+      if (list[mid] <= upto) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  // cycles from one cycle to a later one, leaving out the held cycles after the first
+  function automatic int unheld_cycles(ref longint unsigned held[$], input longint unsigned from,
+                                       input longint unsigned upto);
+    return int'(upto - from) - (count_upto(held, upto) - count_upto(held, from));
+  endfunction
+
+  // Acknowledgements that node b sends peer a for the request and response frames it got from a.
+  // Each is counted from the frame's last beat on MAC RX to the first beat on MAC TX of the first
+  // frame to a whose acknowledgement of that class covers it (ACK or NAK of a later number, BUSY
+  // of its own), leaving out the cycles in which MAC TX held a beat. Streams are told apart by
+  // their session pair, so a stream restarted at 0 is a new one.
+  //
+  // With taken_only clear, duplicates are measured too and a frame never answered is late. With
+  // taken_only set, only frames taken in order are measured. A frame refused BUSY is counted as
+  // refused. One never covered is counted as dropped, and reported, when a later frame to a of
+  // the same session pair started after its acknowledgement was due, and as left with its session
+  // otherwise.
+  function automatic void ack_latency(int a, int b, bit taken_only, ref ack_tally_t tally);
+    int expected[logic [2*SessW:0]];
+    longint unsigned held[$];
+    int base = 0;
+    tx_held_cycles(b, held);
+    for (int k = 0; k < env.wire_rx[b].size(); k++) begin
+      tb_wire_frame f = env.wire_rx[b][k];
+      int c = int'(f.fclass);
+      link_hdr_t link;
+      logic [2*SessW:0] key;
+      bit duplicate;
+      bit refused = 0;
+      bit passed = 0;
+      tb_wire_frame answer = null;
+      int latency = -1;
+      if (f.src != a || c > 1 || f.bad || !slot_crc_good(frame_slot(f.raw, 0))) continue;
+      link = raw_link(f.raw);
+      key = {link.src_sess, link.echo_sess, 1'(c)};
+      if (!expected.exists(key)) expected[key] = f.seq;
+      if (serial_older(expected[key], f.seq)) continue;
+      duplicate = serial_older(f.seq, expected[key]);
+      if (taken_only && duplicate) continue;
+
+      while (base < env.wire_frames[b].size()
+             && env.wire_frames[b][base].cycle <= f.end_cycle) begin
+        base++;
+      end
+      for (int m = base; m < env.wire_frames[b].size(); m++) begin
+        tb_wire_frame g = env.wire_frames[b][m];
+        link_hdr_t back;
+        ack_kind_e kind = c ? g.rsp_ack_kind : g.req_ack_kind;
+        int number = c ? g.rsp_ack_seq : g.req_ack_seq;
+        if (g.dst != a) continue;
+        back = raw_link(g.raw);
+        if (back.src_sess != link.echo_sess || back.echo_sess != link.src_sess) continue;
+        if (kind != AckNone && serial_older(f.seq, number)) begin
+          answer = g;
+          break;
+        end
+        if (!duplicate && kind == AckBusy && number == f.seq) begin
+          answer = g;
+          refused = 1;
+          break;
+        end
+        if (unheld_cycles(held, f.end_cycle, g.cycle) > AckWithin) passed = 1;
+      end
+      if (answer != null && !refused && !duplicate) begin
+        expected[key] = (f.seq + 1) & ((1 << TbSeqW) - 1);
+      end
+
+      if (taken_only && refused) begin
+        tally.refused++;
+        continue;
+      end
+      if (taken_only && answer == null) begin
+        if (passed) begin
+          tally.dropped++;
+          env.error($sformatf("node%0d never took %s frame %0d of peer %0d, in order and whole, which ended at %0d",
+                              b, c ? "response" : "request", f.seq, a, f.end_cycle));
+        end else begin
+          tally.left++;
+        end
+        continue;
+      end
+
+      tally.checked++;
+      if (answer != null) begin
+        latency = unheld_cycles(held, f.end_cycle, answer.cycle);
+        if (latency > tally.worst) tally.worst = latency;
+        if (latency > AckWithin - 3) tally.near++;
+      end
+      if (answer == null || latency > AckWithin) begin
+        string ahead = "";
+        tally.late++;
+        for (int m = base; m < env.wire_frames[b].size() && tally.late <= 8; m++) begin
+          tb_wire_frame g = env.wire_frames[b][m];
+          if (answer != null && g.cycle >= answer.cycle) break;
+          if (answer == null && g.cycle > f.end_cycle + 4 * AckWithin) break;
+          ahead = {ahead, $sformatf(" %s to %0d at %0d (%0d bytes);", g.fclass.name(), g.dst, g.cycle,
+                                    g.bytes)};
+        end
+        env.error($sformatf("node%0d acknowledged %s frame %0d%s of peer %0d, which ended at %0d, at %0d, %0d cycles with %0d held; before it:%s",
+                            b, c ? "response" : "request", f.seq, duplicate ? " (duplicate)" : "",
+                            a, f.end_cycle, answer == null ? 0 : answer.cycle, latency,
+                            answer == null ? 0 :
+                            count_upto(held, answer.cycle) - count_upto(held, f.end_cycle), ahead));
+      end
+    end
+  endfunction
+
+  function automatic void ack_report(string label, ack_tally_t tally);
+    $display("MEASURE %s_frames=%0d late=%0d worst_cycles=%0d within_3_of_bound=%0d refused=%0d left=%0d not_taken=%0d bound=%0d",
+             label, tally.checked, tally.late, tally.worst, tally.near, tally.refused, tally.left,
+             tally.dropped, AckWithin);
+  endfunction
+
+  function automatic void ack_add(ref ack_tally_t sum, input ack_tally_t part);
+    sum.checked += part.checked;
+    sum.late += part.late;
+    sum.near += part.near;
+    sum.refused += part.refused;
+    sum.left += part.left;
+    sum.dropped += part.dropped;
+    if (part.worst > sum.worst) sum.worst = part.worst;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Conditions
+  // -------------------------------------------------------------------------
+
+  bit ack_pause_on;
+  bit ack_loaders_on;
+  tb_peer ack_loaders[$];
+  bit ack_error_on;
+  bit ack_error_now;
+  int ack_hbm_errors;
+
+  // Node 0's MAC TX holds TREADY low for a further 1 to longest cycles, at random, on top of the
+  // wire's pace. The pause is taken from the MAC model's wire credit so that its pacing stays
+  // consistent.
+  task automatic tx_pauses(int pct, int longest);
+    while (ack_pause_on) begin
+      @(negedge clk);
+      if ($urandom_range(99, 0) < pct) begin
+        int span = $urandom_range(longest, 1);
+        g_node[0].u_mac_tx.credit -= span * int'(LinkBytesPerCycle);
+        repeat (span) @(negedge clk);
+      end
+    end
+  endtask
+
+  // Node 0's HBM answers a share of its read bursts with SLVERR. The HBM model always answers
+  // OKAY, so the status is forced on the way into the node, chosen per burst after each RLAST.
+  task automatic hbm_read_errors(int pct);
+    force hbm_rsp_dut[0].r.resp = ack_error_now ? RespSlvErr : hbm_rsp[0].r.resp;
+    forever begin
+      @(posedge clk);
+      if (hbm_rsp_dut[0].r_valid === 1'b1 && hbm_req[0].r_ready === 1'b1
+          && hbm_rsp_dut[0].r.last === 1'b1) begin
+        if (ack_error_now) ack_hbm_errors++;
+        ack_error_now = ack_error_on && $urandom_range(99, 0) < pct;
+      end
+    end
+  endtask
+
+  // Four peers that no node plays load node 0 with reads and writes, as in ack_six_peers.
+  task automatic start_loaders();
+    int numbers[4] = '{13, 29, 43, 58};
+    longint unsigned stop_at;
+    foreach (numbers[i]) begin
+      tb_peer loader = new(0, numbers[i], 'h2000 + i);
+      loader.set_traffic('{44 + i}, 40'h00_0010_0000 * (i + 2));
+      loader.wire_paced = 1;
+      loader.max_elems = 2;
+      loader.ack_wait = 2;
+      loader.rtx_cycles = 4096;
+      loader.backoff_cycles = 300;
+      loader.probe_cycles = 512;
+      ack_loaders.push_back(loader);
+    end
+    ack_loaders_on = 1;
+    fork
+      while (ack_loaders_on) begin
+        @(negedge clk);
+        foreach (ack_loaders[i]) ack_loaders[i].step();
+      end
+    join_none
+    stop_at = env.cycle + 20000;
+    foreach (ack_loaders[i]) begin
+      while (!ack_loaders[i].up && env.cycle < stop_at) @(posedge clk);
+      if (!ack_loaders[i].up) begin
+        env.error($sformatf("peer%0d never got into session with node0", ack_loaders[i].peer), 1);
+      end
+    end
+  endtask
+
+  // A read of 32 bytes at a 16-byte offset, so that half of them straddle two slots
+  function automatic tb_txn read_32(int target, int part);
+    longint unsigned block = BlockBytes * $urandom_range(int'(hot_bytes / BlockBytes) - 1, 0);
+    int offset = 16 * $urandom_range(14, 0);
+    if (offset % 32 == 0) begin
+      return make_txn(0, KindRead, fab_addr(target, block + offset), part, part, 5, 0, BurstIncr);
+    end
+    return make_txn(0, KindRead, fab_addr(target, block + offset), part, part, 4, 1, BurstIncr);
+  endfunction
+
+  task automatic wait_peer_idle(tb_peer peer, int limit);
+    longint unsigned stop_at = env.cycle + longint'(limit);
+    while (!peer.idle() && env.cycle < stop_at) @(posedge clk);
+    if (!peer.idle()) begin
+      env.error($sformatf("peer%0d still has %0d requests open, %0d answers held and frames %0d..%0d, %0d..%0d unacknowledged",
+                          peer.peer, peer.open_count(), peer.answers.size(), peer.tx_base[0],
+                          peer.tx_next[0], peer.tx_base[1], peer.tx_next[1]), 1);
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Both directions loaded
+  // -------------------------------------------------------------------------
+
+  // Node 0 and a peer model in place of node 1 read each other with 32-byte reads. Node 0 keeps
+  // 32 reads in flight (+parts partitions of +per_part), and the peer up to 64 in request frames
+  // of up to 15. The peer answers every read at once, in response frames of up to 15 answers.
+  // MAC TX takes a beat at the wire's rate. Every frame that node 0 takes from the peer must be
+  // acknowledged on the wire within 16 cycles.
+  //
+  // Options: +six_peers adds node 2 and four more peers loading node 0 both ways, +pause_pct and
+  // +pause_max hold MAC TX back further, +hbm_error_pct makes node 0's HBM answer that share of
+  // its reads with SLVERR, and +restarts=N has node 0 restart its session with the peer N times
+  // during the load.
+  task automatic test_ack_two_way();
+    int parts = 8;
+    int per_part = 4;
+    int load_cycles = 8000;
+    int pause_pct = 0;
+    int pause_max = 12;
+    int error_pct = 0;
+    int restarts = 0;
+    int peer_elems = AckAnswers;
+    int peer_open = 64;
+    bit six = $test$plusargs("six_peers");
+    string label = "ack_two_way";
+    tb_txn live[MaxParts][$];
+    int others[$];
+    longint unsigned start;
+    longint unsigned stop_at;
+    ack_tally_t own = '{default: 0};
+    ack_tally_t all = '{default: 0};
+    void'($value$plusargs("load_cycles=%d", load_cycles));
+    void'($value$plusargs("pause_pct=%d", pause_pct));
+    void'($value$plusargs("pause_max=%d", pause_max));
+    void'($value$plusargs("hbm_error_pct=%d", error_pct));
+    void'($value$plusargs("restarts=%d", restarts));
+    void'($value$plusargs("label=%s", label));
+    void'($value$plusargs("parts=%d", parts));
+    void'($value$plusargs("per_part=%d", per_part));
+    void'($value$plusargs("peer_elems=%d", peer_elems));
+    void'($value$plusargs("peer_open=%d", peer_open));
+    sparse_strobes = 0;
+
+    if (six) begin
+      parts = 12;
+      bring_up(0, 2);
+      start_loaders();
+      for (int p = 20; p <= 23; p++) begin
+        env.part_rd_cap[0][p] = 8;
+        env.part_wr_cap[0][p] = 4;
+      end
+      for (int p = 24; p <= 25; p++) begin
+        env.part_rd_cap[2][p] = 8;
+        env.part_wr_cap[2][p] = 4;
+      end
+    end
+    start_peer(0, AckPeer);
+    link_peer.max_answers = AckAnswers;
+    link_peer.max_elems = peer_elems;
+    link_peer.max_open = peer_open;
+    link_peer.own_bytes = 32;
+    link_peer.own_reads_only = 1;
+    link_peer.slverr_ok = error_pct != 0;
+    link_peer.follow_restarts = restarts != 0;
+    link_peer.set_traffic('{40, 41, 42, 43}, 40'h00_0010_0000);
+    issue(make_txn(0, KindRead, fab_addr(AckPeer, 'h40), 1, 1, 5, 0, BurstIncr));
+    wait_idle();
+    wait_peer_up(0, AckPeer, 1000);
+    for (int p = 0; p < parts; p++) env.part_rd_cap[0][p] = per_part;
+
+    for (int n = 0; n < NumNodes; n++) begin
+      env.wire_rx[n].delete();
+      env.wire_frames[n].delete();
+    end
+    env.wire_log_on = 1;
+    link_peer.sending = 1;
+    foreach (ack_loaders[i]) ack_loaders[i].sending = 1;
+    ack_pause_on = pause_pct != 0;
+    ack_error_on = error_pct != 0;
+    if (ack_pause_on) fork tx_pauses(pause_pct, pause_max); join_none
+    if (ack_error_on) fork hbm_read_errors(error_pct); join_none
+
+    start = env.cycle;
+    stop_at = start + longint'(load_cycles);
+    fork
+      while (env.cycle < stop_at) begin
+        for (int p = 0; p < parts; p++) begin
+          if (count_live(live[p], 1) < per_part) begin
+            tb_txn t = read_32(AckPeer, p);
+            // reads in flight when node 0 abandons its streams end with SLVERR
+            t.may_fail = restarts != 0;
+            live[p].push_back(t);
+            issue(t);
+          end
+        end
+        @(posedge clk);
+      end
+      if (six) begin
+        fork
+          six_peer_load(0, 2, '{20, 21, 22, 23}, stop_at);
+          six_peer_load(2, 0, '{24, 25}, stop_at);
+        join
+      end
+      for (int r = 1; r <= restarts; r++) begin
+        while (env.cycle < start + longint'(r * load_cycles / (restarts + 1))) @(posedge clk);
+        apb_write(0, RegPeerRestart, 32'(AckPeer));
+        env.note($sformatf("node0 restarts its session with peer%0d", AckPeer));
+      end
+    join
+
+    link_peer.sending = 0;
+    foreach (ack_loaders[i]) ack_loaders[i].sending = 0;
+    ack_pause_on = 0;
+    ack_error_on = 0;
+    wait_idle();
+    wait_peer_idle(link_peer, 20000);
+    foreach (ack_loaders[i]) wait_peer_idle(ack_loaders[i], 20000);
+    wait_cycles(200);
+    env.wire_log_on = 0;
+    ack_loaders_on = 0;
+
+    ack_latency(AckPeer, 0, 1, own);
+    all = own;
+    if (six) others.push_back(2);
+    foreach (ack_loaders[i]) others.push_back(ack_loaders[i].peer);
+    foreach (others[i]) begin
+      ack_tally_t tally = '{default: 0};
+      ack_latency(others[i], 0, 1, tally);
+      ack_add(all, tally);
+    end
+    $display("PEER %s %s", label, link_peer.summary());
+    $display("MEASURE %s_peer reads=%0d answers=%0d served=%0d slverr=%0d hbm_errors=%0d restarts=%0d lost=%0d lost_answered=%0d",
+             label, link_peer.count_reads, link_peer.count_answers, link_peer.count_answered,
+             link_peer.count_slverr, ack_hbm_errors, link_peer.count_restarts, link_peer.count_lost,
+             link_peer.count_lost_answered);
+    ack_report({label, "_peer1"}, own);
+    if (others.size() != 0) ack_report({label, "_all"}, all);
+
+    if (all.checked < AckCheckedLeast) begin
+      env.error($sformatf("only %0d frames were measured", all.checked), 1);
+    end
+    if (error_pct != 0
+        && (link_peer.count_slverr == 0 || link_peer.count_slverr > ack_hbm_errors)) begin
+      env.error($sformatf("peer%0d got %0d SLVERR answers for %0d read bursts that HBM answered with SLVERR",
+                          AckPeer, link_peer.count_slverr, ack_hbm_errors), 1);
+    end
+    if (restarts != 0 && link_peer.count_restarts != restarts) begin
+      env.error($sformatf("peer%0d saw %0d new sessions of node0 after %0d restarts", AckPeer,
+                          link_peer.count_restarts, restarts), 1);
+    end
+    if (all.late != 0) begin
+      env.error($sformatf("%0d of %0d acknowledgements later than %0d cycles, the worst %0d", all.late,
+                          all.checked, AckWithin, all.worst), 1);
+    end
+    for (int p = 0; p < MaxParts; p++) begin
+      env.part_rd_cap[0][p] = -1;
+      env.part_wr_cap[0][p] = -1;
+      env.part_rd_cap[2][p] = -1;
+      env.part_wr_cap[2][p] = -1;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Long frames to the same peer
+  // -------------------------------------------------------------------------
+
+  // Node 0 writes 256-byte blocks to a peer model in place of node 1 as fast as its fabric takes
+  // them, so its request frames carry four writes in 11 beats. The peer executes and answers
+  // every write at once, one answer a response frame, and now and then sends a request frame of
+  // one 32-byte read (+request_gap, the longest wait between two). MAC TX takes a beat at the
+  // wire's rate. Every frame that node 0 takes from the peer must be acknowledged on the wire
+  // within 16 cycles.
+  task automatic test_ack_long_frame();
+    int parts = 8;
+    int per_part = 16;
+    int load_cycles = 8000;
+    int request_gap = 40;
+    tb_txn live[MaxParts][$];
+    longint unsigned stop_at;
+    ack_tally_t own = '{default: 0};
+    void'($value$plusargs("load_cycles=%d", load_cycles));
+    void'($value$plusargs("request_gap=%d", request_gap));
+
+    start_peer(0, AckPeer);
+    link_peer.max_answers = 1;
+    link_peer.max_elems = 1;
+    link_peer.own_bytes = 32;
+    link_peer.own_reads_only = 1;
+    link_peer.traffic_gap = request_gap;
+    link_peer.set_traffic('{40}, 40'h00_0010_0000);
+    issue(make_txn(0, KindRead, fab_addr(AckPeer, 'h40), 1, 1, 5, 0, BurstIncr));
+    wait_idle();
+    wait_peer_up(0, AckPeer, 1000);
+    for (int p = 0; p < parts; p++) env.part_wr_cap[0][p] = per_part;
+
+    for (int n = 0; n < NumNodes; n++) begin
+      env.wire_rx[n].delete();
+      env.wire_frames[n].delete();
+    end
+    env.wire_log_on = 1;
+    link_peer.sending = 1;
+    stop_at = env.cycle + longint'(load_cycles);
+    while (env.cycle < stop_at) begin
+      for (int p = 0; p < parts; p++) begin
+        if (count_live(live[p], 0) < per_part) begin
+          tb_txn t = sized_txn(0, AckPeer, KindWrite, 256, p, p);
+          live[p].push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    link_peer.sending = 0;
+    wait_idle();
+    wait_peer_idle(link_peer, 20000);
+    wait_cycles(200);
+    env.wire_log_on = 0;
+
+    ack_latency(AckPeer, 0, 1, own);
+    $display("PEER ack_long_frame %s", link_peer.summary());
+    $display("MEASURE ack_long_frame_peer writes_served=%0d reads=%0d answers=%0d", link_peer.count_served_writes,
+             link_peer.count_reads, link_peer.count_answers);
+    ack_report("ack_long_frame", own);
+    if (own.checked < AckCheckedLeast) begin
+      env.error($sformatf("only %0d frames of peer%0d were measured", own.checked, AckPeer), 1);
+    end
+    if (own.late != 0) begin
+      env.error($sformatf("%0d of %0d acknowledgements later than %0d cycles, the worst %0d", own.late,
+                          own.checked, AckWithin, own.worst), 1);
+    end
+    for (int p = 0; p < parts; p++) env.part_wr_cap[0][p] = -1;
+  endtask
+
+  task automatic run_acks(string name);
+    case (name)
+      "ack_two_way": test_ack_two_way();
+      "ack_long_frame": test_ack_long_frame();
+      default: env.error($sformatf("unknown test %s", name));
+    endcase
+  endtask
