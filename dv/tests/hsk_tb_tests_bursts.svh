@@ -79,7 +79,6 @@
     apb_write(0, RegE2eTimeout, 32'(BurstDeadline));
     start_peer(0, 1);
     link_peer.rtx_cycles = BurstRtx;
-    link_peer.take_writes = 1;
     link_peer.max_answers = per_frame;
 
     // session, and one read through it
