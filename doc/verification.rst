@@ -694,6 +694,17 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        bits set, and every request of the load gets its response. Node 0 need not see every
        session, because node 1 answers a wrong echo at most once per retransmit interval and a
        restart can come before that.
+   * - abandon_queued_reads
+     - 21 rounds. A peer model in place of node 1 sends node 0 one request frame of 24 32-byte
+       reads (``+queued_reads``), and node 0 writes ``PEER_RESTART`` for it 0 to 40 cycles after
+       the model lets the frame go, in steps of 2 (``+offset_lo``, ``+offset_hi``,
+       ``+offset_step``). rx hands the reads to the target one a cycle, so the abandonment falls
+       before the frame's end, between its acceptance and its last read, and after its last read.
+       ``RTX_TIMEOUT`` is 1,024, and a read of node 0 brings the session back up each round.
+     - Every read answer that node 0 sends leaves in the session pair of the frame that carried
+       its request, and the model gets no answer to a read that it dropped when it saw node 0's
+       new session. In at least one round every read of the frame reaches node 0's HBM and none
+       is answered.
    * - ack_six_peers
      - For 12,000 cycles node 0 reads and writes nodes 1 and 2, which read and write it, and
        four wire-paced peer models (peers 13, 29, 43 and 58) read and write it with up to 24

@@ -40,8 +40,10 @@ class tb_peer;
   bit sending;
 
   // Own traffic of one size (0: 32 or 64 bytes at random), of reads only, and a random wait of up
-  // to traffic_gap cycles after each request frame of it.
+  // to traffic_gap cycles after each request frame of it. Frames of own_count requests, or of 1 to
+  // max_elems at random when it is 0.
   int own_bytes = 0;
+  int own_count = 0;
   bit own_reads_only;
   int traffic_gap = 0;
   longint unsigned next_traffic;
@@ -403,13 +405,14 @@ class tb_peer;
     end
     req = is_write ? (writes.exists(tag) ? writes[tag] : null) :
         (reads.exists(tag) ? reads[tag] : null);
-    // The specification leaves open whether a read that the node took just before abandoning its
-    // streams, and whose HBM access was still out, is answered in the new session. Such an answer
-    // is counted, and matched no further.
+    // The node drops every answer it holds for us when it abandons its streams, so a read that we
+    // dropped at its restart must never be answered in the new session.
     if (!is_write && lost_reads.exists(tag) && lost_reads[tag].gen == gen
         && (req == null || req.gen != gen)) begin
       lost_reads.delete(tag);
       count_lost_answered++;
+      env.error($sformatf("peer%0d: read tag %0d gen %0d, dropped when node%0d restarted its session, answered in the new session",
+                          peer, tag, gen, node));
       return;
     end
     if (req == null) begin
@@ -587,7 +590,7 @@ class tb_peer;
   // a new request frame of our own reads and writes, empty when no tag is free
   function slot_q traffic_frame();
     slot_q body;
-    int count = $urandom_range(max_elems, 1);
+    int count = (own_count != 0) ? own_count : $urandom_range(max_elems, 1);
     for (int i = 0; i < count && open_count() < max_open; i++) begin
       tb_peer_req req = new();
       int bytes = (own_bytes != 0) ? own_bytes : ($urandom_range(1, 0) ? 64 : 32);

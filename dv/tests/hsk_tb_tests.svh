@@ -648,7 +648,8 @@
       "packed_replay": test_packed_replay();
       "restart_staged": test_restart_staged();
       "short_last_slot", "dense_answers", "guard_commit_queue", "read_behind_writes": run_ports_rx(test_name);
-      "abandon_answer", "restart_tag_pool", "link_off_replay", "abandon_open_frame", "ack_six_peers": run_ports_link(test_name);
+      "abandon_answer", "restart_tag_pool", "link_off_replay", "abandon_open_frame", "ack_six_peers",
+          "abandon_queued_reads": run_ports_link(test_name);
       "ack_two_way", "ack_long_frame": run_acks(test_name);
       default: env.error($sformatf("unknown test %s", test_name));
     endcase

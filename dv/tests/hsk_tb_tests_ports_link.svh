@@ -658,6 +658,143 @@
     env.mac_tx_ready_all[0] = 0;
   endtask
 
+  // -------------------------------------------------------------------------
+  // Reads of an accepted frame still queued in rx at an abandonment
+  // -------------------------------------------------------------------------
+
+  // The peer model in place of node 1 sends node 0 one request frame of queued_reads 32-byte
+  // reads, and node 0 restarts its session with the peer at an offset after the peer has let the
+  // frame go. rx hands the reads to the target one a cycle after the frame is accepted, so
+  // across the sweep the abandonment falls before the frame ends, between its acceptance and its
+  // last read, and after it. Every read answer that node 0 sends must leave in the session pair of
+  // the frame that carried its request. The peer model also fails on an answer to a read that it
+  // dropped at the restart. At least one round must see every read of its frame reach node 0's
+  // HBM and none answered, which is what an abandonment between acceptance and the last read
+  // gives.
+  task automatic test_abandon_queued_reads();
+    int reads = 24;
+    int offset_lo = 0;
+    int offset_hi = 40;
+    int offset_step = 2;
+    int rounds = 0;
+    int lost_before;
+    int in_session = 0;
+    int violations = 0;
+    int caught = 0;
+    int unanswered = 0;
+    logic [2*SessW-1:0] req_pair[int][$];
+    longint unsigned req_end[int][$];
+    void'($value$plusargs("queued_reads=%d", reads));
+    void'($value$plusargs("offset_lo=%d", offset_lo));
+    void'($value$plusargs("offset_hi=%d", offset_hi));
+    void'($value$plusargs("offset_step=%d", offset_step));
+    apb_write(0, RegRtxTimeout, 32'(RtxSmallest));
+    env.advance_spacing[0] = RtxSmallest;
+
+    start_peer(0, AckPeer);
+    link_peer.own_bytes = 32;
+    link_peer.own_reads_only = 1;
+    link_peer.own_count = reads;
+    link_peer.max_open = reads;
+    link_peer.follow_restarts = 1;
+    link_peer.set_traffic('{40, 41, 42, 43}, 40'h00_0010_0000);
+    issue(make_txn(0, KindRead, fab_addr(AckPeer, 'h40), 1, 1, 5, 0, BurstIncr));
+    wait_idle();
+    wait_peer_up(0, AckPeer, 2000);
+    env.wire_log_on = 1;
+
+    for (int offset = offset_lo; offset <= offset_hi; offset += offset_step) begin
+      longint unsigned restart_at;
+      int sent = link_peer.count_sent[ClassReq];
+      int hbm_before = env.count_hbm_rd[0];
+      int answers_before = link_peer.count_answers;
+      tb_txn probe;
+      lost_before = link_peer.count_lost;
+      link_peer.sending = 1;
+      while (link_peer.count_sent[ClassReq] == sent) @(posedge clk);
+      link_peer.sending = 0;
+      wait_cycles(offset);
+      apb_write(0, RegPeerRestart, 32'(AckPeer));
+      restart_at = env.cycle;
+      rounds++;
+
+      // A read of node 0 makes it probe the peer, so that the new session comes up.
+      wait_cycles(20);
+      probe = make_txn(0, KindRead, fab_addr(AckPeer, 'h80), 1, 2, 5, 0, BurstIncr);
+      probe.may_fail = 1;
+      issue(probe);
+      wait_peer_up(0, AckPeer, 8 * RtxSmallest);
+      wait_idle();
+      wait_peer_idle(link_peer, 8 * RtxSmallest);
+      if (link_peer.count_lost != lost_before) caught++;
+      if (env.count_hbm_rd[0] - hbm_before == reads && link_peer.count_answers == answers_before) begin
+        unanswered++;
+      end
+      $display("MEASURE abandon_queued_reads offset=%0d reads_dropped=%0d hbm_reads=%0d answered=%0d",
+               offset, link_peer.count_lost - lost_before, env.count_hbm_rd[0] - hbm_before,
+               link_peer.count_answers - answers_before);
+      while (env.cycle < restart_at + RtxSmallest + RtxSmallest / 8 + 16) @(posedge clk);
+    end
+    env.wire_log_on = 0;
+
+    // read requests from the peer by tag and generation, with the session pair of their frame
+    for (int i = 0; i < env.wire_rx[0].size(); i++) begin
+      tb_wire_frame f = env.wire_rx[0][i];
+      link_hdr_t link;
+      int index = 1;
+      if (f.src != AckPeer || f.fclass != ClassReq || f.bad
+          || !slot_crc_good(frame_slot(f.raw, 0))) continue;
+      link = raw_link(f.raw);
+      while (index * SlotBytes < f.raw.data.size()) begin
+        elem_hdr_t hdr = elem_hdr_t'(frame_slot(f.raw, index));
+        if (hdr.kind == ElemEnd) break;
+        if (hdr.kind == ElemRdReq) begin
+          req_pair[4 * int'(hdr.rtag) + int'(hdr.rgen)].push_back({link.src_sess, link.echo_sess});
+          req_end[4 * int'(hdr.rtag) + int'(hdr.rgen)].push_back(f.end_cycle);
+        end
+        index += elem_slots(hdr);
+      end
+    end
+
+    // every read answer leaves in the session pair of its request, seen from the other side
+    for (int i = 0; i < env.wire_frames[0].size(); i++) begin
+      tb_wire_frame f = env.wire_frames[0][i];
+      link_hdr_t link;
+      int index = 1;
+      if (f.dst != AckPeer || f.fclass != ClassRsp) continue;
+      link = raw_link(f.raw);
+      while (index * SlotBytes < f.raw.data.size()) begin
+        elem_hdr_t hdr = elem_hdr_t'(frame_slot(f.raw, index));
+        int key = 4 * int'(hdr.rtag) + int'(hdr.rgen);
+        int k;
+        if (hdr.kind == ElemEnd) break;
+        index += elem_slots(hdr);
+        if (hdr.kind != ElemRdRsp) continue;
+        if (!req_end.exists(key)) begin
+          env.error($sformatf("node0 answered read tag %0d gen %0d of the peer in response frame %0d at %0d, which no request frame carried",
+                              hdr.rtag, hdr.rgen, f.seq, f.cycle));
+          continue;
+        end
+        k = req_end[key].size() - 1;
+        while (k > 0 && req_end[key][k] >= f.cycle) k--;
+        if (req_pair[key][k] == {link.echo_sess, link.src_sess}) begin
+          in_session++;
+        end else begin
+          violations++;
+          env.error($sformatf("node0 answered read tag %0d gen %0d in response frame %0d at %0d (session %07h, echo %07h), its request came at %0d in session %07h, echo %07h",
+                              hdr.rtag, hdr.rgen, f.seq, f.cycle, link.src_sess, link.echo_sess,
+                              req_end[key][k], req_pair[key][k][2*SessW-1-:SessW],
+                              req_pair[key][k][SessW-1:0]));
+        end
+      end
+    end
+    $display("MEASURE abandon_queued_reads_rounds=%0d with_reads_dropped=%0d all_read_none_answered=%0d answers_in_their_session=%0d in_a_later_session=%0d lost_answered=%0d",
+             rounds, caught, unanswered, in_session, violations, link_peer.count_lost_answered);
+    if (unanswered == 0) begin
+      env.error("no round had every read of its frame reach HBM with none answered", 1);
+    end
+  endtask
+
   task automatic run_ports_link(string name);
     case (name)
       "abandon_answer": test_abandon_answer();
@@ -665,6 +802,7 @@
       "link_off_replay": test_link_off_replay();
       "abandon_open_frame": test_abandon_open_frame();
       "ack_six_peers": test_ack_six_peers();
+      "abandon_queued_reads": test_abandon_queued_reads();
       default: env.error($sformatf("unknown test %s", name));
     endcase
   endtask
