@@ -532,6 +532,21 @@ the fix now in the design or the specification, and the test or run that covers 
      - The write lane looks up the oldest write still waiting from its queue, the frame stage or the
        parser, and a read may be looked up with the last older write.
      - ``rx_read_beats_10`` and ``rx_read_beats_11`` (rx unit), ``read_behind_writes`` (top level)
+   * - PD-11
+     - Node 0 accepts a request frame of 24 reads from peer P, and a restart command for P reaches
+       the target a few cycles later, while rx still holds most of the reads in its read lane. The
+       target stamped those pushed after the abandonment with P's new restart count and answered
+       them in response frame 0 of the new session. By then P had ended the reads with SLVERR and
+       cleared its stale generations, so such an answer can complete a new read of the same tag and
+       generation with another block's data. Writes and atomics of such a frame were answered the
+       same way.
+     - high
+     - The target takes each decided frame's source from rx's acknowledgement fields, which come
+       with the decision, and marks a frame accepted before an abandonment of its source as old
+       until its frame end. Its later elements carry the restart count from before the abandonment
+       and are dropped. The specification says that no request taken before an abandonment is
+       answered after it.
+     - ``target_late_restart`` (target unit), ``abandon_queued_reads`` (top level)
    * - RV-08
      - The response queue and ring sizes assume every read answer carries data. A read answered SLVERR
        or DECERR is one slot, like a write answer, so full frames hold 46 answers. 256 refused reads

@@ -412,7 +412,9 @@ Requests accepted after the abandonment are sent in the new session. A request s
 session can execute at p only before p has recorded the new session, so it never executes after a
 request of the new session. For one source and one peer, the writes and atomics that execute are
 therefore some first part, in send order, of those accepted before the abandonment, followed by those
-accepted after it. The target side drops every response it still holds for p.
+accepted after it. The target side drops every response it still holds for p. That covers every
+request that it took from p before the abandonment and has not answered, whether the request has
+executed, is at HBM or still waits to be issued, so none of them is answered after the abandonment.
 
 When a node resets, its peers see a newer incarnation. With no frame lost, once the reset node has
 written its new incarnation and set ``CTRL.LINK_EN``, its sessions with every live peer that has a

@@ -923,6 +923,11 @@ The unit tests below reproduce the port cases inside one unit, where the cycle c
      - 300 frames, a random source abandoned after 10% of them. Each abandonment waits for an
        answer of its source at the head of the output and has tx ready in its cycle. Such an
        answer taken is an error, and at least one abandonment must meet one.
+   * - ``target_late_restart``
+     - 400 frames, most decided before their last push. At a push after the acceptance the
+       frame's source is abandoned in 20% of the cases, so that elements of the accepted frame
+       reach the target after the abandonment. No answer of that source from before the
+       abandonment may be taken, while the frame's writes still execute.
    * - ``complete_abandon_deadline``
      - Timeout of 1,600 cycles, each of eight peers abandoned once, in the first third of the
        test when at least three of its unanswered requests are due to time out 3 to 60 cycles
@@ -1500,6 +1505,43 @@ equivalent (Mutants, below).
 Not run here: the target, complete and guard unit lists, the rest of the top-level list, and
 ``make coverage`` and ``make formal``. The full ``make test``, coverage and formal run in the
 final CI run, and the README reports them.
+
+Reads queued at an abandonment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs check the target's marking of frames accepted before an abandonment of their source
+(PD-11 in the design review), each once on its seed. Beside the tests in the table,
+restart_lost_reads, lost_session_answer, restart_count_wrap, restart_burst, peer_restart,
+restart_alias_a, restart_alias_b, restart_staged, abandon_answer, restart_tag_pool,
+restart_tag_pool_late and abandon_open_frame pass, and so do the other sixteen tests of the target
+unit list. ``make lint`` and ``make elab`` are clean.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - abandon_queued_reads
+     - pass
+     - At offsets 0 and 2 the abandonment cut the frame and 5 of its reads reached HBM. From 4 to
+       28 all 24 reads reached HBM and none was answered, and from 30 to 40 between 1 and 9 were
+       answered in the old session. No answer left in a later session pair. Before the fix the
+       test failed with 72 answers in response frames of the new session.
+   * - ``target_late_restart``
+     - pass
+     - 64 abandonments between a frame's acceptance and its last push, 746 answers dropped by
+       abandonments and 1,500 checked. With the old count taken out of the push stamps, 17
+       answers, reads and writes, were taken after their source had been abandoned.
+   * - ack_two_way_restart
+     - fails
+     - The peer model got no answer to a read that it had dropped at a restart (before the fix,
+       one such answer left at cycle 6,706). The test still fails on its acknowledgement bound,
+       with 45 of 904 acknowledgements later than 16 cycles and the worst at 25.
+
+Not run here: the rest of the top-level list, the tx, rx, complete and guard unit lists,
+``make coverage``, ``make formal`` and ``make mutants``.
 
 Not yet covered
 ---------------

@@ -24,6 +24,7 @@ module hsk_target
     input  tgt_wr_elem_t                                   wr_elem_i,
     input  logic                                           fdec_valid_i,
     input  tgt_fend_t                                      fdec_i,
+    input  logic         [        PeerW-1:0]               fdec_src_i,
     input  logic                                           fend_valid_i,
     input  tgt_fend_t                                      fend_i,
     output tgt_rsv_t                                       rsv_o,
@@ -67,6 +68,7 @@ module hsk_target
   logic [NumFnums-1:0] fnum_open;
   logic [NumFnums-1:0] splice_busy;
   logic [NumFnums-1:0] fnum_busy;
+  logic [NumFnums-1:0] fnum_old;
 
   // out of reset
   logic active_q;
@@ -78,6 +80,8 @@ module hsk_target
   rd_item_t rd_item;
   logic [MaxPeers-1:0][RestartGenW-1:0] restart_gen_q;
   logic [MaxPeers-1:0][RestartGenW-1:0] restart_gen_now;
+  logic [RestartGenW-1:0] rd_push_gen;
+  logic [RestartGenW-1:0] wr_push_gen;
 
   // read queue and read side
   logic rdq_valid;
@@ -190,6 +194,7 @@ module hsk_target
       .wr_push_src_i  (wr_elem_i.src),
       .fdec_valid_i,
       .fdec_i,
+      .fdec_src_i,
       .fend_valid_i,
       .fend_i,
       .rd_drop_i      (rd_drop_valid),
@@ -201,10 +206,12 @@ module hsk_target
       .wr_taken_i     ((walloc_valid && walloc_ready) || (wr_ralloc_valid && wr_ralloc_ready)),
       .wr_taken_fnum_i(wr_alloc.fnum),
       .splice_busy_i  (splice_busy),
+      .abandon_i,
       .accept_o       (fnum_accept),
       .discard_o      (fnum_discard),
       .open_o         (fnum_open),
       .busy_o         (fnum_busy),
+      .old_o          (fnum_old),
       .accept_valid_o (accept_valid),
       .accept_src_o   (accept_src)
   );
@@ -229,19 +236,24 @@ module hsk_target
   assign rd_item = '{
           elem: rd_elem_i,
           mark: wseq_q + WseqW'(wr_elem_valid_i),
-          restart_gen: restart_gen_q[rd_elem_i.src]
+          restart_gen: rd_push_gen
       };
 
   // Session restarts
   // Every element carries its source's restart count from its push. An answer whose count is
   // behind at allocation belongs to an abandoned session and is dropped. An element pushed in the
-  // restart cycle still belongs to the old session.
+  // restart cycle still belongs to the old session. So does an element of a frame that was
+  // accepted before the restart, which rx can push many cycles later, so it takes the count from
+  // before the restart.
   always_comb begin
     restart_gen_now = restart_gen_q;
     if (abandon_i.valid) begin
       restart_gen_now[abandon_i.peer] = restart_gen_q[abandon_i.peer] + 1'b1;
     end
   end
+
+  assign rd_push_gen = restart_gen_q[rd_elem_i.src] - RestartGenW'(fnum_old[rd_elem_i.fnum]);
+  assign wr_push_gen = restart_gen_q[wr_elem_i.src] - RestartGenW'(fnum_old[wr_elem_i.fnum]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) restart_gen_q <= '0;
@@ -360,7 +372,7 @@ module hsk_target
       .push_i              (wr_elem_valid_i),
       .push_elem_i         (wr_elem_i),
       .push_hazard_i       (hazard_next),
-      .push_restart_gen_i  (restart_gen_q[wr_elem_i.src]),
+      .push_restart_gen_i  (wr_push_gen),
       .restart_gen_i       (restart_gen_now),
       .fnum_accept_i       (fnum_accept),
       .fnum_discard_i      (fnum_discard),

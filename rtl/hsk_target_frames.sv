@@ -1,44 +1,50 @@
 // Request frame numbers at the target: state, decision and the elements still without an entry.
 // A number opens with its first push and is accepted or discarded at its frame end. It is idle
 // again once its frame has ended, every element has taken its response entry or been dropped, and
-// its answer list has been spliced, so HBM latency never holds a number.
+// its answer list has been spliced, so HBM latency never holds a number. A frame accepted before
+// an abandonment of its source is marked old until its end, so that its later pushes are dropped.
 module hsk_target_frames
   import hsk_pkg::*;
   import hsk_target_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // pushes
-    input  logic                     rd_push_i,
-    input  logic      [   FnumW-1:0] rd_push_fnum_i,
-    input  logic      [   PeerW-1:0] rd_push_src_i,
-    input  logic                     wr_push_i,
-    input  logic      [   FnumW-1:0] wr_push_fnum_i,
-    input  logic      [   PeerW-1:0] wr_push_src_i,
+    input  logic                       rd_push_i,
+    input  logic        [   FnumW-1:0] rd_push_fnum_i,
+    input  logic        [   PeerW-1:0] rd_push_src_i,
+    input  logic                       wr_push_i,
+    input  logic        [   FnumW-1:0] wr_push_fnum_i,
+    input  logic        [   PeerW-1:0] wr_push_src_i,
     // decision and end of a frame
-    input  logic                     fdec_valid_i,
-    input  tgt_fend_t                fdec_i,
-    input  logic                     fend_valid_i,
-    input  tgt_fend_t                fend_i,
+    input  logic                       fdec_valid_i,
+    input  tgt_fend_t                  fdec_i,
+    input  logic        [   PeerW-1:0] fdec_src_i,
+    input  logic                       fend_valid_i,
+    input  tgt_fend_t                  fend_i,
     // elements leaving their frame's count
-    input  logic                     rd_drop_i,
-    input  logic      [   FnumW-1:0] rd_drop_fnum_i,
-    input  logic                     wr_drop_i,
-    input  logic      [   FnumW-1:0] wr_drop_fnum_i,
-    input  logic                     rd_taken_i,
-    input  logic      [   FnumW-1:0] rd_taken_fnum_i,
-    input  logic                     wr_taken_i,
-    input  logic      [   FnumW-1:0] wr_taken_fnum_i,
+    input  logic                       rd_drop_i,
+    input  logic        [   FnumW-1:0] rd_drop_fnum_i,
+    input  logic                       wr_drop_i,
+    input  logic        [   FnumW-1:0] wr_drop_fnum_i,
+    input  logic                       rd_taken_i,
+    input  logic        [   FnumW-1:0] rd_taken_fnum_i,
+    input  logic                       wr_taken_i,
+    input  logic        [   FnumW-1:0] wr_taken_fnum_i,
     // frame lists not yet spliced
-    input  logic      [NumFnums-1:0] splice_busy_i,
+    input  logic        [NumFnums-1:0] splice_busy_i,
+    // abandoned streams
+    input  peer_event_t                abandon_i,
     // state, this cycle's acceptance included
-    output logic      [NumFnums-1:0] accept_o,
-    output logic      [NumFnums-1:0] discard_o,
-    output logic      [NumFnums-1:0] open_o,
-    output logic      [NumFnums-1:0] busy_o,
+    output logic        [NumFnums-1:0] accept_o,
+    output logic        [NumFnums-1:0] discard_o,
+    output logic        [NumFnums-1:0] open_o,
+    output logic        [NumFnums-1:0] busy_o,
+    // accepted before an abandonment of its source, and not ended yet
+    output logic        [NumFnums-1:0] old_o,
     // a frame accepted at its end, under the source of its first push
-    output logic                     accept_valid_o,
-    output logic      [   PeerW-1:0] accept_src_o
+    output logic                       accept_valid_o,
+    output logic        [   PeerW-1:0] accept_src_o
 );
 
   localparam int unsigned ElemCountW = 7;
@@ -57,6 +63,7 @@ module hsk_target_frames
   logic [NumFnums-1:0][PeerW-1:0] src_q;
   logic [NumFnums-1:0] early_accept_q;
   logic [NumFnums-1:0] early_discard_q;
+  logic [NumFnums-1:0] old_q;
   logic wr_drop_q;
   logic [FnumW-1:0] wr_drop_fnum_q;
   logic rd_taken_q;
@@ -157,7 +164,9 @@ module hsk_target_frames
     end
   end
 
-  // Source of each open frame, from its first push
+  // Source of each open frame, from its first push or its decision
+  // rx decides a frame as soon as its last beat is in, and its first element can be pushed much
+  // later, so the decision brings the source along.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       src_q <= '0;
@@ -166,17 +175,48 @@ module hsk_target_frames
         src_q[rd_push_fnum_i] <= rd_push_src_i;
       if (wr_push_i && (state_q[wr_push_fnum_i] == FnumIdle))
         src_q[wr_push_fnum_i] <= wr_push_src_i;
+      if (fdec_valid_i) src_q[fdec_i.fnum] <= fdec_src_i;
     end
   end
 
+  // Frames of an abandoned session
+  // rx accepts a frame under the session it checked at slot 0, and an accepted frame's elements
+  // reach us one a cycle through rx's lanes, some after the abandonment. A frame whose acceptance
+  // came in an earlier cycle than the abandonment belongs to the old session. A frame decided in
+  // the abandonment's own cycle or later began after rx had reset the streams, or was cut by that
+  // reset and discarded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_q <= '0;
+    end else begin
+      for (int f = 0; f < NumFnums; f++) begin
+        if (fend_valid_i && (fend_i.fnum == FnumW'(f))) old_q[f] <= 1'b0;
+        else if (abandon_i.valid && early_accept_q[f] && (src_q[f] == abandon_i.peer))
+          old_q[f] <= 1'b1;
+      end
+    end
+  end
+
+  assign old_o = old_q;
+
   assign accept_valid_o = fend_valid_i && fend_i.accept && (state_q[fend_i.fnum] != FnumIdle);
-  assign accept_src_o   = src_q[fend_i.fnum];
+  assign accept_src_o = src_q[fend_i.fnum];
 
 `ifndef SYNTHESIS
   a_push_open_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_push_i |-> state_q[rd_push_fnum_i] inside {FnumIdle, FnumOpen})
   else $error("hsk_target_frames: element pushed into a frame that has ended");
+
+  a_push_decided_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rd_push_i && early_accept_q[rd_push_fnum_i] && (rd_push_src_i != src_q[rd_push_fnum_i])) &&
+      !(wr_push_i && early_accept_q[wr_push_fnum_i] && (wr_push_src_i != src_q[wr_push_fnum_i])))
+  else $error("hsk_target_frames: element pushed from another source than its frame's decision");
+
+  a_old_decided :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (old_q & ~early_accept_q) == '0)
+  else $error("hsk_target_frames: frame marked old without an early acceptance");
 
   a_decision_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

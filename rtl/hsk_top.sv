@@ -178,7 +178,7 @@ module hsk_top
   // A session restart from either side clears complete's stale generations for that peer. tx never
   // marks a peer down in the cycle of a session restart from rx.
   assign link_restart_valid = sess_restart_valid || peer_down_valid;
-  assign link_restart_peer = sess_restart_valid ? sess_restart_peer : peer_down_peer;
+  assign link_restart_peer  = sess_restart_valid ? sess_restart_peer : peer_down_peer;
 
   always_comb begin
     fab_rsp_o = complete_fab_rsp;
@@ -419,6 +419,8 @@ module hsk_top
       .wr_elem_i(wr_elem),
       .fdec_valid_i(fdec_valid),
       .fdec_i(fdec),
+      // rx registers a frame's acknowledgement fields with its decision, so they name its source
+      .fdec_src_i(ack_in.peer),
       .fend_valid_i(fend_valid),
       .fend_i(fend),
       .rsv_o(rsv),

@@ -37,6 +37,9 @@ routes completions, with its free pools in ``hsk_target_rsp_pool``, the frame an
    * - ``fdec_valid_i``, ``fdec_i``
      - in
      - decision of a request frame (frame number and accept), at or before its end
+   * - ``fdec_src_i``
+     - in
+     - source peer of the decided frame, in the cycle of ``fdec_valid_i``
    * - ``fend_valid_i``, ``fend_i``
      - in
      - end of a request frame after its last push, with the same accept as its decision
@@ -479,6 +482,22 @@ already in the output buffer is withdrawn. Elements of p that are still queued c
 their push. When one of them takes its entry later with an older count, the entry is marked to be
 dropped at once. Writes of an accepted frame still execute, only their answers are lost.
 
+Elements of an accepted frame can still be on their way when the abandonment comes, because rx
+pushes them one a cycle through its lanes and decides the frame well before the last of them. So
+each frame number keeps the source of its decision (``fdec_src_i``, which the top level takes from
+rx's acknowledgement fields of the same cycle), and a frame accepted in a cycle before an
+abandonment of its source is marked old until its frame end. An element of an old frame is pushed with the restart
+count from before the abandonment and is dropped like the others. rx checks a frame's session at
+slot 0 and decides it at its last beat, and an abandonment reaches us two cycles after rx reset the
+streams for a peer down or a restart command. A frame decided before that was therefore checked in
+the old session, and a frame decided later began after the reset or was cut by it and discarded.
+For example, rx accepts a frame of 24 reads from p in cycle 100 and pushes them in cycles 101 to
+124, and p is abandoned in cycle 110. The reads pushed up to cycle 110 carry the old count, and
+those pushed from cycle 111 on take it from the mark, so none of the 24 is answered. After a newer
+session recorded from p the abandonment comes three cycles after the slot 0 that carried it, so a
+frame of one or two beats that carried the new session itself is dropped too. A peer sends only
+control frames until its new session is echoed, so such a frame holds no elements.
+
 The marks are set at the edge that ends the cycle of ``abandon_i``, but tx already takes answers
 under p's new stream in that cycle. So ``rsp_valid_o`` is held low for the whole cycle of
 ``abandon_i``, whatever the peer of the answer at the head. An answer of another peer is offered
@@ -596,6 +615,14 @@ In ``make synth`` of the current tree the target's worst path meets the clock by
 address pin of a descriptor bank of the output side. The same script gave -154.5 ps on the tree
 before the late count of freed entries, on ``u_counts.other_entries_o``.
 
+The marks of old frames add 16 flops and the frame sources of the decisions, and the push stamp
+gains a 16-way pick and a decrement beside the 64-way pick of the source's count. In one ``make
+synth`` run with them the paths into and out of the marks and the stamps had at least 1,356 ps of
+slack. The target's worst path in that run was -72.6 ps, from a write slot's source through the
+write pick into ``u_counts.other_units_o``, none of which changed, while the tree before gave
++85.3 ps on ``u_counts.other_entries_o``. The shaper and tx, whose RTL did not change either, moved
+by +119 and -146 ps between the same two runs.
+
 Limits
 ^^^^^^
 
@@ -651,8 +678,9 @@ with the right ID, user, strobes and atomic opcode, that no read reaches HBM wit
 element, that every access reaching HBM is counted under its guard epoch, the guard fault reports,
 and at the end the whole memory, the free counts, the busy frame numbers, the epoch counts, the
 landing lines, that no claim is left, and that the stray count equals the R beats and B that HBM
-still held at a reset. Answers still owed to a source are forgiven at its abandonment, and an answer
-of that source taken in the abandonment's own cycle is an error.
+still held at a reset. Answers still owed to a source are forgiven at its abandonment, and so are
+the answers of elements of an accepted frame of that source pushed after it. An answer of that
+source taken in the abandonment's own cycle is an error.
 
 .. list-table:: Unit tests (``dv/unit/target/tests.list``)
    :header-rows: 1
@@ -689,6 +717,9 @@ of that source taken in the abandonment's own cycle is an error.
        25 % of the cycles
    * - ``target_abandon_head``
      - an abandonment waits for an answer of its source at the head, and tx is ready in its cycle
+   * - ``target_late_restart``
+     - frames decided early where the counts allow (80 %), and at each push after an acceptance a
+       20 % chance that the frame's source is abandoned in that cycle
 
 The testbench counts free units per line as rx does and prints how many cycles a read of both lines
 waited for a whole word while each line had a unit free (195 in ``target_claim``, none in the other
@@ -703,7 +734,7 @@ longer, and that abandoning the claimant ends its claim. In its run with units p
 frames of source 0 were accepted after at most 5 tries and 905 cycles from their first refusal.
 Without the hold, source 0 was refused 16 times in a row (a run with whole-block units).
 
-All sixteen pass in the simulator, each in under ten seconds. The first eleven also passed when the
+All seventeen pass in the simulator, each in under ten seconds. The first eleven also passed when the
 testbench was built with Verilator, before atomics went to HBM at their own size, before stray
 answers were dropped and before the claim and the early decision. Run there with line coverage, they
 reached every line and every branch point of the target's RTL at that time. The Verilator runs have

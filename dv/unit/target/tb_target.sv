@@ -25,6 +25,7 @@ module tb_target;
   int unsigned tx_dummy_pct = 25;
   int unsigned land_ready_pct = 80;
   int unsigned restart_pct = 0;
+  int unsigned late_restart_pct = 0;
   int unsigned read_pct = 55;
   int unsigned atomic_pct = 12;
   int unsigned gap_pct = 25;
@@ -63,6 +64,7 @@ module tb_target;
   tgt_fend_t early;
   logic decide_valid;
   tgt_fend_t decide;
+  logic [PeerW-1:0] decide_src;
   tgt_rsv_t rsv;
   logic land_rd_valid;
   logic [LandLineW-1:0] land_rd_line;
@@ -98,6 +100,7 @@ module tb_target;
       .wr_elem_i(wr_elem),
       .fdec_valid_i(decide_valid),
       .fdec_i(decide),
+      .fdec_src_i(decide_src),
       .fend_valid_i(fend_valid),
       .fend_i(fend),
       .rsv_o(rsv),
@@ -127,6 +130,10 @@ module tb_target;
   // the last elements are pushed.
   assign decide_valid = early_valid || fend_valid;
   assign decide = early_valid ? early : fend;
+
+  // source of the frame that last took each frame number, which rx sends with the decision
+  int fnum_src[NumFnums];
+  assign decide_src = PeerW'(fnum_src[decide.fnum]);
 
   // -------------------------------------------------------------------------
   // Reference model
@@ -173,6 +180,7 @@ module tb_target;
   int frames_accepted = 0;
   int frames_discarded = 0;
   int restart_dropped = 0;
+  int late_restarts = 0;
   int abandon_offers = 0;
   bit tx_take_all = 0;
   int reserve_fails = 0;
@@ -332,6 +340,7 @@ module tb_target;
     e.src = src;
     e.part = $urandom_range(MaxParts - 1);
     e.fnum = fnum;
+    fnum_src[fnum] = src;
     e.epoch = epoch_now;
     e.guard_ok = ($urandom_range(99) >= guard_fail_pct);
     e.kind = (pick < read_pct) ? ReqRead : ((pick < 100 - atomic_pct) ? ReqWrite : ReqAtomic);
@@ -358,7 +367,7 @@ module tb_target;
       // reads confined to one line of their blocks
       if (read_line >= 0 && e.kind == ReqRead) begin
         e.first_byte = read_line * StrbW + (e.first_byte % StrbW);
-        e.last_byte = read_line * StrbW + (e.last_byte % StrbW);
+        e.last_byte  = read_line * StrbW + (e.last_byte % StrbW);
         if (e.last_byte < e.first_byte) e.last_byte = e.first_byte;
       end
     end
@@ -527,8 +536,9 @@ module tb_target;
     end
   endfunction
 
-  // frame end: commit or forget the frame's elements
-  function automatic void end_frame(bit accept);
+  // frame end: commit or forget the frame's elements, whose answers are dropped when the frame's
+  // source has been abandoned since its acceptance
+  function automatic void end_frame(bit accept, bit answered = 1);
     foreach (frame_ops[k]) begin
       elem_t e;
       e = frame_ops[k];
@@ -556,6 +566,11 @@ module tb_target;
           if (expect_aw.exists(ak)) expect_aw[ak]++;
           else expect_aw[ak] = 1;
           access_epochs[{"W", ak}].push_back(e.epoch);
+        end
+        if (!answered) begin
+          release_outstanding(e);
+          restart_dropped++;
+          continue;
         end
         if (!e.guard_ok) begin
           string fk;
@@ -585,6 +600,8 @@ module tb_target;
     bit reserve_failed;
     int fnum;
     bit decided;
+    bit cut;
+    bit cut_now;
     tgt_refusal_t frame_refusal;
 
     frame_refusal = '0;
@@ -592,10 +609,12 @@ module tb_target;
     while (rsv.fnum_busy[fnum]) @(posedge clk);
     fnum_next = (fnum_next + 1) % NumFnums;
     src = $urandom_range(num_sources - 1);
+    fnum_src[fnum] = src;
     count = $urandom_range(max_elems, 1);
     accept = ($urandom_range(99) >= discard_pct);
     reserve_failed = 0;
     decided = 0;
+    cut = 0;
 
     @(posedge clk);
     #(Skew);
@@ -623,7 +642,24 @@ module tb_target;
           early_valid = 1'b0;
         end
       end
-      if (!make_elem(src, fnum, -1, e)) continue;
+      // With LATE_RESTART_PCT the frame's source can be abandoned after its acceptance, in the
+      // cycle of one of its last pushes, as when rx still holds the frame's elements in its lanes.
+      cut_now = decided && accept && !cut && !early_valid && $urandom_range(99) < late_restart_pct;
+      if (cut_now) begin
+        abandon = '{valid: 1'b1, peer: PeerW'(src)};
+        cut = 1;
+        late_restarts++;
+      end
+      if (!make_elem(src, fnum, -1, e)) begin
+        if (cut_now) begin
+          @(posedge clk);
+          #(Skew / 2);
+          forgive_source(src);
+          #(Skew / 2);
+          abandon = '0;
+        end
+        continue;
+      end
       // A read may ride with a write in one cycle; the write counts as the older one.
       paired = (e.kind != ReqRead) && (k + 1 < count) && ($urandom_range(3) == 0) &&
           make_elem(src, fnum, ReqRead, pair);
@@ -646,9 +682,16 @@ module tb_target;
         k++;
         cover_pairs++;
       end
-      if (decided) end_frame(accept);
+      if (decided) end_frame(accept, !cut);
       @(posedge clk);
-      #(Skew);
+      if (cut_now) begin
+        #(Skew / 2);
+        forgive_source(src);
+        #(Skew / 2);
+        abandon = '0;
+      end else begin
+        #(Skew);
+      end
       rd_elem_valid = 1'b0;
       wr_elem_valid = 1'b0;
       early_valid   = 1'b0;
@@ -662,6 +705,15 @@ module tb_target;
       end
     end
 
+    // an abandonment raised with a push that did not fit
+    if (abandon.valid) begin
+      @(posedge clk);
+      #(Skew / 2);
+      forgive_source(src);
+      #(Skew / 2);
+      abandon = '0;
+    end
+
     if (reserve_failed) accept = 0;
     repeat ($urandom_range(2)) @(posedge clk);
     #(Skew);
@@ -670,7 +722,7 @@ module tb_target;
     fend = '{fnum: FnumW'(fnum), accept: accept};
     refusal = frame_refusal;
     if (debug) $display("%0d fend fnum %0d accept %0d", cycle, fnum, accept);
-    end_frame(accept);
+    end_frame(accept, !cut);
     if (accept) frames_accepted++;
     else frames_discarded++;
     @(posedge clk);
@@ -1108,7 +1160,6 @@ module tb_target;
   // With ABANDON_HEAD we wait for an answer of src at the head and have tx ready for it in the
   // abandonment's cycle. The wait is checked after the tx model has set its ready for the cycle.
   task automatic restart_source(int src);
-    string keys[$];
     #(Skew);
     if (abandon_head) begin
       #(Skew / 4);
@@ -1124,6 +1175,14 @@ module tb_target;
     @(posedge clk);
     // forgive what is still owed only after the handshakes of this edge have been counted
     #(Skew / 2);
+    forgive_source(src);
+    #(Skew / 2);
+    abandon = '0;
+    tx_take_all = 1'b0;
+  endtask
+
+  function automatic void forgive_source(int src);
+    string keys[$];
     foreach (expected[k]) if (expected[k].src == src) keys.push_back(k);
     foreach (keys[i]) begin
       elem_t e;
@@ -1138,10 +1197,7 @@ module tb_target;
       responses_expected--;
       restart_dropped++;
     end
-    #(Skew / 2);
-    abandon = '0;
-    tx_take_all = 1'b0;
-  endtask
+  endfunction
 
   // -------------------------------------------------------------------------
   // Reset in mid-traffic
@@ -1574,6 +1630,7 @@ module tb_target;
     void'($value$plusargs("TX_READY_PCT=%d", tx_ready_pct));
     void'($value$plusargs("LAND_READY_PCT=%d", land_ready_pct));
     void'($value$plusargs("RESTART_PCT=%d", restart_pct));
+    void'($value$plusargs("LATE_RESTART_PCT=%d", late_restart_pct));
     void'($value$plusargs("SOURCES=%d", num_sources));
     void'($value$plusargs("BUSY_BACKOFF=%d", busy_backoff));
     void'($value$plusargs("RTX_TIMEOUT=%d", rtx_timeout));
@@ -1701,6 +1758,15 @@ module tb_target;
         reserve_fails, cover_parked, cover_r_stall, cover_drained_reads, cover_atomic_wait,
         cover_pairs);
     $display("tb_target: %0d frames decided before their last push", early_decisions);
+    if (late_restart_pct != 0) begin
+      $display(
+          "tb_target: %0d sources abandoned between their frame's acceptance and its last push",
+          late_restarts);
+      if (late_restarts == 0) begin
+        $error("tb: no source was abandoned after its frame's acceptance");
+        errors++;
+      end
+    end
     if (abandon_head) begin
       $display("tb_target: %0d abandonments with an answer of that source at the head",
                abandon_offers);
