@@ -1869,12 +1869,13 @@ its mutant copy side by side from reset and proves their outputs equal by induct
 (``python3 dv/mutants/run.py --equiv ID``). Registers that have no reset in either copy power up
 alike, and the mutant's own register powers up at any value.
 
-The table has 33 rows, 18 of them in control logic. Rows 5, 11, 19, 29 and 31 were once taken out as
+The table has 32 rows, 17 of them in control logic. Rows 5, 11, 19, 29 and 31 were once taken out as
 gone, but their statements had only moved, so they were put back at their new lines, and rows 41 to
 45, drawn in their place, stay. Row 29 has since left for good, because the target's rework of its
-response buffer removed its statement, and row 17 left when tx's output hold rewrote its
-``must_push`` line. The table stays above 30 rows, so nothing new was drawn. The
-state of every row:
+response buffer removed its statement, row 17 left when tx's output hold rewrote its
+``must_push`` line, and row 44 left when rx's response ring moved the held beat's record from
+flops into the RAM word, which rewrote its ``hold_current`` line. The table stays above 30 rows,
+so nothing new was drawn. The state of every row:
 
 .. list-table::
    :header-rows: 1
@@ -1914,12 +1915,13 @@ state of every row:
    * - 38
      - Survived ``multi``, which never enables a bucket, and is killed by ``slow_partition``
        (the cycle watchdog ends it), which is now its test.
-   * - 41, 42, 43, 44
-     - Killed by ``csr``, ``rx_all_1``, ``acl_deny`` and ``rx_all_1``.
+   * - 41, 42, 43
+     - Killed by ``csr``, ``rx_all_1`` and ``acl_deny``.
    * - 45
      - Survives ``rx_all_1`` and ``rx_rinit_7``. It drops the reset of the source of a waiting
        frame end, which is read only through its accept flag, and its miter proves it equal to
-       the RTL.
+       the RTL. The miter compares every output of the lane, the ring beat count of a frame end
+       among them, and was proved again on the present RTL.
    * - 3, 5, 32, 33, 37, 39
      - Their statements moved with the port fixes, so ``--renumber`` gave them their new lines.
        Run again, they were killed by ``rx_all_1``, ``target_random_1`` (the cycle watchdog),

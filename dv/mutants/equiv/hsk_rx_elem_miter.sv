@@ -25,6 +25,7 @@ module hsk_rx_elem_miter
     logic resolve_ok;
     logic [RdTagW-1:0] resolve_rtag;
     logic resolve_all;
+    logic [RingBeatsW-1:0] ring_beats;
   } outputs_t;
 
   outputs_t gold;
@@ -49,6 +50,7 @@ module hsk_rx_elem_miter
       .resolve_ok_o     (gold.resolve_ok),
       .resolve_rtag_o   (gold.resolve_rtag),
       .resolve_all_o    (gold.resolve_all),
+      .ring_beats_o     (gold.ring_beats),
       .rsp_busy_i
   );
 
@@ -71,6 +73,7 @@ module hsk_rx_elem_miter
       .resolve_ok_o     (mutant.resolve_ok),
       .resolve_rtag_o   (mutant.resolve_rtag),
       .resolve_all_o    (mutant.resolve_all),
+      .ring_beats_o     (mutant.ring_beats),
       .rsp_busy_i
   );
 
