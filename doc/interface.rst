@@ -332,9 +332,8 @@ streams. ACK(n) acknowledges every frame before n. NAK(n) asks for a replay from
 frame n was refused for lack of resources at the target: the sender replays from n after the
 ``BUSY_BACKOFF`` interval, and the receiver sends no gap NAK on that stream until frame n arrives
 again. Acknowledgements reach the wire within 16 cycles of the end of the frame they answer,
-piggybacked on a frame to that peer or in a control frame. A data frame to that peer, or a replayed
-frame, that is already being sent when the acknowledgement falls due is finished first, which can add
-up to 12 beats and so exceed the 16 cycles. Acknowledgement fields are used only from
+piggybacked on a frame to that peer or in a control frame. Cycles in which MAC TX holds a beat
+(TVALID high, TREADY low) are not counted. Acknowledgement fields are used only from
 frames with a good link-header CRC, current sessions and good FCS.
 
 A request frame is refused BUSY only when the target cannot reserve what its elements need:
