@@ -520,9 +520,8 @@ the fix now in the design or the specification, and the test or run that covers 
        peer and two control frames picked round robin, and reached the wire 21 cycles after its frame.
      - medium
      - Control frames are picked oldest first and can open back to back, and a data frame to another
-       peer is closed at its next element once a control frame has waited two cycles. A data frame
-       to the same peer is not cut, so an acknowledgement behind a long frame to that peer can still
-       take more than 16 cycles (known issue).
+       peer is closed at its next element once a control frame has waited two cycles. A frame to the
+       same peer is handled as in PD-13.
      - ``tx_ack_age`` (tx unit), ``ack_six_peers`` (top level)
    * - PD-10
      - Writes of other blocks and then a read whose header lands in beat 5, beats back to back: the
@@ -547,6 +546,48 @@ the fix now in the design or the specification, and the test or run that covers 
        and are dropped. The specification says that no request taken before an abandonment is
        answered after it.
      - ``target_late_restart`` (target unit), ``abandon_queued_reads`` (top level)
+   * - PD-12
+     - Node 0 and peer P read each other with 32-byte reads. tx opens a request frame to P whose slot 0
+       carries P's newest acknowledgement, which then counts as sent, and holds the frame's first beat
+       in its output until the frame has a lead of two beats. The beat reached the wire 19 cycles
+       after the frame it answers (20 at worst over the run).
+     - medium
+     - A data frame records the age of the acknowledgement that it carries. While its first beat is
+       still being packed, the frame ends at an element boundary once that age and the beats queued
+       ahead reach 12 cycles after rx's report, and a first beat held for its lead goes at 12.
+       Cycles in which MAC TX holds a beat are not counted, in tx and in the specification.
+     - ``tx_ack_hold`` (tx unit), ``ack_two_way`` and its variants with six peers, backpressure,
+       HBM errors and restarts (top level)
+   * - PD-13
+     - Node 0 writes 256-byte blocks to P in frames of 11 beats, and P sends small frames at random.
+       An acknowledgement for P fell due just after such a frame to P had opened. tx ends a data frame
+       early only for a control frame to another peer, so the acknowledgement waited for the whole
+       frame and reached the wire 17 cycles after its frame.
+     - medium
+     - While a frame's first beat has not been shown, news for its peer is taken into its slot 0
+       again (acknowledgement fields only, and a NAK or BUSY already counted as sent is kept unless
+       the stream has moved past it). News that comes later ends the frame at the last element that
+       still lets the next frame to the peer leave within 12 cycles of rx's report. Session frames
+       that carry no acknowledgement count their wait only to one cycle, so acknowledgements go
+       first.
+     - ``tx_ack_long_frame``, ``tx_ack_many``, ``tx_ack_restart`` (tx unit), ``ack_long_frame``
+       (top level)
+   * - PD-14
+     - P holds 256 read answers refused SLVERR (one slot each) and sends them back to back in full
+       frames of 46. rx's response queue of 128 items overran at frame 5, because the lane takes one
+       header a cycle and such answers arrive at 2.26 a cycle. Frames 5 and 6 were dropped without a
+       counter or a NAK, so P's retransmit timer brought them back 2,080 cycles later.
+     - high
+     - The response queue holds 512 items in four register-file banks and the ring 512 beats, which
+       covers every answer to a live tag in any frame size, and a backlog in which the peer answers
+       each freed tag again at once (377 items and 249 beats at most). A response frame enters the
+       lane whole or not at all. A frame that still overruns (answers beyond the tags) makes the
+       stream decision of a whole frame but is not taken. An in-order one counts in
+       ``CNT_DISC_REFUSED`` and is answered NAK(expected) at every such arrival, which the protocol
+       models found necessary.
+     - ``rx_rsp_dense_14``, ``rx_rsp_backlog_15``, ``rx_rsp_overrun_16`` (rx unit),
+       ``rsp_error_burst``, ``rsp_pools_burst``, ``rsp_single_burst``, ``rsp_mixed_burst`` (top
+       level), ``make model`` (``rx_responses``, ``overrun_timed``)
    * - RV-08
      - The response queue and ring sizes assume every read answer carries data. A read answered SLVERR
        or DECERR is one slot, like a write answer, so full frames hold 46 answers. 256 refused reads
@@ -554,11 +595,8 @@ the fix now in the design or the specification, and the test or run that covers 
        to 9), and a mix of write answers, refused reads and 32-byte reads needs 142 items and 74 ring
        beats.
      - medium
-     - Not changed. Nothing is corrupted: the dropped frames are NAKed and replayed. A lane of one
-       header a cycle cannot keep pace with answers that arrive faster than that for longer than the
-       queue covers, and the same holds when a peer sends a backlog of answers while this node keeps
-       reissuing tags. The limit is stated in the rx document and the README's known issues.
-     - none (no ``rsp_burst`` case has error answers)
+     - Fixed by PD-14.
+     - ``rx_rsp_dense_14`` (rx unit), ``rsp_error_burst`` (top level)
    * - RV-09
      - A frame of five 32-byte reads, three in beat 0 and two in beat 1, at idle: the read lane looks
        up one read a cycle, so the fifth reaches ARVALID 9 cycles after its beat. The fourth read of a
@@ -578,3 +616,40 @@ the fix now in the design or the specification, and the test or run that covers 
        arm's own cycle and the two before it. A restart three cycles before the arm is not counted,
        because that grant is in the new generation or ended by tx, so its mark stays (DR-03).
      - ``restart_grant`` (complete unit)
+   * - RV-11
+     - Review of PD-12: closing a frame for its carried age while its first beat holds only part of
+       an element would send an element cut short, which the peer discards at every replay.
+     - high
+     - The close acts only at an element boundary of a frame that holds at least one element.
+     - ``a_first_close`` (assertion in the packer), ``tx_ack_hold`` (tx unit)
+   * - RV-12
+     - Review of PD-13: a replayed frame of 11 or 12 beats to another peer opens in the cycle in which
+       news for P appears, or the cycle after. A replayed frame cannot be ended early, so P's
+       control frame leaves 13 or 14 cycles after rx's report (17 or 18 after the frame), and a
+       MAC TX stall while the replay opens behind queued beats can add one more. Holding replays
+       back for two cycles after each frame end on MAC RX would cover a single frame end, but not
+       news that keeps arriving every other cycle, and it starves replays without a cap.
+     - medium
+     - Not changed. It is listed in the README's known issues.
+     - ``tx_ack_replay`` (tx unit, known issue)
+   * - RV-13
+     - Review of PD-13: with slot 0 taken again, one frame can be counted twice in
+       ``CNT_NAK_TX``, or a NAK counted that the refreshed slot 0 replaced with a newer ACK.
+     - low
+     - Not changed. It is listed in the README's known issues.
+     - none
+   * - RV-14
+     - Review of PD-14: a peer whose acknowledgements are late replays one-beat frames of three
+       answers, and every duplicate still queues the items of its first beat. After a burst of every
+       answer, 281 such duplicates fill the queue, and the in-order frames behind them overrun.
+     - low
+     - Not changed. No answer is lost: the overrun frames are answered NAK(expected) at each
+       arrival. It is listed in the README's known issues.
+     - none
+   * - RV-15
+     - Review of PD-14: with the NAK of an overrun in-order frame sent only once per expected value,
+       a replay that overruns again got no answer and waited for the retransmit timer.
+     - medium
+     - An in-order frame that overran is answered NAK(expected) at every such arrival, and gap NAKs
+       stay once per value.
+     - ``rx_rsp_overrun_16`` (rx unit), ``make model`` (``rx_responses``, ``overrun_timed``)
