@@ -713,6 +713,33 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Every request or response frame that node 0 takes from any of the six, or gets again as a
        duplicate, is acknowledged or refused BUSY in a frame to its sender that starts within 16
        cycles of its last beat. At least 1,000 frames checked.
+   * - ack_two_way, ack_two_way_six, ack_two_way_bp, ack_two_way_hbm_err, ack_two_way_restart
+     - For 12,000 cycles node 0 and a peer model in place of node 1 read each other with 32-byte
+       reads, 32 of node 0's in flight, and the model answers at once in response frames of up to
+       15 answers. Variants: nodes 2 and four more peer models also load node 0 (``+six_peers``),
+       MAC TX holds TREADY low for 1 to 12 more cycles at random (``+pause_pct``,
+       ``+pause_max``), node 0's HBM answers 30% of reads SLVERR (``+hbm_error_pct``), and node 0
+       restarts its session with the model three times (``+restarts``).
+     - Every frame that node 0 takes is acknowledged in a frame to its sender whose first beat is
+       on MAC TX within 16 cycles of its last beat on MAC RX, leaving out the cycles in which MAC
+       TX held a beat. Frames left with a restarted session are not counted.
+   * - ack_long_frame
+     - Node 0 writes 256-byte blocks to the peer model as fast as its fabric takes them (request
+       frames of four writes, 11 beats). The model answers each write in a frame of its own and
+       sends request frames of one read at random times.
+     - The same acknowledgement bound, and every write executed once in the model's memory.
+   * - rsp_error_burst
+     - ``E2E_TIMEOUT`` 30,000 at node 0 and ``RTX_TIMEOUT`` 2,048 at the peer model. Node 0 sends
+       256 reads of 32 bytes, the model refuses each with SLVERR and holds the answers, then sends
+       them back to back at the wire's rate in five frames of 46 and one of 26.
+     - Every frame taken at its first arrival: no ``CNT_DISC_*`` counter moves, no NAK on MAC TX
+       or in ``CNT_NAK_TX``, no replay or timer expiry at the model. Every read ends SLVERR
+       within the wire time of the burst plus one cycle per answer plus 64 cycles.
+   * - rsp_pools_burst, rsp_single_burst, rsp_mixed_burst
+     - As rsp_error_burst with 128 writes and 256 reads held, answered in a random order:
+       writes OKAY and reads refused SLVERR or DECERR in full frames, the same 384 answers in
+       frames of one answer, and a third of the reads answered with data in full frames.
+     - The same checks, the writes executed once, and read data as predicted.
    * - \*_rinit
      - The same tests with the design's flops started from random values.
      - No reliance on initial values.
@@ -1535,13 +1562,60 @@ unit list. ``make lint`` and ``make elab`` are clean.
        abandonments and 1,500 checked. With the old count taken out of the push stamps, 17
        answers, reads and writes, were taken after their source had been abandoned.
    * - ack_two_way_restart
-     - fails
+     - pass
      - The peer model got no answer to a read that it had dropped at a restart (before the fix,
-       one such answer left at cycle 6,706). The test still fails on its acknowledgement bound,
-       with 45 of 904 acknowledgements later than 16 cycles and the worst at 25.
+       one such answer left at cycle 6,706).
 
-Not run here: the rest of the top-level list, the tx, rx, complete and guard unit lists,
-``make coverage``, ``make formal`` and ``make mutants``.
+Acknowledgement deadlines and answer bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check tx's acknowledgement deadlines (PD-12 and PD-13 in the design review) and rx's
+response queue (PD-14). Each was written from the specification and failed on the tree before
+those changes. The figures are from ``make test`` on the merged tree, with every unit list and the
+whole top-level list passing apart from the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - ack_two_way
+     - pass
+     - 1,324 frames, none late, the worst 16 cycles. Before: 64 of 1,439 late, the worst 22.
+   * - ack_long_frame
+     - pass
+     - 2,158 frames, none late, the worst 15, with 1,770 writes served. Before: 143 of 2,158
+       late, the worst 18.
+   * - ack_two_way_six, ack_two_way_bp, ack_two_way_hbm_err, ack_two_way_restart
+     - pass
+     - 2,045, 1,143, 1,319 and 1,179 frames, none late, the worst 16 in each. Before: 6, 104, 54
+       and 47 late, the worst 19, 22, 24 and 25.
+   * - ack_six_peers, ack_sent_cycle
+     - pass
+     - 3,590 frames, the worst 14 (13 before). 10 cycles under load and 13 in the replay phase
+       (13 and 14 before).
+   * - rsp_error_burst
+     - pass
+     - 6 frames taken at their first arrival, no NAK, no replay. The last read ended 311 cycles
+       after the burst began, against a bound of 434. Before: frames 5 and 6 dropped, replayed
+       after the model's timer, the last read 2,270 cycles after the burst began.
+   * - rsp_pools_burst, rsp_single_burst, rsp_mixed_burst
+     - pass
+     - 9, 384 and 12 frames, each taken at its first arrival. The last answers 601, 637 and 578
+       cycles after the burst began, against 619, 899 and 676. Before: frames 5 to 9 dropped twice
+       each (pools) and 8 to 12 once (mixed). Frames of one answer passed before too.
+   * - one_way_reads, one_way_reads_256, write_packing, dense_answers
+     - pass
+     - 29.39 and 64.82 bytes a cycle (28.90 and 64.92 before), 57.28 with 3.99 writes a frame
+       (unchanged), and 32.00, 31.54 and 30.77 with 23, 6 and 4 answers a frame.
+
+In the tx unit list ``tx_ack_hold``, ``tx_ack_long_frame``, ``tx_ack_many`` and ``tx_ack_restart``
+pass within 12 cycles of rx's report. ``tx_ack_replay`` reports 13 cycles, the replayed-frame case
+of the README's known issues. The rx unit tests ``rx_rsp_dense_14`` and ``rx_rsp_backlog_15`` took
+every frame, with at most 377 items queued and 249 ring beats held, and ``rx_rsp_overrun_16``
+answered each overrun arrival of the expected frame with NAK(expected).
 
 Not yet covered
 ---------------
