@@ -47,14 +47,15 @@ ifeq ($(LAYOUT_UNIT),hsk_ingress)
 export PRE_GLOBAL_ROUTE_TCL = $(abspath $(LAYOUT_DIR)grt_margins.tcl)
 endif
 
-# rx stacks 24 macros in two columns a side. Split by name, the left side took all ten macros of
-# the landing buffer, and the wires from their 256-bit data pins came to about 1.5 times the tracks
-# near the inner column. rx therefore places its banks balanced over the two sides, with wider
-# channels and a larger core.
+# rx has 24 macros. In a square core they stand in two columns a side, and the data buses of each
+# outer column, 256 bits a macro, must cross the inner one: global routing needed about 1.5 times
+# the tracks there, and with wider channels the router still left over 200 violations on wires
+# over the inner macros. rx therefore gets a tall core with one column a side, its banks balanced
+# over the two sides, so that every macro faces the logic directly.
 ifeq ($(LAYOUT_UNIT),hsk_rx)
-export MACRO_SIDES      = balanced
-export MACRO_CHANNEL    = 36
-export CORE_UTILIZATION = 35
+export MACRO_SIDES       = balanced
+export CORE_UTILIZATION  = 33
+export CORE_ASPECT_RATIO = 3.3
 endif
 
 # Per-corner slack for the report check
