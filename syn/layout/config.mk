@@ -51,11 +51,15 @@ endif
 # outer column, 256 bits a macro, must cross the inner one: global routing needed about 1.5 times
 # the tracks there, and with wider channels the router still left over 200 violations on wires
 # over the inner macros. rx therefore gets a tall core with one column a side, its banks balanced
-# over the two sides, so that every macro faces the logic directly.
+# over the two sides, so that every macro faces the logic directly. Cells packed against the pin
+# faces then left the router 782 violations there, so a placement blockage keeps 8 um free in front
+# of the pins and placement is less dense.
 ifeq ($(LAYOUT_UNIT),hsk_rx)
 export MACRO_SIDES       = balanced
-export CORE_UTILIZATION  = 33
+export MACRO_PIN_KEEPOUT = 8
+export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 3.3
+export PLACE_DENSITY     = 0.50
 endif
 
 # Per-corner slack for the report check

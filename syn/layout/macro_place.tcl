@@ -14,7 +14,8 @@ set core_y0 [expr {[$core yMin] / double($dbu)}]
 set core_x1 [expr {[$core xMax] / double($dbu)}]
 set core_y1 [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
-set channel [expr {[info exists ::env(MACRO_CHANNEL)] ? $::env(MACRO_CHANNEL) : 12.0}]
+set channel 12.0
+set keepout [expr {[info exists ::env(MACRO_PIN_KEEPOUT)] ? $::env(MACRO_PIN_KEEPOUT) : 0.0}]
 
 proc macro_size {inst dbu} {
   set master [$inst getMaster]
@@ -81,7 +82,7 @@ if {[info exists ::env(MACRO_SIDES)] && $::env(MACRO_SIDES) eq "balanced"} {
 # Columns from the edge inwards, each filled bottom to top
 proc place_side {names side} {
   upvar block block dbu dbu core_x0 core_x0 core_y0 core_y0 core_x1 core_x1 core_y1 core_y1
-  upvar halo_x halo_x halo_y halo_y channel channel
+  upvar halo_x halo_x halo_y halo_y channel channel keepout keepout
   set edge [expr {$side eq "left" ? $core_x0 + $halo_x : $core_x1 - $halo_x}]
   set y [expr {$core_y0 + $halo_y}]
   set column_width 0.0
@@ -98,8 +99,20 @@ proc place_side {names side} {
     # The pins are on the west edge of the master, so the left column is mirrored
     if {$side eq "left"} {
       place_macro -macro_name $name -location [list $edge $y] -orientation MY
+      set face [expr {$edge + $width}]
+      set keep_x0 $face
+      set keep_x1 [expr {$face + $keepout}]
     } else {
       place_macro -macro_name $name -location [list [expr {$edge - $width}] $y] -orientation R0
+      set face [expr {$edge - $width}]
+      set keep_x0 [expr {$face - $keepout}]
+      set keep_x1 $face
+    }
+
+    # no cells right in front of the pins, so that the router can reach them
+    if {$keepout > 0} {
+      odb::dbBlockage_create $block [expr {round($keep_x0 * $dbu)}] [expr {round($y * $dbu)}] \
+        [expr {round($keep_x1 * $dbu)}] [expr {round(($y + $height) * $dbu)}]
     }
     set y [expr {$y + $height + 2 * $halo_y}]
   }
