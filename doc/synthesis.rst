@@ -119,13 +119,25 @@ words or fewer is built from flops instead, because a macro would be mostly empt
    * - Response data ring
      - ``u_rx.u_rspdata``
      - 2
-     - 32 x 1024
-     - 64x256
+     - 256 x 1069
+     - 256x256
+     - 5
+     - 10
+   * - Response item queue
+     - ``u_rx.u_rsp_queue``
      - 4
-     - 8
+     - 128 x 64
+     - 128x64 register file (1R1W)
+     - 1
+     - 4
 
-The netlist of ``make synth`` on this tree holds 139 macros: 16 of 256x256, 30 of 64x256, 81 of
-128x64, 6 of 256x34 and 6 of 64x28. Some rows above are from earlier rounds and do not add up to it.
+The netlist of ``make synth`` on this tree holds 145 macros: 26 of 256x256, 22 of 64x256, 81 of
+128x64, 6 of 256x34, 6 of 64x28 and 4 register files of 128x64. Some rows above are from earlier
+rounds and do not add up to it.
+
+rx's response item queue takes four items a cycle and gives one, so it is built from four banks of
+the platform's 1R1W register file (``hsk_ram_2p``), item n in bank n mod 4. The register file reads
+and writes in one cycle on separate ports, and a row is never read in the cycle it is written.
 
 The macros have no write mask and one port, like the wrapper. Their read data is only guaranteed in
 the cycle after the read, because a write may change it. The behavioural model holds its read data
@@ -577,6 +589,58 @@ threads, 3.1 GB peak memory).
 The worst path from ``rst_ni`` runs through a buffer to the MAC receive ready, which is held low in
 reset. The estimate puts 258 ps on the reset net itself, and every recovery path to a register has
 more slack than that output.
+
+Tree of the acknowledgement deadlines and the response queue
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+One run of ``make synth`` on 12ae535, whose RTL is that of this tree, gave 1,074,756 cells
+(204,699 registers), an area of 294,645 um2, -115.4 ps of worst slack, -2,107 ps of total negative
+slack, and a layout estimate that meets the clock by 6 ps (netlist sum 34df2d0b73a73aff, 259 s of
+CPU on three threads, 3.4 GB peak memory).
+
+.. list-table:: Worst path ending in each unit, commit 12ae535
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Endpoint
+   * - csr
+     - +550.2
+     - ``u_counters.peer_count_q``
+   * - ingress
+     - +46.5
+     - ``u_caps.rd_open_q``
+   * - shaper
+     - +198.0
+     - ``grant_entry_q``
+   * - tx
+     - -108.2
+     - ``u_ctrl.next_q``
+   * - rx
+     - -18.3
+     - ``u_frame.u_stream.stream_q``
+   * - guard
+     - +232.1
+     - ``g_port[1].s1_copy_q``
+   * - target
+     - -115.4
+     - address of a response descriptor macro in ``u_rsp.u_out``
+   * - complete
+     - +20.0
+     - ``u_rd_order.pick_id_q``
+   * - outputs
+     - +54.2
+     - ``fab_rsp_o``
+   * - from ``rst_ni``
+     - +234.1
+     - ``mac_rx_rsp_o[0]``
+
+tx's worst path is the second control-frame pick: the peer served a cycle before, through the
+choice of the longest wait, into ``next_q``. Its nets of 36 to 68 loads are not buffered before
+repair, and d9bff3e, with the same pick logic, gave tx +99.5 ps. rx's worst path starts in tx's
+fetch stage and runs through tx's frame choice and ``ack_sent_valid`` into rx's stream state. The
+target's runs from a write slot's element into a response descriptor's macro address. Neither the
+target's new marks of old frames nor its push stamp is on it; those paths have 1,356 ps of slack.
 
 Not covered here
 ----------------
