@@ -109,10 +109,13 @@ proc place_side {names side} {
       set keep_x1 $face
     }
 
-    # no cells right in front of the pins, so that the router can reach them
+    # No cells right in front of the pins, so that the router can reach them. The blockage is soft,
+    # because the row-end and tap cells that the flow places next to the macro lie in it.
     if {$keepout > 0} {
-      odb::dbBlockage_create $block [expr {round($keep_x0 * $dbu)}] [expr {round($y * $dbu)}] \
-        [expr {round($keep_x1 * $dbu)}] [expr {round(($y + $height) * $dbu)}]
+      set keep [odb::dbBlockage_create $block [expr {round($keep_x0 * $dbu)}] \
+        [expr {round($y * $dbu)}] [expr {round($keep_x1 * $dbu)}] \
+        [expr {round(($y + $height) * $dbu)}]]
+      $keep setSoft
     }
     set y [expr {$y + $height + 2 * $halo_y}]
   }
