@@ -53,9 +53,12 @@ endif
 # over the inner macros. rx therefore gets a tall core with one column a side, its banks balanced
 # over the two sides, so that every macro faces the logic directly. Cells packed against the pin
 # faces then left the router 782 violations there, so a placement blockage keeps 8 um free in front
-# of the pins and placement is less dense.
+# of the pins and placement is less dense. The narrow register files stood flush with the edge, in a
+# notch 25 um deep between wide macros, where the router left 600 violations at their pins, so the
+# pin faces of a column are aligned.
 ifeq ($(LAYOUT_UNIT),hsk_rx)
 export MACRO_SIDES       = balanced
+export MACRO_FACE_ALIGN  = 1
 export MACRO_PIN_KEEPOUT = 8
 export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 3.3

@@ -16,6 +16,7 @@ set core_y1 [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set channel 12.0
 set keepout [expr {[info exists ::env(MACRO_PIN_KEEPOUT)] ? $::env(MACRO_PIN_KEEPOUT) : 0.0}]
+set align [expr {[info exists ::env(MACRO_FACE_ALIGN)] && $::env(MACRO_FACE_ALIGN)}]
 
 proc macro_size {inst dbu} {
   set master [$inst getMaster]
@@ -82,12 +83,22 @@ if {[info exists ::env(MACRO_SIDES)] && $::env(MACRO_SIDES) eq "balanced"} {
 # Columns from the edge inwards, each filled bottom to top
 proc place_side {names side} {
   upvar block block dbu dbu core_x0 core_x0 core_y0 core_y0 core_x1 core_x1 core_y1 core_y1
-  upvar halo_x halo_x halo_y halo_y channel channel keepout keepout
+  upvar halo_x halo_x halo_y halo_y channel channel keepout keepout align
   set edge [expr {$side eq "left" ? $core_x0 + $halo_x : $core_x1 - $halo_x}]
   set y [expr {$core_y0 + $halo_y}]
   set column_width 0.0
+
+  # With the faces aligned, a narrow macro stands back from the edge so that its pins line up with
+  # those of the wide ones, and no notch between its neighbours hems them in.
+  set side_width 0.0
   foreach name $names {
     lassign [macro_size [$block findInst $name] $dbu] width height
+    set side_width [expr {max($side_width, $width)}]
+  }
+
+  foreach name $names {
+    lassign [macro_size [$block findInst $name] $dbu] width height
+    set offset [expr {$align ? $side_width - $width : 0.0}]
     if {$y + $height + $halo_y > $core_y1} {
       set step [expr {$column_width + $channel}]
       set edge [expr {$side eq "left" ? $edge + $step : $edge - $step}]
@@ -98,13 +109,13 @@ proc place_side {names side} {
 
     # The pins are on the west edge of the master, so the left column is mirrored
     if {$side eq "left"} {
-      place_macro -macro_name $name -location [list $edge $y] -orientation MY
-      set face [expr {$edge + $width}]
+      place_macro -macro_name $name -location [list [expr {$edge + $offset}] $y] -orientation MY
+      set face [expr {$edge + $offset + $width}]
       set keep_x0 $face
       set keep_x1 [expr {$face + $keepout}]
     } else {
-      place_macro -macro_name $name -location [list [expr {$edge - $width}] $y] -orientation R0
-      set face [expr {$edge - $width}]
+      set face [expr {$edge - $offset - $width}]
+      place_macro -macro_name $name -location [list $face $y] -orientation R0
       set keep_x0 [expr {$face - $keepout}]
       set keep_x1 $face
     }
