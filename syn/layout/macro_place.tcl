@@ -83,7 +83,7 @@ if {[info exists ::env(MACRO_SIDES)] && $::env(MACRO_SIDES) eq "balanced"} {
 # Columns from the edge inwards, each filled bottom to top
 proc place_side {names side} {
   upvar block block dbu dbu core_x0 core_x0 core_y0 core_y0 core_x1 core_x1 core_y1 core_y1
-  upvar halo_x halo_x halo_y halo_y channel channel keepout keepout align
+  upvar halo_x halo_x halo_y halo_y channel channel keepout keepout align align
   set edge [expr {$side eq "left" ? $core_x0 + $halo_x : $core_x1 - $halo_x}]
   set y [expr {$core_y0 + $halo_y}]
   set column_width 0.0
