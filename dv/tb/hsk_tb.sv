@@ -28,6 +28,8 @@ module hsk_tb;
   // what the design sees: the models' signals, or every valid and ready forced high while the
   // node is held in reset
   logic poke[NumNodes];
+  // a test can turn the HBM model's read status into SLVERR on its way into a node
+  logic hbm_read_slverr[NumNodes];
   fab_req_t fab_req_dut[NumNodes];
   hbm_rsp_t hbm_rsp_dut[NumNodes];
   axis_rsp_t mac_tx_rsp_dut[NumNodes];
@@ -46,10 +48,12 @@ module hsk_tb;
 
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
     initial poke[n] = 1'b0;
+    initial hbm_read_slverr[n] = 1'b0;
 
     always @* begin
       fab_req_dut[n] = fab_req[n];
       hbm_rsp_dut[n] = hbm_rsp[n];
+      if (hbm_read_slverr[n]) hbm_rsp_dut[n].r.resp = RespSlvErr;
       mac_tx_rsp_dut[n] = mac_tx_rsp[n];
       mac_rx_req_dut[n] = mac_rx_req[n];
       apb_req_dut[n] = apb_req[n];

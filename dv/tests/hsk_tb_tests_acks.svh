@@ -207,15 +207,15 @@
   endtask
 
   // Node 0's HBM answers a share of its read bursts with SLVERR. The HBM model always answers
-  // OKAY, so the status is forced on the way into the node, chosen per burst after each RLAST.
+  // OKAY, so the status is changed on the way into the node, chosen per burst after each RLAST.
   task automatic hbm_read_errors(int pct);
-    force hbm_rsp_dut[0].r.resp = ack_error_now ? RespSlvErr : hbm_rsp[0].r.resp;
     forever begin
       @(posedge clk);
       if (hbm_rsp_dut[0].r_valid === 1'b1 && hbm_req[0].r_ready === 1'b1
           && hbm_rsp_dut[0].r.last === 1'b1) begin
         if (ack_error_now) ack_hbm_errors++;
         ack_error_now = ack_error_on && $urandom_range(99, 0) < pct;
+        hbm_read_slverr[0] = ack_error_now;
       end
     end
   endtask
