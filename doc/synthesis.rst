@@ -529,7 +529,7 @@ anew around it.
 Tree of the fixes at the ports
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-One run of ``make synth`` on d9bff3e, whose RTL is that of the layouts of the final RTL below, gave
+One run of ``make synth`` on d9bff3e, whose RTL is that of the layouts of the port fixes below, gave
 1,104,295 cells (213,674 registers), -180.1 ps of worst slack, -20,097 ps of total negative slack
 and a layout estimate that misses the clock by 4 ps on a path from ``fab_req_i`` to ``fab_rsp_o``
 (netlist sum fada48172f8add17). The worst path ending in each unit: csr +539.4 ps, ingress
@@ -726,8 +726,120 @@ edge at ``BC``, set the credit to 100 ps in place of 200 ps. The CSR's tree is n
 103.6 ps (section Layouts with the block inputs at 0 ps). Registering wide inputs in the RTL would
 move that padding to other paths, not remove it.
 
-Layouts of the final RTL
-^^^^^^^^^^^^^^^^^^^^^^^^
+Layouts of this tree
+^^^^^^^^^^^^^^^^^^^^
+
+Every unit was laid out again on this round's trees, one at a time, with ``make pnr
+PNR_UNITS=<unit>`` and four or five threads, beside test runs on the machine's other cores. The
+configuration and constraints are those of the sections below, with the block inputs at 0 ps, the
+100 ps credit on unit inputs and the 40 ps skew limit, and rx has settings of its own (below). The
+RTL of every unit is that of this tree: CSR, ingress, the shaper, the guard and complete did not
+change after the commits named.
+
+.. list-table:: Unit layouts of this tree
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Routed, DRC
+     - Proof
+     - Wall time
+   * - ``hsk_csr``
+     - 7760dce
+     - 42,114
+     - 302.6 / 432.4
+     - 56.0 / 37.8
+     - yes, 0
+     - equal
+     - 96 s
+   * - ``hsk_ingress``
+     - 7760dce
+     - 103,741
+     - 30.8 / 279.4
+     - 86.5 / 28.1
+     - yes, 0
+     - equal
+     - 702 s
+   * - ``hsk_shaper``
+     - 7760dce
+     - 121,807
+     - 529.4 / 1,193.2
+     - 62.1 / 27.8
+     - yes, 0
+     - equal
+     - 486 s
+   * - ``hsk_guard``
+     - 7760dce
+     - 14,643
+     - 286.9 / 429.2
+     - 57.5 / 22.6
+     - yes, 0
+     - equal
+     - 75 s
+   * - ``hsk_complete``
+     - af5477a
+     - 241,811
+     - 370.3 / 1,119.5
+     - 72.0 / 32.5
+     - yes, 0
+     - equal
+     - 512 s
+   * - ``hsk_rx``
+     - 0a77799
+     - 132,512
+     - -298.0 (fails) / 190.5
+     - 73.4 / 27.7
+     - yes, 0
+     - equal
+     - 819 s
+   * - ``hsk_tx``
+     - 0a77799
+     - 218,230
+     - -206.7 (fails) / 192.8
+     - 75.5 / 29.8
+     - yes, 0
+     - equal
+     - 580 s
+   * - ``hsk_target``
+     - 0a77799
+     - TARGET_CELLS
+     - TARGET_SETUP
+     - TARGET_HOLD
+     - TARGET_ROUTE
+     - TARGET_PROOF
+     - TARGET_TIME
+
+Slacks are those of the clock's path group. "Equal" means that the routed netlist was proved equal
+to the RTL with x free.
+
+rx now holds 24 macros: ten of 256x256 for the response ring, ten of 64x256 for the landing buffer
+and four register files. In the square core of the other units they stood in two columns a side,
+and the 256-bit buses of the outer columns had to cross the inner ones. Global routing asked for
+about 1.5 times the tracks there, wider channels still left 232 violations on wires over the inner
+macros, and a tall core (aspect ratio 3.3) with one column a side left 782 at cells packed against
+the pin faces and 600 at the register files, which stood in notches between the wide macros. rx
+therefore places its banks balanced over the two sides, with the pin faces of a column aligned and a
+soft placement blockage of 8 um in front of them, at 30% utilization and a placement density of
+0.5. That layout routes with no violation and meets hold. Its register-to-register paths miss
+setup at ``WC`` by 4.3 ps, and the inputs by up to 298.0 ps (239 endpoints, total -16,657 ps): in
+the tall core a MAC RX data pin can lie hundreds of microns from its flop in the parser, and the
+hold padding that the 0 ps minimum input delay asks for runs along that wire. A core closer to
+square, with the macros of one side in one column, needs a different macro arrangement (rows along
+the top and bottom as well), which was not tried.
+
+tx routes clean, meets hold and is proved equal, but misses setup at ``WC`` by 206.7 ps on 446
+endpoints (total -15,526 ps), every one an output. Its register-to-register paths meet the clock by
+29.8 ps. The worst path runs from the fetch stage's descriptor pointer through the frame choice to
+``ack_sent_valid_o``: the acknowledgement deadlines add the second sample of slot 0 to that output,
+on top of the combinational paths from ``sess_up_i`` that failed before. Between the two 1,200 ps
+port budgets and the 50 ps of uncertainty these paths have 550 ps inside the unit, and they need a
+register on one side.
+
+Layouts of the port fixes
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Guard, target, complete, tx and rx were laid out again once their fixes at the ports had landed on
 main. The configuration and constraints are those of the section below, with the block inputs at
@@ -737,7 +849,7 @@ main. The configuration and constraints are those of the section below, with the
 names the commit that each run started from and the last commit that changed the unit's own RTL
 files. Main had the same RTL for that unit when the run started.
 
-.. list-table:: Unit layouts of the final RTL
+.. list-table:: Unit layouts of the port fixes
    :header-rows: 1
 
    * - Measure
@@ -1076,8 +1188,8 @@ of hold margin). The stages before global routing gave the same tree and the sam
 ingress now passes every check with 30.8 ps of setup slack at ``WC``.
 
 The credit check over CSR, ingress and the shaper passes, with the CSR's 103.6 ps as the smallest
-``BC`` latency. The other five units were laid out afterwards on their final RTL (section Layouts
-of the final RTL).
+``BC`` latency. The other five units were laid out afterwards on their RTL of that round (section
+Layouts of the port fixes).
 
 Layouts of 6a18753
 ^^^^^^^^^^^^^^^^^^
@@ -1571,17 +1683,13 @@ taken as don't care both were proved in about four minutes.
 
 The proof of a routed netlist is the same job with ``6_final.v`` in place of the synthesized one,
 and layout adds buffers and resizes cells but does not move or merge registers. The routed
-netlists of rx and target on their final RTL are proved with x free (section Layouts of the final
-RTL).
+netlists of every unit on this tree are proved with x free (section Layouts of this tree).
 
 Not run
 ^^^^^^^
 
-* Layouts of CSR, ingress and the shaper on the final tree. Their RTL and constraints have not
-  changed since 13d8cec but for comments, so their layouts of that commit stand (section Layouts
-  with the block inputs at 0 ps). The check of the credit over all eight units read the reports of
-  those three runs, copied into the build folder of the other five.
-* A layout of tx that meets setup. It needs a register on one side of each path that misses
-  (section Layouts of the final RTL), which is a change to tx's RTL.
+* A layout of tx that meets setup. It needs a register on one side of each output path that
+  misses (section Layouts of this tree), which is a change to tx's RTL.
+* A layout of rx that meets setup at ``WC`` with its 24 macros (section Layouts of this tree).
 * A reduced size of any unit. Every unit was run at full size.
 * Whole-block layout, which would give the block's own tree and so the true bound on the credit.

@@ -65,5 +65,12 @@ export CORE_ASPECT_RATIO = 3.3
 export PLACE_DENSITY     = 0.50
 endif
 
+# The target, the largest unit with 44 macros, left 15,242 violations on wires over its read
+# buffer's macros at 40% utilization once its marks of old frames were added, the same in two runs,
+# so it gets a larger core.
+ifeq ($(LAYOUT_UNIT),hsk_target)
+export CORE_UTILIZATION = 35
+endif
+
 # Per-corner slack for the report check
 export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_DIR)corner_slack.tcl)
