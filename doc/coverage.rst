@@ -96,6 +96,76 @@ unoptimized build (``reset_mid`` in 62 s, ``smoke`` in 8 s).
 Results
 -------
 
+Figures from ``make coverage`` in a clean-clone ``.ci/run`` of this tree on two cores: 68 tests of
+``dv/coverage/tests.list``, all passed, and all 22 cover points hit.
+
+.. list-table:: Coverage of this tree, by unit
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - %
+     - Branches
+     - %
+   * - common
+     - 23 of 23
+     - 100.0%
+     - 20 of 20
+     - 100.0%
+   * - complete
+     - 602 of 602
+     - 100.0%
+     - 200 of 200
+     - 100.0%
+   * - csr
+     - 391 of 395
+     - 99.0%
+     - 165 of 171
+     - 96.5%
+   * - guard
+     - 104 of 104
+     - 100.0%
+     - 37 of 37
+     - 100.0%
+   * - ingress
+     - 333 of 333
+     - 100.0%
+     - 139 of 139
+     - 100.0%
+   * - rx
+     - 1,304 of 1,308
+     - 99.7%
+     - 410 of 415
+     - 98.8%
+   * - shaper
+     - 254 of 254
+     - 100.0%
+     - 86 of 87
+     - 98.9%
+   * - target
+     - 1,047 of 1,047
+     - 100.0%
+     - 448 of 450
+     - 99.6%
+   * - top
+     - 6 of 6
+     - 100.0%
+     - 2 of 2
+     - 100.0%
+   * - tx
+     - 978 of 989
+     - 98.9%
+     - 428 of 432
+     - 99.1%
+   * - total
+     - 5,042 of 5,061
+     - 99.6%
+     - 1,935 of 1,953
+     - 99.1%
+
+The rest of this section is from an earlier full run of every test list, kept for the failures it
+found.
+
 Figures from one full run of every test list, 104 tests in two parallel jobs, of which 93 passed.
 The run was built before the last merge of main, so the newer csr checks (``IRQ_ENABLE``, ``irq_o``,
 ACL read-back) are not in it. Nine failed that are listed as known issues, and two failed that

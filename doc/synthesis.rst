@@ -804,13 +804,13 @@ change after the commits named.
      - equal
      - 580 s
    * - ``hsk_target``
-     - 0a77799
-     - TARGET_CELLS
-     - TARGET_SETUP
-     - TARGET_HOLD
-     - TARGET_ROUTE
-     - TARGET_PROOF
-     - TARGET_TIME
+     - c9ecb27
+     - 194,032
+     - -383.1 (fails) / 339.0
+     - 36.6 / 14.6
+     - yes, 0
+     - equal
+     - 711 s
 
 Slacks are those of the clock's path group. "Equal" means that the routed netlist was proved equal
 to the RTL with x free.
@@ -837,6 +837,18 @@ endpoints (total -15,526 ps), every one an output. Its register-to-register path
 on top of the combinational paths from ``sess_up_i`` that failed before. Between the two 1,200 ps
 port budgets and the 50 ps of uncertainty these paths have 550 ps inside the unit, and they need a
 register on one side.
+
+The target, at the 40% utilization of the port fixes' layout, left 15,242 violations after detailed
+routing, most on wires over the macros of its read response buffers, in two runs with four and five
+threads that gave the same counts. Its RTL differs from that layout only by the marks of old frames
+and the decision source. At 35% it routes with no violation, meets hold and is proved equal, but
+misses setup at ``WC`` by 383.1 ps on 47 endpoints (total -6,281 ps), the worst from ``hbm_rsp_i``
+into the read data FIFO, and by 16.3 ps between registers. As in rx, the larger core puts input pins
+further from their flops, and the hold padding for the 0 ps minimum input delay runs along those
+wires.
+
+``make pnr-credit`` over the eight layouts in the table passes: the CSR's 103.6 ps is the earliest
+``BC`` latency of any unit, against the 100 ps credit.
 
 Layouts of the port fixes
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1690,6 +1702,7 @@ Not run
 
 * A layout of tx that meets setup. It needs a register on one side of each output path that
   misses (section Layouts of this tree), which is a change to tx's RTL.
-* A layout of rx that meets setup at ``WC`` with its 24 macros (section Layouts of this tree).
+* A layout of rx or of the target that routes and meets setup at ``WC`` in one core (section
+  Layouts of this tree). Both need a macro arrangement that keeps the input pins near their flops.
 * A reduced size of any unit. Every unit was run at full size.
 * Whole-block layout, which would give the block's own tree and so the true bound on the credit.

@@ -2002,6 +2002,9 @@ so nothing new was drawn. The state of every row:
        ``rx_all_1``, ``tx_small_1``, ``rx_all_1`` (the cycle watchdog) and ``guard``.
    * - all rows
      - Run again with the port fixes: 30 killed, rows 10 and 31 waived and row 45 equivalent.
+   * - all rows
+     - Run again on this tree in ``.ci/run``: 29 killed, rows 10 and 31 waived and row 45
+       equivalent.
 
 Gate-level simulation
 ---------------------
