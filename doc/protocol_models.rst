@@ -75,7 +75,7 @@ Sizes and run times
 The untimed model is run three times with different constants, because one run with
 sessions, channel faults and sequence wrap together did not finish within five minutes.
 The times below are from one run of ``make model`` on the shared 8-core machine while other
-jobs kept it busy, with two verifier threads each (``MODEL_THREADS``). The whole target took
+jobs kept it busy, with two checker threads each (``MODEL_THREADS``). The whole target took
 10 minutes including the C builds, and every run stayed under the five-minute limit.
 
 .. list-table::
