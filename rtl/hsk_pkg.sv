@@ -91,6 +91,8 @@ package hsk_pkg;
   // CSR counters and timers
   localparam int unsigned TimerW = 24;
   localparam int unsigned RetryW = 4;
+  // tx's acknowledgement ages and control-frame waits, in cycles, saturating
+  localparam int unsigned AckAgeW = 4;
 
   // -------------------------------------------------------------------------
   // Configuration struct

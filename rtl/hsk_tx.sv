@@ -78,8 +78,6 @@ module hsk_tx
   localparam int unsigned ElemSlots = 2 + SlotsPerBlock;
   localparam int unsigned LineW = $clog2(Cfg.NumReplayLines);
   localparam int unsigned LineCountW = $clog2(Cfg.NumReplayLines + 1);
-  // acknowledgement ages in cycles, saturating
-  localparam int unsigned AgeW = 4;
 
   // replay control
   logic [1:0][LineCountW-1:0] avail;
@@ -173,7 +171,7 @@ module hsk_tx
   logic ctrl_pending;
   logic [NumPeers-1:0] ctrl_late;
   logic [NumPeers-1:0] ctrl_owed;
-  logic [NumPeers-1:0][AgeW-1:0] ctrl_age;
+  logic [NumPeers-1:0][AckAgeW-1:0] ctrl_age;
   logic mac_stall;
   logic [NumPeers-1:0] probes_out;
 

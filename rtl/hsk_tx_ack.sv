@@ -13,7 +13,7 @@ module hsk_tx_ack
     parameter int unsigned Budget = 12,
     parameter int unsigned CountW = 3,
     localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1,
-    localparam int unsigned AgeW = 4
+    localparam int unsigned AgeW = AckAgeW
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,

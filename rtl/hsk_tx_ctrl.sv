@@ -14,7 +14,7 @@ module hsk_tx_ctrl
     parameter hsk_cfg_t Cfg = DefaultCfg,
     localparam int unsigned NumPeers = Cfg.NumPeers,
     localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1,
-    localparam int unsigned WaitW = 4
+    localparam int unsigned WaitW = AckAgeW
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,

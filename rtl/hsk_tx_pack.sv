@@ -22,7 +22,7 @@ module hsk_tx_pack
     localparam int unsigned NumPeers = Cfg.NumPeers,
     localparam int unsigned PeerIdxW = (NumPeers > 1) ? $clog2(NumPeers) : 1,
     localparam int unsigned StreamW = PeerIdxW + 1,
-    localparam int unsigned AgeW = 4
+    localparam int unsigned AgeW = AckAgeW
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
