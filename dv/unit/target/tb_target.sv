@@ -653,10 +653,7 @@ module tb_target;
       if (!make_elem(src, fnum, -1, e)) begin
         if (cut_now) begin
           @(posedge clk);
-          #(Skew / 2);
-          forgive_source(src);
-          #(Skew / 2);
-          abandon = '0;
+          end_abandon(src);
         end
         continue;
       end
@@ -685,10 +682,7 @@ module tb_target;
       if (decided) end_frame(accept, !cut);
       @(posedge clk);
       if (cut_now) begin
-        #(Skew / 2);
-        forgive_source(src);
-        #(Skew / 2);
-        abandon = '0;
+        end_abandon(src);
       end else begin
         #(Skew);
       end
@@ -708,10 +702,7 @@ module tb_target;
     // an abandonment raised with a push that did not fit
     if (abandon.valid) begin
       @(posedge clk);
-      #(Skew / 2);
-      forgive_source(src);
-      #(Skew / 2);
-      abandon = '0;
+      end_abandon(src);
     end
 
     if (reserve_failed) accept = 0;
@@ -1173,12 +1164,17 @@ module tb_target;
     end
     abandon = '{valid: 1'b1, peer: PeerW'(src)};
     @(posedge clk);
-    // forgive what is still owed only after the handshakes of this edge have been counted
+    end_abandon(src);
+    tx_take_all = 1'b0;
+  endtask
+
+  // Called just after the edge that took the abandonment: what is still owed is forgiven only
+  // after the handshakes of that edge have been counted, and the abandonment drops before the next.
+  task automatic end_abandon(int src);
     #(Skew / 2);
     forgive_source(src);
     #(Skew / 2);
     abandon = '0;
-    tx_take_all = 1'b0;
   endtask
 
   function automatic void forgive_source(int src);
