@@ -75,6 +75,8 @@ module hsk_target_rd
   localparam int unsigned ParkSlots = 4;
   localparam int unsigned ParkIdxW = $clog2(ParkSlots);
   localparam int unsigned RDepth = 2;
+  localparam int unsigned RPtrW = $clog2(RDepth);
+  localparam int unsigned RCountW = $clog2(RDepth + 1);
 
   // park table
   logic [ParkSlots-1:0] park_valid_q;
@@ -112,7 +114,22 @@ module hsk_target_rd
   logic [Units-1:0] unit_busy_q;
 
   // R path
+  typedef struct packed {
+    hbm_r_t r;
+    logic [RspUnitW-1:0] unit;
+    logic first_line;
+    logic [SlotsPerBlock-1:0] slots;
+  } r_beat_t;
+
+  logic r_in_valid_q;
+  hbm_r_t r_in_q;
+  r_beat_t r_in_beat;
+  r_beat_t [RDepth-1:0] r_buf_q;
+  logic [RPtrW-1:0] r_rd_ptr_q;
+  logic [RPtrW-1:0] r_wr_ptr_q;
+  logic [RCountW-1:0] r_count_q;
   logic r_head_valid;
+  r_beat_t r_head_beat;
   hbm_r_t r_head;
   logic r_head_pop;
   logic r_is_read;
@@ -123,7 +140,6 @@ module hsk_target_rd
   logic [SlotsPerBlock-1:0] r_lanes;
   logic r_write;
   logic [1:0] r_status;
-  logic [$clog2(RDepth+1)-1:0] r_count;
 
   // atomic release
   logic atomic_alloc_q;
@@ -135,9 +151,12 @@ module hsk_target_rd
   logic done_valid_q;
   done_t done_q;
 
-  // AR register
+  // AR register and skid
   logic ar_valid_q;
   hbm_ar_t ar_q;
+  logic ar_skid_valid_q;
+  hbm_ar_t ar_skid_q;
+  hbm_ar_t ar_next;
 
   // Parked reads
   // A parked read goes when every write it waited for is answered, or at once if its frame was
@@ -180,7 +199,8 @@ module hsk_target_rd
   // would put the write side's B and atomic completion picks in front of every read issue.
   assign blocked = !from_park && (query_match_i != '0);
 
-  assign ar_free = !ar_valid_q || ar_ready_i;
+  // A read issues while the skid register is empty, so ARREADY stays out of the decision.
+  assign ar_free = !ar_skid_valid_q;
 
   // Decision
   always_comb begin
@@ -247,57 +267,100 @@ module hsk_target_rd
     end
   end
 
-  // AR register
+  // AR register and skid
+  always_comb begin
+    ar_next = '0;
+    ar_next.id = {1'b1, (HbmIdW - 1)'(alloc_unit_i)};
+    ar_next.addr = {cand.block, first_line, 7'b0};
+    ar_next.len = 8'(last_line) - 8'(first_line);
+    ar_next.size = 3'd7;
+    ar_next.burst = BurstIncr;
+    ar_next.user = {cand.src, cand.part};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q <= '0;
-    end else begin
-      if (ar_ready_i) ar_valid_q <= 1'b0;
-      if (do_issue) begin
-        ar_valid_q <= 1'b1;
-        ar_q <= '0;
-        ar_q.id <= {1'b1, (HbmIdW - 1)'(alloc_unit_i)};
-        ar_q.addr <= {cand.block, first_line, 7'b0};
-        ar_q.len <= 8'(last_line) - 8'(first_line);
-        ar_q.size <= 3'd7;
-        ar_q.burst <= BurstIncr;
-        ar_q.user <= {cand.src, cand.part};
-      end
+      ar_skid_valid_q <= 1'b0;
+      ar_skid_q <= '0;
+    end else if (!ar_valid_q || ar_ready_i) begin
+      ar_valid_q <= ar_skid_valid_q || do_issue;
+      if (ar_skid_valid_q) ar_q <= ar_skid_q;
+      else if (do_issue) ar_q <= ar_next;
+      ar_skid_valid_q <= 1'b0;
+    end else if (do_issue) begin
+      ar_skid_valid_q <= 1'b1;
+      ar_skid_q <= ar_next;
     end
   end
 
   assign ar_valid_o = ar_valid_q;
   assign ar_o = ar_q;
 
+  // R port register
+  // Every R beat is registered at the port, because the input delay and the hold padding leave no
+  // time for a wire across the core. RREADY counts the registered beat as taken, and the beat is
+  // written on from the register when the buffer behind it is empty, so the register adds no cycle.
+  assign r_ready_o = (int'(r_count_q) + int'(r_in_valid_q)) < RDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) r_in_valid_q <= 1'b0;
+    else r_in_valid_q <= r_valid_i && r_ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    r_in_q <= r_i;
+  end
+
+  // A beat takes its unit and the unit's slots in the port register. They are set when the read
+  // issues, or a cycle after an atomic's release, before its R can reach the port register, and
+  // stay until the last beat is written.
+  always_comb begin
+    r_in_beat.r = r_in_q;
+    r_in_beat.unit = r_in_q.id[HbmIdW-1] ? r_in_q.id[RspUnitW-1:0] :
+        atomic_unit_i[r_in_q.id[PeerW-1:0]];
+    r_in_beat.first_line = unit_first_q[r_in_beat.unit][SlotIdxW-1];
+    for (int lane = 0; lane < SlotsPerBlock; lane++) begin
+      r_in_beat.slots[lane] = (SlotIdxW'(lane) >= unit_first_q[r_in_beat.unit]) &&
+          (SlotIdxW'(lane) <= unit_last_q[r_in_beat.unit]);
+    end
+  end
+
   // R buffer
-  hsk_fifo #(
-      .data_t(hbm_r_t),
-      .Depth (RDepth)
-  ) u_r_fifo (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(r_valid_i),
-      .push_ready_o(r_ready_o),
-      .push_data_i (r_i),
-      .pop_valid_o (r_head_valid),
-      .pop_ready_i (r_head_pop),
-      .pop_data_o  (r_head),
-      .count_o     (r_count)
-  );
+  // Every registered beat is written into the buffer, also one that leaves at once, whose entry is
+  // then read out in the same cycle.
+  assign r_head_valid = (r_count_q != '0) || r_in_valid_q;
+  assign r_head_beat  = (r_count_q == '0) ? r_in_beat : r_buf_q[r_rd_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_rd_ptr_q <= '0;
+      r_wr_ptr_q <= '0;
+      r_count_q  <= '0;
+    end else begin
+      if (r_in_valid_q) r_wr_ptr_q <= (r_wr_ptr_q == RPtrW'(RDepth - 1)) ? '0 : r_wr_ptr_q + 1'b1;
+      if (r_head_pop) r_rd_ptr_q <= (r_rd_ptr_q == RPtrW'(RDepth - 1)) ? '0 : r_rd_ptr_q + 1'b1;
+      r_count_q <= r_count_q + RCountW'(r_in_valid_q) - RCountW'(r_head_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_in_valid_q) r_buf_q[r_wr_ptr_q] <= r_in_beat;
+  end
 
   // R beat to its unit
   // The response data buffer macros give tx priority, so a beat waits while tx reads any of its lanes.
+  assign r_head = r_head_beat.r;
   assign r_is_read = r_head.id[HbmIdW-1];
   assign r_is_atomic = (r_head.id[HbmIdW-1-:2] == 2'b01);
-  assign r_unit = r_is_read ? r_head.id[RspUnitW-1:0] : atomic_unit_i[r_head.id[PeerW-1:0]];
+  assign r_unit = r_head_beat.unit;
   // Only the touched slots of the line are written, as they are all that tx will read, and the
   // fewer lanes a beat needs, the less often it waits for tx.
-  assign r_line = unit_first_q[r_unit][SlotIdxW-1] ^ unit_beat_q[r_unit];
+  assign r_line = r_head_beat.first_line ^ unit_beat_q[r_unit];
   always_comb begin
     for (int lane = 0; lane < SlotsPerBlock; lane++) begin
-      r_lanes[lane] = (lane[SlotIdxW-1] == r_line) && (SlotIdxW'(lane) >= unit_first_q[r_unit]) &&
-          (SlotIdxW'(lane) <= unit_last_q[r_unit]);
+      r_lanes[lane] = (lane[SlotIdxW-1] == r_line) && r_head_beat.slots[lane];
     end
   end
   assign r_status = (unit_status_q[r_unit] != RespOkay) ? unit_status_q[r_unit] : r_head.resp;
@@ -428,8 +491,18 @@ module hsk_target_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_issue |-> !unit_busy_q[alloc_unit_i])
   else $error("hsk_target_rd: unit issued twice");
 
+  a_r_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_in_valid_q |-> int'(r_count_q) < RDepth)
+  else $error("hsk_target_rd: R beat registered at the port without room in the buffer");
+
   a_r_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_ready_o == (int'(r_count) < RDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(r_count_q) <= RDepth);
+
+  a_r_head_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_head_valid && !r_head_pop |=> r_head_valid && $stable(
+      r_head
+  ));
 
   a_one_action :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

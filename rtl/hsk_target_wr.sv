@@ -86,6 +86,8 @@ module hsk_target_wr
 );
 
   localparam int unsigned BDepth = 2;
+  localparam int unsigned BPtrW = $clog2(BDepth);
+  localparam int unsigned BCountW = $clog2(BDepth + 1);
   localparam int unsigned OutstandingW = HazIdxW + 1;
 
   // queue
@@ -168,15 +170,23 @@ module hsk_target_wr
   entry_t new_entry;
 
 
-  // AW
+  // AW register and skid
   logic aw_valid_q;
   hbm_aw_t aw_q;
+  logic aw_skid_valid_q;
+  hbm_aw_t aw_skid_q;
+  hbm_aw_t aw_next;
 
   // B
+  logic b_in_valid_q;
+  hbm_b_t b_in_q;
+  hbm_b_t [BDepth-1:0] b_buf_q;
+  logic [BPtrW-1:0] b_rd_ptr_q;
+  logic [BPtrW-1:0] b_wr_ptr_q;
+  logic [BCountW-1:0] b_count_q;
   logic b_head_valid;
   hbm_b_t b_head;
   logic b_head_pop;
-  logic [$clog2(BDepth+1)-1:0] b_count;
   logic b_is_write;
   logic b_is_atomic;
   logic b_known;
@@ -269,7 +279,8 @@ module hsk_target_wr
       (fnum_discard_i[push_elem_i.fnum] || !push_elem_i.guard_ok ||
        push_source_ok);
 
-  assign aw_free = !aw_valid_q || aw_ready_i;
+  // A release needs an empty skid register, so AWREADY stays out of the pick.
+  assign aw_free = !aw_skid_valid_q;
 
   // Pick
   // The oldest eligible queue entry goes first, and the element pushed in this cycle only when no
@@ -388,32 +399,40 @@ module hsk_target_wr
       .push_src_match_o(push_src_match)
   );
 
-  // AW register
+  // AW register and skid
+  always_comb begin
+    aw_next = '0;
+    aw_next.id = {pick_atomic ? 2'b01 : 2'b00, (HbmIdW - 2)'(pick.src)};
+    // An atomic is one beat at its own address and size, so that AtomicCompare keeps the half its
+    // address names; writes move whole lines.
+    if (pick_atomic) begin
+      aw_next.addr = {pick.block, pick.first_byte};
+      aw_next.len  = 8'd0;
+      aw_next.size = pick.asize;
+    end else begin
+      aw_next.addr = {pick.block, pick.first_byte[ByteIdxW-1], 7'b0};
+      aw_next.len  = 8'(pick.last_byte[ByteIdxW-1]) - 8'(pick.first_byte[ByteIdxW-1]);
+      aw_next.size = 3'd7;
+    end
+    aw_next.burst = BurstIncr;
+    aw_next.atop  = pick_atomic ? pick.atop : 6'b0;
+    aw_next.user  = {pick.src, pick.part};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_q <= '0;
-    end else begin
-      if (aw_ready_i) aw_valid_q <= 1'b0;
-      if (do_release) begin
-        aw_valid_q <= 1'b1;
-        aw_q <= '0;
-        aw_q.id <= {pick_atomic ? 2'b01 : 2'b00, (HbmIdW - 2)'(pick.src)};
-        // An atomic is one beat at its own address and size, so that AtomicCompare keeps the half
-        // its address names; writes move whole lines.
-        if (pick_atomic) begin
-          aw_q.addr <= {pick.block, pick.first_byte};
-          aw_q.len  <= 8'd0;
-          aw_q.size <= pick.asize;
-        end else begin
-          aw_q.addr <= {pick.block, pick.first_byte[ByteIdxW-1], 7'b0};
-          aw_q.len  <= 8'(pick.last_byte[ByteIdxW-1]) - 8'(pick.first_byte[ByteIdxW-1]);
-          aw_q.size <= 3'd7;
-        end
-        aw_q.burst <= BurstIncr;
-        aw_q.atop  <= pick_atomic ? pick.atop : 6'b0;
-        aw_q.user  <= {pick.src, pick.part};
-      end
+      aw_skid_valid_q <= 1'b0;
+      aw_skid_q <= '0;
+    end else if (!aw_valid_q || aw_ready_i) begin
+      aw_valid_q <= aw_skid_valid_q || do_release;
+      if (aw_skid_valid_q) aw_q <= aw_skid_q;
+      else if (do_release) aw_q <= aw_next;
+      aw_skid_valid_q <= 1'b0;
+    end else if (do_release) begin
+      aw_skid_valid_q <= 1'b1;
+      aw_skid_q <= aw_next;
     end
   end
 
@@ -440,21 +459,38 @@ module hsk_target_wr
       .w_ready_i
   );
 
+  // B port register
+  // B is registered at the port and buffered like R in the read side.
+  assign b_ready_o = (int'(b_count_q) + int'(b_in_valid_q)) < BDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) b_in_valid_q <= 1'b0;
+    else b_in_valid_q <= b_valid_i && b_ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    b_in_q <= b_i;
+  end
+
   // B buffer
-  hsk_fifo #(
-      .data_t(hbm_b_t),
-      .Depth (BDepth)
-  ) u_b_fifo (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(b_valid_i),
-      .push_ready_o(b_ready_o),
-      .push_data_i (b_i),
-      .pop_valid_o (b_head_valid),
-      .pop_ready_i (b_head_pop),
-      .pop_data_o  (b_head),
-      .count_o     (b_count)
-  );
+  assign b_head_valid = (b_count_q != '0) || b_in_valid_q;
+  assign b_head = (b_count_q == '0) ? b_in_q : b_buf_q[b_rd_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_rd_ptr_q <= '0;
+      b_wr_ptr_q <= '0;
+      b_count_q  <= '0;
+    end else begin
+      if (b_in_valid_q) b_wr_ptr_q <= (b_wr_ptr_q == BPtrW'(BDepth - 1)) ? '0 : b_wr_ptr_q + 1'b1;
+      if (b_head_pop) b_rd_ptr_q <= (b_rd_ptr_q == BPtrW'(BDepth - 1)) ? '0 : b_rd_ptr_q + 1'b1;
+      b_count_q <= b_count_q + BCountW'(b_in_valid_q) - BCountW'(b_head_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_in_valid_q) b_buf_q[b_wr_ptr_q] <= b_in_q;
+  end
 
   assign b_is_write = (b_head.id[HbmIdW-1-:2] == 2'b00);
   assign b_is_atomic = (b_head.id[HbmIdW-1-:2] == 2'b01);
@@ -626,8 +662,15 @@ module hsk_target_wr
       act && !pick_queued |-> !push_older_queued)
   else $error("hsk_target_wr: pushed element passed an older one of its source");
 
-  a_b_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_ready_o == (int'(b_count) < BDepth));
+  a_b_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_in_valid_q |-> int'(b_count_q) < BDepth)
+  else $error("hsk_target_wr: B registered at the port without room in the buffer");
+
+  a_b_head_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_head_valid && !b_head_pop |=> b_head_valid && $stable(
+      b_head
+  ));
 
   a_b_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
