@@ -45,6 +45,13 @@ module hsk_target_counts
   line_mask_t push_wr_lines;
   logic wr_remove_q;
   logic [1:0] entries_freed_q;
+  logic [LinesPerBlock-1:0][1:0] units_freed_q;
+  logic rd_drop_q;
+  line_mask_t rd_drop_lines_q;
+  logic wr_drop_entry_q;
+  logic wr_drop_unit_q;
+  line_mask_t wr_drop_unit_lines_q;
+  logic rdq_pop_q;
   logic [RspEntryW:0] free_entries_d;
   logic [LinesPerBlock-1:0][RspUnitW-1:0] free_units_d;
   logic [7:0] free_rd_queue_d;
@@ -63,21 +70,21 @@ module hsk_target_counts
   assign push_wr_entry = wr_push_i && !wr_push_unit_i;
   assign push_wr_lines = wr_push_unit_i ? 2'b11 : '0;
 
-  // Freed entries are counted a cycle late, which keeps the pop's choice of entry off the path into
-  // the counts left to other sources.
+  // Returns are counted a cycle late, which keeps the read and write picks and the pop's choice of
+  // entry off the paths into the counts. Pushes are taken off at once.
   assign free_entries_d = free_entries_o + (RspEntryW + 1)'(entries_freed_q) +
-      (RspEntryW + 1)'(wr_drop_entry_i) - (RspEntryW + 1)'(push_wr_entry);
+      (RspEntryW + 1)'(wr_drop_entry_q) - (RspEntryW + 1)'(push_wr_entry);
 
   always_comb begin
     for (int h = 0; h < LinesPerBlock; h++) begin
-      free_units_d[h] = free_units_o[h] + RspUnitW'(units_freed_i[h]) +
-          RspUnitW'(rd_drop_i && rd_drop_lines_i[h]) +
-          RspUnitW'(wr_drop_unit_i && wr_drop_unit_lines_i[h]) -
+      free_units_d[h] = free_units_o[h] + RspUnitW'(units_freed_q[h]) +
+          RspUnitW'(rd_drop_q && rd_drop_lines_q[h]) +
+          RspUnitW'(wr_drop_unit_q && wr_drop_unit_lines_q[h]) -
           RspUnitW'(rd_push_i && rd_push_lines_i[h]) - RspUnitW'(push_wr_lines[h]);
     end
   end
 
-  assign free_rd_queue_d = free_rd_queue_o + 8'(rdq_pop_i) - 8'(rd_push_i);
+  assign free_rd_queue_d = free_rd_queue_o + 8'(rdq_pop_q) - 8'(rd_push_i);
   // A write queue slot is counted free a cycle after it is, when the queue's next free slot can
   // see it.
   assign free_wr_queue_d = free_wr_queue_o + 8'(wr_remove_q) - 8'(wr_push_i);
@@ -92,9 +99,23 @@ module hsk_target_counts
       free_wr_queue_o <= 8'(Cfg.WrElemDepth);
       wr_remove_q <= 1'b0;
       entries_freed_q <= '0;
+      units_freed_q <= '0;
+      rd_drop_q <= 1'b0;
+      rd_drop_lines_q <= '0;
+      wr_drop_entry_q <= 1'b0;
+      wr_drop_unit_q <= 1'b0;
+      wr_drop_unit_lines_q <= '0;
+      rdq_pop_q <= 1'b0;
     end else begin
       wr_remove_q <= wr_remove_i;
       entries_freed_q <= entries_freed_i;
+      units_freed_q <= units_freed_i;
+      rd_drop_q <= rd_drop_i;
+      rd_drop_lines_q <= rd_drop_lines_i;
+      wr_drop_entry_q <= wr_drop_entry_i;
+      wr_drop_unit_q <= wr_drop_unit_i;
+      wr_drop_unit_lines_q <= wr_drop_unit_lines_i;
+      rdq_pop_q <= rdq_pop_i;
       free_entries_o <= free_entries_d;
       free_units_o <= free_units_d;
       free_rd_queue_o <= free_rd_queue_d;

@@ -121,6 +121,9 @@ module hsk_target_rsp
   logic wpend_q;
   entry_t wpend_entry_q;
   logic [FnumW-1:0] wpend_fnum_q;
+  logic wpend_stale_q;
+  logic wpend_fail_q;
+  logic [PeerW-1:0] wpend_peer_q;
   logic atomic_pend_q;
   entry_t atomic_pend_entry_q;
   logic atomic_pend_stale_q;
@@ -183,8 +186,16 @@ module hsk_target_rsp
       comp_valid_q <= comp_in_valid;
       if (comp_in_valid) begin
         comp_q <= comp_in;
-        comp_fnum_q <= comp_in_pend ? atomic_pend_fnum_q : fnum_q[comp_in.entry];
-        comp_peer_q <= comp_in_pend ? atomic_pend_peer_q : peer_q[comp_in.entry];
+        if (comp_in_pend) begin
+          comp_fnum_q <= atomic_pend_fnum_q;
+          comp_peer_q <= atomic_pend_peer_q;
+        end else if (comp_in_wpend) begin
+          comp_fnum_q <= wpend_fnum_q;
+          comp_peer_q <= wpend_peer_q;
+        end else begin
+          comp_fnum_q <= fnum_q[comp_in.entry];
+          comp_peer_q <= peer_q[comp_in.entry];
+        end
         if (comp_in_pend) comp_ended_q <= !fnum_open_i[atomic_pend_fnum_q];
         else if (comp_in_wpend) comp_ended_q <= !fnum_open_i[wpend_fnum_q];
         else comp_ended_q <= ended_q[comp_in.entry];
@@ -192,7 +203,7 @@ module hsk_target_rsp
     end
   end
 
-  // A guard-refused atomic's answer can be taken while its entry is still being written.
+  // A guard-refused answer can be taken while its entry is still being written.
   assign comp_in_pend = atomic_pend_q && (comp_in.entry == atomic_pend_entry_q);
   assign comp_in_wpend = wpend_q && (comp_in.entry == wpend_entry_q);
 
@@ -239,8 +250,8 @@ module hsk_target_rsp
   );
 
   // Pools
-  // The pool sees the write allocation and the read allocation of this cycle. An atomic's entry is
-  // written a cycle after its release, from the registers below.
+  // The pool sees the write allocation and the read allocation of this cycle. The state of a write
+  // entry and of an atomic's unit is set up a cycle later, from the registers below.
   hsk_target_rsp_pool #(
       .Cfg(Cfg)
   ) u_pool (
@@ -319,10 +330,17 @@ module hsk_target_rsp
       wpend_q <= 1'b0;
       wpend_entry_q <= '0;
       wpend_fnum_q <= '0;
+      wpend_stale_q <= 1'b0;
+      wpend_fail_q <= 1'b0;
+      wpend_peer_q <= '0;
     end else begin
       wpend_q <= walloc_valid_i && walloc_ready_o;
       wpend_entry_q <= walloc_entry;
       wpend_fnum_q <= walloc_i.fnum;
+      wpend_stale_q <= walloc_i.stale ||
+          (sess_restart_valid_i && (sess_restart_peer_i == walloc_i.info.peer));
+      wpend_fail_q <= walloc_i.guard_fail;
+      wpend_peer_q <= walloc_i.info.peer;
     end
   end
 
@@ -433,14 +451,14 @@ module hsk_target_rsp
       end
 
       // allocation
-      // A write entry takes its ended flag a cycle after allocation, from a register, to keep the
-      // write pick and the frame lookup off the flags. The flag is cleared at allocation so that
-      // the frame-end loop still sees the entry in between, and a completion then is bypassed.
-      if (walloc_valid_i && walloc_ready_o) begin
-        set_up(walloc_entry, walloc_i.stale, 1'b0, walloc_i.guard_fail, walloc_i.fnum,
-               walloc_i.info.peer);
+      // A write entry is set up a cycle after its allocation, from registers, which keeps the write
+      // side's release out of the entry flops. As for an atomic, a restart in between is applied
+      // here and the frame state is read here, since the loops above do not see the entry yet.
+      if (wpend_q) begin
+        set_up(wpend_entry_q,
+               wpend_stale_q || (sess_restart_valid_i && (sess_restart_peer_i == wpend_peer_q)),
+               !fnum_open_i[wpend_fnum_q], wpend_fail_q, wpend_fnum_q, wpend_peer_q);
       end
-      if (wpend_q) ended_q[wpend_entry_q] <= !fnum_open_i[wpend_fnum_q];
       // A read and an atomic never take a unit in the same cycle. Each writes its entry from its
       // own unit number, so the atomic's late release does not steer the read's entry.
       if (read_fire) begin
@@ -493,8 +511,8 @@ module hsk_target_rsp
       comp_valid && comp_to_flist |-> !ended_q[comp_q.entry])
   else $error("hsk_target_rsp: completion of an ended frame routed to a frame list");
 
-  a_wpend_used :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wpend_q |-> used_q[wpend_entry_q]);
+  a_wpend_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wpend_q |-> !used_q[wpend_entry_q]);
 
   a_comp_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) comp_valid |-> used_q[comp_q.entry])

@@ -93,6 +93,8 @@ module hsk_target_rsp_out
   end
 
   // Descriptor RAMs
+  // Write enable and address are steered by the pop's read, which comes from flops, and not by the
+  // allocation, which is decided late in the cycle. The two never meet on one bank.
   for (genvar c = 0; c < 2; c++) begin : g_desc
     for (genvar b = 0; b < 2; b++) begin : g_bank
       localparam int unsigned BankDepth = (c == 0) ? WrBankDepth : RdBankDepth;
@@ -108,8 +110,8 @@ module hsk_target_rsp_out
       ) u_ram (
           .clk_i,
           .req_i  (ram_we[c][b] || ram_rd[c][b]),
-          .we_i   (ram_we[c][b]),
-          .addr_i (ram_we[c][b] ? desc_idx_i[c][BankAddrW:1] : rrd_entry_q[BankAddrW:1]),
+          .we_i   (!ram_rd[c][b]),
+          .addr_i (ram_rd[c][b] ? rrd_entry_q[BankAddrW:1] : desc_idx_i[c][BankAddrW:1]),
           .wdata_i(desc_info_i[c]),
           .rdata_o(ram_rdata[c][b])
       );

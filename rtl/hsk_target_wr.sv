@@ -107,6 +107,21 @@ module hsk_target_wr
   logic [Depth-1:0] q_decided;
   logic [Depth-1:0] q_source_free;
   logic [Depth-1:0] q_source_ok;
+  logic [Depth-1:0] q_source_state;
+  logic [MaxPeers-1:0] source_write_ok;
+  logic [MaxPeers-1:0] source_atomic_ok;
+  logic [Depth-1:0] q_data_atomic;
+  logic [Depth-1:0] q_release_go;
+  logic [Depth-1:0] q_fail_go;
+  logic push_data_atomic;
+  logic pick_wrelease;
+  logic pick_rrelease;
+  logic pick_wfail;
+  logic pick_rfail;
+  logic pick_walloc_go;
+  logic pick_ralloc_go;
+  logic pick_release_go;
+  logic pick_fail_go;
   logic push_source_ok;
   logic push_older_queued;
   logic push_decided;
@@ -117,7 +132,6 @@ module hsk_target_wr
   logic bypass;
   tgt_wr_elem_t pick;
   logic [HazIdxW-1:0] pick_hazard;
-  logic alloc_ok;
   logic ralloc_wait_q;
   logic drop_free_q;
   logic [HazIdxW-1:0] drop_free_hazard_q;
@@ -223,10 +237,8 @@ module hsk_target_wr
       released2_src_q <= '0;
       released2_atomic_q <= 1'b0;
     end else begin
-      for (int s = 0; s < MaxPeers; s++) begin
-        write_ok_q[s]  <= !atomic_out_q[s];
-        atomic_ok_q[s] <= !atomic_out_q[s] && (outstanding_q[s] == '0);
-      end
+      write_ok_q <= source_write_ok;
+      atomic_ok_q <= source_atomic_ok;
       released_q <= do_release;
       released_src_q <= pick.src;
       released_atomic_q <= pick_atomic;
@@ -241,13 +253,29 @@ module hsk_target_wr
     end
   end
 
-  // Source state per candidate
-  // Whether a source may release a write or an atomic comes from flops, corrected for a release
-  // of the same source in the last cycle.
+`ifndef SYNTHESIS
+  logic [Depth-1:0] q_source_lookup;
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      q_source_ok[k] = (q_elem[k].is_atomic ? atomic_ok_q[q_elem[k].src] :
-          write_ok_q[q_elem[k].src]) && !(released_q && (released_src_q == q_elem[k].src) &&
+      q_source_lookup[k] = q_elem[k].is_atomic ? atomic_ok_q[q_elem[k].src] :
+          write_ok_q[q_elem[k].src];
+    end
+  end
+`endif
+
+  always_comb begin
+    for (int s = 0; s < MaxPeers; s++) begin
+      source_write_ok[s]  = !atomic_out_q[s];
+      source_atomic_ok[s] = !atomic_out_q[s] && (outstanding_q[s] == '0);
+    end
+  end
+
+  // Source state per candidate
+  // Whether a source may release a write or an atomic comes from flops, the queue's per slot,
+  // corrected for a release of the same source in the last two cycles.
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      q_source_ok[k] = q_source_state[k] && !(released_q && (released_src_q == q_elem[k].src) &&
           (released_atomic_q || q_elem[k].is_atomic)) && !(released2_q &&
           (released2_src_q == q_elem[k].src) && (released2_atomic_q || q_elem[k].is_atomic));
     end
@@ -307,21 +335,55 @@ module hsk_target_wr
     end
   end
 
-  assign pick_valid = sel_valid || push_eligible;
+  assign pick_valid  = sel_valid || push_eligible;
   assign pick_queued = sel_valid;
 
   // Release
+  // Each slot works out on its own flops whether it would be released or refused, and the pick
+  // only selects among those, so the wide element select stays off the decision. The two
+  // allocation readies come last, because the read class waits on the read side's request.
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      q_data_atomic[k] = q_elem[k].is_atomic && (q_elem[k].atop[5:4] != AtopStore);
+      q_release_go[k] = !q_discard[k] && q_elem[k].guard_ok && aw_free;
+      q_fail_go[k] = !q_discard[k] && !q_elem[k].guard_ok && fail_ready_i;
+    end
+  end
+
+  assign push_data_atomic = push_elem_i.is_atomic && (push_elem_i.atop[5:4] != AtopStore);
+
+  always_comb begin
+    if (sel_valid) begin
+      pick_wrelease = ((q_pick & q_release_go & ~q_data_atomic) != '0);
+      pick_rrelease = ((q_pick & q_release_go & q_data_atomic) != '0);
+      pick_wfail = ((q_pick & q_fail_go & ~q_data_atomic) != '0);
+      pick_rfail = ((q_pick & q_fail_go & q_data_atomic) != '0);
+    end else begin
+      pick_wrelease = !push_data_atomic && !fnum_discard_i[push_elem_i.fnum] &&
+          push_elem_i.guard_ok && aw_free;
+      pick_rrelease = push_data_atomic && !fnum_discard_i[push_elem_i.fnum] &&
+          push_elem_i.guard_ok && aw_free;
+      pick_wfail = !push_data_atomic && !fnum_discard_i[push_elem_i.fnum] &&
+          !push_elem_i.guard_ok && fail_ready_i;
+      pick_rfail = push_data_atomic && !fnum_discard_i[push_elem_i.fnum] &&
+          !push_elem_i.guard_ok && fail_ready_i;
+    end
+  end
+
+  assign pick_walloc_go = walloc_ready_i && (pick_wrelease || pick_wfail);
+  assign pick_ralloc_go = ralloc_ready_i && (pick_rrelease || pick_rfail);
+  assign pick_release_go = (walloc_ready_i && pick_wrelease) || (ralloc_ready_i && pick_rrelease);
+  assign pick_fail_go = (walloc_ready_i && pick_wfail) || (ralloc_ready_i && pick_rfail);
+
   assign pick_atomic = pick.is_atomic;
   assign pick_data_atomic = pick.is_atomic && (pick.atop[5:4] != AtopStore);
   assign discard_now = sel_valid ? ((q_pick & q_discard) != '0) : fnum_discard_i[push_elem_i.fnum];
   assign pick_stale = sel_valid ? ((q_pick & q_stale) != '0) :
       (push_restart_gen_i != restart_gen_i[push_elem_i.src]);
   assign accept_now = !discard_now;
-  assign alloc_ok = pick_data_atomic ? ralloc_ready_i : walloc_ready_i;
   assign do_drop = pick_valid && discard_now && job_room;
-  assign do_fail = pick_valid && accept_now && !pick.guard_ok && alloc_ok && fail_ready_i &&
-      job_room;
-  assign do_release = pick_valid && accept_now && pick.guard_ok && alloc_ok && aw_free && job_room;
+  assign do_fail = pick_valid && pick_fail_go && job_room;
+  assign do_release = pick_valid && pick_release_go && job_room;
   assign act = do_drop || do_fail || do_release;
   assign remove = act && pick_queued;
   assign bypass = act && !pick_queued;
@@ -337,8 +399,8 @@ module hsk_target_wr
   assign ralloc_wait_o = ralloc_wait_q;
 
   // Allocation
-  assign walloc_valid_o = (do_fail || do_release) && !pick_data_atomic;
-  assign ralloc_valid_o = (do_fail || do_release) && pick_data_atomic;
+  assign walloc_valid_o = pick_valid && pick_walloc_go && job_room;
+  assign ralloc_valid_o = pick_valid && pick_ralloc_go && job_room;
   assign new_entry = pick_data_atomic ? {1'b1, ClassIdxW'(ralloc_unit_i)} : {1'b0, walloc_idx_i};
 
   always_comb begin
@@ -387,16 +449,19 @@ module hsk_target_wr
       .push_elem_i,
       .push_hazard_i,
       .push_restart_gen_i,
-      .bypass_i        (bypass),
-      .remove_i        (remove),
-      .remove_slot_i   (q_pick),
-      .valid_o         (q_valid),
-      .elem_o          (q_elem),
-      .hazard_o        (q_hazard),
-      .restart_gen_o   (q_gen),
-      .older_o         (older),
-      .older_src_o     (older_src),
-      .push_src_match_o(push_src_match)
+      .bypass_i          (bypass),
+      .source_write_ok_i (source_write_ok),
+      .source_atomic_ok_i(source_atomic_ok),
+      .remove_i          (remove),
+      .remove_slot_i     (q_pick),
+      .valid_o           (q_valid),
+      .elem_o            (q_elem),
+      .hazard_o          (q_hazard),
+      .restart_gen_o     (q_gen),
+      .source_ok_o       (q_source_state),
+      .older_o           (older),
+      .older_src_o       (older_src),
+      .push_src_match_o  (push_src_match)
   );
 
   // AW register and skid
@@ -686,6 +751,22 @@ module hsk_target_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_head_valid && !b_known |-> b_head_pop && !b_write_done && !b_atomic_take)
   else $error("hsk_target_wr: stray B took effect");
+
+  a_release_terms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid && accept_now |->
+      (do_release == (pick.guard_ok && aw_free && job_room &&
+                      (pick_data_atomic ? ralloc_ready_i : walloc_ready_i))) &&
+      (do_fail == (!pick.guard_ok && fail_ready_i && job_room &&
+                   (pick_data_atomic ? ralloc_ready_i : walloc_ready_i))) &&
+      (walloc_valid_o == ((do_fail || do_release) && !pick_data_atomic)) &&
+      (ralloc_valid_o == ((do_fail || do_release) && pick_data_atomic)))
+  else $error("hsk_target_wr: slot release terms disagree with the picked element");
+
+  a_source_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (q_valid & (q_source_state ^ q_source_lookup)) == '0)
+  else $error("hsk_target_wr: slot source state disagrees with its source");
 
   a_alloc_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

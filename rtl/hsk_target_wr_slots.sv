@@ -18,6 +18,9 @@ module hsk_target_wr_slots
     input  logic         [    HazIdxW-1:0]                  push_hazard_i,
     input  logic         [RestartGenW-1:0]                  push_restart_gen_i,
     input  logic                                            bypass_i,
+    // whether each source may release a write or an atomic in the next cycle
+    input  logic         [   MaxPeers-1:0]                  source_write_ok_i,
+    input  logic         [   MaxPeers-1:0]                  source_atomic_ok_i,
     // picked slot leaving
     input  logic                                            remove_i,
     input  logic         [      Depth-1:0]                  remove_slot_i,
@@ -26,6 +29,7 @@ module hsk_target_wr_slots
     output tgt_wr_elem_t [      Depth-1:0]                  elem_o,
     output logic         [      Depth-1:0][    HazIdxW-1:0] hazard_o,
     output logic         [      Depth-1:0][RestartGenW-1:0] restart_gen_o,
+    output logic         [      Depth-1:0]                  source_ok_o,
     output logic         [      Depth-1:0][      Depth-1:0] older_o,
     output logic         [      Depth-1:0][      Depth-1:0] older_src_o,
     // slots holding an element of the pushed element's source
@@ -122,6 +126,25 @@ module hsk_target_wr_slots
       free_lo_q <= free_lo;
       free_hi_valid_q <= free_hi_found && (free_hi != free_lo);
       free_hi_q <= free_hi;
+    end
+  end
+
+  // Source state per slot
+  // Each slot looks up its source's state a cycle ahead, from what the per-source flags will hold,
+  // which keeps the source lookup out of the pick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_ok_o <= '0;
+    end else begin
+      for (int k = 0; k < Depth; k++) begin
+        logic pushed;
+        logic [PeerW-1:0] source;
+        logic is_atomic;
+        pushed = push_i && free_valid && (free_slot == QueueIdxW'(k));
+        source = pushed ? push_elem_i.src : elem_o[k].src;
+        is_atomic = pushed ? push_elem_i.is_atomic : elem_o[k].is_atomic;
+        source_ok_o[k] <= is_atomic ? source_atomic_ok_i[source] : source_write_ok_i[source];
+      end
     end
   end
 
