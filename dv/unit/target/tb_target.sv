@@ -194,6 +194,9 @@ module tb_target;
   int cover_pairs = 0;
   int cover_whole_wait = 0;
   int cover_fnum_reuse = 0;
+  int hbm_r_held = 0;
+  int hbm_b_held = 0;
+  int min_hbm_held = 0;
   longint traffic_cycles = 0;
   int ar_count = 0;
   int aw_count = 0;
@@ -205,6 +208,14 @@ module tb_target;
       if (hbm_req.ar_valid && hbm_rsp.ar_ready) ar_count++;
       if (hbm_req.aw_valid && hbm_rsp.aw_ready) aw_count++;
       if (rsp_valid && rsp_ready) rsp_count++;
+    end
+  end
+
+  // R and B offered while the target holds its ready low
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (hbm_rsp.r_valid && !hbm_req.r_ready) hbm_r_held++;
+      if (hbm_rsp.b_valid && !hbm_req.b_ready) hbm_b_held++;
     end
   end
   always @(posedge clk) begin
@@ -1639,6 +1650,7 @@ module tb_target;
     void'($value$plusargs("ATOMIC_PCT=%d", atomic_pct));
     void'($value$plusargs("GAP_PCT=%d", gap_pct));
     void'($value$plusargs("TX_LANE_PCT=%d", tx_lane_pct));
+    void'($value$plusargs("MIN_HBM_HELD=%d", min_hbm_held));
     void'($value$plusargs("TX_DUMMY_PCT=%d", tx_dummy_pct));
     small_only = $test$plusargs("SMALL");
     void'($value$plusargs("LINE=%d", read_line));
@@ -1773,6 +1785,12 @@ module tb_target;
     end
     $display("tb_target: %0d cycles a read of both lines waited for a whole word",
              cover_whole_wait);
+    $display("tb_target: %0d cycles of R and %0d of B offered with the target's ready low",
+             hbm_r_held, hbm_b_held);
+    if (hbm_r_held < min_hbm_held || hbm_b_held < min_hbm_held) begin
+      $error("tb: R or B held by the target's ready in fewer than %0d cycles", min_hbm_held);
+      errors++;
+    end
     $display("tb_target: %0d frame numbers reused while entries of their last frame were at HBM",
              cover_fnum_reuse);
     $display("tb_target: per cycle of traffic %0.3f AR, %0.3f AW, %0.3f answers to tx",
