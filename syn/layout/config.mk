@@ -67,9 +67,12 @@ endif
 
 # The target, the largest unit with 44 macros, left 15,242 violations on wires over its read
 # buffer's macros at 40% utilization once its marks of old frames were added, the same in two runs,
-# so it gets a larger core.
+# so it gets a larger core. In that core the routed wires left the write data of its response data
+# buffer up to 18 ps less hold at BC than the repair had estimated, so its repairs keep 30 ps of
+# hold margin.
 ifeq ($(LAYOUT_UNIT),hsk_target)
 export CORE_UTILIZATION = 35
+export HOLD_SLACK_MARGIN = 30
 endif
 
 # Per-corner slack for the report check
