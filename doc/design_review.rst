@@ -10,7 +10,8 @@ shaper's grant path, tx's opening take, the HBM read IDs, the complete unit's ba
 plans for pooled response units and for a tx front end of two elements a cycle) were reviewed
 again from the requirements and the plan alone, and that review's cases are marked RV. Rows marked
 PD are faults that were shown at the block's ports after the units had been laid out, and the fixes
-for them were reviewed in the same way (RV-08 onward). Each row gives the failing case, its severity,
+for them were reviewed in the same way (RV-08 onward). The cases of the target's registered HBM
+inputs and its write release settled off the pick are marked TP. Each row gives the failing case, its severity,
 the fix now in the design or the specification, and the test or run that covers it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
 .. list-table::
@@ -653,3 +654,34 @@ the fix now in the design or the specification, and the test or run that covers 
      - An in-order frame that overran is answered NAK(expected) at every such arrival, and gap NAKs
        stay once per value.
      - ``rx_rsp_overrun_16`` (rx unit), ``make model`` (``rx_responses``, ``overrun_timed``)
+   * - TP-01
+     - A write refused by the guard posts its fail answer, which the completion path takes in the
+       cycle after the allocation. The entry's state is only set up at the end of that cycle, so the
+       answer would be routed by the frame number and source of the entry's previous use.
+     - high
+     - A fail answer taken in that cycle takes the frame number and source from the allocation
+       registers, as an atomic's already did.
+     - ``target_random_1`` to ``_3`` and ``target_stress`` (target unit), ``a_comp_used``
+   * - TP-02
+     - A session restart of a write's source falls in the cycle between its allocation and its
+       set-up. The restart marks only entries in use, so it misses the new entry, and the answer of
+       the abandoned session reaches tx.
+     - high
+     - The set-up drops the entry for a restart of the allocation cycle (registered) and of its own
+       cycle.
+     - ``target_restart``, ``target_late_restart`` and ``target_abandon_head`` (target unit)
+   * - TP-03
+     - With R registered at the port and RREADY taken from the buffer's count alone, a beat accepted
+       while the buffer has one free entry, with another beat in the port register, finds no room a
+       cycle later.
+     - high
+     - RREADY (and BREADY) counts the registered beat as taken.
+     - ``a_r_room`` and ``a_b_room``, ``target_random_1`` (R and B held by the target's ready)
+   * - TP-04
+     - An atomic's R looks up its unit and slots in the port register. If it arrived there before
+       the atomic's unit and slots were recorded, it would be written into another unit.
+     - medium
+     - Not changed. The unit is recorded the cycle after the release and the slots the cycle after
+       that, while the AW leaves at the earliest the cycle after the release and R follows its
+       handshake, so the R is in the port register in the cycle the slots appear at the earliest.
+     - ``atomics`` (top level), ``target_random_1`` to ``_3`` (target unit), ``a_r_write_known``

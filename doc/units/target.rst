@@ -100,7 +100,9 @@ blocked head waits.
 
 A read that may go takes a free response unit of the lines it touches (see Responses), which is also
 its response entry. The AR register is loaded in the same cycle with ID {1, unit}, the first
-touched 128-byte line of the block, INCR, size 7 and one or two beats. A read that the guard refused takes a unit too and
+touched 128-byte line of the block, INCR, size 7 and one or two beats. A skid register stands
+behind the AR register, and a read issues while the skid register is empty, so ARREADY only moves
+the two registers and never reaches the issue decision. A read that the guard refused takes a unit too and
 is answered with SLVERR without reaching HBM. A read whose frame has been discarded by the time it
 reaches the head is dropped, and its reservation is returned then.
 
@@ -110,8 +112,14 @@ for this reason. With 8 bits the two units of a word shared an ID, and an HBM ne
 second read of an ID until the first has returned then stalled every later read behind the one AR
 register (``target_id_hold`` went from 0.81 to 0.17 AR a cycle, with 162 of 200 frames refused).
 
-R beats pass a two-beat buffer, so RREADY comes from a flop. A beat is written into the response
-data buffer lanes of its line that the access touches, in the word of its unit. Writing only those
+Every R beat is registered at the port and then passes a two-beat buffer. RREADY is asserted while
+the buffer's count plus the registered beat is below two, so it comes from flops, and a beat taken
+in one cycle always finds room in the next. The registered beat is written on at once when the
+buffer is empty, so the port register adds no cycle: a beat taken at one edge is written into the
+response data buffer at the next, unless tx reads its lanes. The beat looks up its unit and the
+unit's touched slots while it is in the port register, which keeps those lookups out of the
+decision at the buffer head. A beat is written into the response data buffer lanes of its line
+that the access touches, in the word of its unit. Writing only those
 lanes matters: a beat that wrote all four lanes of its line waited for tx in about a third of the
 cycles with single-slot reads. R beats of atomics carry the
 atomic's write ID {3'b010, source}, and go to the unit of the atomic that source has outstanding. tx
@@ -130,7 +138,8 @@ the valid flops (the lowest one, or the highest when the last push took the lowe
 freed by a pick is counted free in ``rsv_o`` a cycle later, when the search can see it. rx decides a frame on ``fdec`` as soon as its last
 beat is in, which can be before the last elements of the frame are pushed. Every cycle we pick the oldest entry whose
 frame is decided (the decision cycle counts), that has no older entry of its source queued, and
-whose source is free for it. If no queue entry qualifies, the element pushed in this cycle can be
+whose source is free for it. Each slot looks up whether its source is free a cycle ahead, from what
+the per-source flags will hold, so that lookup is not in front of the pick. If no queue entry qualifies, the element pushed in this cycle can be
 picked under the same rules, without entering the queue. The pick acts in the same cycle, so a
 write loads the AW register at the edge after its frame's decision, or after its own push when that
 comes later. Only the oldest element of each source can be picked, which keeps each source in
@@ -149,13 +158,17 @@ order while the other sources pass a blocked one. What the pick needs depends on
      - a response entry
      - landing lines thrown away, hazard entry freed, answered SLVERR
    * - accepted write
-     - a response entry, the AW register, no atomic outstanding for the source
+     - a response entry, an empty AW skid register, no atomic outstanding for the source
      - AW with ID {3'b000, source}, lines drained into W, joins the source's B order list
    * - accepted atomic
      - as a write, and no write outstanding for the source
      - AW with ID {3'b010, source} and AWATOP, later writes of the source wait for its B
 
-The pick loads AW, pushes the landing job and allocates the response entry. The source's B order
+The pick loads AW, pushes the landing job and allocates the response entry. Each slot works out
+from its own flops whether it would be released or refused, the pick only selects that bit, and
+the two allocation readies are applied last, because the read class waits on the read side's
+request. The AW register has a skid register as AR has, and a write is released while it is empty.
+The source's B order
 list and atomic state are updated from a release register a cycle later, and whether a source is
 free for a write or an atomic is kept in flops another cycle on. The pick therefore also checks the
 releases of the last two cycles, so an atomic waits behind a write of its source just released and a
@@ -175,7 +188,8 @@ leaves one 32-byte slot, so the W beat is the landing line that holds it. A rele
 pushes a job with the landing lines into a four-entry queue. The drain reads one line a cycle while
 the three-beat W buffer has room for it, and a granted read frees the line in rx.
 
-All writes of one source share one HBM ID, so their B responses return in release order. The write
+All writes of one source share one HBM ID, so their B responses return in release order. B is
+registered at the port and buffered in the same way as R, also without an added cycle. The write
 side keeps, per source, a list of the hazard entries of its released writes, and a B answers the
 head of that list. An atomic has one B of its own, and a data-returning atomic also an R; it posts
 its completion when both have arrived. With only one atomic outstanding per source the atomic's ID
@@ -199,7 +213,8 @@ response unit, so its entry is the unit (256 of them). Writes and AtomicStore ta
 write-class entries. The read class keeps its descriptors in two RAM banks of 128 x 83 bits and the
 write class in two of 64 x 83 bits, even entries in one and odd in the other, written when the entry
 is allocated. When tx's side reads a descriptor from one bank, the class allocates from the other,
-so allocation and answers both run at one a cycle. Per entry, flops keep the frame number, source,
+so allocation and answers both run at one a cycle. A bank's address and write enable are therefore
+steered by the pop's read, which comes from flops, and only its select waits for the allocation. Per entry, flops keep the frame number, source,
 status, drop flag and link.
 
 The response data buffer has 128 words of 256 bytes, one lane per block slot, and each word holds
@@ -380,11 +395,12 @@ still at HBM never drops or delays them. For example, frame number 3 of an accep
 reads wait 1,500 cycles for HBM can carry the next frame after a few cycles, and if that frame is
 discarded only its own entries are marked to be dropped.
 
-A write entry takes its flag a cycle after allocation, from a registered copy of the entry and frame
-number, because the lookup of the frame state behind the write pick does not fit in the cycle. The
-flag is cleared at allocation, so a frame end registered in the cycle after still finds the entry
-open and sets it. A fail answer taken in that cycle reads the frame state directly instead of the
-flag. Atomics write their entries from a register in the same way. Note that the first write of a
+A write entry is set up a cycle after its allocation, from registers that hold its entry, frame
+number, source and marks, because the write pick does not leave time for the entry flops in the
+same cycle. The frame-end and restart loops do not see the entry in that cycle, so the set-up reads
+the frame state itself (a frame end registered then has already moved the number on) and applies a
+restart of that cycle, and a fail answer taken in that cycle takes the frame number and source from
+the registers. Atomics set up their units from a register in the same way. Note that the first write of a
 frame can be released in the cycle it is pushed, while its number is still idle. Its flag is taken
 a cycle later, when the number is open, so its answer waits for the frame end like the others.
 
@@ -405,7 +421,7 @@ be dropped at the frame end.
    * - ``rsp_entries``
      - 128
      - a write or AtomicStore push
-     - a cycle after its entry is freed, or when it is dropped before release
+     - its entry is freed, or it is dropped before release
    * - ``rsp_units[line]``
      - 128 each
      - a read push, one for each line it touches, or a data-returning atomic push, one of each
@@ -422,6 +438,9 @@ be dropped at the frame end.
      - 32
      - a write or atomic push
      - the element leaves the write queue
+
+A push is taken off at once, and every return reaches the counts a cycle late, which keeps the
+read and write picks and the pop off the paths into them.
 
 Note that ``rsp_entries`` counts write-class entries only. rx charges a read one entry as well, which
 is merely conservative for one cycle. An AtomicStore needs no unit, though rx reserves one in each
@@ -557,6 +576,12 @@ Sizes and timing
    * - response data buffer
      - 8 x 128 x 256 bits
      - one-port RAMs, lane = block slot, two units per word
+   * - AR and AW registers
+     - one each, with a skid register
+     - flops
+   * - R and B port registers
+     - one beat each
+     - flops
    * - R, W and B buffers
      - 2, 3 and 2 entries
      - flops
@@ -592,37 +617,29 @@ other output comes from a register, the count or head of a FIFO, or the read dat
 registered. Inside the unit the submodules have more such paths (tx's ``rsp_ready_i``, for example,
 frees an entry in the same cycle), but each ends in a register before it reaches an output of the
 unit. ``make io-paths IO_UNIT=hsk_target``, which synthesizes the unit alone at the slow corner
-with the block's port budgets, finds only this path: two cells, 125 ps from the input pin to
-``rsp_valid_o``, with 425 ps of slack.
+with the block's port budgets, finds only this path: two cells, 188 ps from the input pin to
+``rsp_valid_o``, with 362 ps of slack.
 
 In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
-has about 195,000 cells and 42,300 um2 with units per line, against 147,000 and 34,700 before, most
-of it in the 512 response entries. Its worst path meets the 3.0 ns clock by 110 ps, which leaves
-room for the up to 150 ps that slack moves between runs. That path runs from the read side's
-handling of R beats into an atomic's status. Several
-stages are there for timing alone: completions are registered twice on their way into the lists, a
-pop reads its descriptor a cycle later, a frame list keeps its peer, a queued write's discard and
-stale marks are worked out per slot, the source state is updated from a release register, dropped
-writes leave the hazard table and the frame count a cycle late, answers leave the epoch counts a
-cycle late, and whether a source may release a write or an atomic is kept in flops. With the units
-per line came more: the write queue's next free slot is found from the valid flops alone, hazard
-frees reach the table a cycle after B, a discard reaches the picks a cycle late, an atomic takes a
-whole word so that its unit and ready come from flops, and an atomic's unit leaves the free flags
-and writes its entry a cycle after its release. Freed response entries reach ``rsp_entries`` a
-cycle after they are freed, which took the path from the pop's choice of entry into the counts left
-to other sources out of the cycle.
+has about 191,000 cells and 42,200 um2, most of it in the 512 response entries. Its worst path meets
+the 3.0 ns clock by 226 ps. That path runs from an R beat in the port register through the lookups
+of its unit into an atomic's status. The write release, whose path from a write slot into a
+descriptor RAM's address missed the clock before the release was decided per slot, has over
+1,000 ps of slack in a synthesis of the unit alone.
 
-In ``make synth`` of the current tree the target's worst path meets the clock by 12.5 ps, at the
-address pin of a descriptor bank of the output side. The same script gave -154.5 ps on the tree
-before the late count of freed entries, on ``u_counts.other_entries_o``.
-
-The marks of old frames add 16 flops and the frame sources of the decisions, and the push stamp
-gains a 16-way pick and a decrement beside the 64-way pick of the source's count. In one ``make
-synth`` run with them the paths into and out of the marks and the stamps had at least 1,356 ps of
-slack. The target's worst path in that run was -72.6 ps, from a write slot's source through the
-write pick into ``u_counts.other_units_o``, none of which changed, while the tree before gave
-+85.3 ps on ``u_counts.other_entries_o``. The shaper and tx, whose RTL did not change either, moved
-by +119 and -146 ps between the same two runs.
+Several stages are there for timing alone: completions are registered twice on their way into the
+lists, a pop reads its descriptor a cycle later, a frame list keeps its peer, a queued write's
+discard and stale marks are worked out per slot, the source state is updated from a release
+register, dropped writes leave the hazard table and the frame count a cycle late, answers leave the
+epoch counts a cycle late, and whether a source may release a write or an atomic is kept in flops.
+With the units per line came more: the write queue's next free slot is found from the valid flops
+alone, hazard frees reach the table a cycle after B, a discard reaches the picks a cycle late, an
+atomic takes a whole word so that its unit and ready come from flops, and an atomic's unit leaves
+the free flags and writes its entry a cycle after its release. For the layout and the write release
+came the last ones: R and B are registered at the port, AR and AW have skid registers, each write
+slot looks up its source's state a cycle ahead and works out its own release, a write entry is set
+up a cycle after its allocation, the descriptor RAMs are steered by the pop's read, and every return
+reaches the free counts a cycle late.
 
 Limits
 ^^^^^^
@@ -721,6 +738,10 @@ source taken in the abandonment's own cycle is an error.
    * - ``target_late_restart``
      - frames decided early where the counts allow (80 %), and at each push after an acceptance a
        20 % chance that the frame's source is abandoned in that cycle
+
+The testbench also prints how many cycles HBM offered R and B while the target held its ready low
+(up to 2,500 for R and 122 for B in one test, from collisions with tx's reads and from the buffers
+filling), and ``target_random_1`` fails unless both happen at least once.
 
 The testbench counts free units per line as rx does and prints how many cycles a read of both lines
 waited for a whole word while each line had a unit free (195 in ``target_claim``, none in the other
