@@ -86,6 +86,8 @@ module hsk_target_wr
 );
 
   localparam int unsigned BDepth = 2;
+  localparam int unsigned BPtrW = $clog2(BDepth);
+  localparam int unsigned BCountW = $clog2(BDepth + 1);
   localparam int unsigned OutstandingW = HazIdxW + 1;
 
   // queue
@@ -105,6 +107,21 @@ module hsk_target_wr
   logic [Depth-1:0] q_decided;
   logic [Depth-1:0] q_source_free;
   logic [Depth-1:0] q_source_ok;
+  logic [Depth-1:0] q_source_state;
+  logic [MaxPeers-1:0] source_write_ok;
+  logic [MaxPeers-1:0] source_atomic_ok;
+  logic [Depth-1:0] q_data_atomic;
+  logic [Depth-1:0] q_release_go;
+  logic [Depth-1:0] q_fail_go;
+  logic push_data_atomic;
+  logic pick_wrelease;
+  logic pick_rrelease;
+  logic pick_wfail;
+  logic pick_rfail;
+  logic pick_walloc_go;
+  logic pick_ralloc_go;
+  logic pick_release_go;
+  logic pick_fail_go;
   logic push_source_ok;
   logic push_older_queued;
   logic push_decided;
@@ -115,7 +132,6 @@ module hsk_target_wr
   logic bypass;
   tgt_wr_elem_t pick;
   logic [HazIdxW-1:0] pick_hazard;
-  logic alloc_ok;
   logic ralloc_wait_q;
   logic drop_free_q;
   logic [HazIdxW-1:0] drop_free_hazard_q;
@@ -168,15 +184,23 @@ module hsk_target_wr
   entry_t new_entry;
 
 
-  // AW
+  // AW register and skid
   logic aw_valid_q;
   hbm_aw_t aw_q;
+  logic aw_skid_valid_q;
+  hbm_aw_t aw_skid_q;
+  hbm_aw_t aw_next;
 
   // B
+  logic b_in_valid_q;
+  hbm_b_t b_in_q;
+  hbm_b_t [BDepth-1:0] b_buf_q;
+  logic [BPtrW-1:0] b_rd_ptr_q;
+  logic [BPtrW-1:0] b_wr_ptr_q;
+  logic [BCountW-1:0] b_count_q;
   logic b_head_valid;
   hbm_b_t b_head;
   logic b_head_pop;
-  logic [$clog2(BDepth+1)-1:0] b_count;
   logic b_is_write;
   logic b_is_atomic;
   logic b_known;
@@ -213,10 +237,8 @@ module hsk_target_wr
       released2_src_q <= '0;
       released2_atomic_q <= 1'b0;
     end else begin
-      for (int s = 0; s < MaxPeers; s++) begin
-        write_ok_q[s]  <= !atomic_out_q[s];
-        atomic_ok_q[s] <= !atomic_out_q[s] && (outstanding_q[s] == '0);
-      end
+      write_ok_q <= source_write_ok;
+      atomic_ok_q <= source_atomic_ok;
       released_q <= do_release;
       released_src_q <= pick.src;
       released_atomic_q <= pick_atomic;
@@ -231,13 +253,29 @@ module hsk_target_wr
     end
   end
 
-  // Source state per candidate
-  // Whether a source may release a write or an atomic comes from flops, corrected for a release
-  // of the same source in the last cycle.
+`ifndef SYNTHESIS
+  logic [Depth-1:0] q_source_lookup;
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      q_source_ok[k] = (q_elem[k].is_atomic ? atomic_ok_q[q_elem[k].src] :
-          write_ok_q[q_elem[k].src]) && !(released_q && (released_src_q == q_elem[k].src) &&
+      q_source_lookup[k] = q_elem[k].is_atomic ? atomic_ok_q[q_elem[k].src] :
+          write_ok_q[q_elem[k].src];
+    end
+  end
+`endif
+
+  always_comb begin
+    for (int s = 0; s < MaxPeers; s++) begin
+      source_write_ok[s]  = !atomic_out_q[s];
+      source_atomic_ok[s] = !atomic_out_q[s] && (outstanding_q[s] == '0);
+    end
+  end
+
+  // Source state per candidate
+  // Whether a source may release a write or an atomic comes from flops, the queue's per slot,
+  // corrected for a release of the same source in the last two cycles.
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      q_source_ok[k] = q_source_state[k] && !(released_q && (released_src_q == q_elem[k].src) &&
           (released_atomic_q || q_elem[k].is_atomic)) && !(released2_q &&
           (released2_src_q == q_elem[k].src) && (released2_atomic_q || q_elem[k].is_atomic));
     end
@@ -269,7 +307,8 @@ module hsk_target_wr
       (fnum_discard_i[push_elem_i.fnum] || !push_elem_i.guard_ok ||
        push_source_ok);
 
-  assign aw_free = !aw_valid_q || aw_ready_i;
+  // A release needs an empty skid register, so AWREADY stays out of the pick.
+  assign aw_free = !aw_skid_valid_q;
 
   // Pick
   // The oldest eligible queue entry goes first, and the element pushed in this cycle only when no
@@ -296,21 +335,55 @@ module hsk_target_wr
     end
   end
 
-  assign pick_valid = sel_valid || push_eligible;
+  assign pick_valid  = sel_valid || push_eligible;
   assign pick_queued = sel_valid;
 
   // Release
+  // Each slot works out on its own flops whether it would be released or refused, and the pick
+  // only selects among those, so the wide element select stays off the decision. The two
+  // allocation readies come last, because the read class waits on the read side's request.
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      q_data_atomic[k] = q_elem[k].is_atomic && (q_elem[k].atop[5:4] != AtopStore);
+      q_release_go[k] = !q_discard[k] && q_elem[k].guard_ok && aw_free;
+      q_fail_go[k] = !q_discard[k] && !q_elem[k].guard_ok && fail_ready_i;
+    end
+  end
+
+  assign push_data_atomic = push_elem_i.is_atomic && (push_elem_i.atop[5:4] != AtopStore);
+
+  always_comb begin
+    if (sel_valid) begin
+      pick_wrelease = ((q_pick & q_release_go & ~q_data_atomic) != '0);
+      pick_rrelease = ((q_pick & q_release_go & q_data_atomic) != '0);
+      pick_wfail = ((q_pick & q_fail_go & ~q_data_atomic) != '0);
+      pick_rfail = ((q_pick & q_fail_go & q_data_atomic) != '0);
+    end else begin
+      pick_wrelease = !push_data_atomic && !fnum_discard_i[push_elem_i.fnum] &&
+          push_elem_i.guard_ok && aw_free;
+      pick_rrelease = push_data_atomic && !fnum_discard_i[push_elem_i.fnum] &&
+          push_elem_i.guard_ok && aw_free;
+      pick_wfail = !push_data_atomic && !fnum_discard_i[push_elem_i.fnum] &&
+          !push_elem_i.guard_ok && fail_ready_i;
+      pick_rfail = push_data_atomic && !fnum_discard_i[push_elem_i.fnum] &&
+          !push_elem_i.guard_ok && fail_ready_i;
+    end
+  end
+
+  assign pick_walloc_go = walloc_ready_i && (pick_wrelease || pick_wfail);
+  assign pick_ralloc_go = ralloc_ready_i && (pick_rrelease || pick_rfail);
+  assign pick_release_go = (walloc_ready_i && pick_wrelease) || (ralloc_ready_i && pick_rrelease);
+  assign pick_fail_go = (walloc_ready_i && pick_wfail) || (ralloc_ready_i && pick_rfail);
+
   assign pick_atomic = pick.is_atomic;
   assign pick_data_atomic = pick.is_atomic && (pick.atop[5:4] != AtopStore);
   assign discard_now = sel_valid ? ((q_pick & q_discard) != '0) : fnum_discard_i[push_elem_i.fnum];
   assign pick_stale = sel_valid ? ((q_pick & q_stale) != '0) :
       (push_restart_gen_i != restart_gen_i[push_elem_i.src]);
   assign accept_now = !discard_now;
-  assign alloc_ok = pick_data_atomic ? ralloc_ready_i : walloc_ready_i;
   assign do_drop = pick_valid && discard_now && job_room;
-  assign do_fail = pick_valid && accept_now && !pick.guard_ok && alloc_ok && fail_ready_i &&
-      job_room;
-  assign do_release = pick_valid && accept_now && pick.guard_ok && alloc_ok && aw_free && job_room;
+  assign do_fail = pick_valid && pick_fail_go && job_room;
+  assign do_release = pick_valid && pick_release_go && job_room;
   assign act = do_drop || do_fail || do_release;
   assign remove = act && pick_queued;
   assign bypass = act && !pick_queued;
@@ -326,8 +399,8 @@ module hsk_target_wr
   assign ralloc_wait_o = ralloc_wait_q;
 
   // Allocation
-  assign walloc_valid_o = (do_fail || do_release) && !pick_data_atomic;
-  assign ralloc_valid_o = (do_fail || do_release) && pick_data_atomic;
+  assign walloc_valid_o = pick_valid && pick_walloc_go && job_room;
+  assign ralloc_valid_o = pick_valid && pick_ralloc_go && job_room;
   assign new_entry = pick_data_atomic ? {1'b1, ClassIdxW'(ralloc_unit_i)} : {1'b0, walloc_idx_i};
 
   always_comb begin
@@ -376,44 +449,55 @@ module hsk_target_wr
       .push_elem_i,
       .push_hazard_i,
       .push_restart_gen_i,
-      .bypass_i        (bypass),
-      .remove_i        (remove),
-      .remove_slot_i   (q_pick),
-      .valid_o         (q_valid),
-      .elem_o          (q_elem),
-      .hazard_o        (q_hazard),
-      .restart_gen_o   (q_gen),
-      .older_o         (older),
-      .older_src_o     (older_src),
-      .push_src_match_o(push_src_match)
+      .bypass_i          (bypass),
+      .source_write_ok_i (source_write_ok),
+      .source_atomic_ok_i(source_atomic_ok),
+      .remove_i          (remove),
+      .remove_slot_i     (q_pick),
+      .valid_o           (q_valid),
+      .elem_o            (q_elem),
+      .hazard_o          (q_hazard),
+      .restart_gen_o     (q_gen),
+      .source_ok_o       (q_source_state),
+      .older_o           (older),
+      .older_src_o       (older_src),
+      .push_src_match_o  (push_src_match)
   );
 
-  // AW register
+  // AW register and skid
+  always_comb begin
+    aw_next = '0;
+    aw_next.id = {pick_atomic ? 2'b01 : 2'b00, (HbmIdW - 2)'(pick.src)};
+    // An atomic is one beat at its own address and size, so that AtomicCompare keeps the half its
+    // address names; writes move whole lines.
+    if (pick_atomic) begin
+      aw_next.addr = {pick.block, pick.first_byte};
+      aw_next.len  = 8'd0;
+      aw_next.size = pick.asize;
+    end else begin
+      aw_next.addr = {pick.block, pick.first_byte[ByteIdxW-1], 7'b0};
+      aw_next.len  = 8'(pick.last_byte[ByteIdxW-1]) - 8'(pick.first_byte[ByteIdxW-1]);
+      aw_next.size = 3'd7;
+    end
+    aw_next.burst = BurstIncr;
+    aw_next.atop  = pick_atomic ? pick.atop : 6'b0;
+    aw_next.user  = {pick.src, pick.part};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_q <= '0;
-    end else begin
-      if (aw_ready_i) aw_valid_q <= 1'b0;
-      if (do_release) begin
-        aw_valid_q <= 1'b1;
-        aw_q <= '0;
-        aw_q.id <= {pick_atomic ? 2'b01 : 2'b00, (HbmIdW - 2)'(pick.src)};
-        // An atomic is one beat at its own address and size, so that AtomicCompare keeps the half
-        // its address names; writes move whole lines.
-        if (pick_atomic) begin
-          aw_q.addr <= {pick.block, pick.first_byte};
-          aw_q.len  <= 8'd0;
-          aw_q.size <= pick.asize;
-        end else begin
-          aw_q.addr <= {pick.block, pick.first_byte[ByteIdxW-1], 7'b0};
-          aw_q.len  <= 8'(pick.last_byte[ByteIdxW-1]) - 8'(pick.first_byte[ByteIdxW-1]);
-          aw_q.size <= 3'd7;
-        end
-        aw_q.burst <= BurstIncr;
-        aw_q.atop  <= pick_atomic ? pick.atop : 6'b0;
-        aw_q.user  <= {pick.src, pick.part};
-      end
+      aw_skid_valid_q <= 1'b0;
+      aw_skid_q <= '0;
+    end else if (!aw_valid_q || aw_ready_i) begin
+      aw_valid_q <= aw_skid_valid_q || do_release;
+      if (aw_skid_valid_q) aw_q <= aw_skid_q;
+      else if (do_release) aw_q <= aw_next;
+      aw_skid_valid_q <= 1'b0;
+    end else if (do_release) begin
+      aw_skid_valid_q <= 1'b1;
+      aw_skid_q <= aw_next;
     end
   end
 
@@ -440,21 +524,38 @@ module hsk_target_wr
       .w_ready_i
   );
 
+  // B port register
+  // B is registered at the port and buffered like R in the read side.
+  assign b_ready_o = (int'(b_count_q) + int'(b_in_valid_q)) < BDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) b_in_valid_q <= 1'b0;
+    else b_in_valid_q <= b_valid_i && b_ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    b_in_q <= b_i;
+  end
+
   // B buffer
-  hsk_fifo #(
-      .data_t(hbm_b_t),
-      .Depth (BDepth)
-  ) u_b_fifo (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(b_valid_i),
-      .push_ready_o(b_ready_o),
-      .push_data_i (b_i),
-      .pop_valid_o (b_head_valid),
-      .pop_ready_i (b_head_pop),
-      .pop_data_o  (b_head),
-      .count_o     (b_count)
-  );
+  assign b_head_valid = (b_count_q != '0) || b_in_valid_q;
+  assign b_head = (b_count_q == '0) ? b_in_q : b_buf_q[b_rd_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_rd_ptr_q <= '0;
+      b_wr_ptr_q <= '0;
+      b_count_q  <= '0;
+    end else begin
+      if (b_in_valid_q) b_wr_ptr_q <= (b_wr_ptr_q == BPtrW'(BDepth - 1)) ? '0 : b_wr_ptr_q + 1'b1;
+      if (b_head_pop) b_rd_ptr_q <= (b_rd_ptr_q == BPtrW'(BDepth - 1)) ? '0 : b_rd_ptr_q + 1'b1;
+      b_count_q <= b_count_q + BCountW'(b_in_valid_q) - BCountW'(b_head_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_in_valid_q) b_buf_q[b_wr_ptr_q] <= b_in_q;
+  end
 
   assign b_is_write = (b_head.id[HbmIdW-1-:2] == 2'b00);
   assign b_is_atomic = (b_head.id[HbmIdW-1-:2] == 2'b01);
@@ -626,8 +727,15 @@ module hsk_target_wr
       act && !pick_queued |-> !push_older_queued)
   else $error("hsk_target_wr: pushed element passed an older one of its source");
 
-  a_b_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_ready_o == (int'(b_count) < BDepth));
+  a_b_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_in_valid_q |-> int'(b_count_q) < BDepth)
+  else $error("hsk_target_wr: B registered at the port without room in the buffer");
+
+  a_b_head_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_head_valid && !b_head_pop |=> b_head_valid && $stable(
+      b_head
+  ));
 
   a_b_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -643,6 +751,22 @@ module hsk_target_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_head_valid && !b_known |-> b_head_pop && !b_write_done && !b_atomic_take)
   else $error("hsk_target_wr: stray B took effect");
+
+  a_release_terms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid && accept_now |->
+      (do_release == (pick.guard_ok && aw_free && job_room &&
+                      (pick_data_atomic ? ralloc_ready_i : walloc_ready_i))) &&
+      (do_fail == (!pick.guard_ok && fail_ready_i && job_room &&
+                   (pick_data_atomic ? ralloc_ready_i : walloc_ready_i))) &&
+      (walloc_valid_o == ((do_fail || do_release) && !pick_data_atomic)) &&
+      (ralloc_valid_o == ((do_fail || do_release) && pick_data_atomic)))
+  else $error("hsk_target_wr: slot release terms disagree with the picked element");
+
+  a_source_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (q_valid & (q_source_state ^ q_source_lookup)) == '0)
+  else $error("hsk_target_wr: slot source state disagrees with its source");
 
   a_alloc_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
