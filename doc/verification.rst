@@ -50,40 +50,40 @@ Testbench
      - Delivers frames as beats, paced at 200 Gb/s, with TUSER set on the last beat of a bad
        frame. It can insert bubbles inside a frame. It flags TREADY low at any edge after reset.
    * - Switch
-     - Store and forward, routed by destination MAC, one FIFO per output. Knobs for drop,
-       corruption (one byte flipped, bad FCS), truncation (bad FCS), dropping control frames
-       (lost acknowledgements), random delay and an extra delay for frames that carry
-       acknowledgements are all off by default. A test can also fault chosen request frames:
-       the next frames that hold a read get a bad FCS after a stall before their last beat, and
-       the next frames that hold a write are cut inside that write's data. For single tests it
-       can also cut the path between two nodes, drop the next control frames of a pair, hold
-       request frames until the test releases them, and deliver copies of control or request
-       frames again after a delay (a late copy joins its output queue when due, so later frames
-       can overtake it). The switch can also hand a node's frames for one peer to the peer
-       model instead, and cut the first element of a chosen kind inside its last slot, keeping a
-       set number of its bytes, while the FCS stays good. Such a frame reaches MAC RX whole in
-       its beats, with TUSER low, but with a data slot cut short.
+     - Store and forward, routed by destination MAC, one FIFO per output. Knobs for drop, corruption
+       (one byte flipped, bad FCS), truncation (bad FCS), dropping control frames (lost
+       acknowledgements), random delay and an extra delay for frames that carry acknowledgements are
+       all off by default. A test can also fault chosen request frames: the next frames that hold a
+       read get a bad FCS after a stall before their last beat, and the next frames that hold a
+       write are cut inside that write's data. For single tests it can also cut the path between two
+       nodes, lose a share of one pair's request frames, drop the next control frames of a pair,
+       hold request frames until the test releases them, and deliver copies of control or request
+       frames again after a delay (a late copy joins its output queue when due, so later frames can
+       overtake it). The switch can also hand a node's frames for one peer to the peer model
+       instead, and cut the first element of a chosen kind inside its last slot, keeping a set
+       number of its bytes, while the FCS stays good. Such a frame reaches MAC RX whole in its
+       beats, with TUSER low, but with a data slot cut short.
    * - Peer model
-     - ``tb_peer`` (``dv/tb/hsk_tb_peer.svh``) plays one far end of a node, written from the
-       frame format. It either stands in for a node (the switch diverts the node's frames for
-       that peer to the model and cuts the real node's path), or takes a peer number that no
-       node has, such as peers 13, 29, 43 and 58. It keeps a session with the node and both
-       go-back-N streams with a window of 64 frames. It replays from a NAK at once, from a BUSY
-       after its backoff, and from the oldest unacknowledged frame when its own retransmit timer
-       expires, and it NAKs a gap once and acknowledges after a set wait. Reads of the node are
-       answered at once from the reference memory, through the guard rows of the node the model
-       stands in for, and the answers are packed into response frames of up to a set number of
-       answers, which may wait a set time to fill. A test can queue request frames that it built
-       itself, for example a read header in a chosen slot behind writes, or let the model send
-       random reads and writes of 32 and 64 bytes from given partitions, up to 24 open. Their
-       writes join the reference model in send order, and their answers are checked for tag,
-       generation, partition, bytes, status and data. The model flags a frame from the node with
-       a bad link header or element CRC, a change of the node's session, and a node that stops
-       echoing the model's session. A stand-in hands each frame straight to the node's MAC RX
-       once the last one is taken. A wire-paced model shares MAC RX with the switch, so its
-       frames take the switch latency and follow each other at 75 bytes a cycle plus 24 bytes a
-       frame. The model runs once a cycle between clock edges and prints its counts in a
-       ``PEER`` line.
+     - ``tb_peer`` (``dv/tb/hsk_tb_peer.svh``) plays one far end of a node, written from the frame
+       format. It either stands in for a node (the switch diverts the node's frames for that peer to
+       the model and cuts the real node's path), or takes a peer number that no node has, such as
+       peers 13, 29, 43 and 58. It keeps a session with the node and both go-back-N streams with a
+       window of 64 frames. It replays from a NAK at once, from a BUSY after its backoff, and from
+       the oldest unacknowledged frame when its own retransmit timer expires, and it NAKs a gap once
+       and acknowledges after a set wait. Reads of the node are answered at once from the reference
+       memory, through the guard rows of the node the model stands in for, and the answers are
+       packed into response frames of up to a set number of answers, which may wait a set time to
+       fill. A test can queue request frames that it built itself, for example a read header in a
+       chosen slot behind writes, or let the model send random reads and writes of 32 and 64 bytes
+       from given partitions, up to 24 open, or reads of one size only, with a wait between its
+       request frames drawn from a set range. Their writes join the reference model in send order, and their answers
+       are checked for tag, generation, partition, bytes, status and data. The model flags a frame
+       from the node with a bad link header or element CRC, a change of the node's session, and a
+       node that stops echoing the model's session. A stand-in hands each frame straight to the
+       node's MAC RX once the last one is taken. A wire-paced model shares MAC RX with the switch,
+       so its frames take the switch latency and follow each other at 75 bytes a cycle plus 24 bytes
+       a frame. The model runs once a cycle between clock edges and prints its counts in a ``PEER``
+       line.
    * - Wire monitor
      - Reads slot 0 of every frame a node sends, with the cycle of each beat. It counts NAK,
        BUSY and control frames per node pair, marks replays (a request frame whose sequence

@@ -222,6 +222,8 @@ class tb_env;
   // request frames that the switch delivers a second time, per mille, after up to sw_dup_delay
   // cycles, and the cycle each copy's last beat reached its node
   int sw_dup_req[NumNodes][NumNodes];
+  // request frames that the switch loses on one path, per mille
+  int sw_drop_req[NumNodes][NumNodes];
   longint unsigned copy_end[NumNodes][$];
   int copy_src[NumNodes][$];
 

@@ -41,13 +41,14 @@ class tb_peer;
 
   // Answers collect while hold_answers is set and go out once it clears.
   bit hold_answers;
-  // Own traffic of one size (0: 32 or 64 bytes at random), of reads only, and a random wait of up
-  // to traffic_gap cycles after each request frame of it. Frames of own_count requests, or of 1 to
-  // max_elems at random when it is 0.
+  // Own traffic of one size (0: 32 or 64 bytes at random), of reads only, and a random wait of
+  // traffic_gap_least to traffic_gap cycles after each request frame of it. Frames of own_count
+  // requests, or of 1 to max_elems at random when it is 0.
   int own_bytes = 0;
   int own_count = 0;
   bit own_reads_only;
   int traffic_gap = 0;
+  int traffic_gap_least = 0;
   longint unsigned next_traffic;
 
   // SLVERR answers to our reads are taken (the node's HBM answers errors), and a newer session of
@@ -697,7 +698,7 @@ class tb_peer;
       if (body.size() != 0) begin
         send_new(0, body);
         if (traffic_gap != 0) begin
-          next_traffic = env.cycle + longint'($urandom_range(traffic_gap, 0));
+          next_traffic = env.cycle + longint'($urandom_range(traffic_gap, traffic_gap_least));
         end
         return;
       end

@@ -201,6 +201,10 @@ module hsk_tb_switch
           copy.ready_cycle = env.cycle + env.sw_latency + $urandom_range(env.sw_dup_delay, 0);
           env.late_frames.push_back(copy);
         end
+        if (per_mille(env.sw_drop_req[n][dst]) && unpack_link(slot_of(frame, 0)).fclass == ClassReq) begin
+          env.count_frames_dropped++;
+          continue;
+        end
         if (per_mille(env.sw_drop)) begin
           env.count_frames_dropped++;
           continue;
