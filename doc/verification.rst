@@ -728,6 +728,22 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        frames of four writes, 11 beats). The model answers each write in a frame of its own and
        sends request frames of one read at random times.
      - The same acknowledgement bound, and every write executed once in the model's memory.
+   * - ack_replay_other, ack_replay_other_2
+     - For 20,000 cycles node 0 writes 256-byte blocks to node 2 as fast as its fabric takes them
+       (request frames of four writes, 11 beats). The switch loses one in eight of those frames,
+       on that path only (``+loss=125``, per mille), so node 2 NAKs the gaps and node 0 replays
+       them. The peer model in place of node 1 sends request frames of one 32-byte read, 5 to 40
+       cycles apart. The two tests differ in seed.
+     - The same acknowledgement bound for every frame that node 0 takes from the model and from
+       node 2, at least one frame lost and replayed, every read answered once and every write
+       executed once.
+   * - ack_same_peer_writes, ack_same_peer_writes_2
+     - For 20,000 cycles nodes 0 and 1 write 64-byte blocks to each other as fast as their fabric
+       ports take them, 8 writes in flight in each of 8 partitions on each side (``+per_part``),
+       so each link carries one node's request frames and the other's response frames. The two
+       tests differ in seed.
+     - The same acknowledgement bound for every frame that node 0 takes from node 1, and every
+       write executed once.
    * - rsp_error_burst
      - ``E2E_TIMEOUT`` 30,000 at node 0 and ``RTX_TIMEOUT`` 2,048 at the peer model. Node 0 sends
        256 reads of 32 bytes, the model refuses each with SLVERR and holds the answers, then sends

@@ -505,10 +505,174 @@
     for (int p = 0; p < parts; p++) env.part_wr_cap[0][p] = -1;
   endtask
 
+  // -------------------------------------------------------------------------
+  // Replays to one peer, acknowledgements to another
+  // -------------------------------------------------------------------------
+
+  // Node 0 writes 256-byte blocks to node 2 as fast as its fabric takes them, in request frames
+  // of four writes and 11 beats, and the switch loses +loss per mille of those frames, so node 2
+  // NAKs the gaps and node 0 replays them. A peer model in place of node 1 sends request frames
+  // of one 32-byte read, 5 to 40 cycles apart. MAC TX takes a beat at the wire's rate. Every
+  // frame that node 0 takes from the peer model or from node 2 must be acknowledged on the wire
+  // within 16 cycles.
+  task automatic test_ack_replay_other();
+    int parts = 8;
+    int per_part = 16;
+    int load_cycles = 20000;
+    int loss = 125;
+    int request_gap = 40;
+    int request_gap_least = 5;
+    string label = "ack_replay_other";
+    tb_txn live[MaxParts][$];
+    longint unsigned stop_at;
+    int naks_before;
+    int replays_before;
+    ack_tally_t reader = '{default: 0};
+    ack_tally_t target = '{default: 0};
+    ack_tally_t all = '{default: 0};
+    void'($value$plusargs("load_cycles=%d", load_cycles));
+    void'($value$plusargs("loss=%d", loss));
+    void'($value$plusargs("label=%s", label));
+
+    bring_up(0, 2);
+    start_peer(0, AckPeer);
+    link_peer.max_answers = 1;
+    link_peer.max_elems = 1;
+    link_peer.own_bytes = 32;
+    link_peer.own_reads_only = 1;
+    link_peer.traffic_gap = request_gap;
+    link_peer.traffic_gap_least = request_gap_least;
+    link_peer.set_traffic('{40}, 40'h00_0010_0000);
+    issue(make_txn(0, KindRead, fab_addr(AckPeer, 'h40), 1, 1, 5, 0, BurstIncr));
+    wait_idle();
+    wait_peer_up(0, AckPeer, 1000);
+    for (int p = 0; p < parts; p++) env.part_wr_cap[0][p] = per_part;
+
+    for (int n = 0; n < NumNodes; n++) begin
+      env.wire_rx[n].delete();
+      env.wire_frames[n].delete();
+    end
+    env.wire_log_on = 1;
+    naks_before = env.count_nak_sent[2][0];
+    replays_before = env.count_replayed[0];
+    env.sw_drop_req[0][2] = loss;
+    link_peer.sending = 1;
+    stop_at = env.cycle + longint'(load_cycles);
+    while (env.cycle < stop_at) begin
+      for (int p = 0; p < parts; p++) begin
+        if (count_live(live[p], 0) < per_part) begin
+          tb_txn t = sized_txn(0, 2, KindWrite, 256, p, p);
+          live[p].push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    link_peer.sending = 0;
+    env.sw_drop_req[0][2] = 0;
+    wait_idle();
+    wait_peer_idle(link_peer, 20000);
+    wait_cycles(200);
+    env.wire_log_on = 0;
+
+    ack_latency(AckPeer, 0, 1, reader);
+    ack_latency(2, 0, 1, target);
+    all = reader;
+    ack_add(all, target);
+    $display("PEER %s %s", label, link_peer.summary());
+    $display("MEASURE %s_load lost=%0d naks=%0d replayed=%0d reads=%0d answers=%0d", label,
+             env.count_frames_dropped, env.count_nak_sent[2][0] - naks_before,
+             env.count_replayed[0] - replays_before, link_peer.count_reads,
+             link_peer.count_answers);
+    ack_report({label, "_peer1"}, reader);
+    ack_report({label, "_node2"}, target);
+    ack_report({label, "_all"}, all);
+
+    if (all.checked < AckCheckedLeast || reader.checked == 0 || target.checked == 0) begin
+      env.error($sformatf("only %0d frames of peer%0d and %0d of node2 were measured",
+                          reader.checked, AckPeer, target.checked), 1);
+    end
+    if (env.count_frames_dropped == 0 || env.count_replayed[0] == replays_before) begin
+      env.error($sformatf("the switch lost %0d frames and node0 replayed %0d",
+                          env.count_frames_dropped, env.count_replayed[0] - replays_before), 1);
+    end
+    if (all.late != 0) begin
+      env.error($sformatf("%0d of %0d acknowledgements later than %0d cycles, the worst %0d", all.late,
+                          all.checked, AckWithin, all.worst), 1);
+    end
+    for (int p = 0; p < parts; p++) env.part_wr_cap[0][p] = -1;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Writes both ways between two nodes
+  // -------------------------------------------------------------------------
+
+  // Nodes 0 and 1 write 64-byte blocks to each other as fast as their fabric ports take them,
+  // with +per_part writes in flight in each of 8 partitions on each side, so that each link
+  // carries one node's request frames and the other's response frames. MAC TX takes a beat at
+  // the wire's rate. Every frame that node 0 takes from node 1 must be acknowledged on the wire
+  // within 16 cycles.
+  task automatic test_ack_same_peer_writes();
+    int parts = 8;
+    int per_part = 8;
+    int load_cycles = 20000;
+    string label = "ack_same_peer_writes";
+    tb_txn live[2][MaxParts][$];
+    longint unsigned stop_at;
+    ack_tally_t own = '{default: 0};
+    void'($value$plusargs("load_cycles=%d", load_cycles));
+    void'($value$plusargs("per_part=%d", per_part));
+    void'($value$plusargs("label=%s", label));
+
+    bring_up(0, 1);
+    for (int p = 0; p < parts; p++) begin
+      env.part_wr_cap[0][p] = per_part;
+      env.part_wr_cap[1][p] = per_part;
+    end
+
+    for (int n = 0; n < NumNodes; n++) begin
+      env.wire_rx[n].delete();
+      env.wire_frames[n].delete();
+    end
+    env.wire_log_on = 1;
+    stop_at = env.cycle + longint'(load_cycles);
+    while (env.cycle < stop_at) begin
+      for (int n = 0; n < 2; n++) begin
+        for (int p = 0; p < parts; p++) begin
+          if (count_live(live[n][p], 0) < per_part) begin
+            tb_txn t = sized_txn(n, 1 - n, KindWrite, 64, p, p);
+            live[n][p].push_back(t);
+            issue(t);
+          end
+        end
+      end
+      @(posedge clk);
+    end
+    wait_idle();
+    wait_cycles(200);
+    env.wire_log_on = 0;
+
+    ack_latency(1, 0, 1, own);
+    ack_report(label, own);
+    if (own.checked < AckCheckedLeast) begin
+      env.error($sformatf("only %0d frames of node1 were measured", own.checked), 1);
+    end
+    if (own.late != 0) begin
+      env.error($sformatf("%0d of %0d acknowledgements later than %0d cycles, the worst %0d", own.late,
+                          own.checked, AckWithin, own.worst), 1);
+    end
+    for (int p = 0; p < parts; p++) begin
+      env.part_wr_cap[0][p] = -1;
+      env.part_wr_cap[1][p] = -1;
+    end
+  endtask
+
   task automatic run_acks(string name);
     case (name)
       "ack_two_way": test_ack_two_way();
       "ack_long_frame": test_ack_long_frame();
+      "ack_replay_other": test_ack_replay_other();
+      "ack_same_peer_writes": test_ack_same_peer_writes();
       default: env.error($sformatf("unknown test %s", name));
     endcase
   endtask
