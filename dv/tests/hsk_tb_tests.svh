@@ -652,7 +652,8 @@
       "abandon_answer", "restart_tag_pool", "link_off_replay", "abandon_open_frame", "ack_six_peers",
           "abandon_queued_reads": run_ports_link(test_name);
       "rsp_error_burst", "rsp_pools_burst", "rsp_single_burst", "rsp_mixed_burst": run_bursts(test_name);
-      "ack_two_way", "ack_long_frame", "ack_replay_other", "ack_same_peer_writes":
+      "ack_two_way", "ack_long_frame", "ack_replay_other", "ack_same_peer_writes",
+          "ack_replay_storm":
           run_acks(test_name);
       default: env.error($sformatf("unknown test %s", test_name));
     endcase

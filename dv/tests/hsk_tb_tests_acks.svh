@@ -667,12 +667,335 @@
     end
   endtask
 
+  // -------------------------------------------------------------------------
+  // Replays to one peer under a storm of short frames from the others
+  // -------------------------------------------------------------------------
+
+  localparam int StormPeer = 2;
+  localparam int ProbeToQ = 30;
+  localparam int ProbeToOther = 31;
+
+  // Worst cycles from acceptance at node 0's fabric port to the beat that carries the request's
+  // header on MAC TX, first transmissions only. A partition's requests leave in acceptance order,
+  // so the k-th element of partition p on the wire is the k-th request of sent[p].
+  function automatic int first_beat_worst(ref tb_txn sent[MaxParts][$], input int parts[$],
+                                          output int measured);
+    int worst = 0;
+    int index[MaxParts];
+    measured = 0;
+    foreach (index[p]) index[p] = 0;
+    for (int k = 0; k < env.wire_req[0].size(); k++) begin
+      tb_wire_elem e = env.wire_req[0][k];
+      int p = e.part;
+      int waited;
+      if (!(p inside {parts})) continue;
+      if (index[p] >= sent[p].size()) begin
+        env.error($sformatf("partition %0d has more elements on the wire than requests accepted", p), 1);
+        return worst;
+      end
+      waited = int'(e.cycle - sent[p][index[p]].accept_cycle);
+      if (waited > worst) worst = waited;
+      index[p]++;
+      measured++;
+    end
+    foreach (parts[i]) begin
+      if (index[parts[i]] != sent[parts[i]].size()) begin
+        env.error($sformatf("partition %0d: %0d of %0d requests seen on the wire", parts[i],
+                            index[parts[i]], sent[parts[i]].size()), 1);
+      end
+    end
+    return worst;
+  endfunction
+
+  // Worst cycles from a NAK from node 2 on node 0's MAC RX to the first beat of the replay of the
+  // frame it names, and the longest stretch without a request frame to node 2 on MAC TX while
+  // node 0 had writes to it open. A NAK that names a frame not yet sent asks for no replay and is
+  // not counted.
+  function automatic void replay_progress(output int worst_wait, output int naks,
+                                          output int longest_gap, output int beats_11,
+                                          output int beats_12, ref tb_txn writes[$]);
+    longint unsigned last_start = 0;
+    worst_wait = 0;
+    naks = 0;
+    longest_gap = 0;
+    beats_11 = 0;
+    beats_12 = 0;
+    for (int k = 0; k < env.wire_rx[0].size(); k++) begin
+      tb_wire_frame f = env.wire_rx[0][k];
+      if (f.src != StormPeer || f.bad || f.req_ack_kind != AckNak) continue;
+      for (int m = 0; m < env.wire_frames[0].size(); m++) begin
+        tb_wire_frame g = env.wire_frames[0][m];
+        if (g.cycle <= f.end_cycle || g.dst != StormPeer || g.fclass != ClassReq) continue;
+        if (g.replay && g.seq == f.req_ack_seq) begin
+          if (int'(g.cycle - f.end_cycle) > worst_wait) worst_wait = int'(g.cycle - f.end_cycle);
+          naks++;
+          break;
+        end
+        if (!g.replay && !serial_older(g.seq, f.req_ack_seq)) break;
+      end
+    end
+
+    for (int m = 0; m < env.wire_frames[0].size(); m++) begin
+      tb_wire_frame g = env.wire_frames[0][m];
+      if (g.dst != StormPeer || g.fclass != ClassReq) continue;
+      if (g.replay && g.raw.beat_cycle.size() == 11) beats_11++;
+      if (g.replay && g.raw.beat_cycle.size() == 12) beats_12++;
+      if (last_start != 0) begin
+        bit open_between = 0;
+        foreach (writes[i]) begin
+          if (writes[i].accept_cycle < last_start && writes[i].done_cycle > g.cycle) begin
+            open_between = 1;
+            break;
+          end
+        end
+        if (open_between && int'(g.cycle - last_start) > longest_gap) begin
+          longest_gap = int'(g.cycle - last_start);
+        end
+      end
+      last_start = g.cycle;
+    end
+  endfunction
+
+  // Node 0 writes +write_bytes blocks (256: request frames of four writes, 11 beats; 32: fifteen,
+  // 12 beats) to node 2 as fast as its fabric takes them, and the switch loses +loss per mille of
+  // those frames on that path only, so node 0 keeps replaying long frames go-back-N. Meanwhile
+  // short frames end on node 0's MAC RX back to back at the wire's rate:
+  //   +storm=requests  four wire-paced peer models send request frames of one 32-byte read with
+  //                    no gap of their own, and node 1 sends node 0 a 32-byte read every
+  //                    +node1_gap cycles;
+  //   +storm=responses node 0 also reads 32 bytes from the peer model in place of node 1,
+  //                    +read_per_part open in each of 8 partitions, and the model answers each
+  //                    read at once in a response frame of its own.
+  // Two conforming partitions of node 0 send one 32-byte read every +probe_gap cycles, one to
+  // node 2 and one to the other peer. The one to the other peer must reach the wire within the
+  // loaded-latency target. The one to node 2 waits behind go-back-N replays on a lossy path,
+  // which the target does not cover, so it is only reported, as is the wait of the backlogged
+  // writes.
+  task automatic test_ack_replay_storm();
+    int parts = 8;
+    int per_part = 16;
+    int load_cycles = 12000;
+    int loss = 125;
+    int write_bytes = 256;
+    int storm_open = 16;
+    int node1_gap = 2;
+    int node1_open = 32;
+    int read_parts = 8;
+    int read_per_part = 8;
+    int probe_gap = 400;
+    string storm = "requests";
+    string label = "ack_replay_storm";
+    int write_parts[$];
+    int own_read_parts[$];
+    int node1_parts[4] = '{24, 25, 26, 27};
+    int senders[$];
+    tb_txn live[MaxParts][$];
+    tb_txn sent[MaxParts][$];
+    tb_txn node1_live[4][$];
+    tb_txn writes[$];
+    longint unsigned start;
+    longint unsigned stop_at;
+    int replays_before;
+    int storm_frames = 0;
+    int slverr = 0;
+    int worst_done = 0;
+    int write_first = 0;
+    int read_first = 0;
+    int write_measured = 0;
+    int read_measured = 0;
+    int probe_q = 0;
+    int probe_other = 0;
+    int probe_measured = 0;
+    int other_measured = 0;
+    int worst_nak_wait;
+    int naks;
+    int longest_gap;
+    int beats_11;
+    int beats_12;
+    ack_tally_t q_tally = '{default: 0};
+    ack_tally_t all = '{default: 0};
+    bit responses;
+    void'($value$plusargs("load_cycles=%d", load_cycles));
+    void'($value$plusargs("loss=%d", loss));
+    void'($value$plusargs("write_bytes=%d", write_bytes));
+    void'($value$plusargs("storm_open=%d", storm_open));
+    void'($value$plusargs("node1_gap=%d", node1_gap));
+    void'($value$plusargs("probe_gap=%d", probe_gap));
+    void'($value$plusargs("per_part=%d", per_part));
+    void'($value$plusargs("read_per_part=%d", read_per_part));
+    void'($value$plusargs("storm=%s", storm));
+    void'($value$plusargs("label=%s", label));
+    responses = storm == "responses";
+    sparse_strobes = 0;
+
+    bring_up(0, StormPeer);
+    if (responses) begin
+      start_peer(0, AckPeer);
+      link_peer.max_answers = 1;
+      link_peer.fill_wait = 0;
+      issue(make_txn(0, KindRead, fab_addr(AckPeer, 'h40), 1, 1, 5, 0, BurstIncr));
+      wait_idle();
+      wait_peer_up(0, AckPeer, 1000);
+      senders.push_back(AckPeer);
+      for (int p = 0; p < read_parts; p++) begin
+        own_read_parts.push_back(parts + p);
+        env.part_rd_cap[0][parts+p] = read_per_part;
+      end
+    end else begin
+      bring_up(0, 1);
+      start_loaders();
+      foreach (ack_loaders[i]) begin
+        ack_loaders[i].own_count = 1;
+        ack_loaders[i].own_bytes = 32;
+        ack_loaders[i].own_reads_only = 1;
+        ack_loaders[i].max_open = storm_open;
+        ack_loaders[i].traffic_gap = 0;
+        senders.push_back(ack_loaders[i].peer);
+      end
+      senders.push_back(1);
+      foreach (node1_parts[i]) env.part_rd_cap[1][node1_parts[i]] = node1_open / 4;
+    end
+    for (int p = 0; p < parts; p++) begin
+      write_parts.push_back(p);
+      env.part_wr_cap[0][p] = per_part;
+    end
+
+    for (int n = 0; n < NumNodes; n++) begin
+      env.wire_rx[n].delete();
+      env.wire_frames[n].delete();
+      env.wire_req[n].delete();
+    end
+    env.wire_log_on = 1;
+    replays_before = env.count_replayed[0];
+    env.sw_drop_req[0][StormPeer] = loss;
+    foreach (ack_loaders[i]) ack_loaders[i].sending = 1;
+    start = env.cycle;
+    stop_at = start + longint'(load_cycles);
+    while (env.cycle < stop_at) begin
+      foreach (write_parts[i]) begin
+        int p = write_parts[i];
+        if (count_live(live[p], 0) < per_part) begin
+          tb_txn t = sized_txn(0, StormPeer, KindWrite, write_bytes, p, p);
+          live[p].push_back(t);
+          sent[p].push_back(t);
+          writes.push_back(t);
+          issue(t);
+        end
+      end
+      foreach (own_read_parts[i]) begin
+        int p = own_read_parts[i];
+        if (count_live(live[p], 1) < read_per_part) begin
+          tb_txn t = read_32(AckPeer, p);
+          live[p].push_back(t);
+          sent[p].push_back(t);
+          issue(t);
+        end
+      end
+      if ((env.cycle - start) % longint'(probe_gap) == 0) begin
+        tb_txn t = read_32(StormPeer, ProbeToQ);
+        sent[ProbeToQ].push_back(t);
+        issue(t);
+        t = read_32(responses ? AckPeer : 1, ProbeToOther);
+        sent[ProbeToOther].push_back(t);
+        issue(t);
+      end
+      if (!responses && (env.cycle - start) % longint'(node1_gap) == 0) begin
+        int pick = int'((env.cycle - start) / longint'(node1_gap)) % 4;
+        if (count_live(node1_live[pick], 1) < node1_open / 4) begin
+          tb_txn t = sized_txn(1, 0, KindRead, 32, node1_parts[pick], node1_parts[pick]);
+          node1_live[pick].push_back(t);
+          issue(t);
+        end
+      end
+      @(posedge clk);
+    end
+    foreach (ack_loaders[i]) ack_loaders[i].sending = 0;
+    env.sw_drop_req[0][StormPeer] = 0;
+    wait_idle();
+    if (responses) wait_peer_idle(link_peer, 20000);
+    foreach (ack_loaders[i]) wait_peer_idle(ack_loaders[i], 20000);
+    wait_cycles(200);
+    env.wire_log_on = 0;
+    ack_loaders_on = 0;
+
+    // acknowledgements
+    ack_latency(StormPeer, 0, 1, q_tally);
+    all = q_tally;
+    foreach (senders[i]) begin
+      ack_tally_t tally = '{default: 0};
+      ack_latency(senders[i], 0, 1, tally);
+      ack_add(all, tally);
+    end
+
+    // the storm: frames of the other peers that ended on MAC RX inside the window
+    for (int k = 0; k < env.wire_rx[0].size(); k++) begin
+      tb_wire_frame f = env.wire_rx[0][k];
+      if (f.src != StormPeer && int'(f.fclass) <= 1 && f.end_cycle >= start && f.end_cycle < stop_at) begin
+        storm_frames++;
+      end
+    end
+
+    // progress
+    foreach (writes[i]) begin
+      if (writes[i].seen_resp == RespSlvErr) slverr++;
+      if (int'(writes[i].done_cycle - writes[i].accept_cycle) > worst_done) begin
+        worst_done = int'(writes[i].done_cycle - writes[i].accept_cycle);
+      end
+    end
+    write_first = first_beat_worst(sent, write_parts, write_measured);
+    if (responses) read_first = first_beat_worst(sent, own_read_parts, read_measured);
+    probe_q = first_beat_worst(sent, '{ProbeToQ}, probe_measured);
+    probe_other = first_beat_worst(sent, '{ProbeToOther}, other_measured);
+    replay_progress(worst_nak_wait, naks, longest_gap, beats_11, beats_12, writes);
+
+    if (responses) $display("PEER %s %s", label, link_peer.summary());
+    $display("MEASURE %s_storm frames=%0d per_100_cycles=%0d window=%0d senders=%0d", label,
+             storm_frames, storm_frames * 100 / load_cycles, load_cycles, senders.size());
+    $display("MEASURE %s_replays lost=%0d replayed=%0d replayed_11_beats=%0d replayed_12_beats=%0d naks=%0d nak_to_replay_worst=%0d longest_gap_to_q=%0d",
+             label, env.count_frames_dropped, env.count_replayed[0] - replays_before, beats_11,
+             beats_12, naks, worst_nak_wait, longest_gap);
+    $display("MEASURE %s_progress writes=%0d slverr=%0d write_done_worst=%0d write_first_beat_worst=%0d read_first_beat_worst=%0d reads=%0d",
+             label, writes.size(), slverr, worst_done, write_first, read_first, read_measured);
+    $display("MEASURE %s_probes reads=%0d first_beat_worst_to_node2=%0d first_beat_worst_to_peer%0d=%0d target=%0d",
+             label, probe_measured + other_measured, probe_q, responses ? AckPeer : 1, probe_other,
+             LoadedLatencyTarget);
+    ack_report({label, "_node2"}, q_tally);
+    ack_report({label, "_all"}, all);
+
+    if (all.checked < AckCheckedLeast || q_tally.checked == 0) begin
+      env.error($sformatf("only %0d frames, %0d of node2, were measured", all.checked,
+                          q_tally.checked), 1);
+    end
+    if (env.count_frames_dropped == 0 || env.count_replayed[0] == replays_before) begin
+      env.error($sformatf("the switch lost %0d frames and node0 replayed %0d",
+                          env.count_frames_dropped, env.count_replayed[0] - replays_before), 1);
+    end
+    if (write_bytes == 32 && beats_12 == 0) env.error("no replay of a 12-beat frame to node2", 1);
+    if (slverr != 0) begin
+      env.error($sformatf("%0d of %0d writes to node2 ended with SLVERR", slverr, writes.size()), 1);
+    end
+    if (probe_other > LoadedLatencyTarget) begin
+      env.error($sformatf("a conforming read of node0 to peer%0d waited %0d cycles to reach the wire, against %0d",
+                          responses ? AckPeer : 1, probe_other, LoadedLatencyTarget), 1);
+    end
+    if (all.late != 0) begin
+      env.error($sformatf("%0d of %0d acknowledgements later than %0d cycles, the worst %0d", all.late,
+                          all.checked, AckWithin, all.worst), 1);
+    end
+    for (int p = 0; p < MaxParts; p++) begin
+      env.part_wr_cap[0][p] = -1;
+      env.part_rd_cap[0][p] = -1;
+      env.part_rd_cap[1][p] = -1;
+    end
+  endtask
+
   task automatic run_acks(string name);
     case (name)
       "ack_two_way": test_ack_two_way();
       "ack_long_frame": test_ack_long_frame();
       "ack_replay_other": test_ack_replay_other();
       "ack_same_peer_writes": test_ack_same_peer_writes();
+      "ack_replay_storm": test_ack_replay_storm();
       default: env.error($sformatf("unknown test %s", name));
     endcase
   endtask
