@@ -744,6 +744,31 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        tests differ in seed.
      - The same acknowledgement bound for every frame that node 0 takes from node 1, and every
        write executed once.
+   * - ack_replay_storm, ack_replay_storm_12, ack_replay_storm_rsp
+     - For 12,000 cycles node 0 writes 256-byte blocks to node 2 as fast as its fabric takes them
+       (request frames of four writes, 11 beats), and the switch loses one in eight of those frames
+       on that path only, so node 0 keeps replaying long frames. Meanwhile short frames end on node
+       0's MAC RX back to back. In ack_replay_storm four wire-paced peer models (peers 13, 29, 43
+       and 58) send request frames of one 32-byte read with no wait of their own, up to 16 open
+       each (``+storm_open``), and node 1 sends node 0 a 32-byte read every 2 cycles
+       (``+node1_gap``). ack_replay_storm_12 writes 32-byte blocks instead (``+write_bytes=32``),
+       so that the replayed frames have 12 beats. In ack_replay_storm_rsp (``+storm=responses``)
+       the storm is made of answers: node 0 also reads 32 bytes from the peer model in place of
+       node 1, 192 reads open (``+read_per_part=24`` in 8 partitions), and the model answers each
+       at once in a response frame of its own. Here node 0 keeps 96 writes open
+       (``+per_part=12``), so that the write tags never run out and hold back the reads at the
+       fabric port. Two partitions of node 0 send one 32-byte read every 400 cycles
+       (``+probe_gap``), one to node 2 and one to the other peer.
+     - The same acknowledgement bound for every frame that node 0 takes from node 2 and from every
+       other sender, at least one frame lost and replayed (and, with 32-byte writes, a 12-beat
+       frame replayed), every write to node 2 answered OKAY and executed once, and every read
+       answered once. The probe read to the other peer reaches the wire within the
+       loaded-latency target of 1,600 cycles of its acceptance. The probe to node 2 is reported
+       against the same figure but not failed, because the specification bounds no wait behind
+       go-back-N replays on a lossy path. The test also reports the storm's frame rate, the worst
+       wait of the backlogged writes from acceptance to the wire, the worst wait from a NAK of
+       node 2 to the replay it asks for, and the longest stretch without a request frame to node
+       2 while writes to it were open.
    * - rsp_error_burst
      - ``E2E_TIMEOUT`` 30,000 at node 0 and ``RTX_TIMEOUT`` 2,048 at the peer model. Node 0 sends
        256 reads of 32 bytes, the model refuses each with SLVERR and holds the answers, then sends
