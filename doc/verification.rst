@@ -50,40 +50,40 @@ Testbench
      - Delivers frames as beats, paced at 200 Gb/s, with TUSER set on the last beat of a bad
        frame. It can insert bubbles inside a frame. It flags TREADY low at any edge after reset.
    * - Switch
-     - Store and forward, routed by destination MAC, one FIFO per output. Knobs for drop,
-       corruption (one byte flipped, bad FCS), truncation (bad FCS), dropping control frames
-       (lost acknowledgements), random delay and an extra delay for frames that carry
-       acknowledgements are all off by default. A test can also fault chosen request frames:
-       the next frames that hold a read get a bad FCS after a stall before their last beat, and
-       the next frames that hold a write are cut inside that write's data. For single tests it
-       can also cut the path between two nodes, drop the next control frames of a pair, hold
-       request frames until the test releases them, and deliver copies of control or request
-       frames again after a delay (a late copy joins its output queue when due, so later frames
-       can overtake it). The switch can also hand a node's frames for one peer to the peer
-       model instead, and cut the first element of a chosen kind inside its last slot, keeping a
-       set number of its bytes, while the FCS stays good. Such a frame reaches MAC RX whole in
-       its beats, with TUSER low, but with a data slot cut short.
+     - Store and forward, routed by destination MAC, one FIFO per output. Knobs for drop, corruption
+       (one byte flipped, bad FCS), truncation (bad FCS), dropping control frames (lost
+       acknowledgements), random delay and an extra delay for frames that carry acknowledgements are
+       all off by default. A test can also fault chosen request frames: the next frames that hold a
+       read get a bad FCS after a stall before their last beat, and the next frames that hold a
+       write are cut inside that write's data. For single tests it can also cut the path between two
+       nodes, lose a share of one pair's request frames, drop the next control frames of a pair,
+       hold request frames until the test releases them, and deliver copies of control or request
+       frames again after a delay (a late copy joins its output queue when due, so later frames can
+       overtake it). The switch can also hand a node's frames for one peer to the peer model
+       instead, and cut the first element of a chosen kind inside its last slot, keeping a set
+       number of its bytes, while the FCS stays good. Such a frame reaches MAC RX whole in its
+       beats, with TUSER low, but with a data slot cut short.
    * - Peer model
-     - ``tb_peer`` (``dv/tb/hsk_tb_peer.svh``) plays one far end of a node, written from the
-       frame format. It either stands in for a node (the switch diverts the node's frames for
-       that peer to the model and cuts the real node's path), or takes a peer number that no
-       node has, such as peers 13, 29, 43 and 58. It keeps a session with the node and both
-       go-back-N streams with a window of 64 frames. It replays from a NAK at once, from a BUSY
-       after its backoff, and from the oldest unacknowledged frame when its own retransmit timer
-       expires, and it NAKs a gap once and acknowledges after a set wait. Reads of the node are
-       answered at once from the reference memory, through the guard rows of the node the model
-       stands in for, and the answers are packed into response frames of up to a set number of
-       answers, which may wait a set time to fill. A test can queue request frames that it built
-       itself, for example a read header in a chosen slot behind writes, or let the model send
-       random reads and writes of 32 and 64 bytes from given partitions, up to 24 open. Their
-       writes join the reference model in send order, and their answers are checked for tag,
-       generation, partition, bytes, status and data. The model flags a frame from the node with
-       a bad link header or element CRC, a change of the node's session, and a node that stops
-       echoing the model's session. A stand-in hands each frame straight to the node's MAC RX
-       once the last one is taken. A wire-paced model shares MAC RX with the switch, so its
-       frames take the switch latency and follow each other at 75 bytes a cycle plus 24 bytes a
-       frame. The model runs once a cycle between clock edges and prints its counts in a
-       ``PEER`` line.
+     - ``tb_peer`` (``dv/tb/hsk_tb_peer.svh``) plays one far end of a node, written from the frame
+       format. It either stands in for a node (the switch diverts the node's frames for that peer to
+       the model and cuts the real node's path), or takes a peer number that no node has, such as
+       peers 13, 29, 43 and 58. It keeps a session with the node and both go-back-N streams with a
+       window of 64 frames. It replays from a NAK at once, from a BUSY after its backoff, and from
+       the oldest unacknowledged frame when its own retransmit timer expires, and it NAKs a gap once
+       and acknowledges after a set wait. Reads of the node are answered at once from the reference
+       memory, through the guard rows of the node the model stands in for, and the answers are
+       packed into response frames of up to a set number of answers, which may wait a set time to
+       fill. A test can queue request frames that it built itself, for example a read header in a
+       chosen slot behind writes, or let the model send random reads and writes of 32 and 64 bytes
+       from given partitions, up to 24 open, or reads of one size only, with a wait between its
+       request frames drawn from a set range. Their writes join the reference model in send order, and their answers
+       are checked for tag, generation, partition, bytes, status and data. The model flags a frame
+       from the node with a bad link header or element CRC, a change of the node's session, and a
+       node that stops echoing the model's session. A stand-in hands each frame straight to the
+       node's MAC RX once the last one is taken. A wire-paced model shares MAC RX with the switch,
+       so its frames take the switch latency and follow each other at 75 bytes a cycle plus 24 bytes
+       a frame. The model runs once a cycle between clock edges and prints its counts in a ``PEER``
+       line.
    * - Wire monitor
      - Reads slot 0 of every frame a node sends, with the cycle of each beat. It counts NAK,
        BUSY and control frames per node pair, marks replays (a request frame whose sequence
@@ -728,6 +728,47 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        frames of four writes, 11 beats). The model answers each write in a frame of its own and
        sends request frames of one read at random times.
      - The same acknowledgement bound, and every write executed once in the model's memory.
+   * - ack_replay_other, ack_replay_other_2
+     - For 20,000 cycles node 0 writes 256-byte blocks to node 2 as fast as its fabric takes them
+       (request frames of four writes, 11 beats). The switch loses one in eight of those frames,
+       on that path only (``+loss=125``, per mille), so node 2 NAKs the gaps and node 0 replays
+       them. The peer model in place of node 1 sends request frames of one 32-byte read, 5 to 40
+       cycles apart. The two tests differ in seed.
+     - The same acknowledgement bound for every frame that node 0 takes from the model and from
+       node 2, at least one frame lost and replayed, every read answered once and every write
+       executed once.
+   * - ack_same_peer_writes, ack_same_peer_writes_2
+     - For 20,000 cycles nodes 0 and 1 write 64-byte blocks to each other as fast as their fabric
+       ports take them, 8 writes in flight in each of 8 partitions on each side (``+per_part``),
+       so each link carries one node's request frames and the other's response frames. The two
+       tests differ in seed.
+     - The same acknowledgement bound for every frame that node 0 takes from node 1, and every
+       write executed once.
+   * - ack_replay_storm, ack_replay_storm_12, ack_replay_storm_rsp
+     - For 12,000 cycles node 0 writes 256-byte blocks to node 2 as fast as its fabric takes them
+       (request frames of four writes, 11 beats), and the switch loses one in eight of those frames
+       on that path only, so node 0 keeps replaying long frames. Meanwhile short frames end on node
+       0's MAC RX back to back. In ack_replay_storm four wire-paced peer models (peers 13, 29, 43
+       and 58) send request frames of one 32-byte read with no wait of their own, up to 16 open
+       each (``+storm_open``), and node 1 sends node 0 a 32-byte read every 2 cycles
+       (``+node1_gap``). ack_replay_storm_12 writes 32-byte blocks instead (``+write_bytes=32``),
+       so that the replayed frames have 12 beats. In ack_replay_storm_rsp (``+storm=responses``)
+       the storm is made of answers: node 0 also reads 32 bytes from the peer model in place of
+       node 1, 192 reads open (``+read_per_part=24`` in 8 partitions), and the model answers each
+       at once in a response frame of its own. Here node 0 keeps 96 writes open
+       (``+per_part=12``), so that the write tags never run out and hold back the reads at the
+       fabric port. Two partitions of node 0 send one 32-byte read every 400 cycles
+       (``+probe_gap``), one to node 2 and one to the other peer.
+     - The same acknowledgement bound for every frame that node 0 takes from node 2 and from every
+       other sender, at least one frame lost and replayed (and, with 32-byte writes, a 12-beat
+       frame replayed), every write to node 2 answered OKAY and executed once, and every read
+       answered once. The probe read to the other peer reaches the wire within the
+       loaded-latency target of 1,600 cycles of its acceptance. The probe to node 2 is reported
+       against the same figure but not failed, because the specification bounds no wait behind
+       go-back-N replays on a lossy path. The test also reports the storm's frame rate, the worst
+       wait of the backlogged writes from acceptance to the wire, the worst wait from a NAK of
+       node 2 to the replay it asks for, and the longest stretch without a request frame to node
+       2 while writes to it were open.
    * - rsp_error_burst
      - ``E2E_TIMEOUT`` 30,000 at node 0 and ``RTX_TIMEOUT`` 2,048 at the peer model. Node 0 sends
        256 reads of 32 bytes, the model refuses each with SLVERR and holds the answers, then sends
