@@ -63,6 +63,7 @@ export MACRO_PIN_KEEPOUT = 8
 export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 3.3
 export PLACE_DENSITY     = 0.50
+export PRE_IO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)rx_pins.tcl)
 endif
 
 # The target, the largest unit with 44 macros, left 15,242 violations on wires over its read
