@@ -23,3 +23,15 @@ set_io_pin_constraint -pin_names $names -region top:*
 # latency of every register, which the outputs' budgets and the hold padding of the block inputs
 # both pay for.
 set_io_pin_constraint -pin_names clk_i -region left:[expr {$middle - 10.0}]-[expr {$middle + 10.0}]
+
+# tx reads the link state of a peer in the cycle in which it names the peer, so the select of the
+# link state has only the time between the two port budgets. Its pins stay together, so that the
+# select gathers towards one point and no output wire runs along the edge.
+set names {}
+foreach term [$block getBTerms] {
+  set name [$term getName]
+  if {[string match {link_peer_i*} $name] || [string match {link_state_o*} $name]} {
+    lappend names $name
+  }
+}
+set_io_pin_constraint -pin_names $names -group
