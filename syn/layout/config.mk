@@ -55,9 +55,7 @@ endif
 # faces then left the router 782 violations there, so a placement blockage keeps 8 um free in front
 # of the pins and placement is less dense. The narrow register files stood flush with the edge, in a
 # notch 25 um deep between wide macros, where the router left 600 violations at their pins, so the
-# pin faces of a column are aligned. A pin behind a column reaches the logic only across the
-# macros, so the MAC RX pins are placed on the top edge, and the clock and the link state pins in a
-# window that each column leaves halfway up (rx_pins.tcl).
+# pin faces of a column are aligned.
 ifeq ($(LAYOUT_UNIT),hsk_rx)
 export MACRO_SIDES       = balanced
 export MACRO_FACE_ALIGN  = 1
@@ -65,7 +63,6 @@ export MACRO_PIN_KEEPOUT = 8
 export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 3.3
 export PLACE_DENSITY     = 0.50
-export MACRO_EDGE_WINDOW = 30
 export PRE_IO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)rx_pins.tcl)
 endif
 

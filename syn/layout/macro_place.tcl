@@ -17,8 +17,6 @@ lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set channel 12.0
 set keepout [expr {[info exists ::env(MACRO_PIN_KEEPOUT)] ? $::env(MACRO_PIN_KEEPOUT) : 0.0}]
 set align [expr {[info exists ::env(MACRO_FACE_ALIGN)] && $::env(MACRO_FACE_ALIGN)}]
-set window [expr {[info exists ::env(MACRO_EDGE_WINDOW)] ? $::env(MACRO_EDGE_WINDOW) : 0.0}]
-set middle [expr {($core_y0 + $core_y1) / 2.0}]
 
 proc macro_size {inst dbu} {
   set master [$inst getMaster]
@@ -86,7 +84,6 @@ if {[info exists ::env(MACRO_SIDES)] && $::env(MACRO_SIDES) eq "balanced"} {
 proc place_side {names side} {
   upvar block block dbu dbu core_x0 core_x0 core_y0 core_y0 core_x1 core_x1 core_y1 core_y1
   upvar halo_x halo_x halo_y halo_y channel channel keepout keepout align align
-  upvar window window middle middle
   set edge [expr {$side eq "left" ? $core_x0 + $halo_x : $core_x1 - $halo_x}]
   set y [expr {$core_y0 + $halo_y}]
   set column_width 0.0
@@ -102,12 +99,6 @@ proc place_side {names side} {
   foreach name $names {
     lassign [macro_size [$block findInst $name] $dbu] width height
     set offset [expr {$align ? $side_width - $width : 0.0}]
-
-    # With MACRO_EDGE_WINDOW set, the macro that would cross the middle of the core is moved up by
-    # that much, which leaves a window in the column where pins reach the logic directly.
-    if {$window > 0 && $y < $middle && $y + $height > $middle} {
-      set y [expr {$y + $window}]
-    }
     if {$y + $height + $halo_y > $core_y1} {
       set step [expr {$column_width + $channel}]
       set edge [expr {$side eq "left" ? $edge + $step : $edge - $step}]
