@@ -55,7 +55,9 @@ endif
 # faces then left the router 782 violations there, so a placement blockage keeps 8 um free in front
 # of the pins and placement is less dense. The narrow register files stood flush with the edge, in a
 # notch 25 um deep between wide macros, where the router left 600 violations at their pins, so the
-# pin faces of a column are aligned.
+# pin faces of a column are aligned. A pin behind a column reaches the logic only across the
+# macros, so the MAC RX pins are placed on the top edge and the clock pin halfway up the left edge
+# (rx_pins.tcl).
 ifeq ($(LAYOUT_UNIT),hsk_rx)
 export MACRO_SIDES       = balanced
 export MACRO_FACE_ALIGN  = 1
