@@ -64,7 +64,7 @@ export MACRO_FACE_ALIGN  = 1
 export MACRO_PIN_KEEPOUT = 8
 export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 3.3
-export PLACE_DENSITY     = 0.55
+export PLACE_DENSITY     = 0.50
 export PRE_IO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)rx_pins.tcl)
 endif
 
