@@ -79,6 +79,8 @@ module hsk_tx_session
   logic [NumPeers-1:0] restart_want;
   logic restart_cand_valid_q;
   logic [PeerIdxW-1:0] restart_cand_q;
+  logic [NumPeers-1:0] restart_fire;
+  logic restart_ready;
   logic own_restart;
   logic own_down;
   logic rx_restart_q;
@@ -122,7 +124,9 @@ module hsk_tx_session
 
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_restart
     logic fired;
-    assign fired = own_restart && restart_cand_q == PeerIdxW'(peer);
+    assign restart_fire[peer] = restart_cand_valid_q && restart_cand_q == PeerIdxW'(peer) &&
+        !sess_restart_valid_i;
+    assign fired = restart_fire[peer] && restart_want[peer];
     assign restart_want[peer] = (down_want[peer] || command_q[peer]) &&
         spacing_q[peer] == SpacingW'(SpacingTicks);
 
@@ -160,8 +164,8 @@ module hsk_tx_session
     end
   end
 
-  assign own_restart = restart_cand_valid_q && restart_want[restart_cand_q] &&
-      !sess_restart_valid_i;
+  assign restart_ready = restart_cand_valid_q && restart_want[restart_cand_q];
+  assign own_restart = |(restart_fire & restart_want);
   assign own_down = own_restart && down_want[restart_cand_q];
 
   // Both kinds of restart act inside tx one cycle after rx sees them, from flops, so that no path
@@ -209,8 +213,10 @@ module hsk_tx_session
 
   assign down_o = down_q;
 
-  // rx advances the restart count and resets the receive streams on this port.
-  assign peer_down_valid_o = own_restart;
+  // rx advances the restart count and resets the receive streams on this port. The port has its
+  // own gate after the 64-way select, because the internal restart net drives about 50 loads and
+  // its buffer tree put the port past the slow corner's setup.
+  assign peer_down_valid_o = restart_ready && !sess_restart_valid_i;
   assign peer_down_peer_o = PeerW'(restart_cand_q);
 
   // -------------------------------------------------------------------------
@@ -333,6 +339,9 @@ module hsk_tx_session
   assign peer_blocked_o = peer_blocked_q;
 
 `ifndef SYNTHESIS
+  a_down_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) peer_down_valid_o == own_restart)
+  else $error("hsk_tx_session: restart port differs from the restart taken");
   a_restart_not_with_rx :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(own_restart && sess_restart_valid_i))
   else $error("hsk_tx_session: own restart in a cycle with a session restart");
