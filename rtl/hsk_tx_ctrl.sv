@@ -133,15 +133,31 @@ module hsk_tx_ctrl
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
     logic sent;
     logic sess_due;
+    logic sess_due_q;
     logic probing;
+    logic probe_q;
 
     // A peer that is down is probed even with nothing waiting for it, so that its return is seen.
+    // A session frame falls due a cycle after its terms, so that peer_wanted_i and sess_up_i stay
+    // off the picks. It has no latency bound. The register leaves out a peer whose frame opens in
+    // this cycle, which would be due no more.
     assign sent = ack_sent_valid_i && ack_sent_peer_i == PeerW'(peer);
     assign sent_q[peer] = sent_valid_q && sent_peer_q == PeerW'(peer);
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_i[peer];
     assign sess_due = sess_age_q[peer] == AgeReady &&
         (((peer_wanted_i[peer] || down_i[peer]) && !sess_up_i[peer]) || answer_q[peer]);
-    assign ctrl_due[peer] = cfg_i.link_en && (ack_pending_i[peer] || sess_due);
+    assign ctrl_due[peer] = cfg_i.link_en && (ack_pending_i[peer] || sess_due_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sess_due_q <= 1'b0;
+        probe_q <= 1'b0;
+      end else begin
+        sess_due_q <= sess_due && !sent;
+        probe_q <= probing && sess_age_q[peer] == AgeReady &&
+            !(own_restart_i && own_restart_peer_i == PeerIdxW'(peer));
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -177,6 +193,7 @@ module hsk_tx_ctrl
     end
 
     // Unanswered session probes. A control frame sent only for an acknowledgement is no probe.
+    // A probe is counted a cycle after its frame opens, from the registered frame choice.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         probes_q[peer] <= '0;
@@ -185,7 +202,7 @@ module hsk_tx_ctrl
                    (own_restart_i && own_restart_peer_i == PeerIdxW'(peer))) begin
         probes_q[peer] <= '0;
         probes_out_q[peer] <= 1'b0;
-      end else if (sent && probing && sess_age_q[peer] == AgeReady) begin
+      end else if (sent_q[peer] && probe_q) begin
         if (probes_q[peer] == cfg_i.retry_limit) probes_out_q[peer] <= 1'b1;
         else probes_q[peer] <= probes_q[peer] + 1'b1;
       end
