@@ -78,6 +78,7 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] late_q;
   logic sent_valid_q;
   logic [PeerW-1:0] sent_peer_q;
+  logic stall_q;
 
   // picks of the last cycle: the longest waiting peer, and the longest waiting but the one shown
   logic [NumPeers-1:0] first_pick;
@@ -179,14 +180,19 @@ module hsk_tx_ctrl
     // the cycle after its frame opened has news of that cycle, so its wait starts again from there.
     // A session frame alone has no latency bound, so its wait stops at 1: any acknowledgement that
     // has waited 2 goes first, and it never ends a data frame.
+    //
+    // Stalls are taken a cycle late from a register, which keeps TREADY off every peer's wait. A
+    // wait starts at 1 as though its first cycle were not stalled, so it reads one more than the
+    // unstalled cycles after a stalled cycle and never less.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q[peer] <= '0;
         late_q[peer] <= 1'b0;
       end else begin
         if (!ctrl_due[peer]) wait_q[peer] <= '0;
-        else if (sent_q[peer]) wait_q[peer] <= WaitW'(!stall_i);
-        else if (!stall_i && wait_q[peer] != WaitMax && (ack_pending_i[peer] || wait_q[peer] == '0))
+        else if (sent_q[peer]) wait_q[peer] <= WaitW'(1);
+        else if (wait_q[peer] == '0) wait_q[peer] <= WaitW'(1);
+        else if (!stall_q && wait_q[peer] != WaitMax && ack_pending_i[peer])
           wait_q[peer] <= wait_q[peer] + 1'b1;
         late_q[peer] <= ctrl_due[peer] && !sent_q[peer] && wait_q[peer] >= CutWait;
       end
@@ -310,6 +316,7 @@ module hsk_tx_ctrl
       next_alone_q <= 1'b0;
       sent_valid_q <= 1'b0;
       sent_peer_q <= '0;
+      stall_q <= 1'b0;
       start_q <= 1'b0;
       start_index_q <= '0;
       upper_q <= {NumPeers{1'b1}} << 1;
@@ -321,6 +328,7 @@ module hsk_tx_ctrl
       next_alone_q <= at_most_one((pickable | fresh) & ~shown);
       sent_valid_q <= ack_sent_valid_i;
       sent_peer_q <= ack_sent_peer_i;
+      stall_q <= stall_i;
       start_q <= ctrl_start_i;
       start_index_q <= shown_index;
       if (start_q) upper_q <= ({NumPeers{1'b1}} << start_index_q) << 1;

@@ -619,10 +619,11 @@ module hsk_tx_pack
   // Replayed frames
   // -------------------------------------------------------------------------
 
-  // A line read now is pushed next cycle, so it needs room after this cycle's push and pop. Once
-  // the first line is out, this keeps a line in the output or in flight until the last one, and
-  // TVALID stays high.
-  assign rp_room = int'(out_count) + int'(rp_pend_q) - int'(out_leaving) < int'(OutDepth);
+  // A line read now is pushed next cycle, so it needs room after this cycle's push. The beat that
+  // may leave in this cycle is not counted, so that TREADY stays off the read and the replay
+  // control. Reads then go on every cycle with two or three beats queued, which keeps TVALID high
+  // from the first line to the last.
+  assign rp_room = int'(out_count) + int'(rp_pend_q) < int'(OutDepth);
   // Of a replayed frame turned into a control frame only the first line goes, cut to slot 0. The
   // other lines are still read, so that the replay control sees the frame end.
   assign rp_push = rp_pend_q && (!rp_void || rp_pend_first_q);
