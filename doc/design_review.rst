@@ -630,8 +630,10 @@ the fix now in the design or the specification, and the test or run that covers 
        back for two cycles after each frame end on MAC RX would cover a single frame end, but not
        news that keeps arriving every other cycle, and it starves replays without a cap.
      - medium
-     - Not changed. It is listed in the README's known issues.
-     - ``tx_ack_replay`` (tx unit, known issue)
+     - Fixed by RV-16. A long replay is held back while frames keep ending in rx at most four cycles
+       apart, but no new frame opens meanwhile, so such a run ends once the peers have sent what
+       they can without answers from this node.
+     - ``tx_ack_replay`` (tx unit)
    * - RV-13
      - Review of PD-13: with slot 0 taken again, one frame can be counted twice in
        ``CNT_NAK_TX``, or a NAK counted that the refreshed slot 0 replaced with a newer ACK.
@@ -653,3 +655,44 @@ the fix now in the design or the specification, and the test or run that covers 
      - An in-order frame that overran is answered NAK(expected) at every such arrival, and gap NAKs
        stay once per value.
      - ``rx_rsp_overrun_16`` (rx unit), ``make model`` (``rx_responses``, ``overrun_timed``)
+   * - RV-16
+     - Node 0 writes 256-byte blocks to Q in frames of 11 beats, one in eight is lost and replayed,
+       and P sends one-beat frames at random. A replay to Q opened in the cycle P's news appeared.
+       P's control frame followed the 11-beat replay and left 17 cycles after P's frame. With the
+       news for Q itself, the replay had sampled Q's old acknowledgement.
+     - medium
+     - rx announces every request or response frame end two cycles before its news can be pending
+       (``ack_soon``). The replay buffer marks frames of 11 lines or more, and such a replay opens
+       only when no news can appear in its first two cycles. Nothing new opens while it waits.
+     - ``tx_ack_replay_open``, ``tx_ack_replay`` (tx unit)
+   * - RV-17
+     - Node 0 and P write 64-byte blocks to each other. A request frame of 10 beats to P was not cut
+       for P's news, on the assumption that the next frame to P leaves right after it. At its end
+       the control frame for P gave way to a response frame to P whose element was still being
+       fetched. That frame opened empty and showed its first beat three cycles later, 18 cycles after
+       P's frame.
+     - medium
+     - A due control frame gives way only to a frame to its peer that shows slot 0 as early: a
+       replay that opens in that cycle, or a data frame whose first element is queued and joins
+       slot 0 as it opens. A data frame with a larger element, or one whose element is still being
+       fetched, takes its place only while the news is at most 6 cycles old.
+     - ``tx_ack_stage`` (tx unit)
+   * - RV-18
+     - Review of RV-16: a replay of 12 beats is due to Q while P sends one-beat request frames every
+       three cycles. Each frame end holds the replay for two cycles and its control frame takes the
+       third, so the replay never opens. Nothing new opens either, so the node sends only control
+       frames until P's 256 read tags are outstanding (about 770 cycles, about 6,000 with the load
+       spread over eight peers). Capping frames at 40 slots would remove the wait.
+     - medium
+     - Not changed. A cap of 40 slots breaks the four 256-byte writes a frame that the requirements
+       ask for, and every cap that keeps them still needs the wait. The wait ends because the peers'
+       loads need answers from this node, and no acknowledgement is late meanwhile.
+     - none
+   * - RV-19
+     - Review of RV-17: a 64-byte write to P (four slots) is queued as a frame to P ends at age 10.
+       The control frame gives way, but the write does not join slot 0 in the opening cycle, so the
+       first beat leaves a cycle later than the control frame would, at age 13.
+     - medium
+     - A queued element gives way only if it joins slot 0 as the frame opens (three slots at most).
+       A larger one takes the control frame's place only while the news is young, as a fetched one.
+     - ``tx_ack_stage`` (tx unit)

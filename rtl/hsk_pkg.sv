@@ -93,6 +93,17 @@ package hsk_pkg;
   localparam int unsigned RetryW = 4;
   // tx's acknowledgement ages and control-frame waits, in cycles, saturating
   localparam int unsigned AckAgeW = 4;
+  // Acknowledgement budget of tx, from rx's report to the first beat on MAC TX: the specification's
+  // 16 cycles from the end of the answered frame, less the 4 that rx takes to report it.
+  localparam int unsigned AckBudget = 12;
+  // A replayed frame cannot end early, and news of its first cycle leaves two cycles after its last
+  // beat, so a frame of this many beats opens only while rx reports no news for its first two
+  // cycles.
+  localparam int unsigned AckLongBeats = AckBudget - 1;
+  // A frame opened for an element still being fetched, or one of four slots or more, shows its
+  // first beat up to four cycles after it opens, and up to two more behind the beats of the frame
+  // before. It takes the place of a due control frame only while the news is no older than this.
+  localparam int unsigned AckStageAge = AckBudget - 6;
 
   // -------------------------------------------------------------------------
   // Configuration struct

@@ -120,6 +120,7 @@ module hsk_top
   logic [PeerW-1:0] link_peer;
   link_state_t link_state;
   logic [MaxPeers-1:0] ack_pending;
+  logic ack_soon;
   logic [MaxPeers-1:0] sess_up;
   logic ack_sent_valid;
   logic [PeerW-1:0] ack_sent_peer;
@@ -313,6 +314,7 @@ module hsk_top
       .link_peer_o(link_peer),
       .link_state_i(link_state),
       .ack_pending_i(ack_pending),
+      .ack_soon_i(ack_soon),
       .sess_up_i(sess_up),
       .ack_sent_valid_o(ack_sent_valid),
       .ack_sent_peer_o(ack_sent_peer),
@@ -347,6 +349,7 @@ module hsk_top
       .link_peer_i(link_peer),
       .link_state_o(link_state),
       .ack_pending_o(ack_pending),
+      .ack_soon_o(ack_soon),
       .sess_up_o(sess_up),
       .ack_sent_valid_i(ack_sent_valid),
       .ack_sent_peer_i(ack_sent_peer),

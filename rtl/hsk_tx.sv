@@ -44,6 +44,7 @@ module hsk_tx
     output logic        [        PeerW-1:0]               link_peer_o,
     input  link_state_t                                   link_state_i,
     input  logic        [     MaxPeers-1:0]               ack_pending_i,
+    input  logic                                          ack_soon_i,
     input  logic        [     MaxPeers-1:0]               sess_up_i,
     output logic                                          ack_sent_valid_o,
     output logic        [        PeerW-1:0]               ack_sent_peer_o,
@@ -90,6 +91,7 @@ module hsk_tx
   logic beat_valid;
   logic beat_first;
   logic beat_last;
+  logic beat_long;
   logic [DataW-1:0] beat_data;
   logic release_valid;
   logic release_rsp;
@@ -103,6 +105,7 @@ module hsk_tx
   logic rp_active;
   logic [StreamW-1:0] rp_stream;
   logic rp_valid;
+  logic rp_long;
   logic [Cfg.SeqW-1:0] rp_seq;
   logic [LineW-1:0] rp_line;
   logic rp_start;
@@ -168,6 +171,7 @@ module hsk_tx
   logic ctrl_valid;
   logic [PeerIdxW-1:0] ctrl_peer;
   logic ctrl_alone;
+  logic ctrl_young;
   logic ctrl_pending;
   logic [NumPeers-1:0] ctrl_late;
   logic [NumPeers-1:0] ctrl_owed;
@@ -268,6 +272,7 @@ module hsk_tx
       .ctrl_valid_o      (ctrl_valid),
       .ctrl_peer_o       (ctrl_peer),
       .ctrl_alone_o      (ctrl_alone),
+      .ctrl_young_o      (ctrl_young),
       .ctrl_pending_o    (ctrl_pending),
       .ctrl_late_o       (ctrl_late),
       .owed_o            (ctrl_owed),
@@ -398,12 +403,14 @@ module hsk_tx
       .ctrl_valid_i    (ctrl_valid),
       .ctrl_peer_i     (PeerW'(ctrl_peer)),
       .ctrl_alone_i    (ctrl_alone),
+      .ctrl_young_i    (ctrl_young),
       .ctrl_start_o    (pack_ctrl_start),
       .ctrl_pending_i  (ctrl_pending),
       .ctrl_late_i     (ctrl_late),
       .owed_i          (ctrl_owed),
       .age_i           (ctrl_age),
       .stall_o         (mac_stall),
+      .ack_soon_i,
       .link_peer_o,
       .link_state_i,
       .ack_sent_valid_o(pack_ack_sent),
@@ -415,6 +422,7 @@ module hsk_tx
       .beat_valid_o    (beat_valid),
       .beat_first_o    (beat_first),
       .beat_last_o     (beat_last),
+      .beat_long_o     (beat_long),
       .beat_data_o     (beat_data),
       .release_valid_o (release_valid),
       .release_rsp_o   (release_rsp),
@@ -423,6 +431,7 @@ module hsk_tx
       .rp_active_i     (rp_active),
       .rp_stream_i     (rp_stream),
       .rp_valid_i      (rp_valid),
+      .rp_long_i       (rp_long),
       .rp_seq_i        (rp_seq),
       .rsp_first_i     (rsp_first),
       .rp_start_o      (rp_start),
@@ -496,6 +505,8 @@ module hsk_tx
       .alloc_valid_i(alloc_valid),
       .alloc_line_o (alloc_line),
       .alloc_eof_i  (alloc_eof),
+      .alloc_first_i(beat_first),
+      .alloc_long_i (beat_long),
       .alloc_slots_i(beat_slots),
       .alloc_data_i (beat_data),
       .link_valid_i (link_valid),
@@ -511,6 +522,7 @@ module hsk_tx
       .rd_next_o    (rp_next),
       .rd_eof_o     (rp_eof),
       .rd_slots_o   (rp_slots),
+      .rd_long_o    (rp_long),
       .rd_data_o    (rp_data)
   );
 

@@ -46,6 +46,7 @@ module hsk_tx_ctrl
     output logic                               ctrl_valid_o,
     output logic     [PeerIdxW-1:0]            ctrl_peer_o,
     output logic                               ctrl_alone_o,
+    output logic                               ctrl_young_o,
     output logic                               ctrl_pending_o,
     output logic     [NumPeers-1:0]            ctrl_late_o,
     // per peer: owed a frame, and the age of the news that no frame carries yet
@@ -61,6 +62,10 @@ module hsk_tx_ctrl
   localparam logic [WaitW-1:0] WaitMax = '1;
   localparam logic [WaitW-1:0] CutWait = WaitW'(2);
   localparam int unsigned NumWaits = 2 ** WaitW;
+  // Waits at the pick whose news is still young when shown a cycle later. The pick's wait is read
+  // from the longest-wait value, which is ready well before the pick itself. A pick among peers
+  // that have just become due is young too.
+  localparam logic [NumWaits-1:0] YoungWaits = NumWaits'((1 << AckStageAge) - 1);
 
   logic [TimerW-1:0] rtx_quarter_q;
   logic [TimerW-1:0] backoff_quarter_q;
@@ -86,6 +91,8 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] next_q;
   logic first_alone_q;
   logic next_alone_q;
+  logic first_young_q;
+  logic next_young_q;
   logic [NumPeers-1:0] sent_q;
   logic [NumPeers-1:0] upper_q;
   logic start_q;
@@ -291,6 +298,8 @@ module hsk_tx_ctrl
       next_q <= '0;
       first_alone_q <= 1'b0;
       next_alone_q <= 1'b0;
+      first_young_q <= 1'b0;
+      next_young_q <= 1'b0;
       sent_valid_q <= 1'b0;
       sent_peer_q <= '0;
       start_q <= 1'b0;
@@ -302,6 +311,8 @@ module hsk_tx_ctrl
       next_q <= next_pick;
       first_alone_q <= at_most_one(pickable | fresh);
       next_alone_q <= at_most_one((pickable | fresh) & ~shown);
+      first_young_q <= (longest_all & YoungWaits) != '0 || longest_all == '0;
+      next_young_q <= (longest_less_shown & YoungWaits) != '0 || longest_less_shown == '0;
       sent_valid_q <= ack_sent_valid_i;
       sent_peer_q <= ack_sent_peer_i;
       start_q <= ctrl_start_i;
@@ -314,6 +325,7 @@ module hsk_tx_ctrl
       !(restart_valid_i && PeerIdxW'(restart_peer_i) == shown_index);
   assign ctrl_peer_o = shown_index;
   assign ctrl_alone_o = first_ok ? first_alone_q : next_alone_q;
+  assign ctrl_young_o = first_ok ? first_young_q : next_young_q;
   assign ctrl_pending_o = first_q != '0;
   assign ctrl_late_o = late_q & ~sent_q;
   assign owed_o = due_q & ~sent_q;

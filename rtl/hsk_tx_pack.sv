@@ -54,6 +54,7 @@ module hsk_tx_pack
     input  logic                                   ctrl_valid_i,
     input  logic        [    PeerW-1:0]            ctrl_peer_i,
     input  logic                                   ctrl_alone_i,
+    input  logic                                   ctrl_young_i,
     output logic                                   ctrl_start_o,
     input  logic                                   ctrl_pending_i,
     input  logic        [ NumPeers-1:0]            ctrl_late_i,
@@ -61,6 +62,8 @@ module hsk_tx_pack
     input  logic        [ NumPeers-1:0]            owed_i,
     input  logic        [ NumPeers-1:0][ AgeW-1:0] age_i,
     output logic                                   stall_o,
+    // a request or response frame ends in rx, whose news may rise two cycles later
+    input  logic                                   ack_soon_i,
     // link state for slot 0
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
@@ -74,6 +77,7 @@ module hsk_tx_pack
     output logic                                   beat_valid_o,
     output logic                                   beat_first_o,
     output logic                                   beat_last_o,
+    output logic                                   beat_long_o,
     output logic        [    DataW-1:0]            beat_data_o,
     output logic                                   release_valid_o,
     output logic                                   release_rsp_o,
@@ -83,6 +87,7 @@ module hsk_tx_pack
     input  logic                                   rp_active_i,
     input  logic        [  StreamW-1:0]            rp_stream_i,
     input  logic                                   rp_valid_i,
+    input  logic                                   rp_long_i,
     input  logic        [     SeqW-1:0]            rp_seq_i,
     input  logic                                   rsp_first_i,
     output logic                                   rp_start_o,
@@ -160,9 +165,6 @@ module hsk_tx_pack
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned LeadBeats = 2;
-  // Cycles from rx's report of an acknowledgement to its first beat on the wire: 16 from the end
-  // of the answered frame, of which rx takes 4. Stalled cycles do not count.
-  localparam int unsigned AckBudget = 12;
   // a replay opens only with this many beats queued at most, so it never queues behind a frame
   localparam int unsigned ReplayQueue = 2;
 
@@ -222,6 +224,10 @@ module hsk_tx_pack
   logic cand_blocked;
   logic cand_ok;
 
+  // news that rx may report in this cycle or the next
+  logic news_next_q;
+  logic news_now_q;
+
   // control frame
   logic rp_first_wins;
   logic same_if_ok;
@@ -235,6 +241,11 @@ module hsk_tx_pack
   fclass_e rp_class;
   logic rp_open;
   logic rp_wins;
+  logic rp_valid_q;
+  logic rp_read_q;
+  logic rp_long_q;
+  logic rp_clear;
+  logic rp_now;
   logic rp_last_q;
   logic rp_go;
   logic rp_ready;
@@ -312,13 +323,46 @@ module hsk_tx_pack
       ((cand_class != ClassReq) == rp_stream_i[0] || rp_stream_i[0] == rsp_first_i);
   assign rp_wins = !cand_ok || rp_first_wins;
 
-  // A due control frame opens first. When it is the only one due and the data frame that would
-  // open is for the same peer, that frame carries the acknowledgement instead. That test is formed
-  // for both values of cand_ok, which comes from sess_up_i, so the input only selects between two
-  // terms from flops on its way to ack_sent_valid_o.
-  assign same_if_ok = (rp_open && rp_first_wins) ? rp_peer == ctrl_peer_i :
-      cand_peer == ctrl_peer_i;
-  assign same_if_not = rp_open && rp_peer == ctrl_peer_i;
+  // The replay buffer marks the first line of every frame of AckLongBeats or more. The mark is
+  // read at rp_line and registered, so it is current from the second cycle that the line stays.
+  // Such a frame opens only while no news can appear in its first two cycles: news of those cycles
+  // would wait for all of it, and could not leave in time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      news_next_q <= 1'b0;
+      news_now_q  <= 1'b0;
+      rp_valid_q  <= 1'b0;
+      rp_read_q   <= 1'b0;
+      rp_long_q   <= 1'b0;
+    end else begin
+      news_next_q <= ack_soon_i;
+      news_now_q  <= news_next_q;
+      rp_valid_q  <= rp_valid_i;
+      rp_read_q   <= rp_read;
+      rp_long_q   <= rp_long_i;
+    end
+  end
+
+  assign rp_clear = rp_valid_q && !rp_read_q && !(rp_long_q && (news_next_q || news_now_q));
+  // A replay opens only when the output holds few beats, so its first beat never waits behind an
+  // older frame and what falls due meanwhile waits for it alone.
+  assign rp_ready = out_count <= OutCountW'(ReplayQueue);
+  assign rp_now   = rp_open && rp_ready && rp_clear;
+
+  // A due control frame opens first. When it is the only one due, it gives way to a frame for the
+  // same peer that shows its slot 0 as early: a replayed frame that opens in this cycle, or a data
+  // frame whose first element joins slot 0 as it opens. A data frame whose element is larger, or
+  // still being fetched, shows its first beat up to two or three cycles later, so it takes the
+  // control frame's place only while the news is young. That test is formed for both values of
+  // cand_ok, which comes from sess_up_i, so the input only selects between two terms from flops on
+  // its way to ack_sent_valid_o. The slot count is taken before the generation check, which is too
+  // deep for this path. An element that is skipped packs nothing, and its frame then waits like
+  // one whose element is still being fetched.
+  logic head_small;
+  assign head_small = elem_valid_i && elem_slots_i < 4'd4;
+  assign same_if_ok = (rp_open && rp_first_wins) ? rp_now && rp_peer == ctrl_peer_i :
+      cand_peer == ctrl_peer_i && (head_small || ctrl_young_i);
+  assign same_if_not = rp_now && rp_peer == ctrl_peer_i;
 
   // In the cycle a replayed frame pushes its last line, a due control frame opens, so that its
   // slot 0 follows the replay with no gap. No data frame can open in that cycle, so the control
@@ -329,11 +373,7 @@ module hsk_tx_pack
   assign ctrl_alone = ctrl_alone_i && !rp_tail;
   assign ctrl_go = ctrl_valid_i && (!slot0_pending_q || ctrl_q) &&
       !(ctrl_alone && (cand_ok ? same_if_ok : same_if_not));
-  // A replayed frame cannot be ended early, so it opens only when the output holds few beats:
-  // its first beat then never waits behind an older frame, and what falls due meanwhile waits
-  // for it alone.
-  assign rp_ready = out_count <= OutCountW'(ReplayQueue);
-  assign rp_go = rp_open && rp_wins && rp_ready && !slot0_pending_q && !ctrl_go;
+  assign rp_go = rp_now && rp_wins && !slot0_pending_q && !ctrl_go;
   assign s0_peer = ctrl_go ? ctrl_peer_i : (rp_go ? rp_peer : cand_peer);
   assign s0_class = ctrl_go ? ClassCtrl : (rp_go ? rp_class : cand_class);
 
@@ -787,6 +827,7 @@ module hsk_tx_pack
   assign start_cancel_o = void_push;
   assign beat_first_o = frame_beats_q == '0;
   assign beat_last_o = push_last;
+  assign beat_long_o = frame_beats_q == 4'(AckLongBeats - 1);
   assign beat_data_o = out_beat.data;
   assign beat_slots_o = push_count[1:0];
 
@@ -908,6 +949,10 @@ module hsk_tx_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rp_start |-> out_count <= OutCountW'(ReplayQueue))
   else $error("hsk_tx_pack: replayed frame opened behind a long output");
+  a_long_replay_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_start && rp_long_q |-> !news_next_q && !news_now_q && rp_valid_q && !rp_read_q)
+  else $error("hsk_tx_pack: long replayed frame opened as news may appear");
 
   a_replay_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,6 +18,9 @@ module hsk_tx_replay_buf
     input  logic              alloc_valid_i,
     output logic [ LineW-1:0] alloc_line_o,
     input  logic              alloc_eof_i,
+    // the line is its frame's first, or its frame's AckLongBeats-th
+    input  logic              alloc_first_i = 1'b0,
+    input  logic              alloc_long_i = 1'b0,
     input  logic [       1:0] alloc_slots_i,
     input  logic [ DataW-1:0] alloc_data_i,
     input  logic              link_valid_i,
@@ -36,6 +39,7 @@ module hsk_tx_replay_buf
     output logic [ LineW-1:0] rd_next_o,
     output logic              rd_eof_o,
     output logic [       1:0] rd_slots_o,
+    output logic              rd_long_o,
     output logic [ DataW-1:0] rd_data_o
 );
 
@@ -50,6 +54,9 @@ module hsk_tx_replay_buf
   logic [NumLines-1:0] eof_q;
   // slots in a frame's last line, 0 for four
   logic [1:0] slots_q[NumLines];
+  // on a frame's first line: the frame has AckLongBeats lines or more
+  logic [NumLines-1:0] long_q;
+  logic [LineW-1:0] first_q;
   logic [LineW-1:0] head_q;
   logic [LineW-1:0] tail_q;
   logic [CountW-1:0] count_q;
@@ -68,6 +75,7 @@ module hsk_tx_replay_buf
   assign rd_next_o    = next_q[rd_line_i];
   assign rd_eof_o     = eof_q[rd_line_i];
   assign rd_slots_o   = slots_q[rd_line_i];
+  assign rd_long_o    = long_q[rd_line_i];
 
   // free list
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,6 +110,16 @@ module hsk_tx_replay_buf
   // the end-of-frame flag.
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) slots_q[head_q] <= alloc_slots_i;
+  end
+
+  // The mark is written with the frame's first line, as the slot count is, so it needs no reset.
+  // A replay reads only lines of ended frames.
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i && alloc_first_i) begin
+      long_q[head_q] <= 1'b0;
+      first_q <= head_q;
+    end
+    if (alloc_valid_i && alloc_long_i) long_q[first_q] <= 1'b1;
   end
 
   // line storage

@@ -265,6 +265,11 @@ groups, to keep the path from the port short (see Combinational paths).
 ``ack_sent_valid_i`` clears the pending bits of that peer and turns a NAK or BUSY back into an ACK
 with the same number, unless a frame end of that same cycle brings news.
 
+``ack_soon_o`` is raised in the cycle the frame stage sees the last beat of a request or response
+frame, two cycles before that frame's news can set a pending bit. It is formed from the stage's
+flops before the session, sequence and FCS verdicts, so it also rises for frame ends that bring no
+news. tx uses it to keep a long replayed frame from starting just as news arrives.
+
 What tx stamps into slot 0 is therefore the registered state, which is a cycle behind the frame
 stage: a frame that ends in the cycle tx opens slot 0 for its source is not in it yet. This is safe
 for acknowledgements and sessions:

@@ -372,9 +372,18 @@ full comparison of the waits. Synthesis of tx alone (slow corner, ideal clock) g
 into ``hsk_tx_ctrl``, to ``next_q``, a slack of 148 ps.
 
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
-with one exception: when the picked peer is the only one due and the data frame that would open is
-for that same peer, the data frame goes and carries the acknowledgement. A control frame takes two
-packer cycles, one to build slot 0 and one to push it as a one-slot last beat, and the next control
+with one exception. When the picked peer is the only one due and the frame that would open instead
+is for that same peer and shows its slot 0 as early, that frame goes and carries the
+acknowledgement. This holds for a replayed frame that opens in the same cycle, and for a data
+frame whose first element is queued and joins slot 0 as the frame opens (three slots at most). A
+data frame with a larger first element shows its first beat a cycle later than the control frame
+would, and one whose element is still being fetched opens empty, takes its element two cycles
+later and shows its first beat up to four cycles after it opens. Either takes the control frame's
+place only while the news is at most ``AckStageAge`` (6) cycles old, and older news goes in a
+control frame. ``hsk_tx_ctrl`` registers with each pick whether the picked peer's news will still
+be that young when it is shown. It reads the wait from the longest-wait value, which is ready well
+before the pick itself. A control frame takes two packer cycles, one to build slot 0 and one to
+push it as a one-slot last beat, and the next control
 frame can open in the cycle of that push, so control frames leave one a cycle. ``hsk_tx_ctrl`` also
 reports every peer whose control frame has been due for two cycles (``ctrl_late``, from flops). A
 data frame that is being built for another peer is then ended at its next element boundary, and
@@ -394,9 +403,9 @@ Acknowledgement latency
 
 An acknowledgement must reach the wire within 16 cycles of the end of the frame it answers, not
 counting the cycles in which the MAC holds TREADY low against TVALID. rx raises ``ack_pending_i``
-4 cycles after that frame's last beat, so tx has 12 cycles (``AckBudget`` in ``hsk_tx_pack``) from
-the first cycle in which it sees the news. Every age in tx counts the same way and stands still in
-a stalled cycle. A frame carries all the news that rx shows in the cycle its slot 0 is sampled.
+4 cycles after that frame's last beat, so tx has 12 cycles (``AckBudget`` in ``hsk_pkg``, where
+the figures derived from it are kept too) from the first cycle in which it sees the news. Every
+age in tx counts the same way and stands still in a stalled cycle. A frame carries all the news that rx shows in the cycle its slot 0 is sampled.
 
 ``hsk_tx_ack`` decides for the open data frame, from flops, in three ways:
 
@@ -431,8 +440,23 @@ frame, which follows without a gap, at an age of 12 at most, so no frame is cut 
 ``write_packing`` (make test) keeps 3.99 writes a frame.
 
 A replayed frame cannot be ended early. It opens only when the output holds at most two beats, so
-its first beat never waits behind an older frame, and a due control frame opens in the cycle in
-which the replay pushes its last line, so its slot 0 follows the replay with no gap.
+its first beat never waits behind an older frame, and a due control frame opens in the cycle in which
+the replay pushes its last line, so its slot 0 follows the replay with no gap. News that appears
+in the first two cycles of a replay of 11 or 12 beats would still wait for all of it, so such a
+replay opens only when none can appear then. rx announces every request or response frame end two
+cycles before its news can reach ``ack_pending_i`` (``ack_soon_i``, raised by rx's frame stage
+before the FCS and sequence verdicts), and the packer registers it twice, as news of the next cycle
+and of this one. The replay buffer marks the first line of every frame of ``AckLongBeats`` (11)
+lines or more, and the packer reads the mark at ``rp_line_o`` a cycle after the line has settled.
+A long replay opens only with both registered announcements clear.
+
+MAC TX stalls make one exception to tx's own count. News that comes while the beats queued ahead
+of a replay are stalled is, counted without stalls, as early in the replay as news of its first
+cycles, and news of several frames that end during a stall piles up behind it. Its age from rx's
+report can then reach 13 or 14. Counted from the end of the answered frame, as the specification
+counts, it stays within 16: a replay opens behind at most two beats, the announcement keeps out
+every frame that ended in the two cycles before it opened or later, and the stalls that delay the
+report are left out of that count too.
 
 .. list-table:: Worst case from the first cycle in which tx sees the news (cycle 0)
    :header-rows: 1
@@ -449,8 +473,9 @@ which the replay pushes its last line, so its slot 0 follows the replay with no 
        at most three queued beats
    * - control frames to several peers
      - one a cycle, longest wait first, at most two session frames ahead, within 12
-   * - replayed frame of 12 beats
-     - 14 for news of cycle 0, 13 for news of cycle 1, 12 from cycle 2 on
+   * - replayed frame of 11 or 12 beats
+     - not opened while news can appear in its first two cycles, news of its third cycle on the
+       wire by 12 (more behind MAC stalls, see below)
    * - MAC stalls
      - not counted, and no age advances
 
@@ -459,21 +484,25 @@ acknowledgement ahead of p became pending at least a cycle earlier and the cut o
 frames it caused began that much earlier. A session frame can only take the picks of cycles 0 and
 1, before p's wait reaches 2.
 
-The replayed frame is the one case outside the bound. Say a replay of 12 beats to peer q opens in
-cycle 0, the cycle in which news for another peer p appears, which the picks see only from cycle 1.
-Its beats leave in cycles 2 to 13. The control frame to p opens in cycle 12, as the replay pushes
-its last line, its slot 0 is pushed in cycle 13 and leaves in cycle 14, 18 cycles after the end of
-the answered frame. News of cycle 1, for any peer and q too, leaves in cycle 13 (17 cycles). An
-11-beat replay gives 13 and 12. Meeting the bound there would take a replayed frame that can end
-early, which go-back-N does not allow, or the news in the frame choice a cycle earlier, straight
-from ``ack_pending_i``, which adds an input path of the kind that already misses timing (see
-Input-to-output paths).
+For example, say a replay of 12 beats to peer q is due in cycle 0 with the output empty, and a
+frame from peer p ends in rx's frame stage in cycle -1, so that its news appears in cycle 1. The
+announcement is registered in cycle 0, so the replay waits. The pick shows p in cycle 2, its
+control frame opens then and leaves in cycle 4, and the replay opens in cycle 4 at the earliest,
+if no further announcement is pending. Had the replay opened in cycle 0, its beats would have left
+in cycles 2 to 13 and p's control frame in cycle 14, 13 cycles after the news. News of the third
+cycle of a replay (cycle 6 for a replay opened in cycle 4) leaves in cycle 18, 12 cycles after it
+appeared.
+
+While a long replay waits for its turn, no new frame opens and control frames do. It waits as long
+as rx keeps ending data frames at most four cycles apart, since each one costs a control frame and
+two cycles of announcement. None of our new frames leaves meanwhile, so such a run ends once the
+peers have sent what they can without answers from us.
 
 ``tx_ack_age`` (unit tests) runs six peers with requests and answers both ways, TREADY high and a
 frame end from one of the six peers in half the cycles, and checks every acknowledgement against the
-12 cycles. The worst it saw was 8 cycles. The tests ``tx_ack_hold``, ``tx_ack_long_frame``,
-``tx_ack_replay``, ``tx_ack_many`` and ``tx_ack_restart`` check every acknowledgement against the 12
-cycles with stalls left out (see Results).
+12 cycles. The worst it saw was 7 cycles. The tests ``tx_ack_hold``, ``tx_ack_long_frame``,
+``tx_ack_replay``, ``tx_ack_many``, ``tx_ack_restart``, ``tx_ack_replay_open`` and ``tx_ack_stage``
+check every acknowledgement against the 12 cycles with stalls left out (see Results).
 
 Restarts and stream generations
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -608,15 +637,19 @@ the remaining lines are read from the replay buffer one a cycle. A line is read 
 output queue will have room for it a cycle later, counting the line already in flight, so once the
 first line is out the queue never runs dry and TVALID stays high to the last beat. The buffer
 keeps the slot count of every frame's last line, so the replayed frame carries exactly the
-original TKEEP. Replays never write the buffer, and new frames never read it, so the one-port
-macros see one access a cycle.
+original TKEEP. It also marks the first line of every frame of 11 lines or more, which decides
+when a replay may open (see Acknowledgement latency). Replays never write the buffer, and new frames
+never read it, so the one-port macros see one access a cycle.
 
 Replayed and new frames share the link. At a frame boundary a waiting replay goes before a new
 frame of its own side (requests, or responses and control) and before the other side when its
 own side is behind in the deficit counter, and replayed slots are counted in that counter. A due
 control frame always goes first, and replayed and new frames alternate while both wait, so the
 element queue waits for at most one replayed frame. A replay whose turn it is waits until the
-output holds at most two beats (see Acknowledgement latency); no new frame opens meanwhile.
+output holds at most two beats, and a replay of 11 beats or more also until rx has announced no
+frame end for two cycles (see Acknowledgement latency). No new frame opens
+meanwhile. The packer reads a frame's mark a cycle after ``rp_line_o`` settles, so a replay opens
+no earlier than the second cycle of ``rp_valid_o``.
 
 Timers, backoff and retries
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -884,9 +917,13 @@ must carry the link state sampled for its frame: the acknowledgement fields of t
 slot 0 was sampled again. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence
 space many times with lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
 
-The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Nine directed
-tests follow. The last five check every acknowledgement against the 12 cycles of Acknowledgement
-latency, with stalled cycles left out, and report a miss as a missed figure.
+The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Eleven directed
+tests follow. The last seven check every acknowledgement against the 12 cycles of Acknowledgement
+latency as the specification counts them, 16 cycles from the answered frame's last beat on MAC RX
+(4 cycles before ``ack_pending_i`` rises) with stalled cycles left out, and report a miss as a
+missed figure. They also report the age from ``ack_pending_i``, against tx's own 12 cycles. The
+testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it raises
+``ack_pending_i``, as rx does.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -920,6 +957,14 @@ latency, with stalled cycles left out, and report a miss as a missed figure.
    * - ``tx_ack_restart``
      - session restarts of one peer every 150 to 250 cycles while its requests, answers and frame
        ends keep coming
+   * - ``tx_ack_replay_open``
+     - 256-byte writes to one peer in frames of 11 beats, one frame in eight lost and replayed,
+       and for 48 cycles after each NAK a frame end from one of three peers in 15% of cycles, the
+       MAC ready in 59% of cycles
+   * - ``tx_ack_stage``
+     - 64-byte writes to one peer back to back and its one-slot write answers, so long request
+       frames are often followed by an answer still being fetched, frame ends from that peer in 15%
+       of cycles, the MAC ready in every cycle
 
 Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
 200 and ``RETRY_LIMIT`` = 4.
@@ -936,13 +981,14 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
      - 6 to 12 cycles
    * - ``ack_pending_i`` to slot 0 taken by the MAC, six peers, TREADY high (``tx_ack_age``)
-     - at most 8 cycles
+     - at most 7 cycles
    * - acknowledgement age, stalls left out (``tx_ack_hold``, ``tx_ack_long_frame``,
        ``tx_ack_many``, ``tx_ack_restart``)
      - at most 12 cycles over 13,500 acknowledgements (at most 6 and 11 in ``tx_ack_many``)
-   * - the same behind replays (``tx_ack_replay``)
-     - 13 cycles for 1 of 813 acknowledgements with frames of writes, at most 7 with frames of
-       reads
+   * - the same behind replays (``tx_ack_replay``, ``tx_ack_replay_open``)
+     - at most 11 with frames of writes, 9 with frames of reads, 12 with news timed to the replays
+   * - the same after long frames and answers still being fetched (``tx_ack_stage``)
+     - at most 12 cycles
    * - frames opened at a session restart of their peer (``tx_session_open``)
      - 11 frames opened in a restart cycle (8 new, 3 replayed), 10 control frames sent, every
        CRC good, none of their elements sent

@@ -77,6 +77,7 @@ module tb_tx;
   logic [PeerW-1:0] link_peer;
   link_state_t link_state;
   logic [MaxPeers-1:0] ack_pending;
+  logic ack_soon;
   logic [MaxPeers-1:0] sess_up;
   logic ack_sent_valid;
   logic [PeerW-1:0] ack_sent_peer;
@@ -127,6 +128,7 @@ module tb_tx;
       .link_peer_o(link_peer),
       .link_state_i(link_state),
       .ack_pending_i(ack_pending),
+      .ack_soon_i(ack_soon),
       .sess_up_i(sess_up),
       .ack_sent_valid_o(ack_sent_valid),
       .ack_sent_peer_o(ack_sent_peer),
@@ -208,6 +210,9 @@ module tb_tx;
   int peer_limit = 0;
   int frame_end_pct = 0;
   bit full_writes = 0;
+  // writes of this many bytes from block byte 0 (0 for the mix), and answers to writes only
+  int write_bytes = 0;
+  bit write_answers = 0;
   bit reads_only = 0;
   // share of the link state changes that draw any acknowledgement kind rather than ACK
   int kind_pct = 100;
@@ -327,7 +332,7 @@ module tb_tx;
     req_desc_t d;
     int kind;
     int tries;
-    kind = full_writes ? 5 : reads_only ? 0 : $urandom_range(0, 9);
+    kind = (full_writes || write_bytes > 0) ? 5 : reads_only ? 0 : $urandom_range(0, 9);
     d = '0;
     d.kind = (kind < 5) ? ReqRead : (kind < 9) ? ReqWrite : ReqAtomic;
     tries = 0;
@@ -343,6 +348,10 @@ module tb_tx;
     d.block = {$urandom, $urandom};
     d.first_byte = full_writes ? 8'd0 : 8'($urandom);
     d.last_byte = full_writes ? 8'd255 : d.first_byte + $urandom_range(0, 255 - d.first_byte);
+    if (write_bytes > 0) begin
+      d.first_byte = 8'd0;
+      d.last_byte  = 8'(write_bytes - 1);
+    end
     if (d.kind == ReqAtomic) d.last_byte = d.first_byte + $urandom_range(0, 7 - d.first_byte[2:0]);
     d.atop  = (d.kind == ReqAtomic) ? AtopSwap : 6'd0;
     d.asize = $urandom;
@@ -558,7 +567,7 @@ module tb_tx;
         int unit;
         int kind;
         unit = $urandom_range(0, RspUnits - 1);
-        kind = $urandom_range(0, 2);
+        kind = write_answers ? 1 : $urandom_range(0, 2);
         r = '0;
         r.peer = (rsp_peer >= 0) ? rsp_peer :
             $urandom_range(0, ((peer_limit > 0) ? peer_limit : TbPeers) - 1);
@@ -621,6 +630,7 @@ module tb_tx;
     // oldest news carried, the cycle rx reported it and the stalled cycles before it
     longint news_at;
     longint news_stalls;
+    longint end_stalls;
   } sample_t;
   sample_t samples[$];
   // the cycle from which tx's streams to a peer are restarted, and the cycle of rx's last session
@@ -637,13 +647,25 @@ module tb_tx;
   // stalled cycles of MAC TX up to then. Ages leave the stalled cycles out, as the bound does.
   longint news_at[TbPeers];
   longint news_stalls[TbPeers];
+  // stalled cycles up to the last beat of the answered frame on MAC RX, for the wire age
+  longint end_stalls[TbPeers];
   longint stall_count = 0;
   int news_peer = -1;
   int age_max = 0;
+  int wire_age_max = 0;
   int age_limit = 0;
   int age_late = 0;
   int age_hist[33];
   int refreshes = 0;
+  // Like rx, news is announced on ack_soon two cycles before ack_pending_i rises for it: a frame end
+  // decided in one cycle sets the pending flag two cycles later.
+  bit news_d1[TbPeers];
+  bit news_d2[TbPeers];
+  longint stalls_d1[TbPeers];
+  longint stalls_d2[TbPeers];
+  // frame ends in rx in the cycles after a NAK reaches tx, to meet the replay it causes
+  longint nak_news_until = -1;
+  int nak_news_pct = 0;
 
   always @(posedge clk) begin
     if (!rst_n) stall_count <= 0;
@@ -669,6 +691,9 @@ module tb_tx;
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_pending <= '0;
+      ack_soon <= 1'b0;
+      news_d1 = '{default: 0};
+      news_d2 = '{default: 0};
       sess_answer_valid <= 1'b0;
       sess_restart_valid <= 1'b0;
     end else begin
@@ -686,6 +711,7 @@ module tb_tx;
           if (samples[last].news_at < 0) begin
             samples[last].news_at = news_at[ack_sent_peer];
             samples[last].news_stalls = news_stalls[ack_sent_peer];
+            samples[last].end_stalls = end_stalls[ack_sent_peer];
           end
         end
         news_at[ack_sent_peer] = -1;
@@ -701,6 +727,7 @@ module tb_tx;
         sample.pend_since = ack_pending[ack_sent_peer] ? pending_since[ack_sent_peer] : -1;
         sample.news_at = news_at[ack_sent_peer];
         sample.news_stalls = news_stalls[ack_sent_peer];
+        sample.end_stalls = end_stalls[ack_sent_peer];
         news_at[ack_sent_peer] = -1;
         for (int p = 0; p < TbPeers; p++) begin
           if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 2 &&
@@ -710,21 +737,35 @@ module tb_tx;
         samples.push_back(sample);
         if (link_peer != ack_sent_peer) fail("link_peer differs from ack_sent_peer");
       end
-      // a frame ends in rx just as a replayed frame opens, from its peer or another one
-      if (news_on_replay && dut.u_pack.rp_start && pend_once < 0) begin
+      // a frame ends in rx just as a replayed frame may open, from its peer or another one
+      if (news_on_replay && dut.u_pack.rp_open && !dut.u_pack.rp_frame_q && pend_once < 0 &&
+          $urandom_range(0, 1) == 0) begin
         pend_once = ($urandom_range(0, 1) == 0) ? int'(dut.u_pack.rp_peer) :
             (int'(dut.u_pack.rp_peer) + 1) % peer_limit;
+      end
+      if (cycle <= nak_news_until && pend_once < 0 && $urandom_range(0, 99) < nak_news_pct) begin
+        pend_once = $urandom_range(0, peer_limit - 1);
       end
       // a frame from one of the first peers ends in rx and leaves an acknowledgement pending
       if (frame_end_pct > 0 && pend_once < 0 && $urandom_range(0, 99) < frame_end_pct)
         pend_once = (news_peer >= 0) ? news_peer : $urandom_range(0, peer_limit - 1);
+      ack_soon <= 1'b0;
       for (int p = 0; p < TbPeers; p++) begin
         logic set;
-        set = pending_on && $urandom_range(0, 250 * TbPeers - 1) < 3;
+        logic decided;
+        decided = pending_on && $urandom_range(0, 250 * TbPeers - 1) < 3;
         if (pend_once == p) begin
-          set = 1'b1;
+          decided = 1'b1;
           pend_once = -1;
         end
+        if (decided) ack_soon <= 1'b1;
+        set = news_d2[p];
+        // the frame's last beat left MAC RX in the cycle before the announcement is decided
+        if (set && news_at[p] < 0) end_stalls[p] = stalls_d2[p];
+        news_d2[p] = news_d1[p];
+        news_d1[p] = decided;
+        stalls_d2[p] = stalls_d1[p];
+        stalls_d1[p] = stall_count;
         if (ack_pending[p] && ack_sent_valid && ack_sent_peer == p &&
             cycle - pending_since[p] > ack_delay_max) begin
           ack_delay_max = int'(cycle - pending_since[p]);
@@ -1010,6 +1051,7 @@ module tb_tx;
         if (acks[0].kind == AckNak) begin
           nak_at[s]  = cycle;
           nak_seq[s] = acks[0].next;
+          if (nak_news_pct > 0) nak_news_until = cycle + 48;
         end
         if (acks[0].kind == AckBusy) begin
           busy_at[s]  = cycle;
@@ -1117,17 +1159,23 @@ module tb_tx;
     if (sample.data && cls == ClassCtrl && !stale) fail("data frame turned into a control frame");
     stale_frames += int'(stale);
     if (!crc_ok) fail("slot 0 CRC");
-    // oldest acknowledgement in this slot 0, from rx's report to the first beat taken by the MAC
+    // Oldest acknowledgement in this slot 0, from rx's report to the first beat taken by the MAC,
+    // and from the answered frame's last beat on MAC RX as the specification counts it. The
+    // second is checked: stalls in rx's own cycles count there too.
     if (sample.news_at >= 0) begin
       int age;
+      int wire_age;
       age = int'(slot0_taken_at - sample.news_at - 1 - (slot0_taken_stalls - sample.news_stalls));
+      wire_age = int'(slot0_taken_at - (sample.news_at + 1 - RxAckLatency) -
+                      (slot0_taken_stalls - sample.end_stalls));
       age_hist[(age > 32) ? 32 : age]++;
       if (age > age_max) age_max = age;
-      if (age_limit > 0 && age > age_limit) begin
+      if (wire_age > wire_age_max) wire_age_max = wire_age;
+      if (age_limit > 0 && wire_age > int'(AckWireBound)) begin
         age_late++;
         if (age_late <= 10) begin
-          $display("[%0d] acknowledgement to peer %0d reported at %0d, frame opened at %0d, first beat at %0d: age %0d",
-                   cycle, peer, sample.news_at + 1, sample.at, slot0_taken_at, age);
+          $display("[%0d] acknowledgement to peer %0d reported at %0d, frame opened at %0d, first beat at %0d: age %0d, %0d from its frame",
+                   cycle, peer, sample.news_at + 1, sample.at, slot0_taken_at, age, wire_age);
         end
       end
     end
@@ -1519,12 +1567,14 @@ module tb_tx;
   endtask
 
   // Runs the load set up by the caller and checks that every acknowledgement that rx reports is
-  // in a slot 0 that the MAC takes within AckAgeBound cycles, stalled cycles left out.
+  // in a slot 0 that the MAC takes within AckWireBound cycles of the answered frame's end, stalled
+  // cycles left out. The age from rx's report, against tx's own AckAgeBound, is reported too.
   task automatic run_ack_load(input string label, input int cycles);
     string hist;
     int refreshes0;
     refreshes0 = refreshes;
     age_max = 0;
+    wire_age_max = 0;
     age_late = 0;
     foreach (age_hist[a]) age_hist[a] = 0;
     age_limit = AckAgeBound;
@@ -1539,12 +1589,13 @@ module tb_tx;
     hist = "";
     foreach (age_hist[a]) if (age_hist[a] != 0) hist = {hist, $sformatf(" %0d:%0d", a, age_hist[a])};
     $display("ages %s:%s", label, hist);
-    $display("MEASURE tx_%s_ack_age_max=%0d late=%0d bound=%0d resampled=%0d", label, age_max,
-             age_late, AckAgeBound, refreshes - refreshes0);
+    $display("MEASURE tx_%s_ack_age_max=%0d bound=%0d wire_max=%0d late=%0d bound=%0d resampled=%0d",
+             label, age_max, AckAgeBound, wire_age_max, age_late, AckWireBound,
+             refreshes - refreshes0);
     if (age_late != 0) begin
-      rate_miss($sformatf("tx_%s_ack_age_max", label), $sformatf(
-                "%0d acknowledgements later than %0d cycles, the worst %0d", age_late,
-                AckAgeBound, age_max));
+      rate_miss($sformatf("tx_%s_ack_wire_max", label), $sformatf(
+                "%0d acknowledgements later than %0d cycles after their frame, the worst %0d",
+                age_late, AckWireBound, wire_age_max));
     end
   endtask
 
@@ -1633,6 +1684,56 @@ module tb_tx;
   endtask
   int replay_loss_peer = -1;
   bit news_on_replay = 0;
+
+  // Case of a long replayed frame: four 256-byte writes to peer 1 (11 beats) back to back, one
+  // frame in eight lost and replayed go-back-N, and for 48 cycles after each NAK reaches tx a frame
+  // from one of peers 0 to 2 ending in rx in 15% of cycles, so that news falls due as replayed
+  // frames open. The MAC takes a beat in 59% of cycles, as at 200 Gb/s.
+  task automatic test_ack_replay_open();
+    peer_limit = 3;
+    only_peer = 1;
+    full_writes = 1;
+    grant_pct = 100;
+    rsp_pct = 0;
+    ack_max = 30;
+    tready_pct = 59;
+    nak_news_pct = 15;
+    frame_end_pct = 2;
+    replay_loss_peer = 1;
+    run_ack_load("replay_open", 20000);
+    nak_news_pct = 0;
+    replay_loss_peer = -1;
+    full_writes = 0;
+    only_peer = -1;
+    peer_limit = 0;
+    drain();
+  endtask
+
+  // Case of a long frame to a peer and then one whose element is still being fetched: the node
+  // and peer 1 write 64-byte blocks to each other, so long request frames to peer 1 alternate
+  // with its one-slot write answers, while frames from peer 1 end in rx in 15% of cycles. The MAC
+  // takes every beat.
+  task automatic test_ack_stage();
+    only_peer = 1;
+    rsp_peer = 1;
+    peer_limit = 4;
+    news_peer = 1;
+    write_answers = 1;
+    grant_pct = 100;
+    rsp_pct = 10;
+    ack_max = 30;
+    tready_pct = 100;
+    frame_end_pct = 15;
+    write_bytes = 64;
+    run_ack_load("stage", 20000);
+    write_bytes = 0;
+    write_answers = 0;
+    news_peer = -1;
+    peer_limit = 0;
+    only_peer = -1;
+    rsp_peer = -1;
+    drain();
+  endtask
 
   // Many peers owe control frames at once: news, requests and answers of 24 peers, and a quarter
   // of the peers out of session and probed on the same ticks.
@@ -1741,6 +1842,8 @@ module tb_tx;
         "ack_hold": test_ack_hold();
         "ack_long_frame": test_ack_long_frame();
         "ack_replay": test_ack_replay();
+        "ack_replay_open": test_ack_replay_open();
+        "ack_stage": test_ack_stage();
         "ack_many": test_ack_many();
         "ack_restart": test_ack_restart();
         default: fail($sformatf("no test %s", test));
@@ -2218,7 +2321,8 @@ module tb_tx;
       first_tvalid_at = -1;
       pend_once = 1;
       @(posedge clk);
-      raised = cycle;
+      // the rx model raises the pending flag two cycles after it announces the news
+      raised = cycle + 2;
       while (first_tvalid_at < 0 && cycle < raised + 200) @(negedge clk);
       $display("MEASURE tx_ack_pending_to_tvalid_idle=%0d", int'(first_tvalid_at - raised));
       if (first_tvalid_at - raised > 16) fail("acknowledgement frame later than 16 cycles at idle");
