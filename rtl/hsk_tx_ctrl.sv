@@ -46,6 +46,7 @@ module hsk_tx_ctrl
     output logic                               ctrl_valid_o,
     output logic     [PeerIdxW-1:0]            ctrl_peer_o,
     output logic                               ctrl_alone_o,
+    output logic                               ctrl_young_o,
     output logic                               ctrl_pending_o,
     output logic     [NumPeers-1:0]            ctrl_late_o,
     // per peer: owed a frame, and the age of the news that no frame carries yet
@@ -61,6 +62,10 @@ module hsk_tx_ctrl
   localparam logic [WaitW-1:0] WaitMax = '1;
   localparam logic [WaitW-1:0] CutWait = WaitW'(2);
   localparam int unsigned NumWaits = 2 ** WaitW;
+  // Waits at the pick whose news is still young when shown a cycle later. The pick's wait is read
+  // from the longest-wait value, which is ready well before the pick itself. A pick among peers
+  // that have just become due is young too.
+  localparam logic [NumWaits-1:0] YoungWaits = NumWaits'((1 << AckStageAge) - 1);
 
   logic [TimerW-1:0] rtx_quarter_q;
   logic [TimerW-1:0] backoff_quarter_q;
@@ -87,6 +92,8 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] next_q;
   logic first_alone_q;
   logic next_alone_q;
+  logic first_young_q;
+  logic next_young_q;
   logic [NumPeers-1:0] sent_q;
   logic [NumPeers-1:0] upper_q;
   logic start_q;
@@ -254,6 +261,11 @@ module hsk_tx_ctrl
     return present & ~above;
   endfunction
 
+  // the longest wait among the candidates is young, or there is none
+  function automatic logic young(input logic [NumWaits-1:0] wait_longest);
+    return (wait_longest & YoungWaits) != '0 || wait_longest == '0;
+  endfunction
+
   function automatic logic [NumPeers-1:0] oldest(
       input logic [NumPeers-1:0] due, input logic [NumPeers-1:0][WaitW-1:0] waits,
       input logic [NumWaits-1:0] wait_longest, input logic [NumPeers-1:0] after);
@@ -324,6 +336,8 @@ module hsk_tx_ctrl
       next_q <= '0;
       first_alone_q <= 1'b0;
       next_alone_q <= 1'b0;
+      first_young_q <= 1'b0;
+      next_young_q <= 1'b0;
       sent_valid_q <= 1'b0;
       sent_peer_q <= '0;
       stall_q <= 1'b0;
@@ -339,6 +353,14 @@ module hsk_tx_ctrl
       next_q <= next_pick;
       first_alone_q <= at_most_one(pickable | fresh);
       next_alone_q <= at_most_one((pickable | fresh) & ~shown);
+      first_young_q <= young(longest_all);
+      next_young_q <= first_ok_q ? young(
+          longest_less_first
+      ) : (next_ok ? young(
+          longest_less_next
+      ) : young(
+          longest_all
+      ));
       sent_valid_q <= ack_sent_valid_i;
       sent_peer_q <= ack_sent_peer_i;
       stall_q <= stall_i;
@@ -352,6 +374,7 @@ module hsk_tx_ctrl
       !(restart_valid_i && PeerIdxW'(restart_peer_i) == shown_index);
   assign ctrl_peer_o = shown_index;
   assign ctrl_alone_o = first_ok_q ? first_alone_q : next_alone_q;
+  assign ctrl_young_o = first_ok_q ? first_young_q : next_young_q;
   assign ctrl_pending_o = first_q != '0;
   assign ctrl_late_o = late_q & ~sent_q;
   assign owed_o = due_q & ~sent_q;
