@@ -79,8 +79,7 @@ module hsk_tx_session
   logic [NumPeers-1:0] restart_want;
   logic restart_cand_valid_q;
   logic [PeerIdxW-1:0] restart_cand_q;
-  logic [NumPeers-1:0] restart_fire;
-  logic restart_ready;
+  logic [NumPeers-1:0] restart_cand_onehot_q;
   logic own_restart;
   logic own_down;
   logic rx_restart_q;
@@ -124,9 +123,7 @@ module hsk_tx_session
 
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_restart
     logic fired;
-    assign restart_fire[peer] = restart_cand_valid_q && restart_cand_q == PeerIdxW'(peer) &&
-        !sess_restart_valid_i;
-    assign fired = restart_fire[peer] && restart_want[peer];
+    assign fired = own_restart && restart_cand_q == PeerIdxW'(peer);
     assign restart_want[peer] = (down_want[peer] || command_q[peer]) &&
         spacing_q[peer] == SpacingW'(SpacingTicks);
 
@@ -158,14 +155,16 @@ module hsk_tx_session
     if (!rst_ni) begin
       restart_cand_valid_q <= 1'b0;
       restart_cand_q <= '0;
+      restart_cand_onehot_q <= '0;
     end else begin
       restart_cand_valid_q <= restart_want != '0;
       restart_cand_q <= restart_first_peer;
+      restart_cand_onehot_q <= restart_first;
     end
   end
 
-  assign restart_ready = restart_cand_valid_q && restart_want[restart_cand_q];
-  assign own_restart = |(restart_fire & restart_want);
+  assign own_restart = restart_cand_valid_q && restart_want[restart_cand_q] &&
+      !sess_restart_valid_i;
   assign own_down = own_restart && down_want[restart_cand_q];
 
   // Both kinds of restart act inside tx one cycle after rx sees them, from flops, so that no path
@@ -214,9 +213,10 @@ module hsk_tx_session
   assign down_o = down_q;
 
   // rx advances the restart count and resets the receive streams on this port. The port has its
-  // own gate after the 64-way select, because the internal restart net drives about 50 loads and
-  // its buffer tree put the port past the slow corner's setup.
-  assign peer_down_valid_o = restart_ready && !sess_restart_valid_i;
+  // own copy of the restart, selected by a one-hot copy of the candidate, because the internal
+  // restart net drives over a hundred loads and its buffer tree put the port past the slow
+  // corner's setup.
+  assign peer_down_valid_o = |(restart_cand_onehot_q & restart_want) && !sess_restart_valid_i;
   assign peer_down_peer_o = PeerW'(restart_cand_q);
 
   // -------------------------------------------------------------------------
