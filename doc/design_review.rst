@@ -10,7 +10,8 @@ shaper's grant path, tx's opening take, the HBM read IDs, the complete unit's ba
 plans for pooled response units and for a tx front end of two elements a cycle) were reviewed
 again from the requirements and the plan alone, and that review's cases are marked RV. Rows marked
 PD are faults that were shown at the block's ports after the units had been laid out, and the fixes
-for them were reviewed in the same way (RV-08 onward). Each row gives the failing case, its severity,
+for them were reviewed in the same way (RV-08 onward). Rows marked TT come from the registers and
+queues that moved tx's input and output paths off the slow corner's limits. Each row gives the failing case, its severity,
 the fix now in the design or the specification, and the test or run that covers it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
 .. list-table::
@@ -696,3 +697,52 @@ the fix now in the design or the specification, and the test or run that covers 
      - A queued element gives way only if it joins slot 0 as the frame opens (three slots at most).
        A larger one takes the control frame's place only while the news is young, as a fetched one.
      - ``tx_ack_stage`` (tx unit)
+   * - TT-01
+     - A read for P waits in tx's grant queue while P restarts. Taken after the abandonment under P's
+       new generation, its old descriptor makes the fetch complete it locally, while complete's
+       abandonment sweep has already ended the tag it recorded as sent at the handshake.
+     - high
+     - A queued grant keeps the generation of its handshake, which is the one complete records. One
+       that waits across an abandonment is taken and skipped at the packer, and the fetch completes
+       it locally only when its descriptor is older than that generation.
+     - ``restart_burst``, ``peer_restart`` (top level), ``tx_small_1`` (tx unit)
+   * - TT-02
+     - An answer to P waits in tx's response queue while P's streams are abandoned. Taken under the
+       new generation it joins P's new stream, and a stale answer at the head waits for P's session
+       to come back while every other peer's answers queue behind it.
+     - high
+     - A queued answer keeps the generation of its handshake. A stale one is taken as soon as there
+       is room, without waiting for P's session, window or replay, and skipped at the packer, which
+       releases its data unit.
+     - ``tx_abandon_take`` (tx unit)
+   * - TT-03
+     - The queues add a cycle between the shaper's grant and the take, so AR to the first TX beat
+       goes from 8 to 9 cycles, against 10.
+     - low
+     - Accepted. The descriptor of the grant at the head is read in every cycle, so no further cycle
+       is added.
+     - ``latency`` (top level)
+   * - TT-04
+     - rx reports an acknowledgement for P in the cycle of P's session restart. With the register on
+       the acknowledgement fields the replay control sees it together with the restart.
+     - low
+     - The replay control ignores it, which leaves the same counts, because the restart returns
+       every ended frame. A NAK or BUSY acts a cycle later, which no bound limits.
+     - ``tx_ack_restart``, ``tx_session_open`` (tx unit), ``busy_not_down``, ``restart_burst`` (top
+       level)
+   * - TT-05
+     - A replayed frame reads its next line without counting the beat that leaves in the same
+       cycle. With the output full the read waits a cycle, which could leave the output empty inside
+       the frame.
+     - medium
+     - Reads go on every cycle while two or three beats are queued, so the output never runs dry
+       before the frame's last line.
+     - ``a_tvalid_in_frame`` (assertion in the packer), ``link_drop``, ``packed_replay`` (top level)
+   * - TT-06
+     - The control-frame waits take MAC TX's stall from a register. A wait that started in a
+       stalled cycle and counted the stall a cycle late would read one less than the age that the
+       acknowledgement bound counts.
+     - medium
+     - A wait starts at 1 as though its first cycle were not stalled, so it never reads less than
+       that age and at most one more after a stalled cycle.
+     - ``tx_ack_hold``, ``tx_ack_many`` (tx unit), ``ack_two_way_bp`` (top level)

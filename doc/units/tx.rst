@@ -43,9 +43,15 @@ The unit has these parts:
 Fetch pipeline
 ^^^^^^^^^^^^^^
 
-The front end takes at most one element a cycle, a grant or a response. The
-shaper's grant comes from flops, so the front end decides early in the cycle. A grant reads its
-descriptor in the accept cycle. In the next cycle we build the element header and its CRC-16 from
+Grants and responses first wait in two-entry queues, one for each. ``grant_ready_o`` and
+``rsp_ready_o`` are the queues' room, and ``desc_rd_valid_o`` and ``desc_rd_qid_o`` name the grant
+at the head of its queue, so that all of them come from flops. The descriptor of that grant is read
+in every cycle it waits, and the read of the cycle in which the front end takes it is the one that
+is used. A wasted read only steers the request table's write to the other bank, as any read does.
+The queues add one cycle from the handshake to the take.
+
+The front end takes at most one element a cycle, a grant or a response, from the heads of the
+queues. In the next cycle we build the element header and its CRC-16 from
 the descriptor and read the mask and the touched data slots from the write-data buffer, all macros
 at once. In the third cycle the data arrives and the whole element (up to ten slots) is captured
 into the element queue. A response follows the same three stages with its data from the response
@@ -55,6 +61,17 @@ slot 3 and block slot 4.
 
 Acceptance is credit based. An element is taken only if the elements in stages one and two plus
 those queued are fewer than four, so the queue can never overflow and the fetch never waits.
+
+Each queue entry keeps the stream generation its peer had at the handshake, which is also the
+generation that complete records for a grant. An entry that waits across an abandonment of its peer
+is stale. It is taken as soon as there is room, without waiting for the peer's session, window or
+replay, and the packer skips it, returning its lines and, for a response, its data unit. A stale
+grant is never completed here as a grant to a peer that is down: complete ends it in its
+abandonment sweep, or the fetch completes it locally when its descriptor is older than the
+generation of its handshake. For example, when peer 5 restarts while a read for it waits in the
+queue, the read is taken a cycle later, skipped, and complete ends its tag with SLVERR. A response
+offered in the cycle of its peer's abandonment belongs to the old streams and gets the generation
+before it (the target offers none in that cycle).
 
 Packing and frame ends
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -130,10 +147,10 @@ allows. With two entries the queue ran dry in such bursts while the next write w
 and the third rule then ended request frames after one or two writes. With four, a run of 256-byte
 writes leaves four to a frame (41 of 47 slots) when the replay lines and the window allow it.
 
-At idle a read reaches the wire four cycles after its grant. The grant is taken in cycle 0. In cycle
-1 the header is built and the frame opens from the element in stage one. Slot 0 is completed in
-cycle 2, and in cycle 3 the element joins it and the frame is closed because nothing else is coming.
-TVALID is high in cycle 4. A frame takes at least two packer cycles, which is about what the MAC
+At idle a read reaches the wire five cycles after its grant. The grant is accepted into the queue
+in cycle 0 and taken in cycle 1. In cycle 2 the header is built and the frame opens from the element
+in stage one. Slot 0 is completed in cycle 3, and in cycle 4 the element joins it and the frame is
+closed because nothing else is coming. TVALID is high in cycle 5. A frame takes at least two packer cycles, which is about what the MAC
 needs for a one-beat frame with its FCS, preamble and gap.
 
 .. list-table:: Pipeline latency at idle
@@ -142,9 +159,9 @@ needs for a one-beat frame with its FCS, preamble and gap.
    * - Path
      - Cycles
    * - grant handshake to TVALID
-     - 4
+     - 5
    * - response handshake to TVALID
-     - 4
+     - 5
 
 Runs and class arbitration
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -296,7 +313,9 @@ taken. An element reserves ceil((s + 1) / 4) lines when it is taken, where s is 
 packer can end a frame at any element boundary, so a run can turn into several frames, each with its
 own slot 0. Reserving per element with room for a slot 0 of its own covers every such split, since
 ceil((1 + s1 + s2) / 4) is never more than the two elements' reservations. When a frame ends the
-packer returns what its elements reserved minus the lines it wrote.
+packer returns what its elements reserved minus the lines it wrote. The replay control registers
+that return and takes it off the held count a cycle later, so the packer's frame decision does not
+run into the held-count adders. A class then shows fewer lines available for that one cycle.
 
 For example, a run of two 256-byte writes (ten slots each) reserves 3 + 3 lines. As one frame it has
 21 slots, which is six lines, so nothing is returned. If the output runs dry between them it becomes
@@ -336,19 +355,23 @@ A control frame is due for peer p for three reasons:
 Any frame to p serves all three, because every slot 0 carries the current acknowledgements and
 sessions. Probes and answers share one rate limit per peer. A peer may get a session frame on the
 fifth quarter-interval tick (the stream timers' tick, every ``RTX_TIMEOUT / 4`` + 1 cycles) since
-its last frame, so two of them are always more than one interval and at most five ticks apart. With
-``RTX_TIMEOUT`` = 1,024 a probe becomes due 1,029 to 1,285 cycles after the last frame to that peer.
+its last frame, so two of them are always more than one interval and at most five ticks apart. The
+session-due term is registered per peer, which keeps ``peer_wanted_i`` and ``sess_up_i`` off the
+picks below, so a session frame falls due a cycle after its tick. With ``RTX_TIMEOUT`` = 1,024 a
+probe becomes due 1,030 to 1,286 cycles after the last frame to that peer.
 
 ``hsk_tx_ctrl`` counts for every peer the cycles its control frame has been due (four bits,
 saturating), leaving out cycles in which the MAC stalls a beat, so that the wait is the age of the
-news that no frame carries yet, counted as the acknowledgement bound counts it. After a frame to
-the peer opens the wait starts again, from 1 if the peer is still due a cycle later, because that
-is news of the cycle after the sample. A peer due only for a session probe or answer counts to 1
-and stops: those frames have no latency bound, so an acknowledgement that has waited two cycles
-goes ahead of any number of them, and they never end a data frame. Each cycle it registers two
-picks: the peer that has waited longest, and the one that has waited longest apart from the peer
-shown to the packer in that cycle. Ties go round robin after
-the peer served last. The waits are compared only among the peers that were due in the cycle before
+news that no frame carries yet, counted as the acknowledgement bound counts it. The stall is taken
+from a register a cycle late, to keep TREADY off every peer's wait, and a wait starts at 1 as
+though its first cycle were not stalled. The wait then reads one more than the unstalled cycles
+after a stalled cycle, and never less. After a frame to the peer opens the wait starts again, from
+1 if the peer is still due a cycle later, because that is news of the cycle after the sample. A
+peer due only for a session probe or answer counts to 1 and stops: those frames have no latency
+bound, so an acknowledgement that has waited two cycles goes ahead of any number of them, and they
+never end a data frame. Each cycle it registers two picks: the peer that has waited longest, and
+the one that has waited longest apart from the peer shown to the packer in that cycle. Ties go round
+robin after the peer served last. The waits are compared only among the peers that were due in the cycle before
 (a register), less the peer of a frame that opened in that cycle, because the 64-way comparison is
 too deep to follow ``ack_pending_i`` and ``cfg_i`` in the same cycle. A peer that is due now and
 not among those has waited least, and one of them is picked round robin when none of those is due.
@@ -365,11 +388,11 @@ highest value with any peer is the longest wait, and the peers at that value go 
 prefix tree. For example, with peers 3 and 9 at a wait of 5 and peer 12 at 2, value 5 is the highest
 present, so peers 3 and 9 remain and the one after the peer served last is picked. The second pick
 must leave out the peer shown, which is only known a few gates into the cycle (it depends on
-``sent_q``). To keep that off the OR trees, we compute the longest wait three times in parallel
-from flops: over all those peers, over all but the first pick, and over all but the second pick.
-The shown peer then selects one of the three 16-bit results. The picks are the same as those of a
-full comparison of the waits. Synthesis of tx alone (slow corner, ideal clock) gives the worst path
-into ``hsk_tx_ctrl``, to ``next_q``, a slack of 148 ps.
+``sent_q``). To keep that off the picks, the candidates of a cycle and the check of the first pick
+against the served peer are registered a cycle ahead, from the terms they stand for, and the
+second pick is formed whole, from flops, for each peer that can be shown: once without the first
+pick and once without the second. With none shown it is the first pick itself. The shown peer then
+selects one of the three. The picks are the same as those of a full comparison of the waits.
 
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
 with one exception. When the picked peer is the only one due and the frame that would open instead
@@ -599,6 +622,13 @@ grant or response offered then is taken one cycle later.
 Go-back-N replay
 ^^^^^^^^^^^^^^^^
 
+The acknowledgement fields from rx are registered in ``hsk_tx`` and reach the replay control and
+the counters a cycle after rx reports them, so that no adder of the window follows an input. An
+acknowledgement therefore frees lines, and a NAK or BUSY starts its replay or backoff, one cycle
+later. One that rx reports in the cycle of its peer's session restart meets the restart in the
+replay control and is ignored, which leaves the same counts because the restart returns every
+ended frame.
+
 Every acknowledgement names the next frame the peer expects, so NAK(n) and BUSY(n) also
 acknowledge the frames below n, and a replay always starts at the stream's oldest unacknowledged
 frame. An acknowledgement is used only if n lies between the oldest unacknowledged frame and the
@@ -670,7 +700,7 @@ For example, with ``RTX_TIMEOUT`` = 2048 and ``RETRY_LIMIT`` = 8, a peer that st
 mid-traffic is replayed eight times and given up between about 18,400 and 23,000 cycles later.
 
 Session probes count the same way. Each probe sent while ``peer_wanted_i[p]`` is set and the
-session is not up counts, and the probe after ``RETRY_LIMIT`` unanswered ones gives the peer up.
+session is not up counts, a cycle after its frame opens, and the probe after ``RETRY_LIMIT`` unanswered ones gives the peer up.
 The count clears when the session comes up.
 
 While ``CTRL.LINK_EN`` is clear the stream timers get no tick, so they keep their age, and no timer
@@ -852,15 +882,9 @@ them must fit the input and output delays together.
    * - From
      - To
      - Reason
-   * - ``grant_valid_i``, ``grant_i``, ``rsp_valid_i``, ``rsp_i``
-     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``desc_rd_qid_o``
-     - The front end decides in the cycle of the offer, and the descriptor is read in the accept
-       cycle. Both offers come from flops in the shaper and the target.
    * - ``sess_up_i``
-     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``ack_sent_valid_o``,
-       ``ack_sent_peer_o``, ``link_peer_o``
-     - No element is taken and no data frame opens for a peer out of session. ``sess_up`` comes
-       from flops in rx.
+     - ``ack_sent_valid_o``, ``ack_sent_peer_o``, ``link_peer_o``
+     - No data frame opens for a peer out of session. ``sess_up`` comes from flops in rx.
    * - ``cfg_i`` (``link_en``)
      - the same outputs as ``sess_up_i``
      - Nothing is taken or opened with the link disabled. The field is a CSR register.
@@ -870,7 +894,8 @@ them must fit the input and output delays together.
        flops.
    * - ``sess_restart_valid_i``
      - ``peer_down_valid_o``
-     - One gate: our own restart is never sent to rx in the cycle of rx's session restart.
+     - One gate of its own: our own restart is never sent to rx in the cycle of rx's session
+       restart. The internal restart net has its own gate and load.
    * - ``link_state_i`` (returned for ``link_peer_o``)
      - none
      - Slot 0 is registered in the opening cycle, so the round trip through rx ends in a flop.
