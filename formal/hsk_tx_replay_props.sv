@@ -43,8 +43,21 @@ module hsk_tx_replay_props
   logic [        1:0][StreamW-1:0] ack_stream;
   logic [        1:0][   OutW-1:0] ack_advance;
 
-  // Acknowledgements: every kind names the next frame expected, and one that would free more than
-  // the ended frames is ignored.
+  // Acknowledgements act a cycle after rx reports them, as in the design. Every kind names the next
+  // frame expected, and one that would free more than the ended frames is ignored.
+  logic    ack_valid_q;
+  ack_in_t ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      ack_q       <= '0;
+    end else begin
+      ack_valid_q <= ack_in_valid_i;
+      ack_q       <= ack_in_i;
+    end
+  end
+
   for (genvar cls = 0; cls < 2; cls++) begin : gen_ack
     ack_kind_e            kind;
     logic      [SeqW-1:0] expected;
@@ -53,18 +66,18 @@ module hsk_tx_replay_props
     logic      [OutW-1:0] ended;
     logic                 restarting;
 
-    assign kind = (cls == 0) ? ack_in_i.req_kind : ack_in_i.rsp_kind;
-    assign expected = (cls == 0) ? SeqW'(ack_in_i.req_seq) : SeqW'(ack_in_i.rsp_seq);
-    assign ack_stream[cls] = {PeerIdxW'(ack_in_i.peer), cls[0]};
+    assign kind = (cls == 0) ? ack_q.req_kind : ack_q.rsp_kind;
+    assign expected = (cls == 0) ? SeqW'(ack_q.req_seq) : SeqW'(ack_q.rsp_seq);
+    assign ack_stream[cls] = {PeerIdxW'(ack_q.peer), cls[0]};
     assign oldest = next_q[ack_stream[cls]] - SeqW'(out_q[ack_stream[cls]]);
     assign advance = expected - oldest;
     // A frame still being built for the old session is not counted.
     assign ended = out_q[ack_stream[cls]] -
         OutW'(building_q && !build_stale_q && (build_stream_q == ack_stream[cls]));
-    assign restarting = restart_valid_i && (restart_peer_i == ack_in_i.peer);
+    assign restarting = restart_valid_i && (restart_peer_i == ack_q.peer);
     assign ack_advance[cls] = OutW'(advance);
-    assign ack_used[cls] = ack_in_valid_i && (kind != AckNone) && !restarting &&
-        (int'(ack_in_i.peer) < NumPeers) && (int'(advance) <= int'(ended));
+    assign ack_used[cls] = ack_valid_q && (kind != AckNone) && !restarting &&
+        (int'(ack_q.peer) < NumPeers) && (int'(advance) <= int'(ended));
   end
 
   always_comb begin

@@ -131,6 +131,9 @@ module hsk_tx_replay
   // acknowledgement decode
   logic [1:0] ack_hit;
   logic [1:0][StreamW-1:0] ack_stream;
+  logic ack_valid_q;
+  ack_in_t ack_q;
+  logic [NumPeers-1:0] ack_peer_q;
   logic [1:0][FrameCntW-1:0] ack_kept;
   logic [1:0][FrameCntW-1:0] ack_kept_more;
   logic [1:0][FrameCntW-1:0] ack_returned;
@@ -248,6 +251,23 @@ module hsk_tx_replay
   // Acknowledgements
   // -------------------------------------------------------------------------
 
+  // rx's fields are registered here with a one-hot copy of the peer, so that no input reaches the
+  // window's subtractions and the stream's values are selected by flops. An acknowledgement thus
+  // frees lines, and a NAK or BUSY acts, a cycle after rx reports it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      ack_q <= '0;
+      ack_peer_q <= '0;
+    end else begin
+      ack_valid_q <= ack_in_valid_i && int'(ack_in_i.peer) < NumPeers;
+      if (ack_in_valid_i) ack_q <= ack_in_i;
+      for (int unsigned peer = 0; peer < NumPeers; peer++) begin
+        ack_peer_q[peer] <= ack_in_valid_i && ack_in_i.peer == PeerW'(peer);
+      end
+    end
+  end
+
   // Every ack kind names the next frame the peer expects, so all three free the frames below it.
   for (genvar cls = 0; cls < 2; cls++) begin : gen_ack
     ack_kind_e kind;
@@ -263,12 +283,31 @@ module hsk_tx_replay
     logic [FrameCntW-1:0] ended;
     logic peer_restarts;
 
-    assign kind = (cls == 0) ? ack_in_i.req_kind : ack_in_i.rsp_kind;
-    assign next_expected = (cls == 0) ? SeqW'(ack_in_i.req_seq) : SeqW'(ack_in_i.rsp_seq);
-    assign ack_stream[cls] = stream_of(ack_in_i.peer, cls[0]);
-    assign base = base_q[ack_stream[cls]];
+    logic [SeqW-1:0] seq;
+    logic [FrameCntW-1:0] unacked;
+    logic [FrameCntW-1:0] returnable;
+
+    assign kind = (cls == 0) ? ack_q.req_kind : ack_q.rsp_kind;
+    assign next_expected = (cls == 0) ? SeqW'(ack_q.req_seq) : SeqW'(ack_q.rsp_seq);
+    assign ack_stream[cls] = stream_of(ack_q.peer, cls[0]);
+
+    // the acknowledged stream's state, as an OR of the peers' under the one-hot copy
+    always_comb begin
+      base = '0;
+      seq = '0;
+      unacked = '0;
+      returnable = '0;
+      for (int unsigned peer = 0; peer < NumPeers; peer++) begin
+        if (ack_peer_q[peer]) begin
+          base |= base_q[2*peer+cls];
+          seq |= seq_q[2*peer+cls];
+          unacked |= unacked_q[2*peer+cls];
+          returnable |= returnable_q[2*peer+cls];
+        end
+      end
+    end
     assign low_diff = {1'b0, next_expected[LowW-1:0]} - {1'b0, base[LowW-1:0]};
-    assign advance = low_diff[LowW-1:0];
+    assign advance  = low_diff[LowW-1:0];
     if (LowW < SeqW) begin : g_high
       logic same_high;
       logic next_high;
@@ -278,20 +317,20 @@ module hsk_tx_replay
     end else begin : g_all_low
       assign in_range = 1'b1;
     end
-    assign ended = unacked_q[ack_stream[cls]] -
+    assign ended = unacked -
         FrameCntW'(building_q && !stale_q && build_stream_q == ack_stream[cls]);
-    assign peer_restarts = restart_valid_i && restart_peer_i == ack_in_i.peer;
+    assign peer_restarts = restart_valid_i && restart_peer_i == ack_q.peer;
     logic usable;
     // An acknowledgement naming a frame outside the outstanding window is ignored.
-    assign usable = ack_in_valid_i && kind != AckNone && !peer_restarts &&
-        int'(ack_in_i.peer) < NumPeers && in_range && int'(advance) <= int'(ended);
+    assign usable = ack_valid_q && kind != AckNone && !peer_restarts && in_range &&
+        int'(advance) <= int'(ended);
     assign ack_hit[cls] = usable && advance != '0;
     // The counts the acknowledged stream takes if the acknowledgement is used, formed from the
     // stream's flops and the acknowledged number alone, so the window check only selects them.
     // Frames left unacknowledged are the sequence number less n.
-    assign ack_kept[cls] = FrameCntW'(seq_q[ack_stream[cls]] - next_expected);
+    assign ack_kept[cls] = FrameCntW'(seq - next_expected);
     assign ack_kept_more[cls] = ack_kept[cls] + 1'b1;
-    assign ack_returned[cls] = returnable_q[ack_stream[cls]] + FrameCntW'(advance) -
+    assign ack_returned[cls] = returnable + FrameCntW'(advance) -
         FrameCntW'(walk_done_q && walk_done_stream_q == ack_stream[cls]);
     assign ack_returned_more[cls] = ack_returned[cls] + 1'b1;
     assign ack_next[cls] = next_expected;
@@ -469,9 +508,9 @@ module hsk_tx_replay
     logic replay_over;
     logic timing;
 
-    assign nak = ack_nak[stream%2] && ack_stream[stream%2] == StreamW'(stream);
-    assign busy = ack_busy[stream%2] && ack_stream[stream%2] == StreamW'(stream);
-    assign progress = busy || (ack_hit[stream%2] && ack_stream[stream%2] == StreamW'(stream));
+    assign nak = ack_nak[stream%2] && ack_peer_q[stream/2];
+    assign busy = ack_busy[stream%2] && ack_peer_q[stream/2];
+    assign progress = busy || (ack_hit[stream%2] && ack_peer_q[stream/2]);
     assign replay_over = rp_done && rp_stream_q == StreamW'(stream);
     assign timing = ended_any[stream] && !want_q[stream] && !backoff_q[stream] && !locked[stream];
     assign expiry[stream] = timing && rtx_tick_i && age_q[stream] == AgeW'(ExpiryTicks - 1);
@@ -627,7 +666,7 @@ module hsk_tx_replay
         acked_returned = returnable_q[stream] - FrameCntW'(returned_last[stream]);
         acked_returned_more = acked_returned + 1'b1;
         for (int unsigned cls = 0; cls < 2; cls++) begin
-          if (ack_hit[cls] && ack_stream[cls] == StreamW'(stream)) begin
+          if (ack_hit[cls] && ack_peer_q[stream>>1] && cls == stream % 2) begin
             acked_next = ack_next[cls];
             acked_kept = ack_kept[cls];
             acked_kept_more = ack_kept_more[cls];

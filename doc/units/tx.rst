@@ -622,10 +622,10 @@ grant or response offered then is taken one cycle later.
 Go-back-N replay
 ^^^^^^^^^^^^^^^^
 
-The acknowledgement fields from rx are registered in ``hsk_tx`` and reach the replay control and
-the counters a cycle after rx reports them, so that no adder of the window follows an input. An
-acknowledgement therefore frees lines, and a NAK or BUSY starts its replay or backoff, one cycle
-later. One that rx reports in the cycle of its peer's session restart meets the restart in the
+The replay control registers the acknowledgement fields from rx, together with a one-hot copy of
+the peer that selects the acknowledged stream's counts, so that no adder of the window follows an
+input and no wide select follows the peer number. An acknowledgement therefore frees lines, and a
+NAK or BUSY starts its replay or backoff, one cycle after rx reports it. One that rx reports in the cycle of its peer's session restart meets the restart in the
 replay control and is ignored, which leaves the same counts because the restart returns every
 ended frame.
 
@@ -930,13 +930,16 @@ when its peer's streams are abandoned (one to four times a test). It checks ever
 receiver's own model: new frames carry the granted elements in order, a replayed frame matches its
 original beyond slot 0, every frame is delivered once, lines all return, grants to a peer that is
 down or of an old stream generation end in SLVERR, and every restart and give-up is reported. It
+decides the fate of a grant or answer when tx takes it from its queue, with the generation of its
+handshake, as complete does. It
 also checks that no data frame opens while an acknowledgement to another peer is due, that every
 restart is followed by an abandonment event and a new generation on the next cycle, that elements
 taken before a restart are never sent in the new session, that restart commands for one peer are
 more than an interval apart, and the counter events against the NAKs and BUSYs that the far end sent
 and the replays seen on the wire. Every slot 0 must carry a good CRC, a data or replayed frame
-opened in the cycle of a session restart of its peer must leave as a control frame, no answer may be
-taken in the cycle of its peer's abandonment, and no frame may start while the link is disabled.
+opened in the cycle of a session restart of its peer must leave as a control frame, no answer that
+waited across its peer's abandonment may be sent, and no frame may start while the link is
+disabled.
 Its rx model turns a NAK or BUSY that tx has sampled back into an ACK, as rx does, and every slot 0
 must carry the link state sampled for its frame: the acknowledgement fields of the last sample when
 slot 0 was sampled again. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence
@@ -963,7 +966,8 @@ testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it 
      - rx records a newer session of a peer in exactly the cycle a data or replayed frame to it
        opens, eight and three times
    * - ``tx_abandon_take``
-     - answers to one peer wait at tx through 40 session restarts of that peer
+     - answers to one peer wait at tx, at the port or in its queue, through 40 session restarts of
+       that peer
    * - ``tx_ack_age``
      - six peers both ways with TREADY high and a frame end in half the cycles, every
        acknowledgement on the wire within 12 cycles of ``ack_pending_i`` (64 peers built)
@@ -1000,7 +1004,7 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - Case
      - Result
    * - grant handshake to TVALID at idle
-     - 4 cycles
+     - 5 cycles
    * - ``ack_pending_i`` to TVALID of the control frame at idle
      - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
