@@ -84,6 +84,7 @@ module hsk_tx_ctrl
   logic sent_valid_q;
   logic [PeerW-1:0] sent_peer_q;
   logic stall_q;
+  logic link_en_q;
 
   // picks of the last cycle: the longest waiting peer, and the longest waiting but the one shown
   logic [NumPeers-1:0] first_pick;
@@ -140,7 +141,9 @@ module hsk_tx_ctrl
 
   // Two session frames to one peer are more than one interval and at most five quarter ticks
   // apart. A peer whose frame opens in this cycle still counts as due here, which keeps the
-  // packer's frame choice out of the pick.
+  // packer's frame choice out of the pick. The link enable reaches the due terms from a register,
+  // because it fans out across the unit. ctrl_valid_o takes it directly, so no control frame opens
+  // while the link is disabled.
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
     logic sent;
     logic sess_due;
@@ -158,7 +161,7 @@ module hsk_tx_ctrl
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_i[peer];
     assign sess_due = sess_age_q[peer] == AgeReady &&
         (((peer_wanted_i[peer] || down_i[peer]) && !sess_up_i[peer]) || answer_q[peer]);
-    assign ctrl_due[peer] = cfg_i.link_en && (ack_pending_i[peer] || sess_due_q);
+    assign ctrl_due[peer] = link_en_q && (ack_pending_i[peer] || sess_due_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -341,6 +344,7 @@ module hsk_tx_ctrl
       sent_valid_q <= 1'b0;
       sent_peer_q <= '0;
       stall_q <= 1'b0;
+      link_en_q <= 1'b0;
       start_q <= 1'b0;
       start_index_q <= '0;
       upper_q <= {NumPeers{1'b1}} << 1;
@@ -352,7 +356,13 @@ module hsk_tx_ctrl
       first_q <= first_pick;
       next_q <= next_pick;
       first_alone_q <= at_most_one(pickable | fresh);
-      next_alone_q <= at_most_one((pickable | fresh) & ~shown);
+      next_alone_q <= first_ok_q ? at_most_one(
+          (pickable | fresh) & ~first_q
+      ) : (next_ok ? at_most_one(
+          (pickable | fresh) & ~next_q
+      ) : at_most_one(
+          pickable | fresh
+      ));
       first_young_q <= young(longest_all);
       next_young_q <= first_ok_q ? young(
           longest_less_first
@@ -364,6 +374,7 @@ module hsk_tx_ctrl
       sent_valid_q <= ack_sent_valid_i;
       sent_peer_q <= ack_sent_peer_i;
       stall_q <= stall_i;
+      link_en_q <= cfg_i.link_en;
       start_q <= ctrl_start_i;
       start_index_q <= shown_index;
       if (start_q) upper_q <= ({NumPeers{1'b1}} << start_index_q) << 1;
