@@ -99,7 +99,7 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] upper_q;
   logic start_q;
   logic [PeerIdxW-1:0] start_index_q;
-  logic first_ok_q;
+  logic first_ok;
   logic next_ok;
   logic [NumPeers-1:0] pickable_q;
   logic [NumPeers-1:0] sent_now;
@@ -280,8 +280,9 @@ module hsk_tx_ctrl
   // rx clears an acknowledgement a cycle after the frame that carries it opens, so the first pick
   // of a cycle in which a frame opened for that peer is stale. The second pick leaves out the peer
   // shown in that cycle and stands in for it when that peer was the one served.
+  assign first_ok = first_q != '0 && (first_q & sent_q) == '0;
   assign next_ok = next_q != '0 && (next_q & sent_q) == '0;
-  assign shown = first_ok_q ? first_q : (next_ok ? next_q : '0);
+  assign shown = first_ok ? first_q : (next_ok ? next_q : '0);
 
   // The waits are compared among the peers that were due in the cycle before (a register), so that
   // ack_pending_i and cfg_i do not run through the wide comparison. The others that are due now
@@ -318,7 +319,7 @@ module hsk_tx_ctrl
   ) : round_robin(
       fresh & ~next_q, upper_q
   );
-  assign next_pick = first_ok_q ? pick_less_first : (next_ok ? pick_less_next : first_pick);
+  assign next_pick = first_ok ? pick_less_first : (next_ok ? pick_less_next : first_pick);
 
   // The index is encoded here rather than by hsk_onehot_index, whose immediate one-hot check
   // would fire on the picks' flops before reset when they start from random values. The check
@@ -334,7 +335,6 @@ module hsk_tx_ctrl
     if (!rst_ni) begin
       due_q <= '0;
       pickable_q <= '0;
-      first_ok_q <= 1'b0;
       first_q <= '0;
       next_q <= '0;
       first_alone_q <= 1'b0;
@@ -350,13 +350,12 @@ module hsk_tx_ctrl
       upper_q <= {NumPeers{1'b1}} << 1;
     end else begin
       due_q <= ctrl_due;
-      // the terms that due_q, sent_q and first_q give in the next cycle, formed ahead
+      // the candidates that due_q and sent_q give in the next cycle, formed ahead
       pickable_q <= ctrl_due & ~sent_now;
-      first_ok_q <= first_pick != '0 && (first_pick & sent_now) == '0;
       first_q <= first_pick;
       next_q <= next_pick;
       first_alone_q <= at_most_one(pickable | fresh);
-      next_alone_q <= first_ok_q ? at_most_one(
+      next_alone_q <= first_ok ? at_most_one(
           (pickable | fresh) & ~first_q
       ) : (next_ok ? at_most_one(
           (pickable | fresh) & ~next_q
@@ -364,7 +363,7 @@ module hsk_tx_ctrl
           pickable | fresh
       ));
       first_young_q <= young(longest_all);
-      next_young_q <= first_ok_q ? young(
+      next_young_q <= first_ok ? young(
           longest_less_first
       ) : (next_ok ? young(
           longest_less_next
@@ -384,8 +383,8 @@ module hsk_tx_ctrl
   assign ctrl_valid_o = shown != '0 && cfg_i.link_en &&
       !(restart_valid_i && PeerIdxW'(restart_peer_i) == shown_index);
   assign ctrl_peer_o = shown_index;
-  assign ctrl_alone_o = first_ok_q ? first_alone_q : next_alone_q;
-  assign ctrl_young_o = first_ok_q ? first_young_q : next_young_q;
+  assign ctrl_alone_o = first_ok ? first_alone_q : next_alone_q;
+  assign ctrl_young_o = first_ok ? first_young_q : next_young_q;
   assign ctrl_pending_o = first_q != '0;
   assign ctrl_late_o = late_q & ~sent_q;
   assign owed_o = due_q & ~sent_q;
@@ -443,10 +442,6 @@ module hsk_tx_ctrl
   a_pickable_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pickable_q == (due_q & ~sent_q))
   else $error("hsk_tx_ctrl: registered candidates differ from the due and served peers");
-  a_first_ok_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_ok_q == (first_q != '0 && (first_q & sent_q) == '0))
-  else $error("hsk_tx_ctrl: registered first-pick check differs from the served peer");
   a_not_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (shown & sent_q) == '0)
   else $error("hsk_tx_ctrl: peer shown again in the cycle after its frame opened");
