@@ -696,3 +696,37 @@ the fix now in the design or the specification, and the test or run that covers 
      - A queued element gives way only if it joins slot 0 as the frame opens (three slots at most).
        A larger one takes the control frame's place only while the news is young, as a fetched one.
      - ``tx_ack_stage`` (tx unit)
+   * - RV-20
+     - tx laid out alone misses setup at the slow corner. The worst path runs from the element
+       queue's read pointer through the frame choice to ``ack_sent_valid_o``, with ``sess_up_i``
+       into the same choice. Most failing endpoints are registers fed from inputs: ``ack_in_i`` into
+       the window adders, ``peer_wanted_i`` and ``sess_up_i`` into the control-frame picks, and
+       TREADY into the replay's line reads. In whole-block synthesis the second control-frame pick
+       misses at ``next_q``.
+     - medium
+     - ``link_peer_o``, ``ack_sent_valid_o`` and ``ack_sent_peer_o`` come from flops a cycle after
+       the frame choice, and slot 0 is completed with the link state in that cycle, so no cycle is
+       added to a frame. ``ack_in_i`` and the session-due term are registered, and the replay's
+       read leaves out the beat leaving in its cycle. The second pick is formed in full for each
+       peer that can be shown. The front end's same-cycle take (``grant_ready_o``, ``rsp_ready_o``,
+       ``desc_rd_valid_o``) is not changed.
+     - ``make pnr PNR_UNITS=hsk_tx``, ``make synth``, tx unit list
+   * - RV-21
+     - Review of RV-20: with ``ack_sent_valid_o`` registered but the link state still sampled as the
+       frame opens, rx would clear in the next cycle news that a frame end of the sample cycle had
+       set, and ``ack_pending_i`` would show the sampled peer as due for one more cycle.
+     - medium
+     - ``link_peer_o`` is registered too, so rx shows, tx samples and rx clears in the same cycle,
+       as before. ``hsk_tx_ctrl`` leaves that peer's ``ack_pending_i`` out for the sampling cycle,
+       whose news the sample carries.
+     - ``ack_sent_cycle``, ``ack_two_way`` (top level), tx unit list
+   * - RV-22
+     - Review of RV-20: a frame whose slot 0 is completed in the cycle of rx's session restart or
+       the next, or in the cycle after our own restart, samples the new session with a sequence
+       number of the old stream. A second sample of slot 0 taken a cycle after its decision would
+       let the first beat leave without it, unless that beat is held for a cycle.
+     - medium
+     - Such a frame becomes a control frame as its slot 0 is completed. A second sample is taken in
+       the cycle of its decision, as before, with the ports naming the open frame's peer from flops
+       through a short select.
+     - ``tx_session_open``, ``tx_ack_hold``, ``tx_ack_restart`` (tx unit)

@@ -160,8 +160,9 @@ module hsk_tx
   logic [StreamGenW-1:0] elem_gen;
   logic elem_skip;
   logic [ElemSlots-1:0][SlotW-1:0] elem_data;
-  logic pack_ack_sent;
-  logic [PeerW-1:0] pack_ack_peer;
+  logic pack_choice;
+  logic [PeerW-1:0] pack_choice_peer;
+  logic pack_choice_later;
   logic pack_ctrl_start;
 
   // timers and control frames
@@ -181,7 +182,6 @@ module hsk_tx
 
   // sessions
   logic restart_valid;
-  logic rx_restart;
   logic [PeerW-1:0] restart_peer;
   logic own_restart;
   logic [PeerIdxW-1:0] own_restart_peer;
@@ -202,11 +202,22 @@ module hsk_tx
     sess_ok_wide[NumPeers-1:0] = sess_ok;
   end
 
+  // Acknowledgements from rx are used a cycle late, so that their fields reach the window adders
+  // from flops.
+  logic ack_in_valid_q;
+  ack_in_t ack_in_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_in_valid_q <= 1'b0;
+      ack_in_q <= '0;
+    end else begin
+      ack_in_valid_q <= ack_in_valid_i;
+      if (ack_in_valid_i) ack_in_q <= ack_in_i;
+    end
+  end
+
   // An element taken before its peer's last abandonment is never sent.
   assign elem_skip = elem_void || elem_gen != gen[PeerIdxW'(elem_peer)];
-
-  assign ack_sent_valid_o = pack_ack_sent;
-  assign ack_sent_peer_o = pack_ack_peer;
 
   hsk_tx_arb #(
       .Cfg(Cfg)
@@ -262,8 +273,9 @@ module hsk_tx
       .own_restart_peer_i(own_restart_peer),
       .restart_valid_i   (restart_valid),
       .restart_peer_i    (restart_peer),
-      .ack_sent_valid_i  (pack_ack_sent),
-      .ack_sent_peer_i   (pack_ack_peer),
+      .ack_sent_valid_i  (pack_choice),
+      .ack_sent_peer_i   (pack_choice_peer),
+      .ack_sent_later_i  (pack_choice_later),
       .ctrl_start_i      (pack_ctrl_start),
       .stall_i           (mac_stall),
       .rtx_tick_o        (rtx_tick),
@@ -295,7 +307,6 @@ module hsk_tx
       .spacing_tick_i    (spacing_tick),
       .restart_valid_o   (restart_valid),
       .restart_peer_o    (restart_peer),
-      .rx_restart_o      (rx_restart),
       .own_restart_o     (own_restart),
       .own_restart_peer_o(own_restart_peer),
       .peer_down_valid_o,
@@ -313,8 +324,8 @@ module hsk_tx
       .fault_valid_o,
       .fault_o,
       .expiry_i          (expiry),
-      .ack_in_valid_i,
-      .ack_in_i,
+      .ack_in_valid_i    (ack_in_valid_q),
+      .ack_in_i          (ack_in_q),
       .rp_start_i        (rp_start),
       .rp_peer_i         (PeerW'(rp_stream[StreamW-1:1])),
       .count_o,
@@ -382,63 +393,67 @@ module hsk_tx
       .clk_i,
       .rst_ni,
       .cfg_i,
-      .sess_up_i       (sess_ok_wide),
-      .restart_valid_i (restart_valid),
-      .restart_peer_i  (restart_peer),
-      .rx_restart_i    (rx_restart),
-      .elem_valid_i    (elem_valid),
-      .elem_ready_o    (elem_ready),
-      .elem_more_i     (elem_more),
-      .elem_peer_i     (elem_peer),
-      .elem_class_i    (elem_class),
-      .elem_first_i    (elem_first),
-      .elem_slots_i    (elem_slots),
-      .elem_rsv_i      (elem_rsv),
-      .elem_skip_i     (elem_skip),
-      .elem_data_i     (elem_data),
-      .stage_valid_i   (stage_valid),
-      .stage_peer_i    (stage_peer),
-      .stage_class_i   (stage_class),
-      .stage_follows_i (stage_follows),
-      .ctrl_valid_i    (ctrl_valid),
-      .ctrl_peer_i     (PeerW'(ctrl_peer)),
-      .ctrl_alone_i    (ctrl_alone),
-      .ctrl_young_i    (ctrl_young),
-      .ctrl_start_o    (pack_ctrl_start),
-      .ctrl_pending_i  (ctrl_pending),
-      .ctrl_late_i     (ctrl_late),
-      .owed_i          (ctrl_owed),
-      .age_i           (ctrl_age),
-      .stall_o         (mac_stall),
+      .sess_up_i      (sess_ok_wide),
+      .restart_valid_i(restart_valid),
+      .restart_peer_i (restart_peer),
+      .sess_restart_valid_i,
+      .sess_restart_peer_i,
+      .elem_valid_i   (elem_valid),
+      .elem_ready_o   (elem_ready),
+      .elem_more_i    (elem_more),
+      .elem_peer_i    (elem_peer),
+      .elem_class_i   (elem_class),
+      .elem_first_i   (elem_first),
+      .elem_slots_i   (elem_slots),
+      .elem_rsv_i     (elem_rsv),
+      .elem_skip_i    (elem_skip),
+      .elem_data_i    (elem_data),
+      .stage_valid_i  (stage_valid),
+      .stage_peer_i   (stage_peer),
+      .stage_class_i  (stage_class),
+      .stage_follows_i(stage_follows),
+      .ctrl_valid_i   (ctrl_valid),
+      .ctrl_peer_i    (PeerW'(ctrl_peer)),
+      .ctrl_alone_i   (ctrl_alone),
+      .ctrl_young_i   (ctrl_young),
+      .ctrl_start_o   (pack_ctrl_start),
+      .ctrl_pending_i (ctrl_pending),
+      .ctrl_late_i    (ctrl_late),
+      .owed_i         (ctrl_owed),
+      .age_i          (ctrl_age),
+      .stall_o        (mac_stall),
       .ack_soon_i,
       .link_peer_o,
       .link_state_i,
-      .ack_sent_valid_o(pack_ack_sent),
-      .ack_sent_peer_o (pack_ack_peer),
-      .start_valid_o   (start_valid),
-      .start_cancel_o  (start_cancel),
-      .start_stream_o  (start_stream),
-      .start_seq_i     (start_seq),
-      .beat_valid_o    (beat_valid),
-      .beat_first_o    (beat_first),
-      .beat_last_o     (beat_last),
-      .beat_long_o     (beat_long),
-      .beat_data_o     (beat_data),
-      .release_valid_o (release_valid),
-      .release_rsp_o   (release_rsp),
-      .release_lines_o (release_lines),
-      .beat_slots_o    (beat_slots),
-      .rp_active_i     (rp_active),
-      .rp_stream_i     (rp_stream),
-      .rp_valid_i      (rp_valid),
-      .rp_long_i       (rp_long),
-      .rp_seq_i        (rp_seq),
-      .rsp_first_i     (rsp_first),
-      .rp_start_o      (rp_start),
-      .rp_read_o       (rp_read),
-      .rp_eof_i        (rp_eof),
-      .rp_slots_i      (rp_slots),
-      .rp_data_i       (rp_data),
+      .ack_sent_valid_o,
+      .ack_sent_peer_o,
+      .choice_valid_o (pack_choice),
+      .choice_peer_o  (pack_choice_peer),
+      .choice_later_o (pack_choice_later),
+      .start_valid_o  (start_valid),
+      .start_cancel_o (start_cancel),
+      .start_stream_o (start_stream),
+      .start_seq_i    (start_seq),
+      .beat_valid_o   (beat_valid),
+      .beat_first_o   (beat_first),
+      .beat_last_o    (beat_last),
+      .beat_long_o    (beat_long),
+      .beat_data_o    (beat_data),
+      .release_valid_o(release_valid),
+      .release_rsp_o  (release_rsp),
+      .release_lines_o(release_lines),
+      .beat_slots_o   (beat_slots),
+      .rp_active_i    (rp_active),
+      .rp_stream_i    (rp_stream),
+      .rp_valid_i     (rp_valid),
+      .rp_long_i      (rp_long),
+      .rp_seq_i       (rp_seq),
+      .rsp_first_i    (rsp_first),
+      .rp_start_o     (rp_start),
+      .rp_read_o      (rp_read),
+      .rp_eof_i       (rp_eof),
+      .rp_slots_i     (rp_slots),
+      .rp_data_i      (rp_data),
       .mac_tx_req_o,
       .mac_tx_rsp_i
   );
@@ -465,8 +480,8 @@ module hsk_tx
       .beat_valid_i   (beat_valid),
       .beat_first_i   (beat_first),
       .beat_last_i    (beat_last),
-      .ack_in_valid_i,
-      .ack_in_i,
+      .ack_in_valid_i (ack_in_valid_q),
+      .ack_in_i       (ack_in_q),
       .restart_valid_i(restart_valid),
       .restart_peer_i (restart_peer),
       .rtx_tick_i     (timer_tick),

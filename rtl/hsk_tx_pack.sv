@@ -33,7 +33,9 @@ module hsk_tx_pack
     input  logic        [ MaxPeers-1:0]            sess_up_i,
     input  logic                                   restart_valid_i,
     input  logic        [    PeerW-1:0]            restart_peer_i,
-    input  logic                                   rx_restart_i,
+    // rx's session restart as it happens, for the slot 0 completed in its cycle
+    input  logic                                   sess_restart_valid_i,
+    input  logic        [    PeerW-1:0]            sess_restart_peer_i,
     // element queue head
     input  logic                                   elem_valid_i,
     output logic                                   elem_ready_o,
@@ -64,11 +66,14 @@ module hsk_tx_pack
     output logic                                   stall_o,
     // a request or response frame ends in rx, whose news may rise two cycles later
     input  logic                                   ack_soon_i,
-    // link state for slot 0
+    // link state for slot 0, a cycle after the frame choice, and that choice for the picks
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
     output logic                                   ack_sent_valid_o,
     output logic        [    PeerW-1:0]            ack_sent_peer_o,
+    output logic                                   choice_valid_o,
+    output logic        [    PeerW-1:0]            choice_peer_o,
+    output logic                                   choice_later_o,
     // replay control
     output logic                                   start_valid_o,
     output logic                                   start_cancel_o,
@@ -215,6 +220,11 @@ module hsk_tx_pack
   logic refresh;
   logic refresh_done;
   logic refresh_q;
+  logic ack_sent_q;
+  logic [PeerW-1:0] ack_peer_q;
+  logic [SlotW-1:0] slot0_state;
+  logic [SlotW-1:0] slot0_new;
+  logic [15:0] crc_again;
 
   // candidate for the next frame
   logic cand_valid;
@@ -393,15 +403,17 @@ module hsk_tx_pack
       (!ctrl_valid_i || ctrl_peer_i == frame_peer_q);
   assign refresh_done = refresh && !start && !ctrl_start;
 
-  // Slot 0 is rebuilt a cycle after it is sampled: into the hold register while the first beat
-  // is there, else over lane 0 of that beat in the output queue. A frame whose slot 0 is sampled
-  // again opened cycles before, so the rebuilt slot 0 leaves out the session-restart change.
+  // Slot 0 is rebuilt a cycle after it is sampled again: into the hold register while the first
+  // beat is there, else over lane 0 of that beat in the output queue. A frame whose slot 0 is
+  // sampled again opened cycles before, so the rebuilt slot 0 leaves out the session-restart
+  // change.
   logic slot0_load;
   logic rewrite;
   logic [SlotW-1:0] slot0_again;
   assign slot0_load = slot0_pending_q || (refresh_q && frame_beats_q == '0);
   assign rewrite = refresh_q && frame_beats_q != '0;
-  assign slot0_again = {crc_fixed_q ^ crc_state ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
+  assign slot0_again = {crc_fixed_q ^ crc_again ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
+  assign slot0_new = slot0_pending_q ? slot0_built : slot0_again;
 
   // slot 0
   always_comb begin
@@ -415,29 +427,41 @@ module hsk_tx_pack
     link.fclass = s0_class;
     link.src_peer = cfg_i.own_peer;
     link.dst_peer = s0_peer;
+    if (ctrl_go) link.seq = '0;
+    else if (rp_go) link.seq = SeqWireW'(rp_seq_i);
+    else link.seq = SeqWireW'(start_seq_i);
+    slot0_raw = pack_slot0(eth, link);
+  end
+
+  // link state fields, for the peer named to rx in this cycle
+  always_comb begin
+    eth_hdr_t  eth;
+    link_hdr_t link;
+    eth = '0;
+    link = '0;
     link.src_sess = link_state_i.own_sess;
     link.echo_sess = link_state_i.peer_sess;
     link.echo_valid = link_state_i.peer_sess_valid;
     link.ask = !link_state_i.sess_up;
-    if (ctrl_go) link.seq = '0;
-    else if (rp_go) link.seq = SeqWireW'(rp_seq_i);
-    else link.seq = SeqWireW'(start_seq_i);
     link.req_ack_kind = link_state_i.req_kind;
     link.req_ack_seq = link_state_i.req_seq;
     link.rsp_ack_kind = link_state_i.rsp_kind;
     link.rsp_ack_seq = link_state_i.rsp_seq;
-    slot0_raw = pack_slot0(eth, link);
+    slot0_state = pack_slot0(eth, link);
   end
 
-  // The link state comes back combinationally through rx, so slot 0 is registered in the opening
-  // cycle with the CRC of everything else, and the link state's share of the CRC is added in the
-  // next. The CRC is linear, so the two shares and the CRC of an all-zero slot combine by XOR.
-  // Slot 0 then stands in for held lane 0 right at the output and hold muxes.
+  // Slot 0 is registered in the opening cycle with the CRC of everything but the link state. rx
+  // returns the link state in the next cycle, which completes slot 0 and adds its share of the CRC.
+  // The CRC is linear, so the two shares and the CRC of an all-zero slot combine by XOR. A rebuild
+  // after a second sample takes the state's share from the stored slot with a tree of its own, so
+  // that lane 0, which can go straight to MAC TX, does not start at link_state_i.
   assign crc_fixed = crc16_tree(slot0_raw & ~StateMask);
-  assign crc_state = crc16_tree(slot0_raw_q & StateMask);
+  assign crc_state = crc16_tree(slot0_state & StateMask);
+  assign crc_again = crc16_tree(slot0_raw_q & StateMask);
 
-  // rx shows a peer's new session from the cycle of its sess_restart pulse, and our streams to it
-  // restart a cycle later. A data or replayed frame that opened for the peer in that cycle has the
+  // rx shows a peer's new session from the cycle of its sess_restart pulse, and our own new
+  // session from the cycle after our restart. Our streams to the peer restart a cycle after either
+  // pulse. A data or replayed frame whose slot 0 is completed in the pulse cycle or the next has the
   // new session but a sequence number and elements of the old stream. We turn it into a control
   // frame as slot 0 is completed: the class and sequence fields are rewritten, the CRC is corrected
   // by the share of the changed bits, and none of its elements or replayed lines are sent.
@@ -445,19 +469,38 @@ module hsk_tx_pack
   logic [SlotW-17:0] slot0_body;
   logic [15:0] crc_change;
 
-  assign slot0_stale = slot0_pending_q && rx_restart_i && restart_peer_i == slot0_peer_q && !ctrl_q;
+  assign slot0_stale = slot0_pending_q && !ctrl_q &&
+      ((restart_valid_i && restart_peer_i == slot0_peer_q) ||
+       (sess_restart_valid_i && sess_restart_peer_i == slot0_peer_q));
   assign kind_change = slot0_stale ? (slot0_raw_q & KindMask) ^ CtrlKind : '0;
   assign crc_change = crc16_tree(kind_change) ^ ZeroCrc;
-  assign slot0_body = slot0_raw_q[SlotW-17:0] ^ kind_change[SlotW-17:0];
+  assign slot0_body = (slot0_raw_q[SlotW-17:0] | slot0_state[SlotW-17:0]) ^ kind_change[SlotW-17:0];
 
   assign slot0_built = {crc_fixed_q ^ crc_state ^ ZeroCrc ^ crc_change, slot0_body};
 
   assign void_frame = open_q && (void_q || slot0_stale);
   assign rp_void = rp_frame_q && (rp_void_q || slot0_stale);
 
-  assign link_peer_o = s0_peer;
-  assign ack_sent_valid_o = start || rp_start || ctrl_start || refresh;
-  assign ack_sent_peer_o = s0_peer;
+  // rx is named the peer of a new frame a cycle after the frame choice, from flops, so that
+  // neither the choice nor sess_up_i reaches these ports. A second sample of an open frame's slot 0
+  // is taken in the cycle it is decided, from terms that do not pass through the frame choice: it
+  // never meets a new frame's sample, which comes only in the cycle after an opening.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_sent_q <= 1'b0;
+      ack_peer_q <= '0;
+    end else begin
+      ack_sent_q <= start || rp_start || ctrl_start;
+      ack_peer_q <= s0_peer;
+    end
+  end
+
+  assign choice_valid_o = start || rp_start || ctrl_start || refresh;
+  assign choice_peer_o = s0_peer;
+  assign choice_later_o = !refresh;
+  assign link_peer_o = refresh ? frame_peer_q : ack_peer_q;
+  assign ack_sent_valid_o = ack_sent_q || refresh;
+  assign ack_sent_peer_o = refresh ? frame_peer_q : ack_peer_q;
   assign ctrl_start_o = ctrl_start;
   assign start_valid_o = start;
   assign start_stream_o = {PeerIdxW'(cand_peer), cand_class == ClassRsp};
@@ -566,8 +609,9 @@ module hsk_tx_pack
         ctrl_start = ctrl_go;
       end
     end else if (void_frame) begin
-      // frame opened as its peer's new session appeared: slot 0 goes alone as a control frame
-      if (out_room) begin
+      // frame opened as its peer's new session appeared: slot 0 goes alone as a control frame,
+      // from the cycle after it was completed, when the replay control sees the restart
+      if (out_room && !slot0_pending_q) begin
         push = 1'b1;
         push_last = 1'b1;
         push_count = 3'd1;
@@ -659,10 +703,10 @@ module hsk_tx_pack
   // Replayed frames
   // -------------------------------------------------------------------------
 
-  // A line read now is pushed next cycle, so it needs room after this cycle's push and pop. Once
-  // the first line is out, this keeps a line in the output or in flight until the last one, and
-  // TVALID stays high.
-  assign rp_room = int'(out_count) + int'(rp_pend_q) - int'(out_leaving) < int'(OutDepth);
+  // A line read now is pushed next cycle, so it needs room after this cycle's push. A beat that
+  // leaves in this cycle is not counted, which keeps TREADY off the read: the output and the line
+  // in flight still hold three, so TVALID stays high to the last line.
+  assign rp_room = int'(out_count) + int'(rp_pend_q) < int'(OutDepth);
   // Of a replayed frame turned into a control frame only the first line goes, cut to slot 0. The
   // other lines are still read, so that the replay control sees the frame end.
   assign rp_push = rp_pend_q && (!rp_void || rp_pend_first_q);
@@ -725,7 +769,7 @@ module hsk_tx_pack
         out_beat.keep[lane*SlotBytes+:SlotBytes] = '1;
       end
     end
-    if (slot0_load) out_beat.data[SlotW-1:0] = slot0_built;
+    if (slot0_load) out_beat.data[SlotW-1:0] = slot0_new;
     out_beat.last = push_last;
     out_beat.user = !ctrl_push && !void_push && frame_beats_q == '0;
   end
@@ -800,20 +844,23 @@ module hsk_tx_pack
       for (int unsigned lane = 0; lane < SlotsPerBeat; lane++) hold_q[lane] <= combined[4+lane];
     end else if (hold_load) begin
       for (int unsigned lane = 0; lane < SlotsPerBeat; lane++) hold_q[lane] <= combined[lane];
-      if (slot0_load) hold_q[0] <= slot0_built;
+      if (slot0_load) hold_q[0] <= slot0_new;
     end else if (slot0_load) begin
-      hold_q[0] <= slot0_built;
+      hold_q[0] <= slot0_new;
     end
   end
 
-  // Slot 0 as sampled. A new sample for the open frame loads only the acknowledgement fields,
-  // which come from rx unchanged, so the sample adds no logic after link_state_i.
+  // Slot 0 as sampled: the frame's own fields in the opening cycle, the link state in the next. A
+  // new sample for the open frame loads only the acknowledgement fields, which come from rx
+  // unchanged, so the sample adds no logic after link_state_i.
   always_ff @(posedge clk_i) begin
     if (start || rp_start || ctrl_start) begin
       slot0_raw_q <= slot0_raw;
       crc_fixed_q <= crc_fixed;
+    end else if (slot0_pending_q) begin
+      slot0_raw_q <= slot0_raw_q | slot0_state;
     end else if (refresh) begin
-      slot0_raw_q <= (slot0_raw_q & ~AckMask) | (slot0_raw & AckMask);
+      slot0_raw_q <= (slot0_raw_q & ~AckMask) | (slot0_state & AckMask);
     end
   end
 
@@ -944,7 +991,7 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: slot 0 sample names another peer");
   a_again_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refresh_q |-> !slot0_pending_q)
-  else $error("hsk_tx_pack: slot 0 rebuilt while a new frame's slot 0 is completed");
+  else $error("hsk_tx_pack: slot 0 sampled again while a new frame's slot 0 is completed");
   a_replay_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rp_start |-> out_count <= OutCountW'(ReplayQueue))

@@ -28,7 +28,6 @@ module hsk_tx_session
     input  logic                                         spacing_tick_i,
     output logic                                         restart_valid_o,
     output logic        [     PeerW-1:0]                 restart_peer_o,
-    output logic                                         rx_restart_o,
     output logic                                         own_restart_o,
     output logic        [  PeerIdxW-1:0]                 own_restart_peer_o,
     output logic                                         peer_down_valid_o,
@@ -188,7 +187,6 @@ module hsk_tx_session
 
   assign restart_valid_o = restart_valid;
   assign restart_peer_o = restart_peer;
-  assign rx_restart_o = rx_restart_q;
   assign own_restart_o = own_restart;
   assign own_restart_peer_o = restart_cand_q;
 

@@ -258,12 +258,13 @@ when every answer is for a tag that we still hold (see Response lane sizing). It
 answers that this does not cover, such as a late answer to a request that we ended by its deadline
 and whose tag we have issued again. An in-order frame that overran is not counted.
 
-The acknowledgement and session state of the peer that tx asks about (``link_peer_i``) is read from
-flops in the same cycle. The acknowledgement fields are picked in two AND-OR levels, first by the
+The acknowledgement and session state of the peer that tx asks about (``link_peer_i``, from a
+flop in tx, in the cycle after tx chose the frame) is read from flops in the same cycle. The acknowledgement fields are picked in two AND-OR levels, first by the
 low half of the peer number within groups of eight peers and then by the high half among the
 groups, to keep the path from the port short (see Combinational paths).
-``ack_sent_valid_i`` clears the pending bits of that peer and turns a NAK or BUSY back into an ACK
-with the same number, unless a frame end of that same cycle brings news.
+``ack_sent_valid_i`` comes in the same cycle as the ``link_peer_i`` that it names, so what is
+cleared is exactly what tx sampled. It clears the pending bits of that peer and turns a NAK or BUSY
+back into an ACK with the same number, unless a frame end of that same cycle brings news.
 
 ``ack_soon_o`` is raised in the cycle the frame stage sees the last beat of a request or response
 frame, two cycles before that frame's news can set a pending bit. It is formed from the stage's

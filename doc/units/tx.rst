@@ -60,15 +60,16 @@ Packing and frame ends
 ^^^^^^^^^^^^^^^^^^^^^^
 
 A frame opens when the packer is idle and an element is queued or on its way (control frames are
-the exception, see Sessions and control frames). In the opening cycle
-we sample ``link_state_i`` for that peer and the stream's sequence number, and ``ack_sent_valid_o``
-pulses. It also pulses, with ``link_peer_o`` naming the open frame's peer, when that frame's slot 0
-takes the link state again before its first beat has left (see Acknowledgement latency). rx treats
-both alike: it clears the peer's pending acknowledgements, and a frame end in the same cycle sets
-them again, so news of that cycle goes with a later frame. The link state comes back
-combinationally through rx, so slot 0 is registered together with the CRC of all its other
-fields, and the link state's share of the CRC is added in the next cycle (the CRC is linear, so
-the shares combine by XOR). Every CRC-16 in tx, here and in the element header, is the package
+the exception, see Sessions and control frames). In the opening cycle we register slot 0's own
+fields (peer, class and the stream's sequence number) with their share of the CRC. In the next
+cycle ``link_peer_o`` names the frame's peer to rx and ``ack_sent_valid_o`` pulses, both from
+flops, rx returns that peer's ``link_state_i``, and slot 0 is completed with the link state and
+its share of the CRC (the CRC is linear, so the shares combine by XOR). The pulse also comes, with
+the open frame's peer and in the cycle of that decision, when that frame's slot 0 takes the link
+state again before its first beat has left (see Acknowledgement latency). That decision comes from
+flops through a short select and not through the frame choice. rx treats both alike: it clears the peer's pending
+acknowledgements, and a frame end in the same cycle sets them again, so news of that cycle goes
+with a later frame. The frame choice, and ``sess_up_i`` in it, therefore reach no port to rx. Every CRC-16 in tx, here and in the element header, is the package
 function ``crc16_tree``, one XOR tree per bit, which rx uses too. Slot 0 is the first slot of a
 hold register of up to four slots. Each cycle, up to four slots of the head element join the held
 slots. A full beat is pushed to the four-entry output queue only once a later slot of the frame
@@ -341,10 +342,12 @@ its last frame, so two of them are always more than one interval and at most fiv
 
 ``hsk_tx_ctrl`` counts for every peer the cycles its control frame has been due (four bits,
 saturating), leaving out cycles in which the MAC stalls a beat, so that the wait is the age of the
-news that no frame carries yet, counted as the acknowledgement bound counts it. After a frame to
-the peer opens the wait starts again, from 1 if the peer is still due a cycle later, because that
-is news of the cycle after the sample. A peer due only for a session probe or answer counts to 1
-and stops: those frames have no latency bound, so an acknowledgement that has waited two cycles
+news that no frame carries yet, counted as the acknowledgement bound counts it. rx clears what a
+frame carries in the cycle after the frame choice, which is also the cycle in which the frame
+samples it, so ``ack_pending_i`` of that peer is left out in that cycle and its wait starts again
+from the next. Whether a session probe is due goes by ``sess_up_i`` and ``peer_wanted_i`` of the
+cycle before (registers, which keep these inputs off the picks). A peer due only for a session
+probe or answer counts to 1 and stops: those frames have no latency bound, so an acknowledgement that has waited two cycles
 goes ahead of any number of them, and they never end a data frame. Each cycle it registers two
 picks: the peer that has waited longest, and the one that has waited longest apart from the peer
 shown to the packer in that cycle. Ties go round robin after
@@ -352,9 +355,9 @@ the peer served last. The waits are compared only among the peers that were due 
 (a register), less the peer of a frame that opened in that cycle, because the 64-way comparison is
 too deep to follow ``ack_pending_i`` and ``cfg_i`` in the same cycle. A peer that is due now and
 not among those has waited least, and one of them is picked round robin when none of those is due.
-A peer whose slot 0 is built in the picking cycle is still counted as due, because rx clears its
-pending acknowledgement only a cycle later, and leaving the packer's choice out of the pick keeps
-that path within the clock. In the next cycle the first pick is shown unless a frame to that peer
+A peer whose frame is chosen in the picking cycle is still counted as due, because rx clears its
+pending acknowledgement only later, and leaving the packer's choice out of the pick keeps that path
+within the clock. In the next cycle the first pick is shown unless a frame to that peer
 opened in the cycle before, and then the second pick stands in when it was computed without that
 peer. Otherwise nothing is shown for a cycle. An acknowledgement is therefore due at the packer
 from the second cycle after ``ack_pending_i`` rises.
@@ -364,12 +367,13 @@ to one of 16 values, and every value has its own OR tree over the peers that can
 highest value with any peer is the longest wait, and the peers at that value go to the round-robin
 prefix tree. For example, with peers 3 and 9 at a wait of 5 and peer 12 at 2, value 5 is the highest
 present, so peers 3 and 9 remain and the one after the peer served last is picked. The second pick
-must leave out the peer shown, which is only known a few gates into the cycle (it depends on
-``sent_q``). To keep that off the OR trees, we compute the longest wait three times in parallel
-from flops: over all those peers, over all but the first pick, and over all but the second pick.
-The shown peer then selects one of the three 16-bit results. The picks are the same as those of a
-full comparison of the waits. Synthesis of tx alone (slow corner, ideal clock) gives the worst path
-into ``hsk_tx_ctrl``, to ``next_q``, a slack of 148 ps.
+must leave out the peer shown, which is only known a few gates into the cycle. To keep that off
+the OR trees and the round-robin trees, we form the second pick in full for each peer that can be
+shown (over all but the first pick and over all but the second pick), and the shown peer selects
+one of the two at the end, or the first pick when none is shown. Whether the first pick can be
+shown, and the peers that can be picked, are registered from the terms they are made of, so no
+decode of the last frame's peer sits in front of the trees. The picks are the same as those of a
+full comparison of the waits.
 
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
 with one exception. When the picked peer is the only one due and the frame that would open instead
@@ -420,12 +424,13 @@ age in tx counts the same way and stands still in a stalled cycle. A frame carri
   again. Sessions, class and sequence number stay as sampled at open. In the next cycle slot 0 is
   rebuilt into the hold register, or written over lane 0 of the queued first beat. If that beat is
   at the head of the queue in that cycle, lane 0 goes to the MAC straight from the rebuilt slot 0,
-  so the beat never waits for the rewrite. A sample is taken only when nothing that could open
-  in the cycle names another peer (the head element is for the same peer, no replay waits, and a
-  control frame shown is for that peer), so the peer select of the frame choice is unchanged. It is
-  not taken for a slot 0 that carries a NAK or BUSY, because rx has turned that back into an ACK
-  with the same number and a new sample would lose it, nor after a restart of the peer, because the
-  frame keeps the old session.
+  so the beat never waits for the rewrite. Its CRC share of the link state comes from the stored
+  slot 0 through a tree of its own, not from ``link_state_i``. A sample is taken only when nothing
+  that could open in the cycle names another peer (the head element is for the same peer, no
+  replay waits, and a control frame shown is for that peer), and never in the cycle after a frame
+  opened, when a new frame's slot 0 is completed. It is not taken for a slot 0 that carries a NAK
+  or BUSY, because rx has turned that back into an ACK with the same number and a new sample would
+  lose it, nor after a restart of the peer, because the frame keeps the old session.
 * Same-peer cut. News for the frame's peer that comes after its first beat has left waits for the
   next frame to that peer, and the frame takes its next element only if that frame would still be
   in time. With the news at age a, n beats queued, h slots held and an element of s slots, the
@@ -500,7 +505,7 @@ peers have sent what they can without answers from us.
 
 ``tx_ack_age`` (unit tests) runs six peers with requests and answers both ways, TREADY high and a
 frame end from one of the six peers in half the cycles, and checks every acknowledgement against the
-12 cycles. The worst it saw was 7 cycles. The tests ``tx_ack_hold``, ``tx_ack_long_frame``,
+12 cycles. The worst it saw was 8 cycles. The tests ``tx_ack_hold``, ``tx_ack_long_frame``,
 ``tx_ack_replay``, ``tx_ack_many``, ``tx_ack_restart``, ``tx_ack_replay_open`` and ``tx_ack_stage``
 check every acknowledgement against the 12 cycles with stalls left out (see Results).
 
@@ -533,18 +538,21 @@ frame still being built carries the old session, so it is returned as soon as it
 p opens in the cycle the restart acts in tx.
 
 rx shows p's new session from the cycle of its ``sess_restart_valid_i`` pulse, one cycle before our
-streams restart. A data or replayed frame that opens for p in exactly that cycle therefore samples
-the new session with a sequence number and elements of the old stream. At sequence 0 the peer would
-take it as the first frame of the new session and execute requests that complete ends with SLVERR.
-We know this only in the next cycle, when slot 0 is completed, and turn the frame into a control
-frame then. The class field becomes control and the sequence number 0, and the CRC is corrected by
-the CRC share of the changed bits, so slot 0 is exactly what a control frame opened in that cycle
-would carry: the new session and the acknowledgements sampled with it. Only slot 0 goes out, as a
-one-slot last beat:
+streams restart, and our own new session from the cycle after ``peer_down_valid_o``, when our
+streams restart too. Slot 0 samples the link state a cycle after its frame opens. A data or
+replayed frame to p whose slot 0 is completed in the cycle of rx's pulse or the next, or in the
+cycle after our own restart, therefore samples a new session with a sequence number and elements
+of the old stream. At sequence 0 the peer would take it as the first frame of the new session and
+execute requests that complete ends with SLVERR. We turn the frame into a control frame as slot 0
+is completed. The class field becomes control and the sequence number 0, and the CRC is corrected
+by the CRC share of the changed bits, so slot 0 is exactly what a control frame opened a cycle
+earlier would carry: the new session and the acknowledgements sampled with it. Only slot 0 goes
+out, as a one-slot last beat:
 
-* a data frame is closed at once, without a line written to the replay buffer. Its elements are
-  dropped, their reserved lines go back, and ``start_cancel`` tells the replay control that the
-  frame being built is gone, so nothing of it is counted;
+* a data frame is closed in the next cycle, when the replay control has seen the restart, without
+  a line written to the replay buffer. Its elements are dropped, their reserved lines go back, and
+  ``start_cancel`` tells the replay control that the frame being built is gone, so nothing of it
+  is counted;
 * a replayed frame sends its first line cut to slot 0. The rest of its lines are still read, one a
   cycle, and dropped, so that the replay control sees the frame end and ends the replay there.
 
@@ -630,12 +638,14 @@ restart for the locked stream ends the replay at the next frame boundary. A BUSY
 the very cycle the engine loads the stream is seen a cycle later in the stream's backoff flag, which
 withdraws the replay before its first frame, so the backoff holds then too.
 
-The packer opens a replayed frame like a new one: it samples ``link_state_i``, pulses
-``ack_sent_valid_o`` and builds a new slot 0 with current acknowledgements and sessions, the
+The packer opens a replayed frame like a new one: in the next cycle it names the peer to rx, pulses
+``ack_sent_valid_o`` and completes a new slot 0 with current acknowledgements and sessions, the
 replayed sequence number and a new CRC. Lane 0 of the first line is replaced by that slot 0, and
 the remaining lines are read from the replay buffer one a cycle. A line is read only when the
-output queue will have room for it a cycle later, counting the line already in flight, so once the
-first line is out the queue never runs dry and TVALID stays high to the last beat. The buffer
+output queue will have room for it a cycle later, counting the line already in flight but not the
+beat that leaves in that cycle, which keeps TREADY off the read. Once the first line is out the
+queue never runs dry (it and the line in flight settle at two), and TVALID stays high to the last
+beat. The buffer
 keeps the slot count of every frame's last line, so the replayed frame carries exactly the
 original TKEEP. It also marks the first line of every frame of 11 lines or more, which decides
 when a replay may open (see Acknowledgement latency). Replays never write the buffer, and new frames
@@ -806,14 +816,15 @@ Assertions
        shown within it (unless its frame opened with older news), the frame ended when its first
        beat would otherwise be late, no element taken that makes the peer's acknowledgement late,
        slot 0 sampled again only before its beat is shown and only for the frame's peer, a replay
-       opened behind at most two beats
+       opened behind at most two beats, a long replay opened only with no frame end announced for
+       its first two cycles
    * - ``hsk_tx_ack``
      - no frame ended for its own peer without news waiting, slot 0 sampled again only for an owed
        peer
    * - ``hsk_tx_out``
      - count and marked beats in range, no push into a full queue, the youngest marked entry keeps
-       its mark, lane 0 rewritten only while a marked beat is queued and before it is shown, beat
-       stable while not accepted
+       its mark, lane 0 rewritten, and a first beat held for it, only while a marked beat is queued
+       and before it is shown, beat stable while not accepted
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
@@ -857,13 +868,13 @@ them must fit the input and output delays together.
      - The front end decides in the cycle of the offer, and the descriptor is read in the accept
        cycle. Both offers come from flops in the shaper and the target.
    * - ``sess_up_i``
-     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``ack_sent_valid_o``,
-       ``ack_sent_peer_o``, ``link_peer_o``
-     - No element is taken and no data frame opens for a peer out of session. ``sess_up`` comes
-       from flops in rx.
+     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``
+     - No element is taken for a peer out of session. ``sess_up`` comes from flops in rx.
    * - ``cfg_i`` (``link_en``)
-     - the same outputs as ``sess_up_i``
-     - Nothing is taken or opened with the link disabled. The field is a CSR register.
+     - the same outputs as ``sess_up_i``, and ``link_peer_o``, ``ack_sent_valid_o``,
+       ``ack_sent_peer_o``
+     - Nothing is taken with the link disabled, and a second sample of slot 0 waits while a
+       replay or control frame could open. The field is a CSR register.
    * - ``desc_rd_i``
      - ``wdb_rd_valid_o``, ``wdb_rd_wtag_o``, ``rsb_rd_valid_o``
      - The data reads are issued in the cycle the descriptor arrives, from the request table's
@@ -873,27 +884,45 @@ them must fit the input and output delays together.
      - One gate: our own restart is never sent to rx in the cycle of rx's session restart.
    * - ``link_state_i`` (returned for ``link_peer_o``)
      - none
-     - Slot 0 is registered in the opening cycle, so the round trip through rx ends in a flop.
+     - Slot 0 is completed into registers, so the round trip through rx ends in a flop.
 
-The list was made from the elaborated unit by following every input through combinational cells
-to the outputs, with registers and registered RAM reads as the end points.
+``link_peer_o``, ``ack_sent_peer_o`` and ``ack_sent_valid_o`` come from flops, a cycle after the
+frame choice, or from the flops of the open frame and a short select for a second sample of its
+slot 0 (see Packing and frame ends). The list was made from the
+elaborated unit by following every input through combinational cells to the outputs, with
+registers and registered RAM reads as the end points.
 
-Unit synthesis of this RTL (``make synth`` with ``SYNTH_TOP=hsk_tx``, ideal clocks, wires by
-fan-out) puts the worst of these paths at -129 ps, from ``rsp_i`` to ``desc_rd_valid_o``, and the
-paths from ``sess_up_i`` at -33 ps to ``ack_sent_valid_o``, 0 ps to ``ack_sent_peer_o`` and +53 ps
-to ``link_peer_o``. Its estimate of the laid-out unit misses 333 MHz by 99 ps. The acknowledgement
-deadlines add only terms from flops to the frame choice, and one more input from a flop to the OR
-that forms ``ack_sent_valid_o``. The synthesis spreads these slacks widely: leaving out one
-redundant term from flops moved ``ack_sent_valid_o`` by 84 ps, so small differences between runs
-say little. The lane 0 that goes straight to the MAC after a new sample of slot 0 runs from flops
-through the CRC share of the link state, with 73 ps to spare in the same estimate.
+Acknowledgement fields from rx (``ack_in_i``) are registered before they reach the window
+adders, and MAC TX's TREADY does not take part in the replay's line reads, so neither runs into
+the replay control's state in its own cycle. Incoming NAKs therefore start their replay a cycle
+later.
 
-The unit has not been laid out on this RTL. Its last layout routed clean and met hold at both
-corners, but missed setup at ``WC`` by 194.1 ps on 16 outputs, every one a path from ``sess_up_i``
-through the frame choice and the front end to ``ack_sent_valid_o``, ``ack_sent_peer_o``,
-``link_peer_o``, ``desc_rd_valid_o``, ``grant_ready_o`` or ``rsp_ready_o``. The worst took 739 ps
-where the port budgets leave 550 ps. The fix is a register on one side of these paths, which means
-taking ``sess_up_i`` out of the same-cycle frame choice.
+Synthesis of tx alone (``make synth`` with ``SYNTH_TOP=hsk_tx``, slow corner, ideal clock, wires by
+fan-out) and of the whole block (``make synth``) give these slacks.
+
+.. list-table:: Synthesis of this RTL
+   :header-rows: 1
+
+   * - Path
+     - tx alone (ps)
+     - whole block (ps)
+   * - ``rsp_i`` to ``desc_rd_valid_o``, ``grant_ready_o``, ``rsp_ready_o``
+     - -119.3, -97.2, -83.6
+     - not timed (inner ports)
+   * - ``cfg_i`` to ``ack_sent_peer_o``, ``link_peer_o``, ``ack_sent_valid_o``
+     - +251.4, +300.9, +308.6
+     - not timed
+   * - ``sess_up_i`` into the replay's line pointer
+     - -8.8
+     - not timed
+   * - worst between registers
+     - +142.6 (``u_ctrl.first_ok_q``)
+     - +72.1 (``u_pack.ack_peer_q`` through rx's link state into lane 0 of the output queue)
+
+The front end's same-cycle take is the unit's worst path, as before the acknowledgement changes.
+A register on that side would put the grants and responses into queues and add a cycle from the
+grant to the wire. Synthesis estimates that the laid-out unit misses the clock by 184 ps on these
+paths.
 
 Results
 ^^^^^^^
@@ -979,25 +1008,27 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``ack_pending_i`` to TVALID of the control frame at idle
      - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 6 to 12 cycles
+     - 8 to 15 cycles
    * - ``ack_pending_i`` to slot 0 taken by the MAC, six peers, TREADY high (``tx_ack_age``)
-     - at most 7 cycles
-   * - acknowledgement age, stalls left out (``tx_ack_hold``, ``tx_ack_long_frame``,
-       ``tx_ack_many``, ``tx_ack_restart``)
-     - at most 12 cycles over 13,500 acknowledgements (at most 6 and 11 in ``tx_ack_many``)
+     - at most 8 cycles
+   * - acknowledgement age from the answered frame's end, stalls left out (``tx_ack_hold``,
+       ``tx_ack_long_frame``, ``tx_ack_many``, ``tx_ack_restart``)
+     - at most 16 cycles over 13,300 acknowledgements (at most 10 and 15 in ``tx_ack_many``),
+       12 from ``ack_pending_i`` but 13 in ``tx_ack_many`` behind MAC stalls
    * - the same behind replays (``tx_ack_replay``, ``tx_ack_replay_open``)
-     - at most 11 with frames of writes, 9 with frames of reads, 12 with news timed to the replays
+     - at most 16 with frames of writes, 11 with frames of reads, 16 with news timed to the
+       replays (13 from ``ack_pending_i``)
    * - the same after long frames and answers still being fetched (``tx_ack_stage``)
-     - at most 12 cycles
+     - at most 16 cycles (12 from ``ack_pending_i``)
    * - frames opened at a session restart of their peer (``tx_session_open``)
      - 11 frames opened in a restart cycle (8 new, 3 replayed), 10 control frames sent, every
        CRC good, none of their elements sent
    * - ``LINK_EN`` clear for eight intervals with a frame unacknowledged (``tx_link_off``)
      - no frame, no expiry, no give-up, replay delivered once enabled
    * - NAK delivered to the replayed frame's slot 0
-     - 4 to 6 cycles
+     - 7 to 8 cycles
    * - BUSY delivered to the replayed frame's slot 0
-     - 210 to 255 cycles (backoff 200 to 250, plus the frame in progress)
+     - 215 to 260 cycles (backoff 200 to 250, plus the frame in progress)
    * - every acknowledgement lost to the first timer replay
      - 315 to 380 cycles (interval 300)
    * - first frame lost to an unreachable peer to peer given up

@@ -672,6 +672,15 @@ module tb_tx;
     else stall_count <= stall_count + longint'(mac_req.tvalid && !mac_rsp.tready);
   end
 
+  // tx names a new frame's peer to rx, and samples the link state, a cycle after it chose the
+  // frame. A second sample of an open frame's slot 0 is taken in the cycle it is decided.
+  bit opened_q = 0;
+  bit data_opened_q = 0;
+  always @(posedge clk) begin
+    opened_q <= dut.u_pack.start || dut.u_pack.rp_start || dut.u_pack.ctrl_start;
+    data_opened_q <= dut.u_pack.start || dut.u_pack.rp_start;
+  end
+
   // acknowledgement kinds of a slot 0 sampled again for the same frame: a NAK or BUSY already
   // counted as sent stays, unless the stream has moved on since
   function automatic link_state_t merge_acks(input link_state_t old_state,
@@ -698,8 +707,7 @@ module tb_tx;
       sess_restart_valid <= 1'b0;
     end else begin
       sample_t sample;
-      if (ack_sent_valid && !(dut.u_pack.start || dut.u_pack.rp_start || dut.u_pack.ctrl_start))
-          begin
+      if (ack_sent_valid && !opened_q) begin
         // the link state sampled again for the open data frame, whose first beat waits
         int last;
         last = samples.size() - 1;
@@ -723,15 +731,15 @@ module tb_tx;
         sample.at = cycle;
         // an acknowledgement counts as due from the second cycle it is pending
         sample.due_other = -1;
-        sample.data = dut.u_pack.start || dut.u_pack.rp_start;
+        sample.data = data_opened_q;
         sample.pend_since = ack_pending[ack_sent_peer] ? pending_since[ack_sent_peer] : -1;
         sample.news_at = news_at[ack_sent_peer];
         sample.news_stalls = news_stalls[ack_sent_peer];
         sample.end_stalls = end_stalls[ack_sent_peer];
         news_at[ack_sent_peer] = -1;
         for (int p = 0; p < TbPeers; p++) begin
-          if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 2 &&
-              cycle - restart_at[p] > 3)
+          if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 3 &&
+              cycle - restart_at[p] > 4)
             sample.due_other = p;
         end
         samples.push_back(sample);
@@ -1150,9 +1158,11 @@ module tb_tx;
     end
     sample = samples.pop_front();
     if (sample.peer != peer) fail($sformatf("ack_sent peer %0d, frame to %0d", sample.peer, peer));
-    // A data frame opened in the cycle of rx's session restart samples the new session with an old
-    // sequence number. It may only leave as a control frame, with none of its elements.
-    stale = sample.data && sample.at == rx_restart_at[peer];
+    // A data frame whose slot 0 is sampled in the cycle of rx's session restart or the next, or in
+    // the cycle after our own restart, samples a new session with an old sequence number. It may
+    // only leave as a control frame, with none of its elements.
+    stale = sample.data && (sample.at == rx_restart_at[peer] || sample.at == rx_restart_at[peer] + 1 ||
+                            sample.at == own_restart_at[peer] + 1);
     if (stale && cls != ClassCtrl) begin
       fail($sformatf("data frame to peer %0d opened at its session restart went out", peer));
     end
@@ -1501,8 +1511,13 @@ module tb_tx;
       if ((dut.u_pack.start || dut.u_pack.rp_start) && dut.u_pack.s0_peer == PeerW'(1) &&
           cycle > last_hit + 400 && !sess_restart_valid && !peer_down_valid &&
           (dut.u_pack.rp_start || hits < 8)) begin
-        sess_restart_valid = 1'b1;
-        sess_restart_peer = PeerW'(1);
+        // rx's pulse in the cycle of the frame choice, or in the next one, as slot 0 is completed
+        if ((hits + replay_hits) % 2 == 0) begin
+          sess_restart_valid = 1'b1;
+          sess_restart_peer  = PeerW'(1);
+        end else begin
+          force_restart = 1;
+        end
         hits += int'(dut.u_pack.start);
         replay_hits += int'(dut.u_pack.rp_start);
         last_hit = cycle;
