@@ -343,9 +343,10 @@ its last frame, so two of them are always more than one interval and at most fiv
 ``hsk_tx_ctrl`` counts for every peer the cycles its control frame has been due (four bits,
 saturating), leaving out cycles in which the MAC stalls a beat, so that the wait is the age of the
 news that no frame carries yet, counted as the acknowledgement bound counts it. rx clears what a
-frame carries in the cycle after the frame choice, which is also the cycle in which the frame
+new frame carries in the cycle after the frame choice, which is also the cycle in which the frame
 samples it, so ``ack_pending_i`` of that peer is left out in that cycle and its wait starts again
-from the next. Whether a session probe is due goes by ``sess_up_i`` and ``peer_wanted_i`` of the
+from the next. A second sample of an open frame's slot 0 is cleared in its own cycle, and a peer
+still due a cycle later has news of that cycle, so its wait starts again from 1. Whether a session probe is due goes by ``sess_up_i`` and ``peer_wanted_i`` of the
 cycle before (registers, which keep these inputs off the picks). A peer due only for a session
 probe or answer counts to 1 and stops: those frames have no latency bound, so an acknowledgement that has waited two cycles
 goes ahead of any number of them, and they never end a data frame. Each cycle it registers two
@@ -964,8 +965,8 @@ testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it 
        later for eight intervals: no frame, no expiry and no give-up until it is set again, then
        the replay is delivered
    * - ``tx_session_open``
-     - rx records a newer session of a peer in exactly the cycle a data or replayed frame to it
-       opens, eight and three times
+     - rx records a newer session of a peer in the cycle a data or replayed frame to it opens, or
+       in the next, when its slot 0 is completed, eight and three times
    * - ``tx_abandon_take``
      - answers to one peer wait at tx through 40 session restarts of that peer
    * - ``tx_ack_age``
@@ -1021,8 +1022,8 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - the same after long frames and answers still being fetched (``tx_ack_stage``)
      - at most 16 cycles (12 from ``ack_pending_i``)
    * - frames opened at a session restart of their peer (``tx_session_open``)
-     - 11 frames opened in a restart cycle (8 new, 3 replayed), 10 control frames sent, every
-       CRC good, none of their elements sent
+     - 11 frames opened in a restart cycle or the one before (8 new, 3 replayed), 10 control
+       frames sent, every CRC good, none of their elements sent
    * - ``LINK_EN`` clear for eight intervals with a frame unacknowledged (``tx_link_off``)
      - no frame, no expiry, no give-up, replay delivered once enabled
    * - NAK delivered to the replayed frame's slot 0
