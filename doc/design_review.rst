@@ -630,9 +630,7 @@ the fix now in the design or the specification, and the test or run that covers 
        back for two cycles after each frame end on MAC RX would cover a single frame end, but not
        news that keeps arriving every other cycle, and it starves replays without a cap.
      - medium
-     - Fixed by RV-16. A long replay is held back while frames keep ending in rx at most four cycles
-       apart, but no new frame opens meanwhile, so such a run ends once the peers have sent what
-       they can without answers from this node.
+     - Fixed by RV-16, with the wait bounded by RV-18.
      - ``tx_ack_replay`` (tx unit)
    * - RV-13
      - Review of PD-13: with slot 0 taken again, one frame can be counted twice in
@@ -684,10 +682,12 @@ the fix now in the design or the specification, and the test or run that covers 
        frames until P's 256 read tags are outstanding (about 770 cycles, about 6,000 with the load
        spread over eight peers). Capping frames at 40 slots would remove the wait.
      - medium
-     - Not changed. A cap of 40 slots breaks the four 256-byte writes a frame that the requirements
-       ask for, and every cap that keeps them still needs the wait. The wait ends because the peers'
-       loads need answers from this node, and no acknowledgement is late meanwhile.
-     - none
+     - A long replay held back for 64 cycles (``AckLongWait``) opens all the same. Under frame ends
+       on MAC RX at most four cycles apart for that long, an acknowledgement announced in its first
+       two cycles then leaves up to two cycles late (17 or 18 cycles after its frame). A cap of 40
+       slots would remove the wait but breaks the four 256-byte writes a frame that the requirements
+       ask for.
+     - ``tx_ack_soon_always`` (tx unit)
    * - RV-19
      - Review of RV-17: a 64-byte write to P (four slots) is queued as a frame to P ends at age 10.
        The control frame gives way, but the write does not join slot 0 in the opening cycle, so the

@@ -172,6 +172,7 @@ module hsk_tx_pack
   localparam int unsigned LeadBeats = 2;
   // a replay opens only with this many beats queued at most, so it never queues behind a frame
   localparam int unsigned ReplayQueue = 2;
+  localparam int unsigned LongWaitW = $clog2(AckLongWait + 1);
 
   // frame state
   logic open_q;
@@ -255,6 +256,8 @@ module hsk_tx_pack
   logic rp_read_q;
   logic rp_long_q;
   logic rp_clear;
+  logic rp_held_back;
+  logic [LongWaitW-1:0] long_wait_q;
   logic rp_now;
   logic rp_last_q;
   logic rp_go;
@@ -336,7 +339,9 @@ module hsk_tx_pack
   // The replay buffer marks the first line of every frame of AckLongBeats or more. The mark is
   // read at rp_line and registered, so it is current from the second cycle that the line stays.
   // Such a frame opens only while no news can appear in its first two cycles: news of those cycles
-  // would wait for all of it, and could not leave in time.
+  // would wait for all of it, and could not leave in time. After AckLongWait cycles held back it
+  // opens all the same, because frame ends a few cycles apart would otherwise hold it, and every
+  // new frame behind it, for as long as they last.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       news_next_q <= 1'b0;
@@ -344,20 +349,27 @@ module hsk_tx_pack
       rp_valid_q  <= 1'b0;
       rp_read_q   <= 1'b0;
       rp_long_q   <= 1'b0;
+      long_wait_q <= '0;
     end else begin
       news_next_q <= ack_soon_i;
       news_now_q  <= news_next_q;
       rp_valid_q  <= rp_valid_i;
       rp_read_q   <= rp_read;
       rp_long_q   <= rp_long_i;
+      if (rp_start || !rp_open) long_wait_q <= '0;
+      else if (rp_held_back && long_wait_q != LongWaitW'(AckLongWait))
+        long_wait_q <= long_wait_q + 1'b1;
     end
   end
 
-  assign rp_clear = rp_valid_q && !rp_read_q && !(rp_long_q && (news_next_q || news_now_q));
+  assign rp_held_back = rp_long_q && (news_next_q || news_now_q) &&
+      long_wait_q != LongWaitW'(AckLongWait);
+
+  assign rp_clear = rp_valid_q && !rp_read_q && !rp_held_back;
   // A replay opens only when the output holds few beats, so its first beat never waits behind an
   // older frame and what falls due meanwhile waits for it alone.
   assign rp_ready = out_count <= OutCountW'(ReplayQueue);
-  assign rp_now   = rp_open && rp_ready && rp_clear;
+  assign rp_now = rp_open && rp_ready && rp_clear;
 
   // A due control frame opens first. When it is the only one due, it gives way to a frame for the
   // same peer that shows its slot 0 as early: a replayed frame that opens in this cycle, or a data
@@ -998,7 +1010,8 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: replayed frame opened behind a long output");
   a_long_replay_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rp_start && rp_long_q |-> !news_next_q && !news_now_q && rp_valid_q && !rp_read_q)
+      rp_start && rp_long_q |-> rp_valid_q && !rp_read_q &&
+          (!news_next_q && !news_now_q || long_wait_q == LongWaitW'(AckLongWait)))
   else $error("hsk_tx_pack: long replayed frame opened as news may appear");
 
   a_replay_alone :

@@ -480,8 +480,8 @@ report are left out of that count too.
    * - control frames to several peers
      - one a cycle, longest wait first, at most two session frames ahead, within 12
    * - replayed frame of 11 or 12 beats
-     - not opened while news can appear in its first two cycles, news of its third cycle on the
-       wire by 12 (more behind MAC stalls, see below)
+     - not opened while news can appear in its first two cycles, for up to 64 cycles, news of its
+       third cycle on the wire by 12 (more behind MAC stalls, see below)
    * - MAC stalls
      - not counted, and no age advances
 
@@ -499,10 +499,13 @@ in cycles 2 to 13 and p's control frame in cycle 14, 13 cycles after the news. N
 cycle of a replay (cycle 6 for a replay opened in cycle 4) leaves in cycle 18, 12 cycles after it
 appeared.
 
-While a long replay waits for its turn, no new frame opens and control frames do. It waits as long
-as rx keeps ending data frames at most four cycles apart, since each one costs a control frame and
-two cycles of announcement. None of our new frames leaves meanwhile, so such a run ends once the
-peers have sent what they can without answers from us.
+While a long replay waits for its turn, no new frame opens and control frames do. Each frame end
+in rx holds it for two cycles and costs a control frame, so frame ends at most four cycles apart
+could hold it, and every new frame behind it, for as long as they last. It therefore waits at most
+``AckLongWait`` (64) cycles for the announcements to stop, and then opens all the same. News that
+appears in its first two cycles then leaves up to two cycles late, 17 or 18 cycles after its frame.
+This needs request or response frames ending on MAC RX at most four cycles apart for 64 cycles
+while a replay of 11 or 12 beats is due.
 
 ``tx_ack_age`` (unit tests) runs six peers with requests and answers both ways, TREADY high and a
 frame end from one of the six peers in half the cycles, and checks every acknowledgement against the
@@ -947,8 +950,8 @@ must carry the link state sampled for its frame: the acknowledgement fields of t
 slot 0 was sampled again. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence
 space many times with lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
 
-The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Eleven directed
-tests follow. The last seven check every acknowledgement against the 12 cycles of Acknowledgement
+The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Twelve directed
+tests follow. Seven of them (``tx_ack_hold`` to ``tx_ack_stage``) check every acknowledgement against the 12 cycles of Acknowledgement
 latency as the specification counts them, 16 cycles from the answered frame's last beat on MAC RX
 (4 cycles before ``ack_pending_i`` rises) with stalled cycles left out, and report a miss as a
 missed figure. They also report the age from ``ack_pending_i``, against tx's own 12 cycles. The
@@ -995,6 +998,10 @@ testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it 
      - 64-byte writes to one peer back to back and its one-slot write answers, so long request
        frames are often followed by an answer still being fetched, frame ends from that peer in 15%
        of cycles, the MAC ready in every cycle
+   * - ``tx_ack_soon_always``
+     - frames of four 256-byte writes to one peer, one in eight lost and replayed, while rx
+       announces a frame end in every cycle: every long replay opens within 64 cycles (and up to 16
+       more for its turn), and every frame is delivered
 
 Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
 200 and ``RETRY_LIMIT`` = 4.

@@ -666,6 +666,8 @@ module tb_tx;
   // frame ends in rx in the cycles after a NAK reaches tx, to meet the replay it causes
   longint nak_news_until = -1;
   int nak_news_pct = 0;
+  // rx announces frame ends in every cycle, with no news behind them
+  bit soon_always = 0;
 
   always @(posedge clk) begin
     if (!rst_n) stall_count <= 0;
@@ -757,7 +759,7 @@ module tb_tx;
       // a frame from one of the first peers ends in rx and leaves an acknowledgement pending
       if (frame_end_pct > 0 && pend_once < 0 && $urandom_range(0, 99) < frame_end_pct)
         pend_once = (news_peer >= 0) ? news_peer : $urandom_range(0, peer_limit - 1);
-      ack_soon <= 1'b0;
+      ack_soon <= soon_always;
       for (int p = 0; p < TbPeers; p++) begin
         logic set;
         logic decided;
@@ -1724,6 +1726,57 @@ module tb_tx;
     drain();
   endtask
 
+  // A long replay held back by announced frame ends opens within 64 cycles even when rx
+  // announces a frame end in every cycle, and the frames behind it follow.
+  longint long_offered_at = -1;
+  int long_wait_max = 0;
+  always @(posedge clk) begin
+    if (rst_n && soon_always) begin
+      if (dut.u_pack.rp_open && dut.u_pack.rp_long_q && !dut.u_pack.rp_frame_q) begin
+        if (long_offered_at < 0) long_offered_at = cycle;
+      end
+      if (dut.u_pack.rp_start || !dut.u_pack.rp_open) begin
+        if (dut.u_pack.rp_start && long_offered_at >= 0 &&
+            int'(cycle - long_offered_at) > long_wait_max)
+          long_wait_max = int'(cycle - long_offered_at);
+        long_offered_at = -1;
+      end
+    end
+  end
+
+  task automatic test_ack_soon_always();
+    only_peer = 1;
+    peer_limit = 3;
+    full_writes = 1;
+    grant_pct = 100;
+    rsp_pct = 0;
+    ack_max = 30;
+    tready_pct = 59;
+    replay_loss_peer = 1;
+    soon_always = 1;
+    traffic_on = 1;
+    wait_cycles(8000);
+    traffic_on = 0;
+    wait_cycles(2000);
+    $display("MEASURE tx_long_replay_wait_max=%0d bound=%0d replays=%0d", long_wait_max,
+             LongReplayWait + LongReplaySettle, replays);
+    if (replays == 0) fail("no replay under announcements in every cycle");
+    if (long_offered_at >= 0 || long_wait_max > int'(LongReplayWait + LongReplaySettle)) begin
+      fail($sformatf("long replay held back %0d cycles", long_offered_at >= 0 ?
+                     int'(cycle - long_offered_at) : long_wait_max));
+    end
+    soon_always = 0;
+    replay_loss_peer = -1;
+    full_writes = 0;
+    only_peer = -1;
+    peer_limit = 0;
+    drain();
+  endtask
+  // A long replay opens within 64 cycles of announcements, and may wait a few more for its turn:
+  // the output to drain and the control frames to go first.
+  localparam int unsigned LongReplayWait = 64;
+  localparam int unsigned LongReplaySettle = 16;
+
   // Case of a long frame to a peer and then one whose element is still being fetched: the node
   // and peer 1 write 64-byte blocks to each other, so long request frames to peer 1 alternate
   // with its one-slot write answers, while frames from peer 1 end in rx in 15% of cycles. The MAC
@@ -1859,6 +1912,7 @@ module tb_tx;
         "ack_replay": test_ack_replay();
         "ack_replay_open": test_ack_replay_open();
         "ack_stage": test_ack_stage();
+        "ack_soon_always": test_ack_soon_always();
         "ack_many": test_ack_many();
         "ack_restart": test_ack_restart();
         default: fail($sformatf("no test %s", test));
