@@ -631,9 +631,7 @@ the fix now in the design or the specification, and the test or run that covers 
        back for two cycles after each frame end on MAC RX would cover a single frame end, but not
        news that keeps arriving every other cycle, and it starves replays without a cap.
      - medium
-     - Fixed by RV-16. A long replay is held back while frames keep ending in rx at most four cycles
-       apart, but no new frame opens meanwhile, so such a run ends once the peers have sent what
-       they can without answers from this node.
+     - Fixed by RV-16, with the wait bounded by RV-18.
      - ``tx_ack_replay`` (tx unit)
    * - RV-13
      - Review of PD-13: with slot 0 taken again, one frame can be counted twice in
@@ -685,10 +683,12 @@ the fix now in the design or the specification, and the test or run that covers 
        frames until P's 256 read tags are outstanding (about 770 cycles, about 6,000 with the load
        spread over eight peers). Capping frames at 40 slots would remove the wait.
      - medium
-     - Not changed. A cap of 40 slots breaks the four 256-byte writes a frame that the requirements
-       ask for, and every cap that keeps them still needs the wait. The wait ends because the peers'
-       loads need answers from this node, and no acknowledgement is late meanwhile.
-     - none
+     - A long replay held back for 64 cycles (``AckLongWait``) opens all the same. Under frame ends
+       on MAC RX at most four cycles apart for that long, an acknowledgement announced in its first
+       two cycles then leaves up to two cycles late (17 or 18 cycles after its frame). A cap of 40
+       slots would remove the wait but breaks the four 256-byte writes a frame that the requirements
+       ask for.
+     - ``tx_ack_soon_always`` (tx unit)
    * - RV-19
      - Review of RV-17: a 64-byte write to P (four slots) is queued as a frame to P ends at age 10.
        The control frame gives way, but the write does not join slot 0 in the opening cycle, so the
@@ -697,6 +697,40 @@ the fix now in the design or the specification, and the test or run that covers 
      - A queued element gives way only if it joins slot 0 as the frame opens (three slots at most).
        A larger one takes the control frame's place only while the news is young, as a fetched one.
      - ``tx_ack_stage`` (tx unit)
+   * - RV-20
+     - tx laid out alone misses setup at the slow corner. The worst path runs from the element
+       queue's read pointer through the frame choice to ``ack_sent_valid_o``, with ``sess_up_i``
+       into the same choice. Most failing endpoints are registers fed from inputs: ``ack_in_i`` into
+       the window adders, ``peer_wanted_i`` and ``sess_up_i`` into the control-frame picks, and
+       TREADY into the replay's line reads. In whole-block synthesis the second control-frame pick
+       misses at ``next_q``.
+     - medium
+     - ``link_peer_o``, ``ack_sent_valid_o`` and ``ack_sent_peer_o`` come from flops a cycle after
+       the frame choice, and slot 0 is completed with the link state in that cycle, so no cycle is
+       added to a frame. ``ack_in_i`` and the session-due term are registered, and the replay's
+       read leaves out the beat leaving in its cycle. The second pick is formed in full for each
+       peer that can be shown. The front end's readies and descriptor read come from queues
+       (TT-01 to TT-03).
+     - ``make pnr PNR_UNITS=hsk_tx``, ``make synth``, tx unit list
+   * - RV-21
+     - Review of RV-20: with ``ack_sent_valid_o`` registered but the link state still sampled as the
+       frame opens, rx would clear in the next cycle news that a frame end of the sample cycle had
+       set, and ``ack_pending_i`` would show the sampled peer as due for one more cycle.
+     - medium
+     - ``link_peer_o`` is registered too, so rx shows, tx samples and rx clears in the same cycle,
+       as before. ``hsk_tx_ctrl`` leaves that peer's ``ack_pending_i`` out for the sampling cycle,
+       whose news the sample carries.
+     - ``ack_sent_cycle``, ``ack_two_way`` (top level), tx unit list
+   * - RV-22
+     - Review of RV-20: a frame whose slot 0 is completed in the cycle of rx's session restart or
+       the next, or in the cycle after our own restart, samples the new session with a sequence
+       number of the old stream. A second sample of slot 0 taken a cycle after its decision would
+       let the first beat leave without it, unless that beat is held for a cycle.
+     - medium
+     - Such a frame becomes a control frame as its slot 0 is completed. A second sample is taken in
+       the cycle of its decision, as before, with the ports naming the open frame's peer from flops
+       through a short select.
+     - ``tx_session_open``, ``tx_ack_hold``, ``tx_ack_restart`` (tx unit)
    * - TT-01
      - A read for P waits in tx's grant queue while P restarts. Taken after the abandonment under P's
        new generation, its old descriptor makes the fetch complete it locally, while complete's

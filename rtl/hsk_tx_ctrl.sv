@@ -32,9 +32,10 @@ module hsk_tx_ctrl
     input  logic     [PeerIdxW-1:0]            own_restart_peer_i,
     input  logic                               restart_valid_i,
     input  logic     [   PeerW-1:0]            restart_peer_i,
-    // frames opened by the packer
+    // slot 0 samples of the packer, and whether rx sees the sample a cycle later (a new frame)
     input  logic                               ack_sent_valid_i,
     input  logic     [   PeerW-1:0]            ack_sent_peer_i,
+    input  logic                               ack_sent_later_i,
     input  logic                               ctrl_start_i,
     // MAC TX holds a beat back this cycle
     input  logic                               stall_i,
@@ -82,6 +83,7 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0][WaitW-1:0] wait_q;
   logic [NumPeers-1:0] late_q;
   logic sent_valid_q;
+  logic sent_later_q;
   logic [PeerW-1:0] sent_peer_q;
   logic stall_q;
   logic link_en_q;
@@ -161,7 +163,10 @@ module hsk_tx_ctrl
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_i[peer];
     assign sess_due = sess_age_q[peer] == AgeReady &&
         (((peer_wanted_i[peer] || down_i[peer]) && !sess_up_i[peer]) || answer_q[peer]);
-    assign ctrl_due[peer] = link_en_q && (ack_pending_i[peer] || sess_due_q);
+    // For a new frame rx clears what it showed a cycle after the frame choice, so ack_pending_i
+    // still shows it in the cycle after the choice. The news of that cycle is in the sample itself.
+    assign ctrl_due[peer] = link_en_q &&
+        ((ack_pending_i[peer] && !(sent_q[peer] && sent_later_q)) || sess_due_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -342,6 +347,7 @@ module hsk_tx_ctrl
       first_young_q <= 1'b0;
       next_young_q <= 1'b0;
       sent_valid_q <= 1'b0;
+      sent_later_q <= 1'b0;
       sent_peer_q <= '0;
       stall_q <= 1'b0;
       link_en_q <= 1'b0;
@@ -371,6 +377,7 @@ module hsk_tx_ctrl
           longest_all
       ));
       sent_valid_q <= ack_sent_valid_i;
+      sent_later_q <= ack_sent_later_i;
       sent_peer_q <= ack_sent_peer_i;
       stall_q <= stall_i;
       link_en_q <= cfg_i.link_en;

@@ -736,10 +736,21 @@ module tb_tx;
   // frame ends in rx in the cycles after a NAK reaches tx, to meet the replay it causes
   longint nak_news_until = -1;
   int nak_news_pct = 0;
+  // rx announces frame ends in every cycle, with no news behind them
+  bit soon_always = 0;
 
   always @(posedge clk) begin
     if (!rst_n) stall_count <= 0;
     else stall_count <= stall_count + longint'(mac_req.tvalid && !mac_rsp.tready);
+  end
+
+  // tx names a new frame's peer to rx, and samples the link state, a cycle after it chose the
+  // frame. A second sample of an open frame's slot 0 is taken in the cycle it is decided.
+  bit opened_q = 0;
+  bit data_opened_q = 0;
+  always @(posedge clk) begin
+    opened_q <= dut.u_pack.start || dut.u_pack.rp_start || dut.u_pack.ctrl_start;
+    data_opened_q <= dut.u_pack.start || dut.u_pack.rp_start;
   end
 
   // acknowledgement kinds of a slot 0 sampled again for the same frame: a NAK or BUSY already
@@ -768,8 +779,7 @@ module tb_tx;
       sess_restart_valid <= 1'b0;
     end else begin
       sample_t sample;
-      if (ack_sent_valid && !(dut.u_pack.start || dut.u_pack.rp_start || dut.u_pack.ctrl_start))
-          begin
+      if (ack_sent_valid && !opened_q) begin
         // the link state sampled again for the open data frame, whose first beat waits
         int last;
         last = samples.size() - 1;
@@ -793,15 +803,15 @@ module tb_tx;
         sample.at = cycle;
         // an acknowledgement counts as due from the second cycle it is pending
         sample.due_other = -1;
-        sample.data = dut.u_pack.start || dut.u_pack.rp_start;
+        sample.data = data_opened_q;
         sample.pend_since = ack_pending[ack_sent_peer] ? pending_since[ack_sent_peer] : -1;
         sample.news_at = news_at[ack_sent_peer];
         sample.news_stalls = news_stalls[ack_sent_peer];
         sample.end_stalls = end_stalls[ack_sent_peer];
         news_at[ack_sent_peer] = -1;
         for (int p = 0; p < TbPeers; p++) begin
-          if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 2 &&
-              cycle - restart_at[p] > 3)
+          if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 3 &&
+              cycle - restart_at[p] > 4)
             sample.due_other = p;
         end
         samples.push_back(sample);
@@ -819,7 +829,7 @@ module tb_tx;
       // a frame from one of the first peers ends in rx and leaves an acknowledgement pending
       if (frame_end_pct > 0 && pend_once < 0 && $urandom_range(0, 99) < frame_end_pct)
         pend_once = (news_peer >= 0) ? news_peer : $urandom_range(0, peer_limit - 1);
-      ack_soon <= 1'b0;
+      ack_soon <= soon_always;
       for (int p = 0; p < TbPeers; p++) begin
         logic set;
         logic decided;
@@ -1220,9 +1230,11 @@ module tb_tx;
     end
     sample = samples.pop_front();
     if (sample.peer != peer) fail($sformatf("ack_sent peer %0d, frame to %0d", sample.peer, peer));
-    // A data frame opened in the cycle of rx's session restart samples the new session with an old
-    // sequence number. It may only leave as a control frame, with none of its elements.
-    stale = sample.data && sample.at == rx_restart_at[peer];
+    // A data frame whose slot 0 is sampled in the cycle of rx's session restart or the next, or in
+    // the cycle after our own restart, samples a new session with an old sequence number. It may
+    // only leave as a control frame, with none of its elements.
+    stale = sample.data && (sample.at == rx_restart_at[peer] || sample.at == rx_restart_at[peer] + 1 ||
+                            sample.at == own_restart_at[peer] + 1);
     if (stale && cls != ClassCtrl) begin
       fail($sformatf("data frame to peer %0d opened at its session restart went out", peer));
     end
@@ -1571,8 +1583,13 @@ module tb_tx;
       if ((dut.u_pack.start || dut.u_pack.rp_start) && dut.u_pack.s0_peer == PeerW'(1) &&
           cycle > last_hit + 400 && !sess_restart_valid && !peer_down_valid &&
           (dut.u_pack.rp_start || hits < 8)) begin
-        sess_restart_valid = 1'b1;
-        sess_restart_peer = PeerW'(1);
+        // rx's pulse in the cycle of the frame choice, or in the next one, as slot 0 is completed
+        if ((hits + replay_hits) % 2 == 0) begin
+          sess_restart_valid = 1'b1;
+          sess_restart_peer  = PeerW'(1);
+        end else begin
+          force_restart = 1;
+        end
         hits += int'(dut.u_pack.start);
         replay_hits += int'(dut.u_pack.rp_start);
         last_hit = cycle;
@@ -1783,6 +1800,57 @@ module tb_tx;
     drain();
   endtask
 
+  // A long replay held back by announced frame ends opens within 64 cycles even when rx
+  // announces a frame end in every cycle, and the frames behind it follow.
+  longint long_offered_at = -1;
+  int long_wait_max = 0;
+  always @(posedge clk) begin
+    if (rst_n && soon_always) begin
+      if (dut.u_pack.rp_open && dut.u_pack.rp_long_q && !dut.u_pack.rp_frame_q) begin
+        if (long_offered_at < 0) long_offered_at = cycle;
+      end
+      if (dut.u_pack.rp_start || !dut.u_pack.rp_open) begin
+        if (dut.u_pack.rp_start && long_offered_at >= 0 &&
+            int'(cycle - long_offered_at) > long_wait_max)
+          long_wait_max = int'(cycle - long_offered_at);
+        long_offered_at = -1;
+      end
+    end
+  end
+
+  task automatic test_ack_soon_always();
+    only_peer = 1;
+    peer_limit = 3;
+    full_writes = 1;
+    grant_pct = 100;
+    rsp_pct = 0;
+    ack_max = 30;
+    tready_pct = 59;
+    replay_loss_peer = 1;
+    soon_always = 1;
+    traffic_on = 1;
+    wait_cycles(8000);
+    traffic_on = 0;
+    wait_cycles(2000);
+    $display("MEASURE tx_long_replay_wait_max=%0d bound=%0d replays=%0d", long_wait_max,
+             LongReplayWait + LongReplaySettle, replays);
+    if (replays == 0) fail("no replay under announcements in every cycle");
+    if (long_offered_at >= 0 || long_wait_max > int'(LongReplayWait + LongReplaySettle)) begin
+      fail($sformatf("long replay held back %0d cycles", long_offered_at >= 0 ?
+                     int'(cycle - long_offered_at) : long_wait_max));
+    end
+    soon_always = 0;
+    replay_loss_peer = -1;
+    full_writes = 0;
+    only_peer = -1;
+    peer_limit = 0;
+    drain();
+  endtask
+  // A long replay opens within 64 cycles of announcements, and may wait a few more for its turn:
+  // the output to drain and the control frames to go first.
+  localparam int unsigned LongReplayWait = 64;
+  localparam int unsigned LongReplaySettle = 16;
+
   // Case of a long frame to a peer and then one whose element is still being fetched: the node
   // and peer 1 write 64-byte blocks to each other, so long request frames to peer 1 alternate
   // with its one-slot write answers, while frames from peer 1 end in rx in 15% of cycles. The MAC
@@ -1918,6 +1986,7 @@ module tb_tx;
         "ack_replay": test_ack_replay();
         "ack_replay_open": test_ack_replay_open();
         "ack_stage": test_ack_stage();
+        "ack_soon_always": test_ack_soon_always();
         "ack_many": test_ack_many();
         "ack_restart": test_ack_restart();
         default: fail($sformatf("no test %s", test));
