@@ -300,21 +300,59 @@ module hsk_tx_fetch
   assign rsp_release_unit_o = s2_unit_q;
 
   // The queue is one FIFO per element slot plus one for the element fields, so that no single
-  // array goes over the size that synthesis builds from registers.
+  // array goes over the size that synthesis builds from registers. The fields of the head element
+  // sit in a register of their own in front of a FIFO one entry shorter, so that the packer's
+  // frame decision starts from flops and not from the read select of the queue.
+  logic head_valid_q;
+  elem_info_t head_q;
+  logic rest_push;
+  logic rest_push_ready;
+  logic rest_valid;
+  elem_info_t rest_head;
+  logic [QueueCountW-2:0] rest_count;
+  logic head_pop;
+  logic head_load;
+
+  assign head_pop  = head_valid_q && elem_ready_i;
+  assign head_load = s2_valid_q && (!head_valid_q || (head_pop && !rest_valid));
+  assign rest_push = s2_valid_q && !head_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_q <= '0;
+    end else begin
+      if (head_pop && rest_valid) begin
+        head_valid_q <= 1'b1;
+        head_q <= rest_head;
+      end else if (head_load) begin
+        head_valid_q <= 1'b1;
+        head_q <= s2_info;
+      end else if (head_pop) begin
+        head_valid_q <= 1'b0;
+      end
+    end
+  end
+
   hsk_fifo #(
       .data_t(elem_info_t),
-      .Depth (Depth)
+      .Depth (Depth - 1)
   ) u_info (
       .clk_i,
       .rst_ni,
-      .push_valid_i(s2_valid_q),
-      .push_ready_o(queue_push_ready),
+      .push_valid_i(rest_push),
+      .push_ready_o(rest_push_ready),
       .push_data_i (s2_info),
-      .pop_valid_o (elem_valid_o),
-      .pop_ready_i (elem_ready_i),
-      .pop_data_o  (head),
-      .count_o     (queue_count)
+      .pop_valid_o (rest_valid),
+      .pop_ready_i (head_pop),
+      .pop_data_o  (rest_head),
+      .count_o     (rest_count)
   );
+
+  assign elem_valid_o = head_valid_q;
+  assign head = head_q;
+  assign queue_count = QueueCountW'(head_valid_q) + QueueCountW'(rest_count);
+  assign queue_push_ready = queue_count != QueueCountW'(Depth);
 
   for (genvar slot = 0; slot < ElemSlots; slot++) begin : gen_slot
     hsk_fifo #(
@@ -367,6 +405,12 @@ module hsk_tx_fetch
         slot_count[slot] == queue_count && slot_pop_valid[slot] == elem_valid_o)
     else $error("hsk_tx_fetch: slot queue out of step");
   end
+  a_head_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rest_valid |-> head_valid_q)
+  else $error("hsk_tx_fetch: queued element fields behind an empty head");
+  a_rest_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rest_push |-> rest_push_ready)
+  else $error("hsk_tx_fetch: element fields lost behind the head");
   a_desc_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid_q && s1_class_q == ClassReq |->
