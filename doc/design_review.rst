@@ -706,10 +706,9 @@ the fix now in the design or the specification, and the test or run that covers 
      - medium
      - ``link_peer_o``, ``ack_sent_valid_o`` and ``ack_sent_peer_o`` come from flops a cycle after
        the frame choice, and slot 0 is completed with the link state in that cycle, so no cycle is
-       added to a frame. ``ack_in_i`` and the session-due term are registered, and the replay's
-       read leaves out the beat leaving in its cycle. The second pick is formed in full for each
-       peer that can be shown. The front end's same-cycle take (``grant_ready_o``, ``rsp_ready_o``,
-       ``desc_rd_valid_o``) is not changed.
+       added to a frame. A second sample of an open frame's slot 0 names the frame's peer through a
+       select from flops. Not changed: the inputs into registers, the second pick and the front
+       end's same-cycle take (``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``).
      - ``make pnr PNR_UNITS=hsk_tx``, ``make synth``, tx unit list
    * - RV-21
      - Review of RV-20: with ``ack_sent_valid_o`` registered but the link state still sampled as the
@@ -720,6 +719,15 @@ the fix now in the design or the specification, and the test or run that covers 
        as before. ``hsk_tx_ctrl`` leaves that peer's ``ack_pending_i`` out for the sampling cycle,
        whose news the sample carries.
      - ``ack_sent_cycle``, ``ack_two_way`` (top level), tx unit list
+   * - RV-23
+     - Review of RV-17 and RV-20: a frame to P closes because the output would run dry, in the cycle
+       its last element is packed, with news for P at an age that ``own_take`` allowed. The control
+       frame for P opened only in the next cycle, a cycle later than ``own_take`` assumes.
+     - low
+     - A due control frame opens in the cycle of every frame end. With the frame choice registered
+       towards rx, TREADY in that close reaches registers only. No frame opens after a frame that
+       ends in the cycle of a second sample of its slot 0, so that two samples never meet.
+     - ``tx_ack_stage``, ``tx_ack_restart`` (tx unit)
    * - RV-22
      - Review of RV-20: a frame whose slot 0 is completed in the cycle of rx's session restart or
        the next, or in the cycle after our own restart, samples the new session with a sequence

@@ -202,20 +202,6 @@ module hsk_tx
     sess_ok_wide[NumPeers-1:0] = sess_ok;
   end
 
-  // Acknowledgements from rx are used a cycle late, so that their fields reach the window adders
-  // from flops.
-  logic ack_in_valid_q;
-  ack_in_t ack_in_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ack_in_valid_q <= 1'b0;
-      ack_in_q <= '0;
-    end else begin
-      ack_in_valid_q <= ack_in_valid_i;
-      if (ack_in_valid_i) ack_in_q <= ack_in_i;
-    end
-  end
-
   // An element taken before its peer's last abandonment is never sent.
   assign elem_skip = elem_void || elem_gen != gen[PeerIdxW'(elem_peer)];
 
@@ -324,8 +310,8 @@ module hsk_tx
       .fault_valid_o,
       .fault_o,
       .expiry_i          (expiry),
-      .ack_in_valid_i    (ack_in_valid_q),
-      .ack_in_i          (ack_in_q),
+      .ack_in_valid_i,
+      .ack_in_i,
       .rp_start_i        (rp_start),
       .rp_peer_i         (PeerW'(rp_stream[StreamW-1:1])),
       .count_o,
@@ -480,8 +466,8 @@ module hsk_tx
       .beat_valid_i   (beat_valid),
       .beat_first_i   (beat_first),
       .beat_last_i    (beat_last),
-      .ack_in_valid_i (ack_in_valid_q),
-      .ack_in_i       (ack_in_q),
+      .ack_in_valid_i,
+      .ack_in_i,
       .restart_valid_i(restart_valid),
       .restart_peer_i (restart_peer),
       .rtx_tick_i     (timer_tick),

@@ -99,12 +99,8 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] upper_q;
   logic start_q;
   logic [PeerIdxW-1:0] start_index_q;
-  logic first_ok_q;
+  logic first_ok;
   logic next_ok;
-  logic [NumPeers-1:0] pickable_q;
-  logic [NumPeers-1:0] sent_now;
-  logic [NumPeers-1:0] pick_less_first;
-  logic [NumPeers-1:0] pick_less_next;
   logic [NumPeers-1:0] shown;
   logic [PeerIdxW-1:0] shown_index;
 
@@ -146,29 +142,14 @@ module hsk_tx_ctrl
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
     logic sent;
     logic sess_due;
-    logic wanted_q;
-    logic up_q;
     logic probing;
 
     // A peer that is down is probed even with nothing waiting for it, so that its return is seen.
     assign sent = ack_sent_valid_i && ack_sent_peer_i == PeerW'(peer);
-    assign sent_now[peer] = sent;
     assign sent_q[peer] = sent_valid_q && sent_peer_q == PeerW'(peer);
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_i[peer];
-    // A session probe goes by the session state of the cycle before (a register), which keeps
-    // sess_up_i and peer_wanted_i off the picks. Probes have no latency bound.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wanted_q <= 1'b0;
-        up_q <= 1'b0;
-      end else begin
-        wanted_q <= peer_wanted_i[peer];
-        up_q <= sess_up_i[peer];
-      end
-    end
-
     assign sess_due = sess_age_q[peer] == AgeReady &&
-        (((wanted_q || down_i[peer]) && !up_q) || answer_q[peer]);
+        (((peer_wanted_i[peer] || down_i[peer]) && !sess_up_i[peer]) || answer_q[peer]);
     // For a new frame rx clears what it showed a cycle after the frame choice, so ack_pending_i
     // still shows it in the cycle after the choice. The news of that cycle is in the sample itself.
     assign ctrl_due[peer] = cfg_i.link_en &&
@@ -269,14 +250,15 @@ module hsk_tx_ctrl
   // rx clears an acknowledgement a cycle after the frame that carries it opens, so the first pick
   // of a cycle in which a frame opened for that peer is stale. The second pick leaves out the peer
   // shown in that cycle and stands in for it when that peer was the one served.
+  assign first_ok = first_q != '0 && (first_q & sent_q) == '0;
   assign next_ok = next_q != '0 && (next_q & sent_q) == '0;
-  assign shown = first_ok_q ? first_q : (next_ok ? next_q : '0);
+  assign shown = first_ok ? first_q : (next_ok ? next_q : '0);
 
   // The waits are compared among the peers that were due in the cycle before (a register), so that
   // ack_pending_i and cfg_i do not run through the wide comparison. The others that are due now
   // have waited least, and one of them is picked round robin only when no peer of the first kind
   // is. A peer whose frame opened in the cycle before counts among them if it is due again.
-  assign pickable = pickable_q;
+  assign pickable = due_q & ~sent_q;
   assign fresh = ctrl_due & ~pickable;
 
   for (genvar value = 0; value < NumWaits; value++) begin : gen_at_wait
@@ -285,13 +267,12 @@ module hsk_tx_ctrl
     end
   end
 
-  // The second pick leaves out the peer shown, which is known late in the cycle. It is formed in
-  // full for each peer that can be shown, from flops and the peers due now, and the shown peer
-  // selects one at the end. With none shown it is the first pick.
+  // The second pick leaves out the peer shown, which is known late in the cycle. The longest wait
+  // is found for all three cases in parallel, from flops only, and the shown peer selects one.
   assign longest_all = longest(pickable, at_wait);
   assign longest_less_first = longest(pickable & ~first_q, at_wait);
   assign longest_less_next = longest(pickable & ~next_q, at_wait);
-  assign longest_less_shown = first_ok_q ? longest_less_first :
+  assign longest_less_shown = first_ok ? longest_less_first :
       (next_ok ? longest_less_next : longest_all);
 
   assign first_pick = (pickable != '0) ? oldest(
@@ -299,17 +280,11 @@ module hsk_tx_ctrl
   ) : round_robin(
       fresh, upper_q
   );
-  assign pick_less_first = (longest_less_first != '0) ? oldest(
-      pickable & ~first_q, wait_q, longest_less_first, upper_q
+  assign next_pick = (longest_less_shown != '0) ? oldest(
+      pickable & ~shown, wait_q, longest_less_shown, upper_q
   ) : round_robin(
-      fresh & ~first_q, upper_q
+      fresh & ~shown, upper_q
   );
-  assign pick_less_next = (longest_less_next != '0) ? oldest(
-      pickable & ~next_q, wait_q, longest_less_next, upper_q
-  ) : round_robin(
-      fresh & ~next_q, upper_q
-  );
-  assign next_pick = first_ok_q ? pick_less_first : (next_ok ? pick_less_next : first_pick);
 
   // The index is encoded here rather than by hsk_onehot_index, whose immediate one-hot check
   // would fire on the picks' flops before reset when they start from random values. The check
@@ -324,8 +299,6 @@ module hsk_tx_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q <= '0;
-      pickable_q <= '0;
-      first_ok_q <= 1'b0;
       first_q <= '0;
       next_q <= '0;
       first_alone_q <= 1'b0;
@@ -340,9 +313,6 @@ module hsk_tx_ctrl
       upper_q <= {NumPeers{1'b1}} << 1;
     end else begin
       due_q <= ctrl_due;
-      // the terms of due_q, first_q and sent_q, formed before the registers
-      pickable_q <= ctrl_due & ~sent_now;
-      first_ok_q <= first_pick != '0 && (first_pick & sent_now) == '0;
       first_q <= first_pick;
       next_q <= next_pick;
       first_alone_q <= at_most_one(pickable | fresh);
@@ -361,8 +331,8 @@ module hsk_tx_ctrl
   assign ctrl_valid_o = shown != '0 && cfg_i.link_en &&
       !(restart_valid_i && PeerIdxW'(restart_peer_i) == shown_index);
   assign ctrl_peer_o = shown_index;
-  assign ctrl_alone_o = first_ok_q ? first_alone_q : next_alone_q;
-  assign ctrl_young_o = first_ok_q ? first_young_q : next_young_q;
+  assign ctrl_alone_o = first_ok ? first_alone_q : next_alone_q;
+  assign ctrl_young_o = first_ok ? first_young_q : next_young_q;
   assign ctrl_pending_o = first_q != '0;
   assign ctrl_late_o = late_q & ~sent_q;
   assign owed_o = due_q & ~sent_q;

@@ -414,6 +414,11 @@ module hsk_tx_pack
   assign refresh_alone = cand_peer == frame_peer_q && !rp_open &&
       (!ctrl_valid_i || ctrl_peer_i == frame_peer_q);
   assign refresh_done = refresh && !start && !ctrl_start;
+  // A frame that ends in the cycle of a second sample of its slot 0 opens no frame after it in
+  // that cycle: rx is told of the sample at once, and of a new frame's a cycle later, and two
+  // samples must not meet. The next frame opens a cycle later.
+  logic ctrl_close;
+  assign ctrl_close = ctrl_go && !refresh;
 
   // Slot 0 is rebuilt a cycle after it is sampled again: into the hold register while the first
   // beat is there, else over lane 0 of that beat in the output queue. A frame whose slot 0 is
@@ -664,7 +669,7 @@ module hsk_tx_pack
         push_last = 1'b1;
         push_count = total[2:0];
         close = 1'b1;
-        ctrl_start = ctrl_go;
+        ctrl_start = ctrl_close;
       end else if ((must_push || (!on_wire_q && !elem_more_i && !stage_follows_i)) && out_room)
           begin
         take = 1'b1;
@@ -673,6 +678,7 @@ module hsk_tx_pack
         push_last = 1'b1;
         push_count = total[2:0];
         close = 1'b1;
+        ctrl_start = ctrl_close;
       end else begin
         take = 1'b1;
         pop = 1'b1;
@@ -686,8 +692,8 @@ module hsk_tx_pack
         push_count = hold_count_q;
         push_from_hold = 1'b1;
         close = 1'b1;
-        ctrl_start = ctrl_go;
-        start = cand_ok && !(rp_open && rp_wins) && !ctrl_go && !slot0_pending_q;
+        ctrl_start = ctrl_close;
+        start = cand_ok && !(rp_open && rp_wins) && !ctrl_go && !slot0_pending_q && !refresh;
         take_open = start && open_fits;
         pop = take_open;
       end
@@ -698,7 +704,7 @@ module hsk_tx_pack
       push_count = hold_count_q;
       push_from_hold = 1'b1;
       close = 1'b1;
-      ctrl_start = ctrl_go;
+      ctrl_start = ctrl_close;
     end else if (!fresh_q && (must_push || (!on_wire_q && !stage_follows_i)) && out_room) begin
       // nothing more for this frame in time
       push = 1'b1;
@@ -706,6 +712,7 @@ module hsk_tx_pack
       push_count = hold_count_q;
       push_from_hold = 1'b1;
       close = 1'b1;
+      ctrl_start = ctrl_close;
     end
   end
 
@@ -715,10 +722,10 @@ module hsk_tx_pack
   // Replayed frames
   // -------------------------------------------------------------------------
 
-  // A line read now is pushed next cycle, so it needs room after this cycle's push. A beat that
-  // leaves in this cycle is not counted, which keeps TREADY off the read: the output and the line
-  // in flight still hold three, so TVALID stays high to the last line.
-  assign rp_room = int'(out_count) + int'(rp_pend_q) < int'(OutDepth);
+  // A line read now is pushed next cycle, so it needs room after this cycle's push and pop. Once
+  // the first line is out, this keeps a line in the output or in flight until the last one, and
+  // TVALID stays high.
+  assign rp_room = int'(out_count) + int'(rp_pend_q) - int'(out_leaving) < int'(OutDepth);
   // Of a replayed frame turned into a control frame only the first line goes, cut to slot 0. The
   // other lines are still read, so that the replay control sees the frame end.
   assign rp_push = rp_pend_q && (!rp_void || rp_pend_first_q);

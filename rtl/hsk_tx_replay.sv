@@ -204,26 +204,14 @@ module hsk_tx_replay
     assign avail_o[cls] = (unheld > kept_back) ? CountW'(unheld - kept_back) : '0;
   end
 
-  // A release from the packer is taken off a cycle late, which keeps the packer's frame end off
-  // these adders. The class only sees fewer lines for that cycle.
-  logic release_valid_q;
-  logic release_rsp_q;
-  logic [6:0] release_lines_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-      release_valid_q <= 1'b0;
-      release_rsp_q <= 1'b0;
-      release_lines_q <= '0;
     end else begin
-      release_valid_q <= release_valid_i;
-      release_rsp_q   <= release_rsp_i;
-      release_lines_q <= release_lines_i;
       for (int unsigned cls = 0; cls < 2; cls++) begin
         held_q[cls] <= held_q[cls]
             + ((rsv_valid_i && rsv_rsp_i == cls[0]) ? CountW'(rsv_lines_i) : '0)
-            - ((release_valid_q && release_rsp_q == cls[0]) ? CountW'(release_lines_q) : '0)
+            - ((release_valid_i && release_rsp_i == cls[0]) ? CountW'(release_lines_i) : '0)
             - ((walk_valid && walk_rsp == cls[0]) ? CountW'(1) : '0);
       end
     end
@@ -324,8 +312,8 @@ module hsk_tx_replay
   // stream is a correct pick, so the late mask only shifts the order.
   always_comb begin
     walk_lowest = after_onehot(returnable_any, walk_upper_q);
-    walk_pick   = '0;
-    walk_head   = '0;
+    walk_pick = '0;
+    walk_head = '0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       if (walk_lowest[stream]) begin
         walk_pick = walk_pick | StreamW'(stream);
@@ -688,7 +676,7 @@ module hsk_tx_replay
   else $error("hsk_tx_replay: reservation beyond the free lines");
   a_release_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid_q |-> CountW'(release_lines_q) <= held_q[release_rsp_q])
+      release_valid_i |-> CountW'(release_lines_i) <= held_q[release_rsp_i])
   else $error("hsk_tx_replay: release of lines not held");
   a_walk_chained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_valid |-> chained_q[walk_stream_q])

@@ -346,9 +346,8 @@ news that no frame carries yet, counted as the acknowledgement bound counts it. 
 new frame carries in the cycle after the frame choice, which is also the cycle in which the frame
 samples it, so ``ack_pending_i`` of that peer is left out in that cycle and its wait starts again
 from the next. A second sample of an open frame's slot 0 is cleared in its own cycle, and a peer
-still due a cycle later has news of that cycle, so its wait starts again from 1. Whether a session probe is due goes by ``sess_up_i`` and ``peer_wanted_i`` of the
-cycle before (registers, which keep these inputs off the picks). A peer due only for a session
-probe or answer counts to 1 and stops: those frames have no latency bound, so an acknowledgement that has waited two cycles
+still due a cycle later has news of that cycle, so its wait starts again from 1. A peer due only
+for a session probe or answer counts to 1 and stops: those frames have no latency bound, so an acknowledgement that has waited two cycles
 goes ahead of any number of them, and they never end a data frame. Each cycle it registers two
 picks: the peer that has waited longest, and the one that has waited longest apart from the peer
 shown to the packer in that cycle. Ties go round robin after
@@ -368,12 +367,10 @@ to one of 16 values, and every value has its own OR tree over the peers that can
 highest value with any peer is the longest wait, and the peers at that value go to the round-robin
 prefix tree. For example, with peers 3 and 9 at a wait of 5 and peer 12 at 2, value 5 is the highest
 present, so peers 3 and 9 remain and the one after the peer served last is picked. The second pick
-must leave out the peer shown, which is only known a few gates into the cycle. To keep that off
-the OR trees and the round-robin trees, we form the second pick in full for each peer that can be
-shown (over all but the first pick and over all but the second pick), and the shown peer selects
-one of the two at the end, or the first pick when none is shown. Whether the first pick can be
-shown, and the peers that can be picked, are registered from the terms they are made of, so no
-decode of the last frame's peer sits in front of the trees. The picks are the same as those of a
+must leave out the peer shown, which is only known a few gates into the cycle (it depends on
+``sent_q``). To keep that off the OR trees, we compute the longest wait three times in parallel
+from flops: over all those peers, over all but the first pick, and over all but the second pick.
+The shown peer then selects one of the three 16-bit results. The picks are the same as those of a
 full comparison of the waits.
 
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
@@ -646,10 +643,8 @@ The packer opens a replayed frame like a new one: in the next cycle it names the
 ``ack_sent_valid_o`` and completes a new slot 0 with current acknowledgements and sessions, the
 replayed sequence number and a new CRC. Lane 0 of the first line is replaced by that slot 0, and
 the remaining lines are read from the replay buffer one a cycle. A line is read only when the
-output queue will have room for it a cycle later, counting the line already in flight but not the
-beat that leaves in that cycle, which keeps TREADY off the read. Once the first line is out the
-queue never runs dry (it and the line in flight settle at two), and TVALID stays high to the last
-beat. The buffer
+output queue will have room for it a cycle later, counting the line already in flight, so once the
+first line is out the queue never runs dry and TVALID stays high to the last beat. The buffer
 keeps the slot count of every frame's last line, so the replayed frame carries exactly the
 original TKEEP. It also marks the first line of every frame of 11 lines or more, which decides
 when a replay may open (see Acknowledgement latency). Replays never write the buffer, and new frames
@@ -896,11 +891,6 @@ slot 0 (see Packing and frame ends). The list was made from the
 elaborated unit by following every input through combinational cells to the outputs, with
 registers and registered RAM reads as the end points.
 
-Acknowledgement fields from rx (``ack_in_i``) are registered before they reach the window
-adders, and MAC TX's TREADY does not take part in the replay's line reads, so neither runs into
-the replay control's state in its own cycle. Incoming NAKs therefore start their replay a cycle
-later.
-
 Synthesis of tx alone (``make synth`` with ``SYNTH_TOP=hsk_tx``, slow corner, ideal clock, wires by
 fan-out) and of the whole block (``make synth``) give these slacks.
 
@@ -910,23 +900,23 @@ fan-out) and of the whole block (``make synth``) give these slacks.
    * - Path
      - tx alone (ps)
      - whole block (ps)
-   * - ``rsp_i`` to ``desc_rd_valid_o``, ``grant_ready_o``, ``rsp_ready_o``
-     - -119.3, -97.2, -83.6
+   * - ``ack_in_i`` into the replay control's frame counts (``u_replay.returnable_q``)
+     - -284.8
      - not timed (inner ports)
-   * - ``cfg_i`` to ``ack_sent_peer_o``, ``link_peer_o``, ``ack_sent_valid_o``
-     - +251.4, +300.9, +308.6
+   * - ``rsp_i`` to ``grant_ready_o``, ``desc_rd_valid_o``, ``rsp_ready_o``
+     - -28.2, -21.3, +1.2
      - not timed
-   * - ``sess_up_i`` into the replay's line pointer
-     - -8.8
+   * - ``cfg_i`` to ``ack_sent_peer_o``, through the select of a second sample
+     - +255.2
      - not timed
    * - worst between registers
-     - +142.6 (``u_ctrl.first_ok_q``)
-     - +72.1 (``u_pack.ack_peer_q`` through rx's link state into lane 0 of the output queue)
+     - not among the 40 worst endpoints
+     - -216.1, from the element queue's read pointer through the frame choice into
+       ``u_replay.returnable_q``
 
-The front end's same-cycle take is the unit's worst path, as before the acknowledgement changes.
-A register on that side would put the grants and responses into queues and add a cycle from the
-grant to the wire. Synthesis estimates that the laid-out unit misses the clock by 184 ps on these
-paths.
+The ports to rx are off these paths. The worst ones now end in the replay control, from
+``ack_in_i`` and from the packer's frame end in the same cycle, and the front end still decides
+its take in the cycle of the offer. Each needs a register on its own side.
 
 Results
 ^^^^^^^
@@ -951,10 +941,10 @@ slot 0 was sampled again. The build with 3-bit sequence numbers (``TB_SEQ3``) wr
 space many times with lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
 
 The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Twelve directed
-tests follow. Seven of them (``tx_ack_hold`` to ``tx_ack_stage``) check every acknowledgement against the 12 cycles of Acknowledgement
-latency as the specification counts them, 16 cycles from the answered frame's last beat on MAC RX
-(4 cycles before ``ack_pending_i`` rises) with stalled cycles left out, and report a miss as a
-missed figure. They also report the age from ``ack_pending_i``, against tx's own 12 cycles. The
+tests follow. Seven of them (``tx_ack_hold`` to ``tx_ack_stage``) check every acknowledgement as
+the specification counts it, 16 cycles from the answered frame's last beat on MAC RX (4 cycles
+before ``ack_pending_i`` rises) with stalled cycles left out, and report a miss as a missed
+figure. They also report the age from ``ack_pending_i``, against tx's own 12 cycles. The
 testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it raises
 ``ack_pending_i``, as rx does.
 
@@ -1016,7 +1006,7 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``ack_pending_i`` to TVALID of the control frame at idle
      - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 8 to 15 cycles
+     - 7 to 10 cycles
    * - ``ack_pending_i`` to slot 0 taken by the MAC, six peers, TREADY high (``tx_ack_age``)
      - at most 8 cycles
    * - acknowledgement age from the answered frame's end, stalls left out (``tx_ack_hold``,
@@ -1024,7 +1014,7 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
      - at most 16 cycles over 13,300 acknowledgements (at most 10 and 15 in ``tx_ack_many``),
        12 from ``ack_pending_i`` but 13 in ``tx_ack_many`` behind MAC stalls
    * - the same behind replays (``tx_ack_replay``, ``tx_ack_replay_open``)
-     - at most 16 with frames of writes, 11 with frames of reads, 16 with news timed to the
+     - at most 16 with frames of writes, 12 with frames of reads, 16 with news timed to the
        replays (13 from ``ack_pending_i``)
    * - the same after long frames and answers still being fetched (``tx_ack_stage``)
      - at most 16 cycles (12 from ``ack_pending_i``)
@@ -1034,9 +1024,9 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``LINK_EN`` clear for eight intervals with a frame unacknowledged (``tx_link_off``)
      - no frame, no expiry, no give-up, replay delivered once enabled
    * - NAK delivered to the replayed frame's slot 0
-     - 7 to 8 cycles
+     - 6 to 9 cycles
    * - BUSY delivered to the replayed frame's slot 0
-     - 215 to 260 cycles (backoff 200 to 250, plus the frame in progress)
+     - 214 to 250 cycles (backoff 200 to 250, plus the frame in progress)
    * - every acknowledgement lost to the first timer replay
      - 315 to 380 cycles (interval 300)
    * - first frame lost to an unreachable peer to peer given up
