@@ -918,6 +918,34 @@ The ports to rx are off these paths. The worst ones now end in the replay contro
 ``ack_in_i`` and from the packer's frame end in the same cycle, and the front end still decides
 its take in the cycle of the offer. Each needs a register on its own side.
 
+Laid out alone (``make pnr PNR_UNITS=hsk_tx``), tx routes with every net routed and no router
+violation, meets hold at both corners (74.2 ps at ``WC``, 33.7 ps at ``BC``) and setup at ``BC``
+(186.7 ps), and its routed netlist is proved equal to the RTL. At ``WC`` it misses setup by
+147.0 ps on 9 endpoints, with a total of -602.6 ps. Its register-to-register paths meet by
+244.9 ps. Every failing path starts at an input of the unit:
+
+.. list-table:: Setup misses of tx at ``WC``
+   :header-rows: 1
+
+   * - Endpoint
+     - Start point
+     - Slack (ps)
+   * - ``rsp_ready_o``, ``grant_ready_o``, ``desc_rd_valid_o``
+     - ``rsp_i``, ``grant_i``
+     - -147.0, -126.9, -123.3
+   * - ``u_ctrl.next_q``, ``u_ctrl.first_alone_q``
+     - ``cfg_i`` (``link_en``), ``peer_wanted_i``
+     - -60.9, -48.1
+   * - ``u_replay.returnable_q``
+     - ``ack_in_i``
+     - -32.7
+   * - ``u_replay.want_q``
+     - ``cfg_i``
+     - -27.4
+   * - ``u_ctrl.probes_q``
+     - ``sess_up_i``
+     - -7.2
+
 Results
 ^^^^^^^
 
