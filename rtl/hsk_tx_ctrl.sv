@@ -149,31 +149,33 @@ module hsk_tx_ctrl
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
     logic sent;
     logic sess_due;
-    logic sess_due_q;
+    logic wanted_q;
+    logic up_q;
     logic probing;
     logic probe_q;
 
     // A peer that is down is probed even with nothing waiting for it, so that its return is seen.
-    // A session frame falls due a cycle after its terms, so that peer_wanted_i and sess_up_i stay
-    // off the picks. It has no latency bound. The register leaves out a peer whose frame opens in
-    // this cycle, which would be due no more.
+    // Whether a session frame is due goes by peer_wanted_i and sess_up_i of the cycle before
+    // (registers), which keeps these inputs off the picks. Session frames have no latency bound.
     assign sent = ack_sent_valid_i && ack_sent_peer_i == PeerW'(peer);
     assign sent_now[peer] = sent;
     assign sent_q[peer] = sent_valid_q && sent_peer_q == PeerW'(peer);
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_i[peer];
     assign sess_due = sess_age_q[peer] == AgeReady &&
-        (((peer_wanted_i[peer] || down_i[peer]) && !sess_up_i[peer]) || answer_q[peer]);
+        (((wanted_q || down_i[peer]) && !up_q) || answer_q[peer]);
     // For a new frame rx clears what it showed a cycle after the frame choice, so ack_pending_i
     // still shows it in the cycle after the choice. The news of that cycle is in the sample itself.
     assign ctrl_due[peer] = link_en_q &&
-        ((ack_pending_i[peer] && !(sent_q[peer] && sent_later_q)) || sess_due_q);
+        ((ack_pending_i[peer] && !(sent_q[peer] && sent_later_q)) || sess_due);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sess_due_q <= 1'b0;
         probe_q <= 1'b0;
+        wanted_q <= 1'b0;
+        up_q <= 1'b0;
       end else begin
-        sess_due_q <= sess_due && !sent;
+        wanted_q <= peer_wanted_i[peer];
+        up_q <= sess_up_i[peer];
         probe_q <= probing && sess_age_q[peer] == AgeReady &&
             !(own_restart_i && own_restart_peer_i == PeerIdxW'(peer));
       end

@@ -357,9 +357,9 @@ Any frame to p serves all three, because every slot 0 carries the current acknow
 sessions. Probes and answers share one rate limit per peer. A peer may get a session frame on the
 fifth quarter-interval tick (the stream timers' tick, every ``RTX_TIMEOUT / 4`` + 1 cycles) since
 its last frame, so two of them are always more than one interval and at most five ticks apart. The
-session-due term is registered per peer, which keeps ``peer_wanted_i`` and ``sess_up_i`` off the
-picks below, so a session frame falls due a cycle after its tick. With ``RTX_TIMEOUT`` = 1,024 a
-probe becomes due 1,030 to 1,286 cycles after the last frame to that peer.
+session-due term takes ``peer_wanted_i`` and ``sess_up_i`` from registers, a cycle late, which
+keeps these inputs off the picks below. With ``RTX_TIMEOUT`` = 1,024 a probe becomes due 1,029 to
+1,285 cycles after the last frame to that peer.
 
 ``hsk_tx_ctrl`` counts for every peer the cycles its control frame has been due (four bits,
 saturating), leaving out cycles in which the MAC stalls a beat, so that the wait is the age of the
@@ -677,10 +677,8 @@ The packer opens a replayed frame like a new one: in the next cycle it names the
 ``ack_sent_valid_o`` and completes a new slot 0 with current acknowledgements and sessions, the
 replayed sequence number and a new CRC. Lane 0 of the first line is replaced by that slot 0, and
 the remaining lines are read from the replay buffer one a cycle. A line is read only when the
-output queue will have room for it a cycle later, counting the line already in flight but not the
-beat that leaves in that cycle, which keeps TREADY off the read. Once the first line is out the
-queue never runs dry (it and the line in flight settle at two), and TVALID stays high to the last
-beat. The buffer
+output queue will have room for it a cycle later, counting the line already in flight, so once the
+first line is out the queue never runs dry and TVALID stays high to the last beat. The buffer
 keeps the slot count of every frame's last line, so the replayed frame carries exactly the
 original TKEEP. It also marks the first line of every frame of 11 lines or more, which decides
 when a replay may open (see Acknowledgement latency). Replays never write the buffer, and new frames
@@ -935,23 +933,51 @@ fan-out) and of the whole block (``make synth``) give these slacks.
    * - Path
      - tx alone (ps)
      - whole block (ps)
-   * - ``rsp_i`` to ``desc_rd_valid_o``, ``grant_ready_o``, ``rsp_ready_o``
-     - -119.3, -97.2, -83.6
+   * - ``ack_in_i`` into the replay control's frame counts (``u_replay.returnable_q``)
+     - -284.8
      - not timed (inner ports)
-   * - ``cfg_i`` to ``ack_sent_peer_o``, ``link_peer_o``, ``ack_sent_valid_o``
-     - +251.4, +300.9, +308.6
+   * - ``rsp_i`` to ``grant_ready_o``, ``desc_rd_valid_o``, ``rsp_ready_o``
+     - -28.2, -21.3, +1.2
      - not timed
-   * - ``sess_up_i`` into the replay's line pointer
-     - -8.8
+   * - ``cfg_i`` to ``ack_sent_peer_o``, through the select of a second sample
+     - +255.2
      - not timed
    * - worst between registers
-     - +142.6 (``u_ctrl.first_ok_q``)
-     - +72.1 (``u_pack.ack_peer_q`` through rx's link state into lane 0 of the output queue)
+     - not among the 40 worst endpoints
+     - -216.1, from the element queue's read pointer through the frame choice into
+       ``u_replay.returnable_q``
 
-The front end's same-cycle take is the unit's worst path, as before the acknowledgement changes.
-A register on that side would put the grants and responses into queues and add a cycle from the
-grant to the wire. Synthesis estimates that the laid-out unit misses the clock by 184 ps on these
-paths.
+The ports to rx are off these paths. The worst ones now end in the replay control, from
+``ack_in_i`` and from the packer's frame end in the same cycle, and the front end still decides
+its take in the cycle of the offer. Each needs a register on its own side.
+
+Laid out alone (``make pnr PNR_UNITS=hsk_tx``), tx routes with every net routed and no router
+violation, meets hold at both corners (74.2 ps at ``WC``, 33.7 ps at ``BC``) and setup at ``BC``
+(186.7 ps), and its routed netlist is proved equal to the RTL. At ``WC`` it misses setup by
+147.0 ps on 9 endpoints, with a total of -602.6 ps. Its register-to-register paths meet by
+244.9 ps. Every failing path starts at an input of the unit:
+
+.. list-table:: Setup misses of tx at ``WC``
+   :header-rows: 1
+
+   * - Endpoint
+     - Start point
+     - Slack (ps)
+   * - ``rsp_ready_o``, ``grant_ready_o``, ``desc_rd_valid_o``
+     - ``rsp_i``, ``grant_i``
+     - -147.0, -126.9, -123.3
+   * - ``u_ctrl.next_q``, ``u_ctrl.first_alone_q``
+     - ``cfg_i`` (``link_en``), ``peer_wanted_i``
+     - -60.9, -48.1
+   * - ``u_replay.returnable_q``
+     - ``ack_in_i``
+     - -32.7
+   * - ``u_replay.want_q``
+     - ``cfg_i``
+     - -27.4
+   * - ``u_ctrl.probes_q``
+     - ``sess_up_i``
+     - -7.2
 
 Results
 ^^^^^^^
@@ -979,10 +1005,10 @@ slot 0 was sampled again. The build with 3-bit sequence numbers (``TB_SEQ3``) wr
 space many times with lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
 
 The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Twelve directed
-tests follow. Seven of them (``tx_ack_hold`` to ``tx_ack_stage``) check every acknowledgement against the 12 cycles of Acknowledgement
-latency as the specification counts them, 16 cycles from the answered frame's last beat on MAC RX
-(4 cycles before ``ack_pending_i`` rises) with stalled cycles left out, and report a miss as a
-missed figure. They also report the age from ``ack_pending_i``, against tx's own 12 cycles. The
+tests follow. Seven of them (``tx_ack_hold`` to ``tx_ack_stage``) check every acknowledgement as
+the specification counts it, 16 cycles from the answered frame's last beat on MAC RX (4 cycles
+before ``ack_pending_i`` rises) with stalled cycles left out, and report a miss as a missed
+figure. They also report the age from ``ack_pending_i``, against tx's own 12 cycles. The
 testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it raises
 ``ack_pending_i``, as rx does.
 
@@ -1045,7 +1071,7 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``ack_pending_i`` to TVALID of the control frame at idle
      - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 8 to 15 cycles
+     - 7 to 10 cycles
    * - ``ack_pending_i`` to slot 0 taken by the MAC, six peers, TREADY high (``tx_ack_age``)
      - at most 8 cycles
    * - acknowledgement age from the answered frame's end, stalls left out (``tx_ack_hold``,
@@ -1053,7 +1079,7 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
      - at most 16 cycles over 13,300 acknowledgements (at most 10 and 15 in ``tx_ack_many``),
        12 from ``ack_pending_i`` but 13 in ``tx_ack_many`` behind MAC stalls
    * - the same behind replays (``tx_ack_replay``, ``tx_ack_replay_open``)
-     - at most 16 with frames of writes, 11 with frames of reads, 16 with news timed to the
+     - at most 16 with frames of writes, 12 with frames of reads, 16 with news timed to the
        replays (13 from ``ack_pending_i``)
    * - the same after long frames and answers still being fetched (``tx_ack_stage``)
      - at most 16 cycles (12 from ``ack_pending_i``)
@@ -1063,9 +1089,9 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - ``LINK_EN`` clear for eight intervals with a frame unacknowledged (``tx_link_off``)
      - no frame, no expiry, no give-up, replay delivered once enabled
    * - NAK delivered to the replayed frame's slot 0
-     - 7 to 8 cycles
+     - 6 to 9 cycles
    * - BUSY delivered to the replayed frame's slot 0
-     - 215 to 260 cycles (backoff 200 to 250, plus the frame in progress)
+     - 214 to 250 cycles (backoff 200 to 250, plus the frame in progress)
    * - every acknowledgement lost to the first timer replay
      - 315 to 380 cycles (interval 300)
    * - first frame lost to an unreachable peer to peer given up
