@@ -11,7 +11,9 @@ plans for pooled response units and for a tx front end of two elements a cycle) 
 again from the requirements and the plan alone, and that review's cases are marked RV. Rows marked
 PD are faults that were shown at the block's ports after the units had been laid out, and the fixes
 for them were reviewed in the same way (RV-08 onward). The cases of the target's registered HBM
-inputs and its write release settled off the pick are marked TP. Each row gives the failing case, its severity,
+inputs and its write release settled off the pick are marked TP, and rows marked TT come from the
+registers and queues that moved tx's input and output paths off the slow corner's limits. Each row
+gives the failing case, its severity,
 the fix now in the design or the specification, and the test or run that covers it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
 .. list-table::
@@ -631,8 +633,8 @@ the fix now in the design or the specification, and the test or run that covers 
        back for two cycles after each frame end on MAC RX would cover a single frame end, but not
        news that keeps arriving every other cycle, and it starves replays without a cap.
      - medium
-     - Not changed. It is listed in the README's known issues.
-     - ``tx_ack_replay`` (tx unit, known issue)
+     - Fixed by RV-16, with the wait bounded by RV-18.
+     - ``tx_ack_replay`` (tx unit)
    * - RV-13
      - Review of PD-13: with slot 0 taken again, one frame can be counted twice in
        ``CNT_NAK_TX``, or a NAK counted that the refreshed slot 0 replaced with a newer ACK.
@@ -685,3 +687,139 @@ the fix now in the design or the specification, and the test or run that covers 
        that, while the AW leaves at the earliest the cycle after the release and R follows its
        handshake, so the R is in the port register in the cycle the slots appear at the earliest.
      - ``atomics`` (top level), ``target_random_1`` to ``_3`` (target unit), ``a_r_write_known``
+   * - RV-16
+     - Node 0 writes 256-byte blocks to Q in frames of 11 beats, one in eight is lost and replayed,
+       and P sends one-beat frames at random. A replay to Q opened in the cycle P's news appeared.
+       P's control frame followed the 11-beat replay and left 17 cycles after P's frame. With the
+       news for Q itself, the replay had sampled Q's old acknowledgement.
+     - medium
+     - rx announces every request or response frame end two cycles before its news can be pending
+       (``ack_soon``). The replay buffer marks frames of 11 lines or more, and such a replay opens
+       only when no news can appear in its first two cycles. Nothing new opens while it waits.
+     - ``tx_ack_replay_open``, ``tx_ack_replay`` (tx unit)
+   * - RV-17
+     - Node 0 and P write 64-byte blocks to each other. A request frame of 10 beats to P was not cut
+       for P's news, on the assumption that the next frame to P leaves right after it. At its end
+       the control frame for P gave way to a response frame to P whose element was still being
+       fetched. That frame opened empty and showed its first beat three cycles later, 18 cycles after
+       P's frame.
+     - medium
+     - A due control frame gives way only to a frame to its peer that shows slot 0 as early: a
+       replay that opens in that cycle, or a data frame whose first element is queued and joins
+       slot 0 as it opens. A data frame with a larger element, or one whose element is still being
+       fetched, takes its place only while the news is at most 6 cycles old.
+     - ``tx_ack_stage`` (tx unit)
+   * - RV-18
+     - Review of RV-16: a replay of 12 beats is due to Q while P sends one-beat request frames every
+       three cycles. Each frame end holds the replay for two cycles and its control frame takes the
+       third, so the replay never opens. Nothing new opens either, so the node sends only control
+       frames until P's 256 read tags are outstanding (about 770 cycles, about 6,000 with the load
+       spread over eight peers). Capping frames at 40 slots would remove the wait.
+     - medium
+     - A long replay held back for 64 cycles (``AckLongWait``) opens all the same. Under frame ends
+       on MAC RX at most four cycles apart for that long, an acknowledgement announced in its first
+       two cycles then leaves up to two cycles late (17 or 18 cycles after its frame). A cap of 40
+       slots would remove the wait but breaks the four 256-byte writes a frame that the requirements
+       ask for.
+     - ``tx_ack_soon_always`` (tx unit)
+   * - RV-19
+     - Review of RV-17: a 64-byte write to P (four slots) is queued as a frame to P ends at age 10.
+       The control frame gives way, but the write does not join slot 0 in the opening cycle, so the
+       first beat leaves a cycle later than the control frame would, at age 13.
+     - medium
+     - A queued element gives way only if it joins slot 0 as the frame opens (three slots at most).
+       A larger one takes the control frame's place only while the news is young, as a fetched one.
+     - ``tx_ack_stage`` (tx unit)
+   * - RV-20
+     - tx laid out alone misses setup at the slow corner. The worst path runs from the element
+       queue's read pointer through the frame choice to ``ack_sent_valid_o``, with ``sess_up_i``
+       into the same choice. Most failing endpoints are registers fed from inputs: ``ack_in_i`` into
+       the window adders, ``peer_wanted_i`` and ``sess_up_i`` into the control-frame picks, and
+       TREADY into the replay's line reads. In whole-block synthesis the second control-frame pick
+       misses at ``next_q``.
+     - medium
+     - ``link_peer_o``, ``ack_sent_valid_o`` and ``ack_sent_peer_o`` come from flops a cycle after
+       the frame choice, and slot 0 is completed with the link state in that cycle, so no cycle is
+       added to a frame. A second sample of an open frame's slot 0 names the frame's peer through a
+       select from flops. ``ack_in_i`` and the session-due term are registered, and the replay's
+       read leaves out the beat leaving in its cycle. The second pick is formed in full for each
+       peer that can be shown. The front end's readies and descriptor read come from queues
+       (TT-01 to TT-03).
+     - ``make pnr PNR_UNITS=hsk_tx``, ``make synth``, tx unit list
+   * - RV-21
+     - Review of RV-20: with ``ack_sent_valid_o`` registered but the link state still sampled as the
+       frame opens, rx would clear in the next cycle news that a frame end of the sample cycle had
+       set, and ``ack_pending_i`` would show the sampled peer as due for one more cycle.
+     - medium
+     - ``link_peer_o`` is registered too, so rx shows, tx samples and rx clears in the same cycle,
+       as before. ``hsk_tx_ctrl`` leaves that peer's ``ack_pending_i`` out for the sampling cycle,
+       whose news the sample carries.
+     - ``ack_sent_cycle``, ``ack_two_way`` (top level), tx unit list
+   * - RV-23
+     - Review of RV-17 and RV-20: a frame to P closes because the output would run dry, in the cycle
+       its last element is packed, with news for P at an age that ``own_take`` allowed. The control
+       frame for P opened only in the next cycle, a cycle later than ``own_take`` assumes.
+     - low
+     - A due control frame opens in the cycle of every frame end. With the frame choice registered
+       towards rx, TREADY in that close reaches registers only. No frame opens after a frame that
+       ends in the cycle of a second sample of its slot 0, so that two samples never meet.
+     - ``tx_ack_stage``, ``tx_ack_restart`` (tx unit)
+   * - RV-22
+     - Review of RV-20: a frame whose slot 0 is completed in the cycle of rx's session restart or
+       the next, or in the cycle after our own restart, samples the new session with a sequence
+       number of the old stream. A second sample of slot 0 taken a cycle after its decision would
+       let the first beat leave without it, unless that beat is held for a cycle.
+     - medium
+     - Such a frame becomes a control frame as its slot 0 is completed. A second sample is taken in
+       the cycle of its decision, as before, with the ports naming the open frame's peer from flops
+       through a short select.
+     - ``tx_session_open``, ``tx_ack_hold``, ``tx_ack_restart`` (tx unit)
+   * - TT-01
+     - A read for P waits in tx's grant queue while P restarts. Taken after the abandonment under P's
+       new generation, its old descriptor makes the fetch complete it locally, while complete's
+       abandonment sweep has already ended the tag it recorded as sent at the handshake.
+     - high
+     - A queued grant keeps the generation of its handshake, which is the one complete records. One
+       that waits across an abandonment is taken and skipped at the packer, and the fetch completes
+       it locally only when its descriptor is older than that generation.
+     - ``restart_burst``, ``peer_restart`` (top level), ``tx_small_1`` (tx unit)
+   * - TT-02
+     - An answer to P waits in tx's response queue while P's streams are abandoned. Taken under the
+       new generation it joins P's new stream, and a stale answer at the head waits for P's session
+       to come back while every other peer's answers queue behind it.
+     - high
+     - A queued answer keeps the generation of its handshake. A stale one is taken as soon as there
+       is room, without waiting for P's session, window or replay, and skipped at the packer, which
+       releases its data unit.
+     - ``tx_abandon_take`` (tx unit)
+   * - TT-03
+     - The queues add a cycle between the shaper's grant and the take, so AR to the first TX beat
+       goes from 8 to 9 cycles, against 10.
+     - low
+     - Accepted. The descriptor of the grant at the head is read in every cycle, so no further cycle
+       is added.
+     - ``latency`` (top level)
+   * - TT-04
+     - rx reports an acknowledgement for P in the cycle of P's session restart. With the register on
+       the acknowledgement fields the replay control sees it together with the restart.
+     - low
+     - The replay control ignores it, which leaves the same counts, because the restart returns
+       every ended frame. A NAK or BUSY acts a cycle later, which no bound limits.
+     - ``tx_ack_restart``, ``tx_session_open`` (tx unit), ``busy_not_down``, ``restart_burst`` (top
+       level)
+   * - TT-05
+     - A replayed frame reads its next line without counting the beat that leaves in the same
+       cycle. With the output full the read waits a cycle, which could leave the output empty inside
+       the frame.
+     - medium
+     - Reads go on every cycle while two or three beats are queued, so the output never runs dry
+       before the frame's last line.
+     - ``a_tvalid_in_frame`` (assertion in the packer), ``link_drop``, ``packed_replay`` (top level)
+   * - TT-06
+     - The control-frame waits take MAC TX's stall from a register. A wait that started in a
+       stalled cycle and counted the stall a cycle late would read one less than the age that the
+       acknowledgement bound counts.
+     - medium
+     - A wait starts at 1 as though its first cycle were not stalled, so it never reads less than
+       that age and at most one more after a stalled cycle.
+     - ``tx_ack_hold``, ``tx_ack_many`` (tx unit), ``ack_two_way_bp`` (top level)

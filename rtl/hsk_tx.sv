@@ -44,6 +44,7 @@ module hsk_tx
     output logic        [        PeerW-1:0]               link_peer_o,
     input  link_state_t                                   link_state_i,
     input  logic        [     MaxPeers-1:0]               ack_pending_i,
+    input  logic                                          ack_soon_i,
     input  logic        [     MaxPeers-1:0]               sess_up_i,
     output logic                                          ack_sent_valid_o,
     output logic        [        PeerW-1:0]               ack_sent_peer_o,
@@ -90,6 +91,7 @@ module hsk_tx
   logic beat_valid;
   logic beat_first;
   logic beat_last;
+  logic beat_long;
   logic [DataW-1:0] beat_data;
   logic release_valid;
   logic release_rsp;
@@ -103,6 +105,7 @@ module hsk_tx
   logic rp_active;
   logic [StreamW-1:0] rp_stream;
   logic rp_valid;
+  logic rp_long;
   logic [Cfg.SeqW-1:0] rp_seq;
   logic [LineW-1:0] rp_line;
   logic rp_start;
@@ -135,6 +138,8 @@ module hsk_tx
   logic [1:0] take_rsv;
   logic [StreamGenW-1:0] take_gen;
   logic take_lerr;
+  logic [QidW-1:0] take_qid;
+  rsp_desc_t take_rsp_desc;
   logic rsp_first;
 
   // fetch and packer
@@ -157,8 +162,9 @@ module hsk_tx
   logic [StreamGenW-1:0] elem_gen;
   logic elem_skip;
   logic [ElemSlots-1:0][SlotW-1:0] elem_data;
-  logic pack_ack_sent;
-  logic [PeerW-1:0] pack_ack_peer;
+  logic pack_choice;
+  logic [PeerW-1:0] pack_choice_peer;
+  logic pack_choice_later;
   logic pack_ctrl_start;
 
   // timers and control frames
@@ -168,6 +174,7 @@ module hsk_tx
   logic ctrl_valid;
   logic [PeerIdxW-1:0] ctrl_peer;
   logic ctrl_alone;
+  logic ctrl_young;
   logic ctrl_pending;
   logic [NumPeers-1:0] ctrl_late;
   logic [NumPeers-1:0] ctrl_owed;
@@ -177,7 +184,6 @@ module hsk_tx
 
   // sessions
   logic restart_valid;
-  logic rx_restart;
   logic [PeerW-1:0] restart_peer;
   logic own_restart;
   logic [PeerIdxW-1:0] own_restart_peer;
@@ -201,9 +207,6 @@ module hsk_tx
   // An element taken before its peer's last abandonment is never sent.
   assign elem_skip = elem_void || elem_gen != gen[PeerIdxW'(elem_peer)];
 
-  assign ack_sent_valid_o = pack_ack_sent;
-  assign ack_sent_peer_o = pack_ack_peer;
-
   hsk_tx_arb #(
       .Cfg(Cfg)
   ) u_arb (
@@ -224,6 +227,8 @@ module hsk_tx
       .gen_i          (gen),
       .abandon_valid_i(abandon_o.valid),
       .abandon_peer_i (abandon_o.peer),
+      .desc_rd_valid_o,
+      .desc_rd_qid_o,
       .fetch_room_i   (fetch_room),
       .void_valid_i   (void_valid),
       .rp_start_i     (rp_start),
@@ -239,6 +244,8 @@ module hsk_tx
       .take_rsv_o     (take_rsv),
       .take_gen_o     (take_gen),
       .take_lerr_o    (take_lerr),
+      .take_qid_o     (take_qid),
+      .take_rsp_desc_o(take_rsp_desc),
       .rsp_first_o    (rsp_first)
   );
 
@@ -258,8 +265,9 @@ module hsk_tx
       .own_restart_peer_i(own_restart_peer),
       .restart_valid_i   (restart_valid),
       .restart_peer_i    (restart_peer),
-      .ack_sent_valid_i  (pack_ack_sent),
-      .ack_sent_peer_i   (pack_ack_peer),
+      .ack_sent_valid_i  (pack_choice),
+      .ack_sent_peer_i   (pack_choice_peer),
+      .ack_sent_later_i  (pack_choice_later),
       .ctrl_start_i      (pack_ctrl_start),
       .stall_i           (mac_stall),
       .rtx_tick_o        (rtx_tick),
@@ -268,6 +276,7 @@ module hsk_tx
       .ctrl_valid_o      (ctrl_valid),
       .ctrl_peer_o       (ctrl_peer),
       .ctrl_alone_o      (ctrl_alone),
+      .ctrl_young_o      (ctrl_young),
       .ctrl_pending_o    (ctrl_pending),
       .ctrl_late_o       (ctrl_late),
       .owed_o            (ctrl_owed),
@@ -290,7 +299,6 @@ module hsk_tx
       .spacing_tick_i    (spacing_tick),
       .restart_valid_o   (restart_valid),
       .restart_peer_o    (restart_peer),
-      .rx_restart_o      (rx_restart),
       .own_restart_o     (own_restart),
       .own_restart_peer_o(own_restart_peer),
       .peer_down_valid_o,
@@ -300,7 +308,7 @@ module hsk_tx
       .abandon_o,
       .stream_gen_o,
       .take_lerr_i       (take_lerr),
-      .grant_qid_i       (grant_i.qid),
+      .grant_qid_i       (take_qid),
       .void_valid_i      (void_valid),
       .void_qid_i        (void_qid),
       .lerr_valid_o,
@@ -335,8 +343,8 @@ module hsk_tx
       .take_slots_i   (take_slots),
       .take_rsv_i     (take_rsv),
       .take_gen_i     (take_gen),
-      .take_qid_i     (grant_i.qid),
-      .take_rsp_i     (rsp_i),
+      .take_qid_i     (take_qid),
+      .take_rsp_i     (take_rsp_desc),
       .room_o         (fetch_room),
       .inflight_o     (inflight),
       .void_valid_o   (void_valid),
@@ -345,8 +353,6 @@ module hsk_tx
       .stage_peer_o   (stage_peer),
       .stage_class_o  (stage_class),
       .stage_follows_o(stage_follows),
-      .desc_rd_valid_o,
-      .desc_rd_qid_o,
       .desc_rd_i,
       .wdb_rd_valid_o,
       .wdb_rd_wtag_o,
@@ -377,59 +383,67 @@ module hsk_tx
       .clk_i,
       .rst_ni,
       .cfg_i,
-      .sess_up_i       (sess_ok_wide),
-      .restart_valid_i (restart_valid),
-      .restart_peer_i  (restart_peer),
-      .rx_restart_i    (rx_restart),
-      .elem_valid_i    (elem_valid),
-      .elem_ready_o    (elem_ready),
-      .elem_more_i     (elem_more),
-      .elem_peer_i     (elem_peer),
-      .elem_class_i    (elem_class),
-      .elem_first_i    (elem_first),
-      .elem_slots_i    (elem_slots),
-      .elem_rsv_i      (elem_rsv),
-      .elem_skip_i     (elem_skip),
-      .elem_data_i     (elem_data),
-      .stage_valid_i   (stage_valid),
-      .stage_peer_i    (stage_peer),
-      .stage_class_i   (stage_class),
-      .stage_follows_i (stage_follows),
-      .ctrl_valid_i    (ctrl_valid),
-      .ctrl_peer_i     (PeerW'(ctrl_peer)),
-      .ctrl_alone_i    (ctrl_alone),
-      .ctrl_start_o    (pack_ctrl_start),
-      .ctrl_pending_i  (ctrl_pending),
-      .ctrl_late_i     (ctrl_late),
-      .owed_i          (ctrl_owed),
-      .age_i           (ctrl_age),
-      .stall_o         (mac_stall),
+      .sess_up_i      (sess_ok_wide),
+      .restart_valid_i(restart_valid),
+      .restart_peer_i (restart_peer),
+      .sess_restart_valid_i,
+      .sess_restart_peer_i,
+      .elem_valid_i   (elem_valid),
+      .elem_ready_o   (elem_ready),
+      .elem_more_i    (elem_more),
+      .elem_peer_i    (elem_peer),
+      .elem_class_i   (elem_class),
+      .elem_first_i   (elem_first),
+      .elem_slots_i   (elem_slots),
+      .elem_rsv_i     (elem_rsv),
+      .elem_skip_i    (elem_skip),
+      .elem_data_i    (elem_data),
+      .stage_valid_i  (stage_valid),
+      .stage_peer_i   (stage_peer),
+      .stage_class_i  (stage_class),
+      .stage_follows_i(stage_follows),
+      .ctrl_valid_i   (ctrl_valid),
+      .ctrl_peer_i    (PeerW'(ctrl_peer)),
+      .ctrl_alone_i   (ctrl_alone),
+      .ctrl_young_i   (ctrl_young),
+      .ctrl_start_o   (pack_ctrl_start),
+      .ctrl_pending_i (ctrl_pending),
+      .ctrl_late_i    (ctrl_late),
+      .owed_i         (ctrl_owed),
+      .age_i          (ctrl_age),
+      .stall_o        (mac_stall),
+      .ack_soon_i,
       .link_peer_o,
       .link_state_i,
-      .ack_sent_valid_o(pack_ack_sent),
-      .ack_sent_peer_o (pack_ack_peer),
-      .start_valid_o   (start_valid),
-      .start_cancel_o  (start_cancel),
-      .start_stream_o  (start_stream),
-      .start_seq_i     (start_seq),
-      .beat_valid_o    (beat_valid),
-      .beat_first_o    (beat_first),
-      .beat_last_o     (beat_last),
-      .beat_data_o     (beat_data),
-      .release_valid_o (release_valid),
-      .release_rsp_o   (release_rsp),
-      .release_lines_o (release_lines),
-      .beat_slots_o    (beat_slots),
-      .rp_active_i     (rp_active),
-      .rp_stream_i     (rp_stream),
-      .rp_valid_i      (rp_valid),
-      .rp_seq_i        (rp_seq),
-      .rsp_first_i     (rsp_first),
-      .rp_start_o      (rp_start),
-      .rp_read_o       (rp_read),
-      .rp_eof_i        (rp_eof),
-      .rp_slots_i      (rp_slots),
-      .rp_data_i       (rp_data),
+      .ack_sent_valid_o,
+      .ack_sent_peer_o,
+      .choice_valid_o (pack_choice),
+      .choice_peer_o  (pack_choice_peer),
+      .choice_later_o (pack_choice_later),
+      .start_valid_o  (start_valid),
+      .start_cancel_o (start_cancel),
+      .start_stream_o (start_stream),
+      .start_seq_i    (start_seq),
+      .beat_valid_o   (beat_valid),
+      .beat_first_o   (beat_first),
+      .beat_last_o    (beat_last),
+      .beat_long_o    (beat_long),
+      .beat_data_o    (beat_data),
+      .release_valid_o(release_valid),
+      .release_rsp_o  (release_rsp),
+      .release_lines_o(release_lines),
+      .beat_slots_o   (beat_slots),
+      .rp_active_i    (rp_active),
+      .rp_stream_i    (rp_stream),
+      .rp_valid_i     (rp_valid),
+      .rp_long_i      (rp_long),
+      .rp_seq_i       (rp_seq),
+      .rsp_first_i    (rsp_first),
+      .rp_start_o     (rp_start),
+      .rp_read_o      (rp_read),
+      .rp_eof_i       (rp_eof),
+      .rp_slots_i     (rp_slots),
+      .rp_data_i      (rp_data),
       .mac_tx_req_o,
       .mac_tx_rsp_i
   );
@@ -496,6 +510,8 @@ module hsk_tx
       .alloc_valid_i(alloc_valid),
       .alloc_line_o (alloc_line),
       .alloc_eof_i  (alloc_eof),
+      .alloc_first_i(beat_first),
+      .alloc_long_i (beat_long),
       .alloc_slots_i(beat_slots),
       .alloc_data_i (beat_data),
       .link_valid_i (link_valid),
@@ -511,14 +527,15 @@ module hsk_tx
       .rd_next_o    (rp_next),
       .rd_eof_o     (rp_eof),
       .rd_slots_o   (rp_slots),
+      .rd_long_o    (rp_long),
       .rd_data_o    (rp_data)
   );
 
 `ifndef SYNTHESIS
   a_grant_in_session :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_ready_o && !take_lerr |-> grant_valid_i && sess_up_i[grant_i.peer])
-  else $error("hsk_tx: grant accepted for a peer without session");
+      take_valid && !take_rsp && take_gen == gen[PeerIdxW'(take_peer)] |-> sess_up_i[take_peer])
+  else $error("hsk_tx: grant taken for a peer without session");
 `endif
 
 endmodule

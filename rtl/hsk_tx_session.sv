@@ -28,7 +28,6 @@ module hsk_tx_session
     input  logic                                         spacing_tick_i,
     output logic                                         restart_valid_o,
     output logic        [     PeerW-1:0]                 restart_peer_o,
-    output logic                                         rx_restart_o,
     output logic                                         own_restart_o,
     output logic        [  PeerIdxW-1:0]                 own_restart_peer_o,
     output logic                                         peer_down_valid_o,
@@ -79,6 +78,7 @@ module hsk_tx_session
   logic [NumPeers-1:0] restart_want;
   logic restart_cand_valid_q;
   logic [PeerIdxW-1:0] restart_cand_q;
+  logic [NumPeers-1:0] restart_cand_onehot_q;
   logic own_restart;
   logic own_down;
   logic rx_restart_q;
@@ -154,9 +154,11 @@ module hsk_tx_session
     if (!rst_ni) begin
       restart_cand_valid_q <= 1'b0;
       restart_cand_q <= '0;
+      restart_cand_onehot_q <= '0;
     end else begin
       restart_cand_valid_q <= restart_want != '0;
       restart_cand_q <= restart_first_peer;
+      restart_cand_onehot_q <= restart_first;
     end
   end
 
@@ -188,7 +190,6 @@ module hsk_tx_session
 
   assign restart_valid_o = restart_valid;
   assign restart_peer_o = restart_peer;
-  assign rx_restart_o = rx_restart_q;
   assign own_restart_o = own_restart;
   assign own_restart_peer_o = restart_cand_q;
 
@@ -209,8 +210,11 @@ module hsk_tx_session
 
   assign down_o = down_q;
 
-  // rx advances the restart count and resets the receive streams on this port.
-  assign peer_down_valid_o = own_restart;
+  // rx advances the restart count and resets the receive streams on this port. The port has its
+  // own copy of the restart, selected by a one-hot copy of the candidate, because the internal
+  // restart net drives over a hundred loads and its buffer tree put the port past the slow
+  // corner's setup.
+  assign peer_down_valid_o = |(restart_cand_onehot_q & restart_want) && !sess_restart_valid_i;
   assign peer_down_peer_o = PeerW'(restart_cand_q);
 
   // -------------------------------------------------------------------------
@@ -333,6 +337,9 @@ module hsk_tx_session
   assign peer_blocked_o = peer_blocked_q;
 
 `ifndef SYNTHESIS
+  a_down_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) peer_down_valid_o == own_restart)
+  else $error("hsk_tx_session: restart port differs from the restart taken");
   a_restart_not_with_rx :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(own_restart && sess_restart_valid_i))
   else $error("hsk_tx_session: own restart in a cycle with a session restart");

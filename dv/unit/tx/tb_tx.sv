@@ -77,6 +77,7 @@ module tb_tx;
   logic [PeerW-1:0] link_peer;
   link_state_t link_state;
   logic [MaxPeers-1:0] ack_pending;
+  logic ack_soon;
   logic [MaxPeers-1:0] sess_up;
   logic ack_sent_valid;
   logic [PeerW-1:0] ack_sent_peer;
@@ -127,6 +128,7 @@ module tb_tx;
       .link_peer_o(link_peer),
       .link_state_i(link_state),
       .ack_pending_i(ack_pending),
+      .ack_soon_i(ack_soon),
       .sess_up_i(sess_up),
       .ack_sent_valid_o(ack_sent_valid),
       .ack_sent_peer_o(ack_sent_peer),
@@ -208,6 +210,9 @@ module tb_tx;
   int peer_limit = 0;
   int frame_end_pct = 0;
   bit full_writes = 0;
+  // writes of this many bytes from block byte 0 (0 for the mix), and answers to writes only
+  int write_bytes = 0;
+  bit write_answers = 0;
   bit reads_only = 0;
   // share of the link state changes that draw any acknowledgement kind rather than ACK
   int kind_pct = 100;
@@ -327,7 +332,7 @@ module tb_tx;
     req_desc_t d;
     int kind;
     int tries;
-    kind = full_writes ? 5 : reads_only ? 0 : $urandom_range(0, 9);
+    kind = (full_writes || write_bytes > 0) ? 5 : reads_only ? 0 : $urandom_range(0, 9);
     d = '0;
     d.kind = (kind < 5) ? ReqRead : (kind < 9) ? ReqWrite : ReqAtomic;
     tries = 0;
@@ -343,6 +348,10 @@ module tb_tx;
     d.block = {$urandom, $urandom};
     d.first_byte = full_writes ? 8'd0 : 8'($urandom);
     d.last_byte = full_writes ? 8'd255 : d.first_byte + $urandom_range(0, 255 - d.first_byte);
+    if (write_bytes > 0) begin
+      d.first_byte = 8'd0;
+      d.last_byte  = 8'(write_bytes - 1);
+    end
     if (d.kind == ReqAtomic) d.last_byte = d.first_byte + $urandom_range(0, 7 - d.first_byte[2:0]);
     d.atop  = (d.kind == ReqAtomic) ? AtopSwap : 6'd0;
     d.asize = $urandom;
@@ -386,6 +395,59 @@ module tb_tx;
     rsp_wait += rsp_valid && !rsp_ready;
   end
   longint granted_at;
+  // Accepted grants wait in tx's front-end queue, and their fate is decided as tx takes them. A
+  // grant keeps the stream generation of its acceptance. One that waited across an abandonment of
+  // its peer is never sent: it is completed locally if its descriptor is older still, and else
+  // skipped as an element of the abandoned streams.
+  int grants_queued[$];
+  int grants_stale = 0;
+  stream_gen_t grants_gen[$];
+  longint grants_at[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grants_queued.delete();
+      grants_gen.delete();
+      grants_at.delete();
+    end else if (dut.u_arb.grant_pop) begin
+      int qid;
+      int peer;
+      stream_gen_t gen;
+      longint accepted_at;
+      if (grants_queued.size() == 0) fail("grant taken that was never accepted");
+      else begin
+        qid = grants_queued.pop_front();
+        gen = grants_gen.pop_front();
+        accepted_at = grants_at.pop_front();
+        peer = int'(table_q[qid].peer);
+        // A locally completed qid stays busy until its local error, as in ingress. Freed here, it
+        // could be drawn again in this edge and overwrite the descriptor that tx reads at it.
+        if (gen != stream_gen[peer]) begin
+          if (table_q[qid].stream_gen != gen) begin
+            lerr_expect.push_back(qid);
+            lerr_expect_at.push_back(cycle + 2);
+            voids_expected++;
+          end else begin
+            // ended by complete's abandonment sweep
+            expect_q[2*peer].push_back(expected_request(qid));
+            expect_at[2*peer].push_back(accepted_at);
+            grants_stale++;
+          end
+        end else if (down_model[peer]) begin
+          lerr_expect.push_back(qid);
+          lerr_expect_at.push_back(cycle);
+        end else if (table_q[qid].stream_gen != gen) begin
+          // accepted before the peer's last abandonment: completed locally, never sent
+          lerr_expect.push_back(qid);
+          lerr_expect_at.push_back(cycle + 2);
+          voids_expected++;
+        end else begin
+          expect_q[2*peer].push_back(expected_request(qid));
+          expect_at[2*peer].push_back(cycle);
+        end
+      end
+    end
+  end
+
   // The shaper may change its pick while it is not accepted.
   always @(posedge clk) begin
     if (!rst_n && !force_first) begin
@@ -394,20 +456,9 @@ module tb_tx;
       if (grant_valid && grant_ready) begin
         int qid;
         qid = int'(grant.qid);
-        // A locally completed qid stays busy until its local error, as in ingress. Freed here, it
-        // could be drawn again in this edge and overwrite the descriptor that tx reads at it.
-        if (down_model[grant.peer]) begin
-          lerr_expect.push_back(qid);
-          lerr_expect_at.push_back(cycle);
-        end else if (table_q[qid].stream_gen != stream_gen[grant.peer]) begin
-          // accepted before the peer's last abandonment: completed locally, never sent
-          lerr_expect.push_back(qid);
-          lerr_expect_at.push_back(cycle + 2);
-          voids_expected++;
-        end else begin
-          expect_q[2*int'(grant.peer)].push_back(expected_request(qid));
-          expect_at[2*int'(grant.peer)].push_back(cycle);
-        end
+        grants_queued.push_back(qid);
+        grants_gen.push_back(stream_gen[grant.peer]);
+        grants_at.push_back(cycle);
         if (pending_qids[grant_pick] != qid) fail("shaper model lost its pick");
         pending_qids.delete(grant_pick);
         granted_at = cycle;
@@ -532,6 +583,39 @@ module tb_tx;
 
   int rsp_version = 0;
   int rsp_withdrawn = 0;
+  int rsp_stale_taken = 0;
+
+  // Accepted answers wait in tx's front-end queue. One whose peer's streams are abandoned while it
+  // waits is never sent, and its data unit still comes back.
+  rsp_desc_t rsps_queued[$];
+  bit rsps_stale[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsps_queued.delete();
+      rsps_stale.delete();
+    end else begin
+      if (dut.u_arb.rsp_pop) begin
+        rsp_desc_t r;
+        bit stale;
+        if (rsps_queued.size() == 0) fail("answer taken that was never accepted");
+        else begin
+          r = rsps_queued.pop_front();
+          stale = rsps_stale.pop_front();
+          stale |= abandon_event.valid && abandon_event.peer == r.peer;
+          if (stale) begin
+            rsp_stale_taken++;
+          end else if (!down_model[r.peer]) begin
+            expect_q[2*int'(r.peer)+1].push_back(expected_response(r));
+            expect_at[2*int'(r.peer)+1].push_back(cycle);
+          end
+        end
+      end
+      foreach (rsps_queued[i]) begin
+        if (abandon_event.valid && abandon_event.peer == rsps_queued[i].peer) rsps_stale[i] = 1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
@@ -542,14 +626,9 @@ module tb_tx;
         rsp_withdrawn++;
         rsp_valid <= 1'b0;
       end else if (rsp_valid && rsp_ready) begin
-        if (abandon_event.valid && abandon_event.peer == rsp.peer) begin
-          fail($sformatf("answer to peer %0d taken in the cycle its streams were abandoned",
-                         rsp.peer));
-        end
-        if (!down_model[rsp.peer]) begin
-          expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
-          expect_at[2*int'(rsp.peer)+1].push_back(cycle);
-        end
+        // an answer accepted in the cycle of its peer's abandonment belongs to the old streams
+        rsps_queued.push_back(rsp);
+        rsps_stale.push_back(abandon_event.valid && abandon_event.peer == rsp.peer);
         if (rsp.has_data) unit_sent[rsp.unit] = 1;
         rsp_valid <= 1'b0;
       end
@@ -558,7 +637,7 @@ module tb_tx;
         int unit;
         int kind;
         unit = $urandom_range(0, RspUnits - 1);
-        kind = $urandom_range(0, 2);
+        kind = write_answers ? 1 : $urandom_range(0, 2);
         r = '0;
         r.peer = (rsp_peer >= 0) ? rsp_peer :
             $urandom_range(0, ((peer_limit > 0) ? peer_limit : TbPeers) - 1);
@@ -621,6 +700,7 @@ module tb_tx;
     // oldest news carried, the cycle rx reported it and the stalled cycles before it
     longint news_at;
     longint news_stalls;
+    longint end_stalls;
   } sample_t;
   sample_t samples[$];
   // the cycle from which tx's streams to a peer are restarted, and the cycle of rx's last session
@@ -637,17 +717,40 @@ module tb_tx;
   // stalled cycles of MAC TX up to then. Ages leave the stalled cycles out, as the bound does.
   longint news_at[TbPeers];
   longint news_stalls[TbPeers];
+  // stalled cycles up to the last beat of the answered frame on MAC RX, for the wire age
+  longint end_stalls[TbPeers];
   longint stall_count = 0;
   int news_peer = -1;
   int age_max = 0;
+  int wire_age_max = 0;
   int age_limit = 0;
   int age_late = 0;
   int age_hist[33];
   int refreshes = 0;
+  // Like rx, news is announced on ack_soon two cycles before ack_pending_i rises for it: a frame end
+  // decided in one cycle sets the pending flag two cycles later.
+  bit news_d1[TbPeers];
+  bit news_d2[TbPeers];
+  longint stalls_d1[TbPeers];
+  longint stalls_d2[TbPeers];
+  // frame ends in rx in the cycles after a NAK reaches tx, to meet the replay it causes
+  longint nak_news_until = -1;
+  int nak_news_pct = 0;
+  // rx announces frame ends in every cycle, with no news behind them
+  bit soon_always = 0;
 
   always @(posedge clk) begin
     if (!rst_n) stall_count <= 0;
     else stall_count <= stall_count + longint'(mac_req.tvalid && !mac_rsp.tready);
+  end
+
+  // tx names a new frame's peer to rx, and samples the link state, a cycle after it chose the
+  // frame. A second sample of an open frame's slot 0 is taken in the cycle it is decided.
+  bit opened_q = 0;
+  bit data_opened_q = 0;
+  always @(posedge clk) begin
+    opened_q <= dut.u_pack.start || dut.u_pack.rp_start || dut.u_pack.ctrl_start;
+    data_opened_q <= dut.u_pack.start || dut.u_pack.rp_start;
   end
 
   // acknowledgement kinds of a slot 0 sampled again for the same frame: a NAK or BUSY already
@@ -669,12 +772,14 @@ module tb_tx;
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_pending <= '0;
+      ack_soon <= 1'b0;
+      news_d1 = '{default: 0};
+      news_d2 = '{default: 0};
       sess_answer_valid <= 1'b0;
       sess_restart_valid <= 1'b0;
     end else begin
       sample_t sample;
-      if (ack_sent_valid && !(dut.u_pack.start || dut.u_pack.rp_start || dut.u_pack.ctrl_start))
-          begin
+      if (ack_sent_valid && !opened_q) begin
         // the link state sampled again for the open data frame, whose first beat waits
         int last;
         last = samples.size() - 1;
@@ -686,6 +791,7 @@ module tb_tx;
           if (samples[last].news_at < 0) begin
             samples[last].news_at = news_at[ack_sent_peer];
             samples[last].news_stalls = news_stalls[ack_sent_peer];
+            samples[last].end_stalls = end_stalls[ack_sent_peer];
           end
         end
         news_at[ack_sent_peer] = -1;
@@ -697,34 +803,49 @@ module tb_tx;
         sample.at = cycle;
         // an acknowledgement counts as due from the second cycle it is pending
         sample.due_other = -1;
-        sample.data = dut.u_pack.start || dut.u_pack.rp_start;
+        sample.data = data_opened_q;
         sample.pend_since = ack_pending[ack_sent_peer] ? pending_since[ack_sent_peer] : -1;
         sample.news_at = news_at[ack_sent_peer];
         sample.news_stalls = news_stalls[ack_sent_peer];
+        sample.end_stalls = end_stalls[ack_sent_peer];
         news_at[ack_sent_peer] = -1;
         for (int p = 0; p < TbPeers; p++) begin
-          if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 2 &&
-              cycle - restart_at[p] > 3)
+          if (p != int'(ack_sent_peer) && ack_pending[p] && cycle - pending_since[p] >= 3 &&
+              cycle - restart_at[p] > 4)
             sample.due_other = p;
         end
         samples.push_back(sample);
         if (link_peer != ack_sent_peer) fail("link_peer differs from ack_sent_peer");
       end
-      // a frame ends in rx just as a replayed frame opens, from its peer or another one
-      if (news_on_replay && dut.u_pack.rp_start && pend_once < 0) begin
+      // a frame ends in rx just as a replayed frame may open, from its peer or another one
+      if (news_on_replay && dut.u_pack.rp_open && !dut.u_pack.rp_frame_q && pend_once < 0 &&
+          $urandom_range(0, 1) == 0) begin
         pend_once = ($urandom_range(0, 1) == 0) ? int'(dut.u_pack.rp_peer) :
             (int'(dut.u_pack.rp_peer) + 1) % peer_limit;
+      end
+      if (cycle <= nak_news_until && pend_once < 0 && $urandom_range(0, 99) < nak_news_pct) begin
+        pend_once = $urandom_range(0, peer_limit - 1);
       end
       // a frame from one of the first peers ends in rx and leaves an acknowledgement pending
       if (frame_end_pct > 0 && pend_once < 0 && $urandom_range(0, 99) < frame_end_pct)
         pend_once = (news_peer >= 0) ? news_peer : $urandom_range(0, peer_limit - 1);
+      ack_soon <= soon_always;
       for (int p = 0; p < TbPeers; p++) begin
         logic set;
-        set = pending_on && $urandom_range(0, 250 * TbPeers - 1) < 3;
+        logic decided;
+        decided = pending_on && $urandom_range(0, 250 * TbPeers - 1) < 3;
         if (pend_once == p) begin
-          set = 1'b1;
+          decided = 1'b1;
           pend_once = -1;
         end
+        if (decided) ack_soon <= 1'b1;
+        set = news_d2[p];
+        // the frame's last beat left MAC RX in the cycle before the announcement is decided
+        if (set && news_at[p] < 0) end_stalls[p] = stalls_d2[p];
+        news_d2[p] = news_d1[p];
+        news_d1[p] = decided;
+        stalls_d2[p] = stalls_d1[p];
+        stalls_d1[p] = stall_count;
         if (ack_pending[p] && ack_sent_valid && ack_sent_peer == p &&
             cycle - pending_since[p] > ack_delay_max) begin
           ack_delay_max = int'(cycle - pending_since[p]);
@@ -1010,6 +1131,7 @@ module tb_tx;
         if (acks[0].kind == AckNak) begin
           nak_at[s]  = cycle;
           nak_seq[s] = acks[0].next;
+          if (nak_news_pct > 0) nak_news_until = cycle + 48;
         end
         if (acks[0].kind == AckBusy) begin
           busy_at[s]  = cycle;
@@ -1108,26 +1230,34 @@ module tb_tx;
     end
     sample = samples.pop_front();
     if (sample.peer != peer) fail($sformatf("ack_sent peer %0d, frame to %0d", sample.peer, peer));
-    // A data frame opened in the cycle of rx's session restart samples the new session with an old
-    // sequence number. It may only leave as a control frame, with none of its elements.
-    stale = sample.data && sample.at == rx_restart_at[peer];
+    // A data frame whose slot 0 is sampled in the cycle of rx's session restart or the next, or in
+    // the cycle after our own restart, samples a new session with an old sequence number. It may
+    // only leave as a control frame, with none of its elements.
+    stale = sample.data && (sample.at == rx_restart_at[peer] || sample.at == rx_restart_at[peer] + 1 ||
+                            sample.at == own_restart_at[peer] + 1);
     if (stale && cls != ClassCtrl) begin
       fail($sformatf("data frame to peer %0d opened at its session restart went out", peer));
     end
     if (sample.data && cls == ClassCtrl && !stale) fail("data frame turned into a control frame");
     stale_frames += int'(stale);
     if (!crc_ok) fail("slot 0 CRC");
-    // oldest acknowledgement in this slot 0, from rx's report to the first beat taken by the MAC
+    // Oldest acknowledgement in this slot 0, from rx's report to the first beat taken by the MAC,
+    // and from the answered frame's last beat on MAC RX as the specification counts it. The
+    // second is checked: stalls in rx's own cycles count there too.
     if (sample.news_at >= 0) begin
       int age;
+      int wire_age;
       age = int'(slot0_taken_at - sample.news_at - 1 - (slot0_taken_stalls - sample.news_stalls));
+      wire_age = int'(slot0_taken_at - (sample.news_at + 1 - RxAckLatency) -
+                      (slot0_taken_stalls - sample.end_stalls));
       age_hist[(age > 32) ? 32 : age]++;
       if (age > age_max) age_max = age;
-      if (age_limit > 0 && age > age_limit) begin
+      if (wire_age > wire_age_max) wire_age_max = wire_age;
+      if (age_limit > 0 && wire_age > int'(AckWireBound)) begin
         age_late++;
         if (age_late <= 10) begin
-          $display("[%0d] acknowledgement to peer %0d reported at %0d, frame opened at %0d, first beat at %0d: age %0d",
-                   cycle, peer, sample.news_at + 1, sample.at, slot0_taken_at, age);
+          $display("[%0d] acknowledgement to peer %0d reported at %0d, frame opened at %0d, first beat at %0d: age %0d, %0d from its frame",
+                   cycle, peer, sample.news_at + 1, sample.at, slot0_taken_at, age, wire_age);
         end
       end
     end
@@ -1453,8 +1583,13 @@ module tb_tx;
       if ((dut.u_pack.start || dut.u_pack.rp_start) && dut.u_pack.s0_peer == PeerW'(1) &&
           cycle > last_hit + 400 && !sess_restart_valid && !peer_down_valid &&
           (dut.u_pack.rp_start || hits < 8)) begin
-        sess_restart_valid = 1'b1;
-        sess_restart_peer = PeerW'(1);
+        // rx's pulse in the cycle of the frame choice, or in the next one, as slot 0 is completed
+        if ((hits + replay_hits) % 2 == 0) begin
+          sess_restart_valid = 1'b1;
+          sess_restart_peer  = PeerW'(1);
+        end else begin
+          force_restart = 1;
+        end
         hits += int'(dut.u_pack.start);
         replay_hits += int'(dut.u_pack.rp_start);
         last_hit = cycle;
@@ -1471,11 +1606,13 @@ module tb_tx;
     check_lines_returned();
   endtask
 
-  // Answers to peer 1 wait at tx while rx records newer sessions of peer 1. No answer may be
-  // taken in the cycle of the abandonment event, where it would join the new stream.
+  // Answers to peer 1 wait at tx while rx records newer sessions of peer 1. An answer that waits
+  // across the abandonment event, at the port or in tx's queue, must not join the new stream.
   task automatic test_abandon_take();
     int withdrawn0;
+    int stale0;
     withdrawn0 = rsp_withdrawn;
+    stale0 = rsp_stale_taken;
     rsp_peer = 1;
     grant_pct = 0;
     rsp_pct = 50;
@@ -1486,8 +1623,10 @@ module tb_tx;
       force_restart = 1;
     end
     wait_cycles(100);
-    $display("MEASURE tx_abandon_withdrawn=%0d", rsp_withdrawn - withdrawn0);
-    if (rsp_withdrawn == withdrawn0) fail("no answer was waiting at an abandonment");
+    $display("MEASURE tx_abandon_withdrawn=%0d stale_taken=%0d", rsp_withdrawn - withdrawn0,
+             rsp_stale_taken - stale0);
+    if (rsp_withdrawn == withdrawn0 && rsp_stale_taken == stale0)
+      fail("no answer was waiting at an abandonment");
     rsp_peer = -1;
     grant_pct = 70;
     drain();
@@ -1519,12 +1658,14 @@ module tb_tx;
   endtask
 
   // Runs the load set up by the caller and checks that every acknowledgement that rx reports is
-  // in a slot 0 that the MAC takes within AckAgeBound cycles, stalled cycles left out.
+  // in a slot 0 that the MAC takes within AckWireBound cycles of the answered frame's end, stalled
+  // cycles left out. The age from rx's report, against tx's own AckAgeBound, is reported too.
   task automatic run_ack_load(input string label, input int cycles);
     string hist;
     int refreshes0;
     refreshes0 = refreshes;
     age_max = 0;
+    wire_age_max = 0;
     age_late = 0;
     foreach (age_hist[a]) age_hist[a] = 0;
     age_limit = AckAgeBound;
@@ -1539,12 +1680,13 @@ module tb_tx;
     hist = "";
     foreach (age_hist[a]) if (age_hist[a] != 0) hist = {hist, $sformatf(" %0d:%0d", a, age_hist[a])};
     $display("ages %s:%s", label, hist);
-    $display("MEASURE tx_%s_ack_age_max=%0d late=%0d bound=%0d resampled=%0d", label, age_max,
-             age_late, AckAgeBound, refreshes - refreshes0);
+    $display("MEASURE tx_%s_ack_age_max=%0d bound=%0d wire_max=%0d late=%0d bound=%0d resampled=%0d",
+             label, age_max, AckAgeBound, wire_age_max, age_late, AckWireBound,
+             refreshes - refreshes0);
     if (age_late != 0) begin
-      rate_miss($sformatf("tx_%s_ack_age_max", label), $sformatf(
-                "%0d acknowledgements later than %0d cycles, the worst %0d", age_late,
-                AckAgeBound, age_max));
+      rate_miss($sformatf("tx_%s_ack_wire_max", label), $sformatf(
+                "%0d acknowledgements later than %0d cycles after their frame, the worst %0d",
+                age_late, AckWireBound, wire_age_max));
     end
   endtask
 
@@ -1633,6 +1775,107 @@ module tb_tx;
   endtask
   int replay_loss_peer = -1;
   bit news_on_replay = 0;
+
+  // Case of a long replayed frame: four 256-byte writes to peer 1 (11 beats) back to back, one
+  // frame in eight lost and replayed go-back-N, and for 48 cycles after each NAK reaches tx a frame
+  // from one of peers 0 to 2 ending in rx in 15% of cycles, so that news falls due as replayed
+  // frames open. The MAC takes a beat in 59% of cycles, as at 200 Gb/s.
+  task automatic test_ack_replay_open();
+    peer_limit = 3;
+    only_peer = 1;
+    full_writes = 1;
+    grant_pct = 100;
+    rsp_pct = 0;
+    ack_max = 30;
+    tready_pct = 59;
+    nak_news_pct = 15;
+    frame_end_pct = 2;
+    replay_loss_peer = 1;
+    run_ack_load("replay_open", 20000);
+    nak_news_pct = 0;
+    replay_loss_peer = -1;
+    full_writes = 0;
+    only_peer = -1;
+    peer_limit = 0;
+    drain();
+  endtask
+
+  // A long replay held back by announced frame ends opens within 64 cycles even when rx
+  // announces a frame end in every cycle, and the frames behind it follow.
+  longint long_offered_at = -1;
+  int long_wait_max = 0;
+  always @(posedge clk) begin
+    if (rst_n && soon_always) begin
+      if (dut.u_pack.rp_open && dut.u_pack.rp_long_q && !dut.u_pack.rp_frame_q) begin
+        if (long_offered_at < 0) long_offered_at = cycle;
+      end
+      if (dut.u_pack.rp_start || !dut.u_pack.rp_open) begin
+        if (dut.u_pack.rp_start && long_offered_at >= 0 &&
+            int'(cycle - long_offered_at) > long_wait_max)
+          long_wait_max = int'(cycle - long_offered_at);
+        long_offered_at = -1;
+      end
+    end
+  end
+
+  task automatic test_ack_soon_always();
+    only_peer = 1;
+    peer_limit = 3;
+    full_writes = 1;
+    grant_pct = 100;
+    rsp_pct = 0;
+    ack_max = 30;
+    tready_pct = 59;
+    replay_loss_peer = 1;
+    soon_always = 1;
+    traffic_on = 1;
+    wait_cycles(8000);
+    traffic_on = 0;
+    wait_cycles(2000);
+    $display("MEASURE tx_long_replay_wait_max=%0d bound=%0d replays=%0d", long_wait_max,
+             LongReplayWait + LongReplaySettle, replays);
+    if (replays == 0) fail("no replay under announcements in every cycle");
+    if (long_offered_at >= 0 || long_wait_max > int'(LongReplayWait + LongReplaySettle)) begin
+      fail($sformatf("long replay held back %0d cycles", long_offered_at >= 0 ?
+                     int'(cycle - long_offered_at) : long_wait_max));
+    end
+    soon_always = 0;
+    replay_loss_peer = -1;
+    full_writes = 0;
+    only_peer = -1;
+    peer_limit = 0;
+    drain();
+  endtask
+  // A long replay opens within 64 cycles of announcements, and may wait a few more for its turn:
+  // the output to drain and the control frames to go first.
+  localparam int unsigned LongReplayWait = 64;
+  localparam int unsigned LongReplaySettle = 16;
+
+  // Case of a long frame to a peer and then one whose element is still being fetched: the node
+  // and peer 1 write 64-byte blocks to each other, so long request frames to peer 1 alternate
+  // with its one-slot write answers, while frames from peer 1 end in rx in 15% of cycles. The MAC
+  // takes every beat.
+  task automatic test_ack_stage();
+    only_peer = 1;
+    rsp_peer = 1;
+    peer_limit = 4;
+    news_peer = 1;
+    write_answers = 1;
+    grant_pct = 100;
+    rsp_pct = 10;
+    ack_max = 30;
+    tready_pct = 100;
+    frame_end_pct = 15;
+    write_bytes = 64;
+    run_ack_load("stage", 20000);
+    write_bytes = 0;
+    write_answers = 0;
+    news_peer = -1;
+    peer_limit = 0;
+    only_peer = -1;
+    rsp_peer = -1;
+    drain();
+  endtask
 
   // Many peers owe control frames at once: news, requests and answers of 24 peers, and a quarter
   // of the peers out of session and probed on the same ticks.
@@ -1741,6 +1984,9 @@ module tb_tx;
         "ack_hold": test_ack_hold();
         "ack_long_frame": test_ack_long_frame();
         "ack_replay": test_ack_replay();
+        "ack_replay_open": test_ack_replay_open();
+        "ack_stage": test_ack_stage();
+        "ack_soon_always": test_ack_soon_always();
         "ack_many": test_ack_many();
         "ack_restart": test_ack_restart();
         default: fail($sformatf("no test %s", test));
@@ -1778,7 +2024,7 @@ module tb_tx;
     while (first_tvalid_at < 0) @(negedge clk);
     latency = int'(first_tvalid_at - granted_at);
     $display("MEASURE tx_grant_to_tvalid=%0d", latency);
-    if (latency > 4) fail($sformatf("grant to TVALID %0d cycles, target 4", latency));
+    if (latency > 5) fail($sformatf("grant to TVALID %0d cycles, target 5", latency));
     drain();
 
     // random traffic with acknowledgements, restarts, pending acks and session answers
@@ -2102,12 +2348,15 @@ module tb_tx;
       check_lines_returned();
     end
 
-    // a peer that never comes into session while requests for it wait is given up, and the
-    // requests complete with SLVERR
+    // A peer that never comes into session while requests for it wait is given up, and the
+    // requests complete with SLVERR. Those that waited in tx's queue across the abandonment are
+    // ended by complete's sweep instead of a local error.
     begin
       longint t0;
       int lerrs0;
+      int stale0;
       lerrs0 = lerrs_seen;
+      stale0 = grants_stale;
       sess_up[2] = 1'b0;
       peer_wanted[2] = 1'b1;
       only_peer = 2;
@@ -2116,11 +2365,12 @@ module tb_tx;
       t0 = cycle;
       while (!down_model[2] && cycle < t0 + 40 * Interval) @(negedge clk);
       wait_cycles(50);
-      $display("MEASURE tx_probe_down_after=%0d lerrs=%0d", int'(down_at[2] - t0),
-               lerrs_seen - lerrs0);
+      $display("MEASURE tx_probe_down_after=%0d lerrs=%0d swept=%0d", int'(down_at[2] - t0),
+               lerrs_seen - lerrs0, grants_stale - stale0);
       if (!down_model[2]) fail("peer without session not given up");
       if (pending_qids.size() != 0) fail("requests to a peer that is down still wait");
-      if (lerrs_seen - lerrs0 != 6) fail("not every waiting request completed with SLVERR");
+      if (lerrs_seen - lerrs0 + grants_stale - stale0 != 6)
+        fail("not every waiting request completed with SLVERR");
       peer_wanted[2] = 1'b0;
       only_peer = -1;
       sess_up[2] = 1'b1;
@@ -2218,7 +2468,8 @@ module tb_tx;
       first_tvalid_at = -1;
       pend_once = 1;
       @(posedge clk);
-      raised = cycle;
+      // the rx model raises the pending flag two cycles after it announces the news
+      raised = cycle + 2;
       while (first_tvalid_at < 0 && cycle < raised + 200) @(negedge clk);
       $display("MEASURE tx_ack_pending_to_tvalid_idle=%0d", int'(first_tvalid_at - raised));
       if (first_tvalid_at - raised > 16) fail("acknowledgement frame later than 16 cycles at idle");
