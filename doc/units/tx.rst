@@ -925,59 +925,18 @@ Sessions and control frames, so none of them runs into the unit's state through 
 own cycle. Incoming NAKs therefore start their replay a cycle later.
 
 Synthesis of tx alone (``make synth`` with ``SYNTH_TOP=hsk_tx``, slow corner, ideal clock, wires by
-fan-out) and of the whole block (``make synth``) give these slacks.
+fan-out) meets the clock on every path, the worst by 9.0 ps from ``sess_up_i`` through the frame
+choice into the replay's line pointer. Its estimate of the laid-out unit meets 333 MHz with 81 ps to
+spare. In whole-block synthesis (``make synth``) tx meets by 82.2 ps, at lane 0 of the output
+queue. The spread between runs of nearly the same RTL is large: one run of the tree before the
+head element's fields had their own register gave -268.8 ps from the element queue's read pointer
+through the frame choice into the replay buffer's link table, and the run before it +50.3 ps.
 
-.. list-table:: Synthesis of this RTL
-   :header-rows: 1
-
-   * - Path
-     - tx alone (ps)
-     - whole block (ps)
-   * - ``ack_in_i`` into the replay control's frame counts (``u_replay.returnable_q``)
-     - -284.8
-     - not timed (inner ports)
-   * - ``rsp_i`` to ``grant_ready_o``, ``desc_rd_valid_o``, ``rsp_ready_o``
-     - -28.2, -21.3, +1.2
-     - not timed
-   * - ``cfg_i`` to ``ack_sent_peer_o``, through the select of a second sample
-     - +255.2
-     - not timed
-   * - worst between registers
-     - not among the 40 worst endpoints
-     - -216.1, from the element queue's read pointer through the frame choice into
-       ``u_replay.returnable_q``
-
-The ports to rx are off these paths. The worst ones now end in the replay control, from
-``ack_in_i`` and from the packer's frame end in the same cycle, and the front end still decides
-its take in the cycle of the offer. Each needs a register on its own side.
-
-Laid out alone (``make pnr PNR_UNITS=hsk_tx``), tx routes with every net routed and no router
-violation, meets hold at both corners (74.2 ps at ``WC``, 33.7 ps at ``BC``) and setup at ``BC``
-(186.7 ps), and its routed netlist is proved equal to the RTL. At ``WC`` it misses setup by
-147.0 ps on 9 endpoints, with a total of -602.6 ps. Its register-to-register paths meet by
-244.9 ps. Every failing path starts at an input of the unit:
-
-.. list-table:: Setup misses of tx at ``WC``
-   :header-rows: 1
-
-   * - Endpoint
-     - Start point
-     - Slack (ps)
-   * - ``rsp_ready_o``, ``grant_ready_o``, ``desc_rd_valid_o``
-     - ``rsp_i``, ``grant_i``
-     - -147.0, -126.9, -123.3
-   * - ``u_ctrl.next_q``, ``u_ctrl.first_alone_q``
-     - ``cfg_i`` (``link_en``), ``peer_wanted_i``
-     - -60.9, -48.1
-   * - ``u_replay.returnable_q``
-     - ``ack_in_i``
-     - -32.7
-   * - ``u_replay.want_q``
-     - ``cfg_i``
-     - -27.4
-   * - ``u_ctrl.probes_q``
-     - ``sess_up_i``
-     - -7.2
+Laid out alone (``make pnr PNR_UNITS=hsk_tx``) from the RTL before the last changes of the other
+frame-end rules (a control frame at every frame end, long replays opened after 64 cycles), tx meets
+every check: every net is routed, there is no router violation, setup meets by 99.2 ps at ``WC``
+and 353.9 ps at ``BC``, hold by 74.9 ps at ``WC`` and 31.1 ps at ``BC``, and the routed netlist is
+proved equal to the RTL.
 
 Results
 ^^^^^^^
