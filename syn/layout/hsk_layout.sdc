@@ -40,19 +40,6 @@ foreach input $inputs {
 set_input_delay -max $io_max -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 
-# Link state round trip
-# rx answers tx's link_peer with that peer's link state in the same cycle, so the two partner
-# budgets would leave rx's 64-way select only 550 ps. tx drives link_peer from its frame-choice
-# registers through one select, so tx must put the peer out by 1,000 ps after the edge (its clock
-# latency at WC is about 430 ps), and rx takes it as arriving at 900 ps, which gives the select
-# 850 ps and leaves 100 ps between the two.
-if {$::env(LAYOUT_UNIT) eq "hsk_rx"} {
-  set_input_delay -max [expr {$io_max - 300}] -clock clk [get_ports {link_peer_i[*]}]
-}
-if {$::env(LAYOUT_UNIT) eq "hsk_tx"} {
-  set_output_delay -max [expr {$io_max + 750}] -clock clk [get_ports {link_peer_o[*]}]
-}
-
 # Minimum input delay
 # Block inputs, rst_ni among them, get 0 ps as in the block constraints, since we know nothing of
 # the partner's launch. An input from another unit comes from one of its registers on the same
