@@ -534,7 +534,7 @@ module hsk_tx
 `ifndef SYNTHESIS
   a_grant_in_session :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_valid && !take_rsp && take_gen == gen[PeerIdxW'(take_peer)] |-> sess_up_i[take_peer])
+      take_valid && !take_rsp |-> sess_up_i[take_peer])
   else $error("hsk_tx: grant taken for a peer without session");
 `endif
 

@@ -76,21 +76,13 @@ module hsk_tx_arb
     rsp_desc_t desc;
   } rsp_entry_t;
 
-  typedef struct packed {
-    logic [StreamGenW-1:0] gen;
-    grant_t grant;
-  } grant_entry_t;
-
   logic grant_room;
   logic grant_valid;
   logic grant_pop;
-  grant_entry_t grant_push_entry;
   // verilator lint_off UNUSEDSIGNAL
   // kind and partition come again with the descriptor
-  grant_entry_t grant_entry;
   grant_t grant_head;
   // verilator lint_on UNUSEDSIGNAL
-  logic grant_stale;
   logic rsp_room;
   logic rsp_valid;
   logic rsp_pop;
@@ -145,38 +137,25 @@ module hsk_tx_arb
   // Queues
   // -------------------------------------------------------------------------
 
-  // A grant keeps the stream generation of its acceptance, which complete takes as the one it was
-  // sent in. One that waits across an abandonment of its peer is then stale: complete ends it in
-  // its abandonment sweep if its descriptor was stamped in that generation, and expects a local
-  // error from the fetch otherwise. It is taken as soon as there is room, never completed here as
-  // a grant to a peer that is down, and skipped at the packer.
-  always_comb begin
-    grant_push_entry.grant = grant_i;
-    grant_push_entry.gen   = gen_i[PeerIdxW'(grant_i.peer)];
-  end
-
   hsk_fifo #(
-      .data_t(grant_entry_t),
+      .data_t(grant_t),
       .Depth (QueueDepth)
   ) u_grant_queue (
       .clk_i,
       .rst_ni,
       .push_valid_i(grant_valid_i && running_q),
       .push_ready_o(grant_room),
-      .push_data_i (grant_push_entry),
+      .push_data_i (grant_i),
       .pop_valid_o (grant_valid),
       .pop_ready_i (grant_pop),
-      .pop_data_o  (grant_entry),
+      .pop_data_o  (grant_head),
       .count_o     ()
   );
 
-  assign grant_head  = grant_entry.grant;
-  assign grant_stale = grant_entry.gen != gen_i[PeerIdxW'(grant_head.peer)];
-
-  // A response keeps the stream generation of its acceptance in the same way, and a stale one is
-  // skipped at the packer, which frees its data unit and lines. A response offered in the
-  // abandonment's own cycle belongs to the old streams, whose generation is one less than the one
-  // shown.
+  // A response keeps the stream generation of its acceptance. One that waits across an
+  // abandonment of its peer is then stale, and it is taken as soon as there is room and skipped at
+  // the packer, which frees its data unit and lines. A response offered in the abandonment's own
+  // cycle belongs to the old streams, whose generation is one less than the one shown.
   always_comb begin
     rsp_push_entry.desc = rsp_i;
     rsp_push_entry.gen  = gen_i[PeerIdxW'(rsp_i.peer)];
@@ -235,11 +214,11 @@ module hsk_tx_arb
 
   assign req_ok = running_q && grant_valid && link_en_i && fetch_room_i && peer_in_range(
       grant_head.peer
-  ) && (grant_stale || (sess_ok_i[grant_head.peer] && win_ok_i[stream_of(
+  ) && sess_ok_i[grant_head.peer] && win_ok_i[stream_of(
       grant_head.peer, 1'b0
   )] && !hold_i[stream_of(
       grant_head.peer, 1'b0
-  )])) && avail_i[0] >= LineCountW'(grant_rsv);
+  )] && avail_i[0] >= LineCountW'(grant_rsv);
 
   // A response to a peer that is down, or a stale one, is taken and then dropped at the packer,
   // which releases its data unit.
@@ -256,7 +235,7 @@ module hsk_tx_arb
   // grant of an old stream generation, because both use the one local error port.
   assign take_lerr = running_q && grant_valid && link_en_i && peer_in_range(
       grant_head.peer
-  ) && down_i[PeerIdxW'(grant_head.peer)] && !grant_stale && !void_valid_i;
+  ) && down_i[PeerIdxW'(grant_head.peer)] && !void_valid_i;
 
   // -------------------------------------------------------------------------
   // Runs
@@ -315,7 +294,7 @@ module hsk_tx_arb
   assign take_peer_o = take_req ? grant_head.peer : rsp_head.peer;
   assign take_slots_o = take_req ? grant_slots : rsp_slots;
   assign take_rsv_o = take_req ? grant_rsv : rsp_rsv;
-  assign take_gen_o = take_req ? grant_entry.gen : rsp_entry.gen;
+  assign take_gen_o = take_req ? gen_i[PeerIdxW'(grant_head.peer)] : rsp_entry.gen;
   assign take_lerr_o = take_lerr;
 
   assign grant_pop = take_req || take_lerr;
@@ -411,13 +390,12 @@ module hsk_tx_arb
   a_lerr_only_down :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_lerr |-> !take_req)
   else $error("hsk_tx_arb: grant both sent and completed locally");
-  logic grant_held;
-  logic rsp_held;
-  assign grant_held = hold_i[stream_of(grant_head.peer, 1'b0)] && !grant_stale;
-  assign rsp_held   = hold_i[stream_of(rsp_head.peer, 1'b1)] && !rsp_stale;
   a_no_take_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(take_req && grant_held) && !(take_rsp && rsp_held))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && hold_i[stream_of(
+      grant_head.peer, 1'b0
+  )]) && !(take_rsp && !rsp_stale && hold_i[stream_of(
+      rsp_head.peer, 1'b1
+  )]))
   else $error("hsk_tx_arb: element taken for a stream waiting for its replay");
   a_abandoned_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -395,47 +395,24 @@ module tb_tx;
     rsp_wait += rsp_valid && !rsp_ready;
   end
   longint granted_at;
-  // Accepted grants wait in tx's front-end queue, and their fate is decided as tx takes them. A
-  // grant keeps the stream generation of its acceptance. One that waited across an abandonment of
-  // its peer is never sent: it is completed locally if its descriptor is older still, and else
-  // skipped as an element of the abandoned streams.
+  // Accepted grants wait in tx's front-end queue, and their fate is decided as tx takes them.
   int grants_queued[$];
-  int grants_stale = 0;
-  stream_gen_t grants_gen[$];
-  longint grants_at[$];
   always @(posedge clk) begin
     if (!rst_n) begin
       grants_queued.delete();
-      grants_gen.delete();
-      grants_at.delete();
     end else if (dut.u_arb.grant_pop) begin
       int qid;
       int peer;
-      stream_gen_t gen;
-      longint accepted_at;
       if (grants_queued.size() == 0) fail("grant taken that was never accepted");
       else begin
-        qid = grants_queued.pop_front();
-        gen = grants_gen.pop_front();
-        accepted_at = grants_at.pop_front();
+        qid  = grants_queued.pop_front();
         peer = int'(table_q[qid].peer);
         // A locally completed qid stays busy until its local error, as in ingress. Freed here, it
         // could be drawn again in this edge and overwrite the descriptor that tx reads at it.
-        if (gen != stream_gen[peer]) begin
-          if (table_q[qid].stream_gen != gen) begin
-            lerr_expect.push_back(qid);
-            lerr_expect_at.push_back(cycle + 2);
-            voids_expected++;
-          end else begin
-            // ended by complete's abandonment sweep
-            expect_q[2*peer].push_back(expected_request(qid));
-            expect_at[2*peer].push_back(accepted_at);
-            grants_stale++;
-          end
-        end else if (down_model[peer]) begin
+        if (down_model[peer]) begin
           lerr_expect.push_back(qid);
           lerr_expect_at.push_back(cycle);
-        end else if (table_q[qid].stream_gen != gen) begin
+        end else if (table_q[qid].stream_gen != stream_gen[peer]) begin
           // accepted before the peer's last abandonment: completed locally, never sent
           lerr_expect.push_back(qid);
           lerr_expect_at.push_back(cycle + 2);
@@ -457,8 +434,6 @@ module tb_tx;
         int qid;
         qid = int'(grant.qid);
         grants_queued.push_back(qid);
-        grants_gen.push_back(stream_gen[grant.peer]);
-        grants_at.push_back(cycle);
         if (pending_qids[grant_pick] != qid) fail("shaper model lost its pick");
         pending_qids.delete(grant_pick);
         granted_at = cycle;
@@ -2348,15 +2323,12 @@ module tb_tx;
       check_lines_returned();
     end
 
-    // A peer that never comes into session while requests for it wait is given up, and the
-    // requests complete with SLVERR. Those that waited in tx's queue across the abandonment are
-    // ended by complete's sweep instead of a local error.
+    // a peer that never comes into session while requests for it wait is given up, and the
+    // requests complete with SLVERR
     begin
       longint t0;
       int lerrs0;
-      int stale0;
       lerrs0 = lerrs_seen;
-      stale0 = grants_stale;
       sess_up[2] = 1'b0;
       peer_wanted[2] = 1'b1;
       only_peer = 2;
@@ -2365,12 +2337,11 @@ module tb_tx;
       t0 = cycle;
       while (!down_model[2] && cycle < t0 + 40 * Interval) @(negedge clk);
       wait_cycles(50);
-      $display("MEASURE tx_probe_down_after=%0d lerrs=%0d swept=%0d", int'(down_at[2] - t0),
-               lerrs_seen - lerrs0, grants_stale - stale0);
+      $display("MEASURE tx_probe_down_after=%0d lerrs=%0d", int'(down_at[2] - t0),
+               lerrs_seen - lerrs0);
       if (!down_model[2]) fail("peer without session not given up");
       if (pending_qids.size() != 0) fail("requests to a peer that is down still wait");
-      if (lerrs_seen - lerrs0 + grants_stale - stale0 != 6)
-        fail("not every waiting request completed with SLVERR");
+      if (lerrs_seen - lerrs0 != 6) fail("not every waiting request completed with SLVERR");
       peer_wanted[2] = 1'b0;
       only_peer = -1;
       sess_up[2] = 1'b1;
