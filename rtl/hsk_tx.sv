@@ -138,8 +138,6 @@ module hsk_tx
   logic [1:0] take_rsv;
   logic [StreamGenW-1:0] take_gen;
   logic take_lerr;
-  logic [QidW-1:0] take_qid;
-  rsp_desc_t take_rsp_desc;
   logic rsp_first;
 
   // fetch and packer
@@ -227,8 +225,6 @@ module hsk_tx
       .gen_i          (gen),
       .abandon_valid_i(abandon_o.valid),
       .abandon_peer_i (abandon_o.peer),
-      .desc_rd_valid_o,
-      .desc_rd_qid_o,
       .fetch_room_i   (fetch_room),
       .void_valid_i   (void_valid),
       .rp_start_i     (rp_start),
@@ -244,8 +240,6 @@ module hsk_tx
       .take_rsv_o     (take_rsv),
       .take_gen_o     (take_gen),
       .take_lerr_o    (take_lerr),
-      .take_qid_o     (take_qid),
-      .take_rsp_desc_o(take_rsp_desc),
       .rsp_first_o    (rsp_first)
   );
 
@@ -308,7 +302,7 @@ module hsk_tx
       .abandon_o,
       .stream_gen_o,
       .take_lerr_i       (take_lerr),
-      .grant_qid_i       (take_qid),
+      .grant_qid_i       (grant_i.qid),
       .void_valid_i      (void_valid),
       .void_qid_i        (void_qid),
       .lerr_valid_o,
@@ -343,8 +337,8 @@ module hsk_tx
       .take_slots_i   (take_slots),
       .take_rsv_i     (take_rsv),
       .take_gen_i     (take_gen),
-      .take_qid_i     (take_qid),
-      .take_rsp_i     (take_rsp_desc),
+      .take_qid_i     (grant_i.qid),
+      .take_rsp_i     (rsp_i),
       .room_o         (fetch_room),
       .inflight_o     (inflight),
       .void_valid_o   (void_valid),
@@ -353,6 +347,8 @@ module hsk_tx
       .stage_peer_o   (stage_peer),
       .stage_class_o  (stage_class),
       .stage_follows_o(stage_follows),
+      .desc_rd_valid_o,
+      .desc_rd_qid_o,
       .desc_rd_i,
       .wdb_rd_valid_o,
       .wdb_rd_wtag_o,
@@ -534,8 +530,8 @@ module hsk_tx
 `ifndef SYNTHESIS
   a_grant_in_session :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_valid && !take_rsp |-> sess_up_i[take_peer])
-  else $error("hsk_tx: grant taken for a peer without session");
+      grant_ready_o && !take_lerr |-> grant_valid_i && sess_up_i[grant_i.peer])
+  else $error("hsk_tx: grant accepted for a peer without session");
 `endif
 
 endmodule

@@ -1,11 +1,9 @@
 // Transmit front end: takes at most one grant or response a cycle for the element fetch.
 //
-// Grants and responses first wait in two-entry queues, so that both readies come from flops, and
-// the descriptor of the grant at the head is read in every cycle it waits. A run continues for
-// one stream while the shaper or the target keeps offering elements for the same peer. At a run
-// boundary a deficit counter of slots splits the link between requests and the response side,
-// which wins while the counter is zero or above. Grants to a peer that is down are completed
-// locally.
+// A run continues for one stream while the shaper or the target keeps offering elements for the
+// same peer. At a run boundary a deficit counter of slots splits the link between requests and the
+// response side, which wins while the counter is zero or above. Grants to a peer that is down are
+// accepted here and completed locally.
 module hsk_tx_arb
   import hsk_pkg::*;
 #(
@@ -21,7 +19,10 @@ module hsk_tx_arb
     // shaper grants
     input  logic                                       grant_valid_i,
     output logic                                       grant_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // kind, partition and qid go on with the descriptor or the local error
     input  grant_t                                     grant_i,
+    // verilator lint_on UNUSEDSIGNAL
     // target responses
     input  logic                                       rsp_valid_i,
     output logic                                       rsp_ready_o,
@@ -35,9 +36,6 @@ module hsk_tx_arb
     input  logic      [  NumPeers-1:0][StreamGenW-1:0] gen_i,
     input  logic                                       abandon_valid_i,
     input  logic      [     PeerW-1:0]                 abandon_peer_i,
-    // ingress request table, read for the grant at the head
-    output logic                                       desc_rd_valid_o,
-    output logic      [      QidW-1:0]                 desc_rd_qid_o,
     // fetch
     input  logic                                       fetch_room_i,
     input  logic                                       void_valid_i,
@@ -56,8 +54,6 @@ module hsk_tx_arb
     output logic      [           1:0]                 take_rsv_o,
     output logic      [StreamGenW-1:0]                 take_gen_o,
     output logic                                       take_lerr_o,
-    output logic      [      QidW-1:0]                 take_qid_o,
-    output rsp_desc_t                                  take_rsp_desc_o,
     output logic                                       rsp_first_o
 );
 
@@ -69,27 +65,6 @@ module hsk_tx_arb
   // a side that is ahead by a full frame and its overhead gives way within its run
   localparam int signed RunAhead = int'(MaxFrameSlots) + int'(FrameOverheadSlots);
   localparam int unsigned DeficitW = 8;
-  localparam int unsigned QueueDepth = 2;
-
-  typedef struct packed {
-    logic [StreamGenW-1:0] gen;
-    rsp_desc_t desc;
-  } rsp_entry_t;
-
-  logic grant_room;
-  logic grant_valid;
-  logic grant_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  // kind and partition come again with the descriptor
-  grant_t grant_head;
-  // verilator lint_on UNUSEDSIGNAL
-  logic rsp_room;
-  logic rsp_valid;
-  logic rsp_pop;
-  rsp_entry_t rsp_push_entry;
-  rsp_entry_t rsp_entry;
-  rsp_desc_t rsp_head;
-  logic rsp_stale;
 
   logic running_q;
   logic req_ok;
@@ -134,72 +109,13 @@ module hsk_tx_arb
   endfunction
 
   // -------------------------------------------------------------------------
-  // Queues
-  // -------------------------------------------------------------------------
-
-  hsk_fifo #(
-      .data_t(grant_t),
-      .Depth (QueueDepth)
-  ) u_grant_queue (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(grant_valid_i && running_q),
-      .push_ready_o(grant_room),
-      .push_data_i (grant_i),
-      .pop_valid_o (grant_valid),
-      .pop_ready_i (grant_pop),
-      .pop_data_o  (grant_head),
-      .count_o     ()
-  );
-
-  // A response keeps the stream generation of its acceptance. One that waits across an
-  // abandonment of its peer is then stale, and it is taken as soon as there is room and skipped at
-  // the packer, which frees its data unit and lines. A response offered in the abandonment's own
-  // cycle belongs to the old streams, whose generation is one less than the one shown.
-  always_comb begin
-    rsp_push_entry.desc = rsp_i;
-    rsp_push_entry.gen  = gen_i[PeerIdxW'(rsp_i.peer)];
-    if (abandon_valid_i && abandon_peer_i == rsp_i.peer) begin
-      rsp_push_entry.gen = gen_i[PeerIdxW'(rsp_i.peer)] - 1'b1;
-    end
-  end
-
-  hsk_fifo #(
-      .data_t(rsp_entry_t),
-      .Depth (QueueDepth)
-  ) u_rsp_queue (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(rsp_valid_i && running_q),
-      .push_ready_o(rsp_room),
-      .push_data_i (rsp_push_entry),
-      .pop_valid_o (rsp_valid),
-      .pop_ready_i (rsp_pop),
-      .pop_data_o  (rsp_entry),
-      .count_o     ()
-  );
-
-  // nothing is accepted before the first edge after reset
-  assign grant_ready_o = grant_room && running_q;
-  assign rsp_ready_o = rsp_room && running_q;
-
-  assign rsp_head = rsp_entry.desc;
-  assign rsp_stale = rsp_entry.gen != gen_i[PeerIdxW'(rsp_head.peer)];
-
-  // The descriptor of the head grant is read in every cycle, and used when the grant is taken.
-  assign desc_rd_valid_o = grant_valid;
-  assign desc_rd_qid_o = grant_head.qid;
-  assign take_qid_o = grant_head.qid;
-  assign take_rsp_desc_o = rsp_head;
-
-  // -------------------------------------------------------------------------
   // Candidates
   // -------------------------------------------------------------------------
 
-  assign grant_slots = grant_head.req_slots;
+  assign grant_slots = grant_i.req_slots;
   assign grant_rsv = 2'((grant_slots + 4'd4) >> 2);
-  assign rsp_slots = rsp_head.has_data ? 4'd1 + 4'(data_slots(
-      rsp_head.first_byte, rsp_head.last_byte
+  assign rsp_slots = rsp_i.has_data ? 4'd1 + 4'(data_slots(
+      rsp_i.first_byte, rsp_i.last_byte
   )) : 4'd1;
   assign rsp_rsv = 2'((rsp_slots + 4'd4) >> 2);
 
@@ -212,30 +128,31 @@ module hsk_tx_arb
     end
   end
 
-  assign req_ok = running_q && grant_valid && link_en_i && fetch_room_i && peer_in_range(
-      grant_head.peer
-  ) && sess_ok_i[grant_head.peer] && win_ok_i[stream_of(
-      grant_head.peer, 1'b0
+  assign req_ok = running_q && grant_valid_i && link_en_i && fetch_room_i && peer_in_range(
+      grant_i.peer
+  ) && sess_ok_i[grant_i.peer] && win_ok_i[stream_of(
+      grant_i.peer, 1'b0
   )] && !hold_i[stream_of(
-      grant_head.peer, 1'b0
+      grant_i.peer, 1'b0
   )] && avail_i[0] >= LineCountW'(grant_rsv);
 
-  // A response to a peer that is down, or a stale one, is taken and then dropped at the packer,
-  // which releases its data unit.
-  assign rsp_ok = running_q && rsp_valid && link_en_i && fetch_room_i && peer_in_range(
-      rsp_head.peer
-  ) && (rsp_stale ||
-        ((sess_ok_i[rsp_head.peer] || down_i[PeerIdxW'(rsp_head.peer)]) && win_ok_i[stream_of(
-      rsp_head.peer, 1'b1
+  // A response to a peer that is down is taken and then dropped at the packer, which releases its
+  // data unit. A response for the peer named by this cycle's abandonment is never taken, because
+  // it would carry the new stream generation. The target drops it from the next cycle on.
+  assign rsp_ok = running_q && rsp_valid_i && link_en_i && fetch_room_i &&
+      !(abandon_valid_i && abandon_peer_i == rsp_i.peer) && peer_in_range(
+      rsp_i.peer
+  ) && (sess_ok_i[rsp_i.peer] || down_i[PeerIdxW'(rsp_i.peer)]) && win_ok_i[stream_of(
+      rsp_i.peer, 1'b1
   )] && !hold_i[stream_of(
-      rsp_head.peer, 1'b1
-  )])) && avail_i[1] >= LineCountW'(rsp_rsv);
+      rsp_i.peer, 1'b1
+  )] && avail_i[1] >= LineCountW'(rsp_rsv);
 
   // Grants to a peer that is down complete here. They wait in a cycle in which the fetch reports a
   // grant of an old stream generation, because both use the one local error port.
-  assign take_lerr = running_q && grant_valid && link_en_i && peer_in_range(
-      grant_head.peer
-  ) && down_i[PeerIdxW'(grant_head.peer)] && !void_valid_i;
+  assign take_lerr = running_q && grant_valid_i && link_en_i && peer_in_range(
+      grant_i.peer
+  ) && down_i[PeerIdxW'(grant_i.peer)] && !void_valid_i;
 
   // -------------------------------------------------------------------------
   // Runs
@@ -245,26 +162,26 @@ module hsk_tx_arb
   // a long run of small elements, which the packer may cut into several frames, cannot keep the
   // other side off the link.
   assign cont_req = run_active_q && run_class_q == ClassReq && req_ok &&
-      grant_head.peer == run_peer_q && 6'(run_slots_q) + 6'(grant_slots) <= 6'(MaxRunSlots) &&
+      grant_i.peer == run_peer_q && 6'(run_slots_q) + 6'(grant_slots) <= 6'(MaxRunSlots) &&
       !(rsp_ok && deficit >= DeficitW'(RunAhead));
   assign cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_ok &&
-      rsp_head.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots) &&
+      rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots) &&
       !(req_ok && deficit <= -DeficitW'(RunAhead));
 
   // A run waits out one cycle in which its side offers nothing, when that side offered an element
   // for the run's peer in the cycle before. The shaper can miss a cycle between two grants, and
   // taking a response then would end the request frame after one element.
   assign run_gap = run_active_q &&
-      ((run_class_q == ClassReq && !grant_valid && req_seen_q) ||
-       (run_class_q == ClassRsp && !rsp_valid && rsp_seen_q));
+      ((run_class_q == ClassReq && !grant_valid_i && req_seen_q) ||
+       (run_class_q == ClassRsp && !rsp_valid_i && rsp_seen_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_seen_q <= 1'b0;
       rsp_seen_q <= 1'b0;
     end else begin
-      req_seen_q <= grant_valid && grant_head.peer == run_peer_q;
-      rsp_seen_q <= rsp_valid && rsp_head.peer == run_peer_q;
+      req_seen_q <= grant_valid_i && grant_i.peer == run_peer_q;
+      rsp_seen_q <= rsp_valid_i && rsp_i.peer == run_peer_q;
     end
   end
 
@@ -291,14 +208,14 @@ module hsk_tx_arb
   assign take_rsp_o = take_rsp;
   assign take_class_o = take_req ? ClassReq : ClassRsp;
   assign take_first_o = take_first;
-  assign take_peer_o = take_req ? grant_head.peer : rsp_head.peer;
+  assign take_peer_o = take_req ? grant_i.peer : rsp_i.peer;
   assign take_slots_o = take_req ? grant_slots : rsp_slots;
   assign take_rsv_o = take_req ? grant_rsv : rsp_rsv;
-  assign take_gen_o = take_req ? gen_i[PeerIdxW'(grant_head.peer)] : rsp_entry.gen;
+  assign take_gen_o = take_req ? gen_i[PeerIdxW'(grant_i.peer)] : gen_i[PeerIdxW'(rsp_i.peer)];
   assign take_lerr_o = take_lerr;
 
-  assign grant_pop = take_req || take_lerr;
-  assign rsp_pop = take_rsp;
+  assign grant_ready_o = take_req || take_lerr;
+  assign rsp_ready_o = take_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,9 +297,7 @@ module hsk_tx_arb
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_i && !rsp_ready_o && !abandon_valid_i |=> abandon_valid_i ||
-      (rsp_valid_i && $stable(
-      rsp_i
-  )))
+      (rsp_valid_i && $stable(rsp_i)))
   else $error("hsk_tx_arb: response changed while not accepted");
   a_no_take_link_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_valid |-> link_en_i)
@@ -392,18 +307,15 @@ module hsk_tx_arb
   else $error("hsk_tx_arb: grant both sent and completed locally");
   a_no_take_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_req && hold_i[stream_of(
-      grant_head.peer, 1'b0
-  )]) && !(take_rsp && !rsp_stale && hold_i[stream_of(
-      rsp_head.peer, 1'b1
+      grant_i.peer, 1'b0
+  )]) && !(take_rsp && hold_i[stream_of(
+      rsp_i.peer, 1'b1
   )]))
   else $error("hsk_tx_arb: element taken for a stream waiting for its replay");
-  a_abandoned_stale :
+  a_no_take_abandoned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_rsp && abandon_valid_i && abandon_peer_i == rsp_head.peer |-> rsp_stale)
-  else $error("hsk_tx_arb: response taken under its peer's new streams in their first cycle");
-  a_head_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_req |-> desc_rd_valid_o)
-  else $error("hsk_tx_arb: grant taken without its descriptor read");
+      take_rsp |-> !(abandon_valid_i && abandon_peer_i == rsp_i.peer))
+  else $error("hsk_tx_arb: response taken in the cycle its peer's streams were abandoned");
   a_one_lerr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_lerr && void_valid_i))
   else $error("hsk_tx_arb: two local errors in one cycle");

@@ -1,7 +1,7 @@
 // Element fetch: turns accepted grants and responses into whole elements for the frame builder.
 //
-// A request has its descriptor read by the front end in the accept cycle, builds its header with
-// CRC and reads its mask and touched data slots in the next, and captures them into the element queue in the
+// A request reads its descriptor in the accept cycle, builds its header with CRC and reads its
+// mask and touched data slots in the next, and captures them into the element queue in the
 // third. A response takes the same path with its data from the response data buffer. Acceptance
 // is credit based, so the queue always has room for what the pipeline carries.
 module hsk_tx_fetch
@@ -34,6 +34,8 @@ module hsk_tx_fetch
     output fclass_e                                     stage_class_o,
     output logic                                        stage_follows_o,
     // ingress request table and write-data buffer
+    output logic                                        desc_rd_valid_o,
+    output logic      [         QidW-1:0]               desc_rd_qid_o,
     input  req_desc_t                                   desc_rd_i,
     output logic      [  SlotsPerBlock:0]               wdb_rd_valid_o,
     output logic      [  SlotsPerBlock:0][  WrTagW-1:0] wdb_rd_wtag_o,
@@ -109,6 +111,9 @@ module hsk_tx_fetch
   // -------------------------------------------------------------------------
   // Stage 0
   // -------------------------------------------------------------------------
+
+  assign desc_rd_valid_o = take_valid_i && take_class_i == ClassReq;
+  assign desc_rd_qid_o = take_qid_i;
 
   assign inflight_o = InflightW'(s1_valid_q) + InflightW'(s2_valid_q) + InflightW'(queue_count);
   assign room_o = inflight_o < InflightW'(Depth);
@@ -297,7 +302,7 @@ module hsk_tx_fetch
 
   // The unit is released the cycle after its only read.
   assign rsp_release_valid_o = s2_valid_q && s2_rsp_data_q;
-  assign rsp_release_unit_o = s2_unit_q;
+  assign rsp_release_unit_o  = s2_unit_q;
 
   // The queue is one FIFO per element slot plus one for the element fields, so that no single
   // array goes over the size that synthesis builds from registers. The fields of the head element

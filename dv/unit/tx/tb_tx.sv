@@ -395,36 +395,6 @@ module tb_tx;
     rsp_wait += rsp_valid && !rsp_ready;
   end
   longint granted_at;
-  // Accepted grants wait in tx's front-end queue, and their fate is decided as tx takes them.
-  int grants_queued[$];
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      grants_queued.delete();
-    end else if (dut.u_arb.grant_pop) begin
-      int qid;
-      int peer;
-      if (grants_queued.size() == 0) fail("grant taken that was never accepted");
-      else begin
-        qid  = grants_queued.pop_front();
-        peer = int'(table_q[qid].peer);
-        // A locally completed qid stays busy until its local error, as in ingress. Freed here, it
-        // could be drawn again in this edge and overwrite the descriptor that tx reads at it.
-        if (down_model[peer]) begin
-          lerr_expect.push_back(qid);
-          lerr_expect_at.push_back(cycle);
-        end else if (table_q[qid].stream_gen != stream_gen[peer]) begin
-          // accepted before the peer's last abandonment: completed locally, never sent
-          lerr_expect.push_back(qid);
-          lerr_expect_at.push_back(cycle + 2);
-          voids_expected++;
-        end else begin
-          expect_q[2*peer].push_back(expected_request(qid));
-          expect_at[2*peer].push_back(cycle);
-        end
-      end
-    end
-  end
-
   // The shaper may change its pick while it is not accepted.
   always @(posedge clk) begin
     if (!rst_n && !force_first) begin
@@ -433,7 +403,20 @@ module tb_tx;
       if (grant_valid && grant_ready) begin
         int qid;
         qid = int'(grant.qid);
-        grants_queued.push_back(qid);
+        // A locally completed qid stays busy until its local error, as in ingress. Freed here, it
+        // could be drawn again in this edge and overwrite the descriptor that tx reads at it.
+        if (down_model[grant.peer]) begin
+          lerr_expect.push_back(qid);
+          lerr_expect_at.push_back(cycle);
+        end else if (table_q[qid].stream_gen != stream_gen[grant.peer]) begin
+          // accepted before the peer's last abandonment: completed locally, never sent
+          lerr_expect.push_back(qid);
+          lerr_expect_at.push_back(cycle + 2);
+          voids_expected++;
+        end else begin
+          expect_q[2*int'(grant.peer)].push_back(expected_request(qid));
+          expect_at[2*int'(grant.peer)].push_back(cycle);
+        end
         if (pending_qids[grant_pick] != qid) fail("shaper model lost its pick");
         pending_qids.delete(grant_pick);
         granted_at = cycle;
@@ -558,39 +541,6 @@ module tb_tx;
 
   int rsp_version = 0;
   int rsp_withdrawn = 0;
-  int rsp_stale_taken = 0;
-
-  // Accepted answers wait in tx's front-end queue. One whose peer's streams are abandoned while it
-  // waits is never sent, and its data unit still comes back.
-  rsp_desc_t rsps_queued[$];
-  bit rsps_stale[$];
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsps_queued.delete();
-      rsps_stale.delete();
-    end else begin
-      if (dut.u_arb.rsp_pop) begin
-        rsp_desc_t r;
-        bit stale;
-        if (rsps_queued.size() == 0) fail("answer taken that was never accepted");
-        else begin
-          r = rsps_queued.pop_front();
-          stale = rsps_stale.pop_front();
-          stale |= abandon_event.valid && abandon_event.peer == r.peer;
-          if (stale) begin
-            rsp_stale_taken++;
-          end else if (!down_model[r.peer]) begin
-            expect_q[2*int'(r.peer)+1].push_back(expected_response(r));
-            expect_at[2*int'(r.peer)+1].push_back(cycle);
-          end
-        end
-      end
-      foreach (rsps_queued[i]) begin
-        if (abandon_event.valid && abandon_event.peer == rsps_queued[i].peer) rsps_stale[i] = 1;
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
@@ -601,9 +551,14 @@ module tb_tx;
         rsp_withdrawn++;
         rsp_valid <= 1'b0;
       end else if (rsp_valid && rsp_ready) begin
-        // an answer accepted in the cycle of its peer's abandonment belongs to the old streams
-        rsps_queued.push_back(rsp);
-        rsps_stale.push_back(abandon_event.valid && abandon_event.peer == rsp.peer);
+        if (abandon_event.valid && abandon_event.peer == rsp.peer) begin
+          fail($sformatf("answer to peer %0d taken in the cycle its streams were abandoned",
+                         rsp.peer));
+        end
+        if (!down_model[rsp.peer]) begin
+          expect_q[2*int'(rsp.peer)+1].push_back(expected_response(rsp));
+          expect_at[2*int'(rsp.peer)+1].push_back(cycle);
+        end
         if (rsp.has_data) unit_sent[rsp.unit] = 1;
         rsp_valid <= 1'b0;
       end
@@ -1581,13 +1536,11 @@ module tb_tx;
     check_lines_returned();
   endtask
 
-  // Answers to peer 1 wait at tx while rx records newer sessions of peer 1. An answer that waits
-  // across the abandonment event, at the port or in tx's queue, must not join the new stream.
+  // Answers to peer 1 wait at tx while rx records newer sessions of peer 1. No answer may be
+  // taken in the cycle of the abandonment event, where it would join the new stream.
   task automatic test_abandon_take();
     int withdrawn0;
-    int stale0;
     withdrawn0 = rsp_withdrawn;
-    stale0 = rsp_stale_taken;
     rsp_peer = 1;
     grant_pct = 0;
     rsp_pct = 50;
@@ -1598,10 +1551,8 @@ module tb_tx;
       force_restart = 1;
     end
     wait_cycles(100);
-    $display("MEASURE tx_abandon_withdrawn=%0d stale_taken=%0d", rsp_withdrawn - withdrawn0,
-             rsp_stale_taken - stale0);
-    if (rsp_withdrawn == withdrawn0 && rsp_stale_taken == stale0)
-      fail("no answer was waiting at an abandonment");
+    $display("MEASURE tx_abandon_withdrawn=%0d", rsp_withdrawn - withdrawn0);
+    if (rsp_withdrawn == withdrawn0) fail("no answer was waiting at an abandonment");
     rsp_peer = -1;
     grant_pct = 70;
     drain();
@@ -1999,7 +1950,7 @@ module tb_tx;
     while (first_tvalid_at < 0) @(negedge clk);
     latency = int'(first_tvalid_at - granted_at);
     $display("MEASURE tx_grant_to_tvalid=%0d", latency);
-    if (latency > 5) fail($sformatf("grant to TVALID %0d cycles, target 5", latency));
+    if (latency > 4) fail($sformatf("grant to TVALID %0d cycles, target 4", latency));
     drain();
 
     // random traffic with acknowledgements, restarts, pending acks and session answers
