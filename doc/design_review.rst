@@ -727,8 +727,9 @@ the fix now in the design or the specification, and the test or run that covers 
        The control frame gives way, but the write does not join slot 0 in the opening cycle, so the
        first beat leaves a cycle later than the control frame would, at age 13.
      - medium
-     - A queued element gives way only if it joins slot 0 as the frame opens (three slots at most).
-       A larger one takes the control frame's place only while the news is young, as a fetched one.
+     - A queued element of three slots at most joins slot 0 as the frame opens and always gives
+       way. A larger one takes the control frame's place only while the news is at most 7 cycles
+       old, so its first beat still leaves within 12 cycles.
      - ``tx_ack_stage`` (tx unit)
    * - RV-20
      - tx laid out alone misses setup at the slow corner. The worst path runs from the element

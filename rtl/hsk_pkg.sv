@@ -104,10 +104,15 @@ package hsk_pkg;
   // so that frame ends on MAC RX at most a few cycles apart cannot hold it, and every new frame
   // behind it, for good. News announced then can leave up to two cycles late.
   localparam int unsigned AckLongWait = 64;
-  // A frame opened for an element still being fetched, or one of four slots or more, shows its
-  // first beat up to four cycles after it opens, and up to two more behind the beats of the frame
-  // before. It takes the place of a due control frame only while the news is no older than this.
+  // A frame opened for an element still being fetched shows its first beat up to four cycles after
+  // it opens, and up to two more behind the beats of the frame before. It takes the place of a due
+  // control frame only while the news is no older than this.
   localparam int unsigned AckStageAge = AckBudget - 6;
+  // A queued first element of four slots or more does not join slot 0 as its frame opens, so its
+  // first beat leaves up to three cycles after the frame opens, a cycle after a control frame's
+  // would, and up to two more behind the beats of the frame before. Such a frame takes the place of
+  // a due control frame only while the news is no older than this.
+  localparam int unsigned AckLargeAge = AckBudget - 5;
 
   // -------------------------------------------------------------------------
   // Configuration struct

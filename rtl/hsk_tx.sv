@@ -173,6 +173,7 @@ module hsk_tx
   logic [PeerIdxW-1:0] ctrl_peer;
   logic ctrl_alone;
   logic ctrl_young;
+  logic ctrl_recent;
   logic ctrl_pending;
   logic [NumPeers-1:0] ctrl_late;
   logic [NumPeers-1:0] ctrl_owed;
@@ -271,6 +272,7 @@ module hsk_tx
       .ctrl_peer_o       (ctrl_peer),
       .ctrl_alone_o      (ctrl_alone),
       .ctrl_young_o      (ctrl_young),
+      .ctrl_recent_o     (ctrl_recent),
       .ctrl_pending_o    (ctrl_pending),
       .ctrl_late_o       (ctrl_late),
       .owed_o            (ctrl_owed),
@@ -402,6 +404,7 @@ module hsk_tx
       .ctrl_peer_i    (PeerW'(ctrl_peer)),
       .ctrl_alone_i   (ctrl_alone),
       .ctrl_young_i   (ctrl_young),
+      .ctrl_recent_i  (ctrl_recent),
       .ctrl_start_o   (pack_ctrl_start),
       .ctrl_pending_i (ctrl_pending),
       .ctrl_late_i    (ctrl_late),

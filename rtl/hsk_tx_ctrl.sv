@@ -48,6 +48,7 @@ module hsk_tx_ctrl
     output logic     [PeerIdxW-1:0]            ctrl_peer_o,
     output logic                               ctrl_alone_o,
     output logic                               ctrl_young_o,
+    output logic                               ctrl_recent_o,
     output logic                               ctrl_pending_o,
     output logic     [NumPeers-1:0]            ctrl_late_o,
     // per peer: owed a frame, and the age of the news that no frame carries yet
@@ -67,6 +68,7 @@ module hsk_tx_ctrl
   // from the longest-wait value, which is ready well before the pick itself. A pick among peers
   // that have just become due is young too.
   localparam logic [NumWaits-1:0] YoungWaits = NumWaits'((1 << AckStageAge) - 1);
+  localparam logic [NumWaits-1:0] RecentWaits = NumWaits'((1 << AckLargeAge) - 1);
 
   logic [TimerW-1:0] rtx_quarter_q;
   logic [TimerW-1:0] backoff_quarter_q;
@@ -97,6 +99,8 @@ module hsk_tx_ctrl
   logic next_alone_q;
   logic first_young_q;
   logic next_young_q;
+  logic first_recent_q;
+  logic next_recent_q;
   logic [NumPeers-1:0] sent_q;
   logic [NumPeers-1:0] upper_q;
   logic start_q;
@@ -271,9 +275,10 @@ module hsk_tx_ctrl
     return present & ~above;
   endfunction
 
-  // the longest wait among the candidates is young, or there is none
-  function automatic logic young(input logic [NumWaits-1:0] wait_longest);
-    return (wait_longest & YoungWaits) != '0 || wait_longest == '0;
+  // the longest wait among the candidates is within the given waits, or there is none
+  function automatic logic short_wait(input logic [NumWaits-1:0] wait_longest,
+                                      input logic [NumWaits-1:0] waits);
+    return (wait_longest & waits) != '0 || wait_longest == '0;
   endfunction
 
   function automatic logic [NumPeers-1:0] oldest(
@@ -348,6 +353,8 @@ module hsk_tx_ctrl
       next_alone_q <= 1'b0;
       first_young_q <= 1'b0;
       next_young_q <= 1'b0;
+      first_recent_q <= 1'b0;
+      next_recent_q <= 1'b0;
       sent_valid_q <= 1'b0;
       sent_later_q <= 1'b0;
       sent_peer_q <= '0;
@@ -370,13 +377,21 @@ module hsk_tx_ctrl
       ) : at_most_one(
           pickable | fresh
       ));
-      first_young_q <= young(longest_all);
-      next_young_q <= first_ok ? young(
-          longest_less_first
-      ) : (next_ok ? young(
-          longest_less_next
-      ) : young(
-          longest_all
+      first_young_q <= short_wait(longest_all, YoungWaits);
+      next_young_q <= first_ok ? short_wait(
+          longest_less_first, YoungWaits
+      ) : (next_ok ? short_wait(
+          longest_less_next, YoungWaits
+      ) : short_wait(
+          longest_all, YoungWaits
+      ));
+      first_recent_q <= short_wait(longest_all, RecentWaits);
+      next_recent_q <= first_ok ? short_wait(
+          longest_less_first, RecentWaits
+      ) : (next_ok ? short_wait(
+          longest_less_next, RecentWaits
+      ) : short_wait(
+          longest_all, RecentWaits
       ));
       sent_valid_q <= ack_sent_valid_i;
       sent_later_q <= ack_sent_later_i;
@@ -394,6 +409,7 @@ module hsk_tx_ctrl
   assign ctrl_peer_o = shown_index;
   assign ctrl_alone_o = first_ok ? first_alone_q : next_alone_q;
   assign ctrl_young_o = first_ok ? first_young_q : next_young_q;
+  assign ctrl_recent_o = first_ok ? first_recent_q : next_recent_q;
   assign ctrl_pending_o = first_q != '0;
   assign ctrl_late_o = late_q & ~sent_q;
   assign owed_o = due_q & ~sent_q;

@@ -57,6 +57,7 @@ module hsk_tx_pack
     input  logic        [    PeerW-1:0]            ctrl_peer_i,
     input  logic                                   ctrl_alone_i,
     input  logic                                   ctrl_young_i,
+    input  logic                                   ctrl_recent_i,
     output logic                                   ctrl_start_o,
     input  logic                                   ctrl_pending_i,
     input  logic        [ NumPeers-1:0]            ctrl_late_i,
@@ -373,9 +374,10 @@ module hsk_tx_pack
 
   // A due control frame opens first. When it is the only one due, it gives way to a frame for the
   // same peer that shows its slot 0 as early: a replayed frame that opens in this cycle, or a data
-  // frame whose first element joins slot 0 as it opens. A data frame whose element is larger, or
-  // still being fetched, shows its first beat up to two or three cycles later, so it takes the
-  // control frame's place only while the news is young. That test is formed for both values of
+  // frame whose first element joins slot 0 as it opens. A data frame whose queued element is
+  // larger shows its first beat a cycle later, and one whose element is still being fetched up to
+  // three cycles later, so each takes the control frame's place only while the news is young
+  // enough for its delay (ctrl_recent_i, ctrl_young_i). That test is formed for both values of
   // cand_ok, which comes from sess_up_i, so the input only selects between two terms from flops on
   // its way to ack_sent_valid_o. The slot count is taken before the generation check, which is too
   // deep for this path. An element that is skipped packs nothing, and its frame then waits like
@@ -383,7 +385,7 @@ module hsk_tx_pack
   logic head_small;
   assign head_small = elem_valid_i && elem_slots_i < 4'd4;
   assign same_if_ok = (rp_open && rp_first_wins) ? rp_now && rp_peer == ctrl_peer_i :
-      cand_peer == ctrl_peer_i && (head_small || ctrl_young_i);
+      cand_peer == ctrl_peer_i && (head_small || (elem_valid_i && ctrl_recent_i) || ctrl_young_i);
   assign same_if_not = rp_now && rp_peer == ctrl_peer_i;
 
   // In the cycle a replayed frame pushes its last line, a due control frame opens, so that its

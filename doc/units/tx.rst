@@ -403,24 +403,29 @@ the waits.
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
 with one exception. When the picked peer is the only one due and the frame that would open instead
 is for that same peer and shows its slot 0 as early, that frame goes and carries the
-acknowledgement. This holds for a replayed frame that opens in the same cycle, and for a data
-frame whose first element is queued and joins slot 0 as the frame opens (three slots at most). A
-data frame with a larger first element shows its first beat a cycle later than the control frame
-would, and one whose element is still being fetched opens empty, takes its element two cycles
-later and shows its first beat up to four cycles after it opens. Either takes the control frame's
-place only while the news is at most ``AckStageAge`` (6) cycles old, and older news goes in a
-control frame. ``hsk_tx_ctrl`` registers with each pick whether the picked peer's news will still
-be that young when it is shown. It reads the wait from the longest-wait value, which is ready well
-before the pick itself. A control frame takes two packer cycles, one to build slot 0 and one to
-push it as a one-slot last beat, and the next control
-frame can open in the cycle of that push, so control frames leave one a cycle. ``hsk_tx_ctrl`` also
-reports every peer whose control frame has been due for two cycles (``ctrl_late``, from flops). A
-data frame that is being built for another peer is then ended at its next element boundary, and
-the control frame opens in the same cycle (see Packing and frame ends). News for the peer of the
-frame being built goes into that frame's slot 0 while its first beat waits, and otherwise ends the
-frame only when the next frame to the peer would leave too late (see Acknowledgement latency).
-Ending it for every acknowledgement would halve the request frames of a one-way write load, whose
-answers come back from the same peer all the time.
+acknowledgement. This holds for a replayed frame that opens in the same cycle, and for a data frame
+whose first element is queued and joins slot 0 as the frame opens (three slots at most). A data
+frame with a larger queued first element shows its first beat a cycle later than the control frame
+would. It takes the control frame's place while the news is at most ``AckLargeAge`` (7) cycles old.
+A data frame whose element is still being fetched opens empty, takes its element two cycles later
+and shows its first beat up to four cycles after it opens, so it takes the control frame's place
+only while the news is at most ``AckStageAge`` (6) cycles old. Older news goes in a control frame.
+``hsk_tx_ctrl`` registers with each pick whether the picked peer's news will still be within each of
+the two ages when it is shown. It reads the wait from the longest-wait value, which is ready well
+before the pick itself. A control frame takes two packer cycles, one to build slot 0 and one to push
+it as a one-slot last beat, and the next control frame can open in the cycle of that push, so
+control frames leave one a cycle. ``hsk_tx_ctrl`` also reports every peer whose control frame has
+been due for two cycles (``ctrl_late``, from flops). A data frame that is being built for another
+peer is then ended at its next element boundary, and the control frame opens in the same cycle (see
+Packing and frame ends). News for the peer of the frame being built goes into that frame's slot 0
+while its first beat waits, and otherwise ends the frame only when the next frame to the peer would
+leave too late (see Acknowledgement latency). Ending it for every acknowledgement would halve the
+request frames of a one-way write load, whose answers come back from the same peer all the time.
+
+The larger element matters most to a responder under 256-byte reads, whose answers are ten slots
+each. With the 6-cycle limit for every larger element, node 1 of ``one_way_reads_256`` sent 18
+control frames in the window and node 0 read 63.9 bytes a cycle. With the 7-cycle limit it sends
+11 and node 0 reads 64.5.
 
 For example, with frames to peer 3 waiting and an acknowledgement pending for peer 5, the frame on
 the wire ends, a control frame to peer 5 goes next, and the frame to peer 3 follows it. If the
