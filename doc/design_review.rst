@@ -744,8 +744,7 @@ the fix now in the design or the specification, and the test or run that covers 
        added to a frame. A second sample of an open frame's slot 0 names the frame's peer through a
        select from flops. ``ack_in_i`` and the session-due term are registered, and the replay's
        read leaves out the beat leaving in its cycle. The second pick is formed in full for each
-       peer that can be shown. The front end's readies and descriptor read come from queues
-       (TT-01 to TT-03).
+       peer that can be shown.
      - ``make pnr PNR_UNITS=hsk_tx``, ``make synth``, tx unit list
    * - RV-21
      - Review of RV-20: with ``ack_sent_valid_o`` registered but the link state still sampled as the
@@ -775,31 +774,6 @@ the fix now in the design or the specification, and the test or run that covers 
        the cycle of its decision, as before, with the ports naming the open frame's peer from flops
        through a short select.
      - ``tx_session_open``, ``tx_ack_hold``, ``tx_ack_restart`` (tx unit)
-   * - TT-01
-     - A read for P waits in tx's grant queue while P restarts. Taken after the abandonment under P's
-       new generation, its old descriptor makes the fetch complete it locally, while complete's
-       abandonment sweep has already ended the tag it recorded as sent at the handshake.
-     - high
-     - A queued grant keeps the generation of its handshake, which is the one complete records. One
-       that waits across an abandonment is taken and skipped at the packer, and the fetch completes
-       it locally only when its descriptor is older than that generation.
-     - ``restart_burst``, ``peer_restart`` (top level), ``tx_small_1`` (tx unit)
-   * - TT-02
-     - An answer to P waits in tx's response queue while P's streams are abandoned. Taken under the
-       new generation it joins P's new stream, and a stale answer at the head waits for P's session
-       to come back while every other peer's answers queue behind it.
-     - high
-     - A queued answer keeps the generation of its handshake. A stale one is taken as soon as there
-       is room, without waiting for P's session, window or replay, and skipped at the packer, which
-       releases its data unit.
-     - ``tx_abandon_take`` (tx unit)
-   * - TT-03
-     - The queues add a cycle between the shaper's grant and the take, so AR to the first TX beat
-       goes from 8 to 9 cycles, against 10.
-     - low
-     - Accepted. The descriptor of the grant at the head is read in every cycle, so no further cycle
-       is added.
-     - ``latency`` (top level)
    * - TT-04
      - rx reports an acknowledgement for P in the cycle of P's session restart. With the register on
        the acknowledgement fields the replay control sees it together with the restart.

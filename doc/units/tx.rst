@@ -43,15 +43,9 @@ The unit has these parts:
 Fetch pipeline
 ^^^^^^^^^^^^^^
 
-Grants and responses first wait in two-entry queues, one for each. ``grant_ready_o`` and
-``rsp_ready_o`` are the queues' room, and ``desc_rd_valid_o`` and ``desc_rd_qid_o`` name the grant
-at the head of its queue, so that all of them come from flops. The descriptor of that grant is read
-in every cycle it waits, and the read of the cycle in which the front end takes it is the one that
-is used. A wasted read only steers the request table's write to the other bank, as any read does.
-The queues add one cycle from the handshake to the take.
-
-The front end takes at most one element a cycle, a grant or a response, from the heads of the
-queues. In the next cycle we build the element header and its CRC-16 from
+The front end takes at most one element a cycle, a grant or a response. The
+shaper's grant comes from flops, so the front end decides early in the cycle. A grant reads its
+descriptor in the accept cycle. In the next cycle we build the element header and its CRC-16 from
 the descriptor and read the mask and the touched data slots from the write-data buffer, all macros
 at once. In the third cycle the data arrives and the whole element (up to ten slots) is captured
 into the element queue. A response follows the same three stages with its data from the response
@@ -923,11 +917,13 @@ slot 0 (see Packing and frame ends). The list was made from the
 elaborated unit by following every input through combinational cells to the outputs, with
 registers and registered RAM reads as the end points.
 
-The readies to the shaper and the target and the descriptor read come from the front end's queues
-(see Fetch pipeline). Acknowledgement fields from rx (``ack_in_i``) are registered in the replay
-control, and MAC TX's TREADY takes part neither in the replay's line reads nor in the waits of
-Sessions and control frames, so none of them runs into the unit's state through deep logic in its
-own cycle. Incoming NAKs therefore start their replay a cycle later.
+The readies to the shaper and the target and the descriptor read are still decided in the cycle
+of the offer, from the grant's or response's peer and byte range, so they remain paths from the
+inputs to the outputs, whose slack is given with the layout results of the synthesis document. Acknowledgement
+fields from rx (``ack_in_i``) are registered in the replay control, and MAC TX's TREADY takes part
+neither in the replay's line reads nor in the waits of Sessions and control frames, so none of them
+runs into the unit's state through deep logic in its own cycle. Incoming NAKs therefore start their
+replay a cycle later.
 
 Synthesis of tx alone (``make synth`` with ``SYNTH_TOP=hsk_tx``, slow corner, ideal clock, wires by
 fan-out) meets the clock on every path, the worst by 9.0 ps from ``sess_up_i`` through the frame
