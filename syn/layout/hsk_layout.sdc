@@ -40,6 +40,20 @@ foreach input $inputs {
 set_input_delay -max $io_max -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 
+# Link state round trip
+# rx answers tx's link_peer with that peer's link state in the same cycle, so the round trip runs
+# from tx's frame choice through rx's 64-way select back into tx's slot 0. The two partner budgets
+# would give rx's select 550 ps of it, while tx's side of link_peer is a short select of its frame
+# choice registers. We move 120 ps of that side to rx: tx must put the peer out 120 ps earlier
+# than its other outputs, and rx takes it as arriving 120 ps earlier than its other inputs, so the
+# round trip keeps the same total.
+if {$::env(LAYOUT_UNIT) eq "hsk_rx"} {
+  set_input_delay -max [expr {$io_max - 120}] -clock clk [get_ports {link_peer_i[*]}]
+}
+if {$::env(LAYOUT_UNIT) eq "hsk_tx"} {
+  set_output_delay -max [expr {$io_max + 120}] -clock clk [get_ports {link_peer_o[*]}]
+}
+
 # Minimum input delay
 # Block inputs, rst_ni among them, get 0 ps as in the block constraints, since we know nothing of
 # the partner's launch. An input from another unit comes from one of its registers on the same
