@@ -304,30 +304,38 @@
     int ids[$] = '{0, 1, 2, 3};
     e2e_timeout = 20000;
     for (int node = 0; node < NumNodes; node++) begin
-      bit tx_open = 0;
-      bit rx_open = 0;
-      bit w_open = 0;
-      fork
-        mixed_traffic(400, parts, ids);
-        begin
-          longint unsigned start;
-          wait_cycles(600);
-          start = env.cycle;
-          while (!(tx_open && rx_open) && env.outstanding() != 0) begin
-            @(posedge clk);
-            if (mac_tx_req[node].tvalid && mac_tx_rsp[node].tready) tx_open = !mac_tx_req[node].t.last;
-            if (mac_rx_req[node].tvalid && mac_rx_rsp[node].tready) rx_open = !mac_rx_req[node].t.last;
-            if (fab_req[node].w_valid && fab_rsp[node].w_ready) w_open = !fab_req[node].w.last;
+      bit hit = 0;
+
+      // a round whose traffic drains before both streams are inside a frame gets another one
+      for (int round = 0; round < 4 && !hit; round++) begin
+        bit tx_open = 0;
+        bit rx_open = 0;
+        bit w_open = 0;
+        fork
+          mixed_traffic(400, parts, ids);
+          begin
+            longint unsigned start;
+            wait_cycles(600);
+            start = env.cycle;
+            while (!(tx_open && rx_open) && env.outstanding() != 0) begin
+              @(posedge clk);
+              if (mac_tx_req[node].tvalid && mac_tx_rsp[node].tready) tx_open = !mac_tx_req[node].t.last;
+              if (mac_rx_req[node].tvalid && mac_rx_rsp[node].tready) rx_open = !mac_rx_req[node].t.last;
+              if (fab_req[node].w_valid && fab_rsp[node].w_ready) w_open = !fab_req[node].w.last;
+            end
+            $display("MEASURE node%0d_round%0d_reset_inside_frames=%0d after_cycles=%0d w_burst_open=%0d",
+                     node, round, tx_open && rx_open, env.cycle - start, w_open);
+            if (tx_open && rx_open) begin
+              hit = 1;
+              reset_node(node, 1, 1);
+            end
           end
-          if (!(tx_open && rx_open)) begin
-            env.error($sformatf("node%0d was never inside a frame on both MAC streams at once", node), 1);
-          end
-          $display("MEASURE node%0d_reset_inside_frames=%0d after_cycles=%0d w_burst_open=%0d", node,
-                   tx_open && rx_open, env.cycle - start, w_open);
-          reset_node(node, 1, 1);
-        end
-      join
-      wait_idle();
+        join
+        wait_idle();
+      end
+      if (!hit) begin
+        env.error($sformatf("node%0d was never inside a frame on both MAC streams at once", node), 1);
+      end
       env.loss_ok[node] = 0;
       mixed_traffic(60, parts, ids);
       wait_idle();
