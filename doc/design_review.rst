@@ -798,3 +798,14 @@ the fix now in the design or the specification, and the test or run that covers 
      - A wait starts at 1 as though its first cycle were not stalled, so it never reads less than
        that age and at most one more after a stalled cycle.
      - ``tx_ack_hold``, ``tx_ack_many`` (tx unit), ``ack_two_way_bp`` (top level)
+   * - TT-07
+     - With grants and answers queued in front of tx's front end to take its readies off the ports,
+       a read accepted into the grant queue as node 0 restarted its session with node 1 waited for
+       that session. The shaper no longer held it and stopped asking for node 1, so no session
+       frame fell due and the session never came back (the watchdog of ``abandon_answer``). A
+       review also showed a held head blocking every other peer's grants, and a grant waiting across
+       an abandonment meeting a reused tag.
+     - high
+     - The queues are not in the design. The readies stay same-cycle paths, and tx's layout misses
+       setup on them (README, known issues).
+     - ``abandon_answer`` (top level), ``make pnr PNR_UNITS=hsk_tx``

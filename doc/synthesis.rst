@@ -169,10 +169,9 @@ about 100 ps of margin until the whole block is run.
 Synthesis results
 ^^^^^^^^^^^^^^^^^
 
-The figures below are from one ``make synth`` run on commit 12ae535. The RTL has changed since only
-where tx's acknowledgement-age width moved into the package with the same value. The netlist holds
-1,074,756 cells, 204,699 registers and 145 macros in 294,645 um2, and its sum is 34df2d0b73a73aff.
-The run took 259 s of CPU on three threads and 3.4 GB of memory.
+The figures below are from one ``make synth`` run on commit 0a8248c, whose RTL is that of this
+tree. The netlist holds 1,081,634 cells, 206,858 registers and 145 macros in 295,947 um2, and its
+sum is 3f5e0114a476258d. The run took 212 s of CPU on three threads and 3.3 GB of memory.
 
 .. list-table:: Worst path ending in each unit, whole block, slow corner, 3,000 ps
    :header-rows: 1
@@ -181,50 +180,49 @@ The run took 259 s of CPU on three threads and 3.4 GB of memory.
      - Slack (ps)
      - Endpoint
    * - csr
-     - +550.2
-     - ``u_counters.peer_count_q``
+     - +723.1
+     - ``u_decode.read_sel_q``
    * - ingress
-     - +46.5
+     - +141.4
      - ``u_caps.rd_open_q``
    * - shaper
-     - +198.0
-     - ``grant_entry_q``
+     - +59.1
+     - ``second_done_q``
    * - tx
-     - -108.2 (missed)
-     - ``u_ctrl.next_q``
+     - -1.2 (missed)
+     - lane 0 of the output queue, ``u_pack.u_out.gen_lane[0].lane_q``
    * - rx
-     - -18.3 (missed)
-     - ``u_frame.u_stream.stream_q``
+     - -31.2 (missed)
+     - ``u_frame.u_reserve.held_q``
    * - guard
-     - +232.1
+     - +181.6
      - ``g_port[1].s1_copy_q``
    * - target
-     - -115.4 (missed)
-     - address of a response descriptor macro in ``u_rsp.u_out``
+     - +271.2
+     - ``u_wr.done_q``
    * - complete
-     - +20.0
-     - ``u_rd_order.pick_id_q``
+     - +347.0
+     - ``u_tags.rd_resp_q``
    * - outputs
-     - +54.2
+     - +87.1
      - ``fab_rsp_o``
    * - from ``rst_ni``
      - +234.1
      - ``mac_rx_rsp_o[0]``
 
 A unit's row gives the worst path that ends in it, which may start in another unit. The block
-misses the clock by 115.4 ps, with -2,107 ps of total negative slack, in three units:
+misses the clock by 31.2 ps, with -45.0 ps of total negative slack, in two units:
 
-* The target's path runs from a write slot's element into the address of a response descriptor
-  macro.
-* tx's path is the second control-frame pick. It runs from the peer served a cycle before, through
-  the choice of the longest wait, into ``next_q``, and its nets of 36 to 68 loads are not buffered
-  before repair.
-* rx's path starts in tx's fetch stage and runs through tx's frame choice and ``ack_sent_valid``
-  into rx's stream state.
+* rx's path runs inside rx, from a response item register (``u_frame.item_q``) through the
+  reservation of its lines into ``u_reserve.held_q``, about 60 cells deep.
+* tx's path ends in lane 0 of the output queue, where a second sample of slot 0 is written.
 
-Synthesis also estimates the timing after layout, with wires, clock tree and port buffers, and
-that estimate meets the clock by 6 ps. The worst path from ``rst_ni`` runs through a buffer to the
-MAC receive ready, which is held low in reset.
+Both paths met the clock in a run of the tree before the last tx changes (c82c5a9, worst +0.7 ps in
+the shaper, rx +97.2 ps and tx +120.0 ps), and rx's RTL did not change between the two runs, so
+these misses are within the run-to-run spread described above. Synthesis also estimates the timing
+after layout, with wires, clock tree and port buffers, and that estimate misses the clock by 27 ps,
+on a path from ``fab_req_i`` to ``fab_rsp_o``. The layouts of rx and tx meet their register paths
+(Layout results).
 
 Layout
 ------
@@ -306,26 +304,37 @@ reasons below.
    * - rx
      - A tall core (aspect ratio 3.3) at 30% utilization and a placement density of 0.50, with
        one macro column a side, the banks balanced over the two sides, the pin faces of a column
-       aligned, and a soft placement blockage 8 um deep in front of the pins.
+       aligned, and a soft placement blockage 8 um deep in front of the pins. The MAC RX pins,
+       the ready and ``rst_ni`` are placed on the top edge and the clock pin halfway up the left
+       edge (``syn/layout/rx_pins.tcl``).
      - rx has 24 macros. In a square core they stand in two columns a side, and the 256-bit buses
        of each outer column must cross the inner one. Global routing needed about 1.5 times the
        tracks there, and wider channels still left over 200 violations on wires over the inner
        macros. In the tall core, cells packed against the pin faces left 782 violations, and the
        narrow register files, flush with the edge in a notch between wide macros, left 600 at
-       their pins.
+       their pins. With the pins spread over the outline, a MAC RX pin could lie hundreds of
+       microns from the parser, and its hold padding ran along that wire (-298 ps at ``WC``). The
+       top edge has no macro below it, so the parser is placed right behind its pins. The clock
+       pin in a corner added the height of the core to the latency of every register.
    * - target
-     - 35% utilization.
+     - 35% utilization, and 30 ps of hold margin in every repair.
      - The target has 44 macros, the most of any unit. At 40% it left 15,242 router violations on
-       wires over its response data buffer's macros, the same in two runs.
+       wires over its response data buffer's macros, the same in two runs. In the larger core the
+       routed wires left the write data of one response data buffer macro up to 18 ps less hold at
+       ``BC`` than the repair had estimated.
 
-The larger cores cost setup on the block inputs, as described under Ports and hold.
+The larger cores put block input pins further from their flops, as described under Ports and hold.
 
 Ports and hold
 ^^^^^^^^^^^^^^
 
 Each port partner gets 1,200 ps of the cycle, so a path from an input to an output has 550 ps inside
 the unit after the 50 ps of uncertainty. ``make io-paths IO_UNIT=<unit>`` lists those paths, and the
-unit documents give them.
+unit documents give them. One pair of ports has a budget of its own: rx answers tx's ``link_peer``
+with that peer's link state in the same cycle, through a 64-way select, while tx drives
+``link_peer`` from its frame-choice registers through a short select. 120 ps of that round trip
+therefore move from tx's output to rx's input (``syn/layout/hsk_layout.sdc``), which leaves the
+total of the round trip as it was.
 
 The credit is one figure for both corners and is bounded by the ``BC`` latency. An input from
 another unit therefore needs hold padding of about its ``WC`` latency less the credit, and a block
@@ -333,7 +342,8 @@ input needs the whole latency. That padding adds delay at the slow corner too, o
 that setup is timed on. An input that feeds deep logic is therefore registered first. The guard,
 for example, registers its staged rows from the CSR (``commit_i``) before the offset subtract. In a
 large or tall core the padding of a block input also runs along the wire from its pin to its flop,
-which is where rx and the target lose setup (Layout results).
+which is why rx keeps its MAC RX pins next to the parser and the target registers ``hbm_rsp_i``
+at the port (see the target document).
 
 Proofs
 ^^^^^^
@@ -355,9 +365,12 @@ don't care would be a weaker claim, and it is not used.
 Layout results
 ^^^^^^^^^^^^^^
 
-Every unit was laid out on this tree's RTL (see Synthesis results for the one later change), one at
-a time, with ``make pnr PNR_UNITS=<unit>`` on four or five threads. The commit is that of the tree
-that the run started from. Slacks are those of the clock's path group, and "equal" means that the
+Every unit was laid out with ``make pnr PNR_UNITS=<unit>``, one at a time, on four to six threads.
+The commit is that of the tree that the run started from. The RTL of each unit, and the layout
+files that it reads, are those of this tree: CSR, ingress, the shaper, the guard and complete did
+not change after eae2a65 (the package gained only constants that they do not use), the target's
+RTL and settings did not change after c82c5a9, and the later commits of this tree change
+documents and tests only. Slacks are those of the clock's path group, and "equal" means that the
 routed netlist was proved equal to the RTL with x free.
 
 .. list-table:: Unit layouts at full size
@@ -372,84 +385,84 @@ routed netlist was proved equal to the RTL with x free.
      - Proof
      - Wall time
    * - ``hsk_csr``
-     - 7760dce
+     - eae2a65
      - 42,114
      - 302.6 / 432.4
      - 56.0 / 37.8
      - yes, 0
      - equal
-     - 96 s
+     - 91 s
    * - ``hsk_ingress``
-     - 7760dce
+     - eae2a65
      - 103,741
      - 30.8 / 279.4
      - 86.5 / 28.1
      - yes, 0
      - equal
-     - 702 s
+     - 442 s
    * - ``hsk_shaper``
-     - 7760dce
+     - eae2a65
      - 121,807
      - 529.4 / 1,193.2
      - 62.1 / 27.8
      - yes, 0
      - equal
-     - 486 s
+     - 275 s
    * - ``hsk_tx``
-     - 0a77799
-     - 218,230
-     - -206.7 (missed) / 192.8
-     - 75.5 / 29.8
+     - 3caa77f
+     - 222,938
+     - -87.6 (missed) / 199.9
+     - 74.1 / 31.1
      - yes, 0
      - equal
-     - 580 s
+     - 745 s
    * - ``hsk_rx``
-     - 0a77799
-     - 132,512
-     - -298.0 (missed) / 190.5
-     - 73.4 / 27.7
+     - 3caa77f
+     - 134,071
+     - 14.2 / 310.7
+     - 63.0 / 14.4
      - yes, 0
      - equal
-     - 819 s
+     - 628 s
    * - ``hsk_guard``
-     - 7760dce
+     - eae2a65
      - 14,643
      - 286.9 / 429.2
      - 57.5 / 22.6
      - yes, 0
      - equal
-     - 75 s
+     - 86 s
    * - ``hsk_target``
-     - c9ecb27
-     - 194,032
-     - -383.1 (missed) / 339.0
-     - 36.6 / 14.6
+     - c82c5a9
+     - 191,245
+     - 34.5 / 400.3
+     - 61.2 / 2.9
      - yes, 0
      - equal
-     - 711 s
+     - 725 s
    * - ``hsk_complete``
-     - af5477a
+     - eae2a65
      - 241,811
      - 370.3 / 1,119.5
      - 72.0 / 32.5
      - yes, 0
      - equal
-     - 512 s
+     - 494 s
 
-CSR, ingress, the shaper, the guard and complete pass every check. rx, tx and the target route with
-no violation, meet hold at both corners and are proved equal, but miss setup at ``WC``:
+Seven units pass every check. tx routes with no violation, meets hold at both corners and is
+proved equal, but misses setup at ``WC`` by 87.6 ps (total -430.6 ps) on paths from the inputs to
+the outputs of its front end, the worst from ``rsp_i`` to ``rsp_ready_o``. The front end decides in
+the cycle of the offer whether it takes a grant or an answer, from its peer and byte range, so
+``grant_ready_o``, ``rsp_ready_o`` and ``desc_rd_valid_o`` have the 550 ps of a same-cycle path. Two-entry
+queues in front of it took those paths off the ports and met the clock (+99.2 ps at ``WC`` in a
+layout of the tree with them), but a grant could then wait in tx without bound while its peer's
+session was down, which hung a session restart, so they are not in this tree (see the tx
+document).
 
-* rx misses by 298.0 ps on input paths, the worst from MAC RX (239 endpoints, total -16,657 ps),
-  and by 4.3 ps between registers. In the tall core a MAC RX data pin can lie hundreds of microns from its
-  flop in the parser, and the hold padding for the 0 ps minimum input delay runs along that wire.
-* tx misses by 206.7 ps on 446 endpoints (total -15,526 ps), every one an output, while its
-  register-to-register paths meet the clock by 29.8 ps. The worst path runs from the fetch stage's
-  descriptor pointer through the frame choice to ``ack_sent_valid_o``, and the others end in the
-  outputs that go back to rx and the front end. These paths need a register on one side, which is
-  a change to tx's RTL.
-* The target misses by 383.1 ps on 47 endpoints (total -6,281 ps), the worst from ``hbm_rsp_i``
-  into the read data FIFO, and by 16.3 ps between registers. As in rx, the larger core puts the
-  input pins further from their flops.
+The report check reads slack, routing, the router's DRC count, the constraints and the credit. It
+does not read the electrical limits that the flow's final report lists. There the target has 744
+pins over the 320 ps slew limit (the worst at 733 ps), ingress 11 (the worst by 194 ps), and the
+guard and tx one each (by 25 and 13 ps). The other units have none.
 
 ``make pnr-credit`` over these eight layouts passes, with the CSR's 103.6 ps as the earliest ``BC``
 latency against the 100 ps credit.
@@ -462,4 +475,5 @@ Not run
 * A layout of any unit at a reduced size.
 * A layout of rx in a core closer to square, with macros in rows along the top and bottom as well as
   in the side columns.
+* A check of the electrical limits (slew, capacitance, fan-out) in the layouts.
 * Whole-block timing at the fast corner. Hold is timed only in the unit layouts.

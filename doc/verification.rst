@@ -1647,16 +1647,62 @@ whole top-level list passing apart from the known issues of the README.
      - 9, 384 and 12 frames, each taken at its first arrival. The last answers 601, 637 and 578
        cycles after the burst began, against 619, 899 and 676. Before: frames 5 to 9 dropped twice
        each (pools) and 8 to 12 once (mixed). Frames of one answer passed before too.
-   * - one_way_reads, one_way_reads_256, write_packing, dense_answers
+   * - write_packing, dense_answers
      - pass
-     - 29.39 and 64.82 bytes a cycle (28.90 and 64.92 before), 57.28 with 3.99 writes a frame
-       (unchanged), and 32.00, 31.54 and 30.77 with 23, 6 and 4 answers a frame.
+     - 57.02 bytes a cycle with 3.93 writes a frame, and 32.00, 31.54 and 30.77 with 23, 6 and 4
+       answers a frame.
 
 In the tx unit list ``tx_ack_hold``, ``tx_ack_long_frame``, ``tx_ack_many`` and ``tx_ack_restart``
-pass within 12 cycles of rx's report. ``tx_ack_replay`` reports 13 cycles, the replayed-frame case
-of the README's known issues. The rx unit tests ``rx_rsp_dense_14`` and ``rx_rsp_backlog_15`` took
-every frame, with at most 377 items queued and 249 ring beats held, and ``rx_rsp_overrun_16``
-answered each overrun arrival of the expected frame with NAK(expected).
+pass within 16 cycles of the answered frame's end. The rx unit tests ``rx_rsp_dense_14`` and
+``rx_rsp_backlog_15`` took every frame, with at most 377 items queued and 249 ring beats held, and
+``rx_rsp_overrun_16`` answered each overrun arrival of the expected frame with NAK(expected).
+
+Acknowledgements behind replays and long frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check tx's rules for long replays and for the frame that carries news to its own peer
+(RV-16 to RV-19 and RV-23 in the design review). The top-level tests were written from the
+specification and each failed on the tree before those rules. The figures are from ``make test`` on
+the merged tree, with every unit list and the whole top-level list passing apart from the known
+issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - ack_replay_other, ack_replay_other_2
+     - pass
+     - 1,099 and 1,166 frames, none late, the worst 15. Before: 2 late in each, the worst 17,
+       behind 11-beat replays to node 2.
+   * - ack_same_peer_writes, ack_same_peer_writes_2
+     - pass
+     - 3,607 and 3,610 frames, none late, the worst 16. Before: 2 and 1 late, the worst 18.
+   * - ack_replay_storm, ack_replay_storm_12, ack_replay_storm_rsp
+     - pass
+     - 4,463, 5,167 and 1,752 frames, none late, the worst 15, 16 and 16, with 31, 41 and 9 frame
+       ends a hundred cycles, 67 replays of 11 beats and 18 of 12. 353, 449 and 279 writes to node
+       2 with no SLVERR, and the probe read to the other peer on the wire within 456 cycles.
+       Before: 23, 20 and 15 late, the worst 17, 18 and 17.
+   * - ``tx_ack_replay_open``, ``tx_ack_stage``, ``tx_ack_replay`` (tx unit)
+     - pass
+     - The two timelines of the design review at tx's ports, within 16 cycles of the frame's end.
+       Before: 17 and 18 cycles, and ``tx_ack_replay`` 13 cycles from rx's report.
+   * - ``tx_ack_soon_always`` (tx unit)
+     - pass
+     - Frame ends announced in every cycle: the long replay opens after its 64-cycle wait. Before:
+       no replay in 10,000 cycles.
+   * - reset_mid_frame
+     - pass
+     - Node 1's first round of traffic drained before it was inside a frame on both MAC streams,
+       so the test now runs up to four rounds a node, and node 1 was reset in its second.
+   * - one_way_reads, one_way_reads_256
+     - known issue, pass
+     - 28.76 bytes a cycle, below the 28.8 floor, and 64.00. Over seeds 110 to 117 the 32-byte
+       figure reads 28.24 to 28.85 (28.19 to 29.39 on the tree before), and over seeds 111 to 116
+       the 256-byte figure 63.18 to 65.64 (63.39 to 65.95 before).
 
 Not yet covered
 ---------------

@@ -625,18 +625,16 @@ after the read, and the frame end compares two four-bit counts. A peer's restart
 from its own flops, so the peer number of ``peer_down`` only enables the write and no 64-way select
 of the table follows it.
 
-In the whole-block synthesis of the current tree at the slow corner (``make synth``) rx's worst
-path misses the clock by 124 ps. It runs from tx's acknowledgement-sent flag, which arrives about
-2,070 ps into the cycle, through the clear of the pending bits into the stream state
-(``u_frame.u_stream.stream_q``). In a synthesis of rx alone (``make synth SYNTH_TOP=hsk_rx``) the
-worst path misses by 269 ps and runs from the claim counts (``claim_i``) through the lane chain of
-reservation decisions, in which each lane is decided after the lanes before it, into the held counts
-(``u_frame.u_reserve.held_q``). The reserved needs of a beat are summed as a tree of narrow adds, and
-the sum selects among the held count less the pushes plus each possible sum, formed from flops, so no
-add follows the lane chain, but the chain itself still sets the path. Two runs of one tree give the
-same netlist, but a change of RTL in any unit draws every unit's cells anew, so these figures move
-by up to 300 ps from one tree to the next. Cutting the lane chain (deciding the lanes of a beat
-against counts of the beat before, with the held count corrected a cycle later) is not done.
+In the whole-block synthesis at the slow corner (``make synth``, synthesis document, Synthesis
+results) rx's worst path misses the clock by 31.2 ps. It runs from a response item register through
+the lane chain of reservation decisions, in which each lane is decided after the lanes before it,
+into the held counts (``u_frame.u_reserve.held_q``). The reserved needs of a beat are summed as a
+tree of narrow adds, and the sum selects among the held count less the pushes plus each possible
+sum, formed from flops, so no add follows the lane chain, but the chain itself still sets the path.
+A change of RTL in any unit draws every unit's cells anew, so this slack moves by up to 300 ps from
+one tree to the next (it was +97.2 ps on a tree with the same rx). rx's layout meets it. Cutting
+the lane chain (deciding the lanes of a beat against counts of the beat before, with the held count
+corrected a cycle later) is not done.
 
 Combinational paths
 ^^^^^^^^^^^^^^^^^^^
@@ -676,16 +674,10 @@ the layout constraints' port budgets. The table gives the worst slack of each.
      - +427 ps
      - A landing line read is granted unless the parser writes the same bank in that cycle.
 
-Before these changes two paths missed their budgets. ``guard_hold_i`` reached ``guard_req_o``
-(-123 ps), because the hold also chose between the queue head and the direct lookup, which
-steered every field of the request. The choice no longer looks at the hold (see Request lanes).
-``link_peer_i`` to ``link_state_o`` missed by 28 ps on the acknowledgement fields. Picked in two
-levels, those fields now have +84 ps, and the worst bit of the path is a session field at +49 ps.
-This path keeps little margin, and the synthesis draws it anew whenever any text of rx changes. A
-variant that also picked the session fields in two levels gave only +10 ps, so we kept the plain
-select for them. The path would go away if rx registered the state of the peer it was asked for and
-tx took it a cycle after it opens slot 0. tx already adds the link state's share of the slot 0 CRC
-in that later cycle, but the change is in tx and has not been made.
+``link_peer_i`` to ``link_state_o`` keeps little margin: the acknowledgement fields are picked in
+two levels, the session fields in one. The layout gives this pair of ports a budget of its own
+(synthesis document, Ports and hold). The path would go away if rx registered the state of the peer
+it was asked for and tx took it a cycle later, which would add a cycle to every frame's slot 0.
 
 Verification
 ^^^^^^^^^^^^

@@ -622,10 +622,9 @@ with the block's port budgets, finds only this path: two cells, 188 ps from the 
 
 In ``make synth`` (whole block, slow corner, ideal clock, wires estimated from fan-out) the target
 has about 191,000 cells and 42,200 um2, most of it in the 512 response entries. Its worst path meets
-the 3.0 ns clock by 226 ps. That path runs from an R beat in the port register through the lookups
-of its unit into an atomic's status. The write release, whose path from a write slot into a
-descriptor RAM's address missed the clock before the release was decided per slot, has over
-1,000 ps of slack in a synthesis of the unit alone.
+the 3.0 ns clock by 271 ps, into the write completion flags (``u_wr.done_q``). The write release,
+decided per slot, has over 1,000 ps of slack from a write slot into a descriptor RAM's address in a
+synthesis of the unit alone.
 
 Several stages are there for timing alone: completions are registered twice on their way into the
 lists, a pop reads its descriptor a cycle later, a frame list keeps its peer, a queued write's

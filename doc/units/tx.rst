@@ -919,7 +919,12 @@ registers and registered RAM reads as the end points.
 
 The readies to the shaper and the target and the descriptor read are still decided in the cycle
 of the offer, from the grant's or response's peer and byte range, so they remain paths from the
-inputs to the outputs, whose slack is given with the layout results of the synthesis document. Acknowledgement
+inputs to the outputs, whose slack is given with the layout results of the synthesis document.
+A two-entry queue in front of the front end would take them off the ports, but a grant accepted
+into it can wait there without bound while its peer's session is down, and the shaper, which no
+longer holds the grant, stops asking for the peer, so no session frame falls due and the session
+never comes back. A held head would also block every other peer's grants. We therefore keep the
+handshake in the cycle of the take. Acknowledgement
 fields from rx (``ack_in_i``) are registered in the replay control, and MAC TX's TREADY takes part
 neither in the replay's line reads nor in the waits of Sessions and control frames, so none of them
 runs into the unit's state through deep logic in its own cycle. Incoming NAKs therefore start their
