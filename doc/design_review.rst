@@ -10,7 +10,10 @@ shaper's grant path, tx's opening take, the HBM read IDs, the complete unit's ba
 plans for pooled response units and for a tx front end of two elements a cycle) were reviewed
 again from the requirements and the plan alone, and that review's cases are marked RV. Rows marked
 PD are faults that were shown at the block's ports after the units had been laid out, and the fixes
-for them were reviewed in the same way (RV-08 onward). Each row gives the failing case, its severity,
+for them were reviewed in the same way (RV-08 onward). The cases of the target's registered HBM
+inputs and its write release settled off the pick are marked TP, and rows marked TT come from the
+registers and queues that moved tx's input and output paths off the slow corner's limits. Each row
+gives the failing case, its severity,
 the fix now in the design or the specification, and the test or run that covers it. A test named here that does not pass yet is listed with its reason in the README's known issues.
 
 .. list-table::
@@ -630,8 +633,8 @@ the fix now in the design or the specification, and the test or run that covers 
        back for two cycles after each frame end on MAC RX would cover a single frame end, but not
        news that keeps arriving every other cycle, and it starves replays without a cap.
      - medium
-     - Not changed. It is listed in the README's known issues.
-     - ``tx_ack_replay`` (tx unit, known issue)
+     - Fixed by RV-16, with the wait bounded by RV-18.
+     - ``tx_ack_replay`` (tx unit)
    * - RV-13
      - Review of PD-13: with slot 0 taken again, one frame can be counted twice in
        ``CNT_NAK_TX``, or a NAK counted that the refreshed slot 0 replaced with a newer ACK.
@@ -653,3 +656,156 @@ the fix now in the design or the specification, and the test or run that covers 
      - An in-order frame that overran is answered NAK(expected) at every such arrival, and gap NAKs
        stay once per value.
      - ``rx_rsp_overrun_16`` (rx unit), ``make model`` (``rx_responses``, ``overrun_timed``)
+   * - TP-01
+     - A write refused by the guard posts its fail answer, which the completion path takes in the
+       cycle after the allocation. The entry's state is only set up at the end of that cycle, so the
+       answer would be routed by the frame number and source of the entry's previous use.
+     - high
+     - A fail answer taken in that cycle takes the frame number and source from the allocation
+       registers, as an atomic's already did.
+     - ``target_random_1`` to ``_3`` and ``target_stress`` (target unit), ``a_comp_used``
+   * - TP-02
+     - A session restart of a write's source falls in the cycle between its allocation and its
+       set-up. The restart marks only entries in use, so it misses the new entry, and the answer of
+       the abandoned session reaches tx.
+     - high
+     - The set-up drops the entry for a restart of the allocation cycle (registered) and of its own
+       cycle.
+     - ``target_restart``, ``target_late_restart`` and ``target_abandon_head`` (target unit)
+   * - TP-03
+     - With R registered at the port and RREADY taken from the buffer's count alone, a beat accepted
+       while the buffer has one free entry, with another beat in the port register, finds no room a
+       cycle later.
+     - high
+     - RREADY (and BREADY) counts the registered beat as taken.
+     - ``a_r_room`` and ``a_b_room``, ``target_random_1`` (R and B held by the target's ready)
+   * - TP-04
+     - An atomic's R looks up its unit and slots in the port register. If it arrived there before
+       the atomic's unit and slots were recorded, it would be written into another unit.
+     - medium
+     - Not changed. The unit is recorded the cycle after the release and the slots the cycle after
+       that, while the AW leaves at the earliest the cycle after the release and R follows its
+       handshake, so the R is in the port register in the cycle the slots appear at the earliest.
+     - ``atomics`` (top level), ``target_random_1`` to ``_3`` (target unit), ``a_r_write_known``
+   * - RV-16
+     - Node 0 writes 256-byte blocks to Q in frames of 11 beats, one in eight is lost and replayed,
+       and P sends one-beat frames at random. A replay to Q opened in the cycle P's news appeared.
+       P's control frame followed the 11-beat replay and left 17 cycles after P's frame. With the
+       news for Q itself, the replay had sampled Q's old acknowledgement.
+     - medium
+     - rx announces every request or response frame end two cycles before its news can be pending
+       (``ack_soon``). The replay buffer marks frames of 11 lines or more, and such a replay opens
+       only when no news can appear in its first two cycles. Nothing new opens while it waits.
+     - ``tx_ack_replay_open``, ``tx_ack_replay`` (tx unit)
+   * - RV-17
+     - Node 0 and P write 64-byte blocks to each other. A request frame of 10 beats to P was not cut
+       for P's news, on the assumption that the next frame to P leaves right after it. At its end
+       the control frame for P gave way to a response frame to P whose element was still being
+       fetched. That frame opened empty and showed its first beat three cycles later, 18 cycles after
+       P's frame.
+     - medium
+     - A due control frame gives way only to a frame to its peer that shows slot 0 as early: a
+       replay that opens in that cycle, or a data frame whose first element is queued and joins
+       slot 0 as it opens. A data frame with a larger element, or one whose element is still being
+       fetched, takes its place only while the news is at most 6 cycles old.
+     - ``tx_ack_stage`` (tx unit)
+   * - RV-18
+     - Review of RV-16: a replay of 12 beats is due to Q while P sends one-beat request frames every
+       three cycles. Each frame end holds the replay for two cycles and its control frame takes the
+       third, so the replay never opens. Nothing new opens either, so the node sends only control
+       frames until P's 256 read tags are outstanding (about 770 cycles, about 6,000 with the load
+       spread over eight peers). Capping frames at 40 slots would remove the wait.
+     - medium
+     - A long replay held back for 64 cycles (``AckLongWait``) opens all the same. Under frame ends
+       on MAC RX at most four cycles apart for that long, an acknowledgement announced in its first
+       two cycles then leaves up to two cycles late (17 or 18 cycles after its frame). A cap of 40
+       slots would remove the wait but breaks the four 256-byte writes a frame that the requirements
+       ask for.
+     - ``tx_ack_soon_always`` (tx unit)
+   * - RV-19
+     - Review of RV-17: a 64-byte write to P (four slots) is queued as a frame to P ends at age 10.
+       The control frame gives way, but the write does not join slot 0 in the opening cycle, so the
+       first beat leaves a cycle later than the control frame would, at age 13.
+     - medium
+     - A queued element of three slots at most joins slot 0 as the frame opens and always gives
+       way. A larger one takes the control frame's place only while the news is at most 7 cycles
+       old, so its first beat still leaves within 12 cycles.
+     - ``tx_ack_stage`` (tx unit)
+   * - RV-20
+     - tx laid out alone misses setup at the slow corner. The worst path runs from the element
+       queue's read pointer through the frame choice to ``ack_sent_valid_o``, with ``sess_up_i``
+       into the same choice. Most failing endpoints are registers fed from inputs: ``ack_in_i`` into
+       the window adders, ``peer_wanted_i`` and ``sess_up_i`` into the control-frame picks, and
+       TREADY into the replay's line reads. In whole-block synthesis the second control-frame pick
+       misses at ``next_q``.
+     - medium
+     - ``link_peer_o``, ``ack_sent_valid_o`` and ``ack_sent_peer_o`` come from flops a cycle after
+       the frame choice, and slot 0 is completed with the link state in that cycle, so no cycle is
+       added to a frame. A second sample of an open frame's slot 0 names the frame's peer through a
+       select from flops. ``ack_in_i`` and the session-due term are registered, and the replay's
+       read leaves out the beat leaving in its cycle. The second pick is formed in full for each
+       peer that can be shown.
+     - ``make pnr PNR_UNITS=hsk_tx``, ``make synth``, tx unit list
+   * - RV-21
+     - Review of RV-20: with ``ack_sent_valid_o`` registered but the link state still sampled as the
+       frame opens, rx would clear in the next cycle news that a frame end of the sample cycle had
+       set, and ``ack_pending_i`` would show the sampled peer as due for one more cycle.
+     - medium
+     - ``link_peer_o`` is registered too, so rx shows, tx samples and rx clears in the same cycle,
+       as before. ``hsk_tx_ctrl`` leaves that peer's ``ack_pending_i`` out for the sampling cycle,
+       whose news the sample carries.
+     - ``ack_sent_cycle``, ``ack_two_way`` (top level), tx unit list
+   * - RV-23
+     - Review of RV-17 and RV-20: a frame to P closes because the output would run dry, in the cycle
+       its last element is packed, with news for P at an age that ``own_take`` allowed. The control
+       frame for P opened only in the next cycle, a cycle later than ``own_take`` assumes.
+     - low
+     - A due control frame opens in the cycle of every frame end. With the frame choice registered
+       towards rx, TREADY in that close reaches registers only. No frame opens after a frame that
+       ends in the cycle of a second sample of its slot 0, so that two samples never meet.
+     - ``tx_ack_stage``, ``tx_ack_restart`` (tx unit)
+   * - RV-22
+     - Review of RV-20: a frame whose slot 0 is completed in the cycle of rx's session restart or
+       the next, or in the cycle after our own restart, samples the new session with a sequence
+       number of the old stream. A second sample of slot 0 taken a cycle after its decision would
+       let the first beat leave without it, unless that beat is held for a cycle.
+     - medium
+     - Such a frame becomes a control frame as its slot 0 is completed. A second sample is taken in
+       the cycle of its decision, as before, with the ports naming the open frame's peer from flops
+       through a short select.
+     - ``tx_session_open``, ``tx_ack_hold``, ``tx_ack_restart`` (tx unit)
+   * - TT-04
+     - rx reports an acknowledgement for P in the cycle of P's session restart. With the register on
+       the acknowledgement fields the replay control sees it together with the restart.
+     - low
+     - The replay control ignores it, which leaves the same counts, because the restart returns
+       every ended frame. A NAK or BUSY acts a cycle later, which no bound limits.
+     - ``tx_ack_restart``, ``tx_session_open`` (tx unit), ``busy_not_down``, ``restart_burst`` (top
+       level)
+   * - TT-05
+     - A replayed frame reads its next line without counting the beat that leaves in the same
+       cycle. With the output full the read waits a cycle, which could leave the output empty inside
+       the frame.
+     - medium
+     - Reads go on every cycle while two or three beats are queued, so the output never runs dry
+       before the frame's last line.
+     - ``a_tvalid_in_frame`` (assertion in the packer), ``link_drop``, ``packed_replay`` (top level)
+   * - TT-06
+     - The control-frame waits take MAC TX's stall from a register. A wait that started in a
+       stalled cycle and counted the stall a cycle late would read one less than the age that the
+       acknowledgement bound counts.
+     - medium
+     - A wait starts at 1 as though its first cycle were not stalled, so it never reads less than
+       that age and at most one more after a stalled cycle.
+     - ``tx_ack_hold``, ``tx_ack_many`` (tx unit), ``ack_two_way_bp`` (top level)
+   * - TT-07
+     - With grants and answers queued in front of tx's front end to take its readies off the ports,
+       a read accepted into the grant queue as node 0 restarted its session with node 1 waited for
+       that session. The shaper no longer held it and stopped asking for node 1, so no session
+       frame fell due and the session never came back (the watchdog of ``abandon_answer``). A
+       review also showed a held head blocking every other peer's grants, and a grant waiting across
+       an abandonment meeting a reused tag.
+     - high
+     - The queues are not in the design. The readies stay same-cycle paths, and tx's layout misses
+       setup on them (README, known issues).
+     - ``abandon_answer`` (top level), ``make pnr PNR_UNITS=hsk_tx``

@@ -50,40 +50,40 @@ Testbench
      - Delivers frames as beats, paced at 200 Gb/s, with TUSER set on the last beat of a bad
        frame. It can insert bubbles inside a frame. It flags TREADY low at any edge after reset.
    * - Switch
-     - Store and forward, routed by destination MAC, one FIFO per output. Knobs for drop,
-       corruption (one byte flipped, bad FCS), truncation (bad FCS), dropping control frames
-       (lost acknowledgements), random delay and an extra delay for frames that carry
-       acknowledgements are all off by default. A test can also fault chosen request frames:
-       the next frames that hold a read get a bad FCS after a stall before their last beat, and
-       the next frames that hold a write are cut inside that write's data. For single tests it
-       can also cut the path between two nodes, drop the next control frames of a pair, hold
-       request frames until the test releases them, and deliver copies of control or request
-       frames again after a delay (a late copy joins its output queue when due, so later frames
-       can overtake it). The switch can also hand a node's frames for one peer to the peer
-       model instead, and cut the first element of a chosen kind inside its last slot, keeping a
-       set number of its bytes, while the FCS stays good. Such a frame reaches MAC RX whole in
-       its beats, with TUSER low, but with a data slot cut short.
+     - Store and forward, routed by destination MAC, one FIFO per output. Knobs for drop, corruption
+       (one byte flipped, bad FCS), truncation (bad FCS), dropping control frames (lost
+       acknowledgements), random delay and an extra delay for frames that carry acknowledgements are
+       all off by default. A test can also fault chosen request frames: the next frames that hold a
+       read get a bad FCS after a stall before their last beat, and the next frames that hold a
+       write are cut inside that write's data. For single tests it can also cut the path between two
+       nodes, lose a share of one pair's request frames, drop the next control frames of a pair,
+       hold request frames until the test releases them, and deliver copies of control or request
+       frames again after a delay (a late copy joins its output queue when due, so later frames can
+       overtake it). The switch can also hand a node's frames for one peer to the peer model
+       instead, and cut the first element of a chosen kind inside its last slot, keeping a set
+       number of its bytes, while the FCS stays good. Such a frame reaches MAC RX whole in its
+       beats, with TUSER low, but with a data slot cut short.
    * - Peer model
-     - ``tb_peer`` (``dv/tb/hsk_tb_peer.svh``) plays one far end of a node, written from the
-       frame format. It either stands in for a node (the switch diverts the node's frames for
-       that peer to the model and cuts the real node's path), or takes a peer number that no
-       node has, such as peers 13, 29, 43 and 58. It keeps a session with the node and both
-       go-back-N streams with a window of 64 frames. It replays from a NAK at once, from a BUSY
-       after its backoff, and from the oldest unacknowledged frame when its own retransmit timer
-       expires, and it NAKs a gap once and acknowledges after a set wait. Reads of the node are
-       answered at once from the reference memory, through the guard rows of the node the model
-       stands in for, and the answers are packed into response frames of up to a set number of
-       answers, which may wait a set time to fill. A test can queue request frames that it built
-       itself, for example a read header in a chosen slot behind writes, or let the model send
-       random reads and writes of 32 and 64 bytes from given partitions, up to 24 open. Their
-       writes join the reference model in send order, and their answers are checked for tag,
-       generation, partition, bytes, status and data. The model flags a frame from the node with
-       a bad link header or element CRC, a change of the node's session, and a node that stops
-       echoing the model's session. A stand-in hands each frame straight to the node's MAC RX
-       once the last one is taken. A wire-paced model shares MAC RX with the switch, so its
-       frames take the switch latency and follow each other at 75 bytes a cycle plus 24 bytes a
-       frame. The model runs once a cycle between clock edges and prints its counts in a
-       ``PEER`` line.
+     - ``tb_peer`` (``dv/tb/hsk_tb_peer.svh``) plays one far end of a node, written from the frame
+       format. It either stands in for a node (the switch diverts the node's frames for that peer to
+       the model and cuts the real node's path), or takes a peer number that no node has, such as
+       peers 13, 29, 43 and 58. It keeps a session with the node and both go-back-N streams with a
+       window of 64 frames. It replays from a NAK at once, from a BUSY after its backoff, and from
+       the oldest unacknowledged frame when its own retransmit timer expires, and it NAKs a gap once
+       and acknowledges after a set wait. Reads of the node are answered at once from the reference
+       memory, through the guard rows of the node the model stands in for, and the answers are
+       packed into response frames of up to a set number of answers, which may wait a set time to
+       fill. A test can queue request frames that it built itself, for example a read header in a
+       chosen slot behind writes, or let the model send random reads and writes of 32 and 64 bytes
+       from given partitions, up to 24 open, or reads of one size only, with a wait between its
+       request frames drawn from a set range. Their writes join the reference model in send order, and their answers
+       are checked for tag, generation, partition, bytes, status and data. The model flags a frame
+       from the node with a bad link header or element CRC, a change of the node's session, and a
+       node that stops echoing the model's session. A stand-in hands each frame straight to the
+       node's MAC RX once the last one is taken. A wire-paced model shares MAC RX with the switch,
+       so its frames take the switch latency and follow each other at 75 bytes a cycle plus 24 bytes
+       a frame. The model runs once a cycle between clock edges and prints its counts in a ``PEER``
+       line.
    * - Wire monitor
      - Reads slot 0 of every frame a node sends, with the cycle of each beat. It counts NAK,
        BUSY and control frames per node pair, marks replays (a request frame whose sequence
@@ -728,6 +728,47 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        frames of four writes, 11 beats). The model answers each write in a frame of its own and
        sends request frames of one read at random times.
      - The same acknowledgement bound, and every write executed once in the model's memory.
+   * - ack_replay_other, ack_replay_other_2
+     - For 20,000 cycles node 0 writes 256-byte blocks to node 2 as fast as its fabric takes them
+       (request frames of four writes, 11 beats). The switch loses one in eight of those frames,
+       on that path only (``+loss=125``, per mille), so node 2 NAKs the gaps and node 0 replays
+       them. The peer model in place of node 1 sends request frames of one 32-byte read, 5 to 40
+       cycles apart. The two tests differ in seed.
+     - The same acknowledgement bound for every frame that node 0 takes from the model and from
+       node 2, at least one frame lost and replayed, every read answered once and every write
+       executed once.
+   * - ack_same_peer_writes, ack_same_peer_writes_2
+     - For 20,000 cycles nodes 0 and 1 write 64-byte blocks to each other as fast as their fabric
+       ports take them, 8 writes in flight in each of 8 partitions on each side (``+per_part``),
+       so each link carries one node's request frames and the other's response frames. The two
+       tests differ in seed.
+     - The same acknowledgement bound for every frame that node 0 takes from node 1, and every
+       write executed once.
+   * - ack_replay_storm, ack_replay_storm_12, ack_replay_storm_rsp
+     - For 12,000 cycles node 0 writes 256-byte blocks to node 2 as fast as its fabric takes them
+       (request frames of four writes, 11 beats), and the switch loses one in eight of those frames
+       on that path only, so node 0 keeps replaying long frames. Meanwhile short frames end on node
+       0's MAC RX back to back. In ack_replay_storm four wire-paced peer models (peers 13, 29, 43
+       and 58) send request frames of one 32-byte read with no wait of their own, up to 16 open
+       each (``+storm_open``), and node 1 sends node 0 a 32-byte read every 2 cycles
+       (``+node1_gap``). ack_replay_storm_12 writes 32-byte blocks instead (``+write_bytes=32``),
+       so that the replayed frames have 12 beats. In ack_replay_storm_rsp (``+storm=responses``)
+       the storm is made of answers: node 0 also reads 32 bytes from the peer model in place of
+       node 1, 192 reads open (``+read_per_part=24`` in 8 partitions), and the model answers each
+       at once in a response frame of its own. Here node 0 keeps 96 writes open
+       (``+per_part=12``), so that the write tags never run out and hold back the reads at the
+       fabric port. Two partitions of node 0 send one 32-byte read every 400 cycles
+       (``+probe_gap``), one to node 2 and one to the other peer.
+     - The same acknowledgement bound for every frame that node 0 takes from node 2 and from every
+       other sender, at least one frame lost and replayed (and, with 32-byte writes, a 12-beat
+       frame replayed), every write to node 2 answered OKAY and executed once, and every read
+       answered once. The probe read to the other peer reaches the wire within the
+       loaded-latency target of 1,600 cycles of its acceptance. The probe to node 2 is reported
+       against the same figure but not failed, because the specification bounds no wait behind
+       go-back-N replays on a lossy path. The test also reports the storm's frame rate, the worst
+       wait of the backlogged writes from acceptance to the wire, the worst wait from a NAK of
+       node 2 to the replay it asks for, and the longest stretch without a request frame to node
+       2 while writes to it were open.
    * - rsp_error_burst
      - ``E2E_TIMEOUT`` 30,000 at node 0 and ``RTX_TIMEOUT`` 2,048 at the peer model. Node 0 sends
        256 reads of 32 bytes, the model refuses each with SLVERR and holds the answers, then sends
@@ -1606,16 +1647,62 @@ whole top-level list passing apart from the known issues of the README.
      - 9, 384 and 12 frames, each taken at its first arrival. The last answers 601, 637 and 578
        cycles after the burst began, against 619, 899 and 676. Before: frames 5 to 9 dropped twice
        each (pools) and 8 to 12 once (mixed). Frames of one answer passed before too.
-   * - one_way_reads, one_way_reads_256, write_packing, dense_answers
+   * - write_packing, dense_answers
      - pass
-     - 29.39 and 64.82 bytes a cycle (28.90 and 64.92 before), 57.28 with 3.99 writes a frame
-       (unchanged), and 32.00, 31.54 and 30.77 with 23, 6 and 4 answers a frame.
+     - 57.02 bytes a cycle with 3.93 writes a frame, and 32.00, 31.54 and 30.77 with 23, 6 and 4
+       answers a frame.
 
 In the tx unit list ``tx_ack_hold``, ``tx_ack_long_frame``, ``tx_ack_many`` and ``tx_ack_restart``
-pass within 12 cycles of rx's report. ``tx_ack_replay`` reports 13 cycles, the replayed-frame case
-of the README's known issues. The rx unit tests ``rx_rsp_dense_14`` and ``rx_rsp_backlog_15`` took
-every frame, with at most 377 items queued and 249 ring beats held, and ``rx_rsp_overrun_16``
-answered each overrun arrival of the expected frame with NAK(expected).
+pass within 16 cycles of the answered frame's end. The rx unit tests ``rx_rsp_dense_14`` and
+``rx_rsp_backlog_15`` took every frame, with at most 377 items queued and 249 ring beats held, and
+``rx_rsp_overrun_16`` answered each overrun arrival of the expected frame with NAK(expected).
+
+Acknowledgements behind replays and long frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check tx's rules for long replays and for the frame that carries news to its own peer
+(RV-16 to RV-19 and RV-23 in the design review). The top-level tests were written from the
+specification and each failed on the tree before those rules. The figures are from ``make test`` on
+the merged tree, with every unit list and the whole top-level list passing apart from the known
+issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - ack_replay_other, ack_replay_other_2
+     - pass
+     - 1,099 and 1,166 frames, none late, the worst 15. Before: 2 late in each, the worst 17,
+       behind 11-beat replays to node 2.
+   * - ack_same_peer_writes, ack_same_peer_writes_2
+     - pass
+     - 3,607 and 3,610 frames, none late, the worst 16. Before: 2 and 1 late, the worst 18.
+   * - ack_replay_storm, ack_replay_storm_12, ack_replay_storm_rsp
+     - pass
+     - 4,463, 5,167 and 1,752 frames, none late, the worst 15, 16 and 16, with 31, 41 and 9 frame
+       ends a hundred cycles, 67 replays of 11 beats and 18 of 12. 353, 449 and 279 writes to node
+       2 with no SLVERR, and the probe read to the other peer on the wire within 456 cycles.
+       Before: 23, 20 and 15 late, the worst 17, 18 and 17.
+   * - ``tx_ack_replay_open``, ``tx_ack_stage``, ``tx_ack_replay`` (tx unit)
+     - pass
+     - The two timelines of the design review at tx's ports, within 16 cycles of the frame's end.
+       Before: 17 and 18 cycles, and ``tx_ack_replay`` 13 cycles from rx's report.
+   * - ``tx_ack_soon_always`` (tx unit)
+     - pass
+     - Frame ends announced in every cycle: the long replay opens after its 64-cycle wait. Before:
+       no replay in 10,000 cycles.
+   * - reset_mid_frame
+     - pass
+     - Node 1's first round of traffic drained before it was inside a frame on both MAC streams,
+       so the test now runs up to four rounds a node, and node 1 was reset in its second.
+   * - one_way_reads, one_way_reads_256
+     - known issue, pass
+     - 28.76 bytes a cycle, below the 28.8 floor, and 64.00. Over seeds 110 to 117 the 32-byte
+       figure reads 28.24 to 28.85 (28.19 to 29.39 on the tree before), and over seeds 111 to 116
+       the 256-byte figure 63.18 to 65.64 (63.39 to 65.95 before).
 
 Not yet covered
 ---------------

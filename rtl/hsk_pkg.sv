@@ -93,6 +93,26 @@ package hsk_pkg;
   localparam int unsigned RetryW = 4;
   // tx's acknowledgement ages and control-frame waits, in cycles, saturating
   localparam int unsigned AckAgeW = 4;
+  // Acknowledgement budget of tx, from rx's report to the first beat on MAC TX: the specification's
+  // 16 cycles from the end of the answered frame, less the 4 that rx takes to report it.
+  localparam int unsigned AckBudget = 12;
+  // A replayed frame cannot end early, and news of its first cycle leaves two cycles after its last
+  // beat, so a frame of this many beats opens only while rx reports no news for its first two
+  // cycles.
+  localparam int unsigned AckLongBeats = AckBudget - 1;
+  // A long replay that has been held back this many cycles by announced news opens all the same,
+  // so that frame ends on MAC RX at most a few cycles apart cannot hold it, and every new frame
+  // behind it, for good. News announced then can leave up to two cycles late.
+  localparam int unsigned AckLongWait = 64;
+  // A frame opened for an element still being fetched shows its first beat up to four cycles after
+  // it opens, and up to two more behind the beats of the frame before. It takes the place of a due
+  // control frame only while the news is no older than this.
+  localparam int unsigned AckStageAge = AckBudget - 6;
+  // A queued first element of four slots or more does not join slot 0 as its frame opens, so its
+  // first beat leaves up to three cycles after the frame opens, a cycle after a control frame's
+  // would, and up to two more behind the beats of the frame before. Such a frame takes the place of
+  // a due control frame only while the news is no older than this.
+  localparam int unsigned AckLargeAge = AckBudget - 5;
 
   // -------------------------------------------------------------------------
   // Configuration struct

@@ -32,9 +32,10 @@ module hsk_tx_ctrl
     input  logic     [PeerIdxW-1:0]            own_restart_peer_i,
     input  logic                               restart_valid_i,
     input  logic     [   PeerW-1:0]            restart_peer_i,
-    // frames opened by the packer
+    // slot 0 samples of the packer, and whether rx sees the sample a cycle later (a new frame)
     input  logic                               ack_sent_valid_i,
     input  logic     [   PeerW-1:0]            ack_sent_peer_i,
+    input  logic                               ack_sent_later_i,
     input  logic                               ctrl_start_i,
     // MAC TX holds a beat back this cycle
     input  logic                               stall_i,
@@ -46,6 +47,8 @@ module hsk_tx_ctrl
     output logic                               ctrl_valid_o,
     output logic     [PeerIdxW-1:0]            ctrl_peer_o,
     output logic                               ctrl_alone_o,
+    output logic                               ctrl_young_o,
+    output logic                               ctrl_recent_o,
     output logic                               ctrl_pending_o,
     output logic     [NumPeers-1:0]            ctrl_late_o,
     // per peer: owed a frame, and the age of the news that no frame carries yet
@@ -61,6 +64,11 @@ module hsk_tx_ctrl
   localparam logic [WaitW-1:0] WaitMax = '1;
   localparam logic [WaitW-1:0] CutWait = WaitW'(2);
   localparam int unsigned NumWaits = 2 ** WaitW;
+  // Waits at the pick whose news is still young when shown a cycle later. The pick's wait is read
+  // from the longest-wait value, which is ready well before the pick itself. A pick among peers
+  // that have just become due is young too.
+  localparam logic [NumWaits-1:0] YoungWaits = NumWaits'((1 << AckStageAge) - 1);
+  localparam logic [NumWaits-1:0] RecentWaits = NumWaits'((1 << AckLargeAge) - 1);
 
   logic [TimerW-1:0] rtx_quarter_q;
   logic [TimerW-1:0] backoff_quarter_q;
@@ -77,7 +85,10 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0][WaitW-1:0] wait_q;
   logic [NumPeers-1:0] late_q;
   logic sent_valid_q;
+  logic sent_later_q;
   logic [PeerW-1:0] sent_peer_q;
+  logic stall_q;
+  logic link_en_q;
 
   // picks of the last cycle: the longest waiting peer, and the longest waiting but the one shown
   logic [NumPeers-1:0] first_pick;
@@ -86,12 +97,20 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] next_q;
   logic first_alone_q;
   logic next_alone_q;
+  logic first_young_q;
+  logic next_young_q;
+  logic first_recent_q;
+  logic next_recent_q;
   logic [NumPeers-1:0] sent_q;
   logic [NumPeers-1:0] upper_q;
   logic start_q;
   logic [PeerIdxW-1:0] start_index_q;
   logic first_ok;
   logic next_ok;
+  logic [NumPeers-1:0] pickable_q;
+  logic [NumPeers-1:0] sent_now;
+  logic [NumPeers-1:0] pick_less_first;
+  logic [NumPeers-1:0] pick_less_next;
   logic [NumPeers-1:0] shown;
   logic [PeerIdxW-1:0] shown_index;
 
@@ -100,7 +119,6 @@ module hsk_tx_ctrl
   logic [NumWaits-1:0] longest_all;
   logic [NumWaits-1:0] longest_less_first;
   logic [NumWaits-1:0] longest_less_next;
-  logic [NumWaits-1:0] longest_less_shown;
 
   // -------------------------------------------------------------------------
   // Ticks
@@ -129,19 +147,43 @@ module hsk_tx_ctrl
 
   // Two session frames to one peer are more than one interval and at most five quarter ticks
   // apart. A peer whose frame opens in this cycle still counts as due here, which keeps the
-  // packer's frame choice out of the pick.
+  // packer's frame choice out of the pick. The link enable reaches the due terms from a register,
+  // because it fans out across the unit. ctrl_valid_o takes it directly, so no control frame opens
+  // while the link is disabled.
   for (genvar peer = 0; peer < NumPeers; peer++) begin : gen_ctrl
     logic sent;
     logic sess_due;
+    logic wanted_q;
+    logic up_q;
     logic probing;
+    logic probe_q;
 
     // A peer that is down is probed even with nothing waiting for it, so that its return is seen.
+    // Whether a session frame is due goes by peer_wanted_i and sess_up_i of the cycle before
+    // (registers), which keeps these inputs off the picks. Session frames have no latency bound.
     assign sent = ack_sent_valid_i && ack_sent_peer_i == PeerW'(peer);
+    assign sent_now[peer] = sent;
     assign sent_q[peer] = sent_valid_q && sent_peer_q == PeerW'(peer);
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_i[peer];
     assign sess_due = sess_age_q[peer] == AgeReady &&
-        (((peer_wanted_i[peer] || down_i[peer]) && !sess_up_i[peer]) || answer_q[peer]);
-    assign ctrl_due[peer] = cfg_i.link_en && (ack_pending_i[peer] || sess_due);
+        (((wanted_q || down_i[peer]) && !up_q) || answer_q[peer]);
+    // For a new frame rx clears what it showed a cycle after the frame choice, so ack_pending_i
+    // still shows it in the cycle after the choice. The news of that cycle is in the sample itself.
+    assign ctrl_due[peer] = link_en_q &&
+        ((ack_pending_i[peer] && !(sent_q[peer] && sent_later_q)) || sess_due);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        probe_q <= 1'b0;
+        wanted_q <= 1'b0;
+        up_q <= 1'b0;
+      end else begin
+        wanted_q <= peer_wanted_i[peer];
+        up_q <= sess_up_i[peer];
+        probe_q <= probing && sess_age_q[peer] == AgeReady &&
+            !(own_restart_i && own_restart_peer_i == PeerIdxW'(peer));
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -163,20 +205,26 @@ module hsk_tx_ctrl
     // the cycle after its frame opened has news of that cycle, so its wait starts again from there.
     // A session frame alone has no latency bound, so its wait stops at 1: any acknowledgement that
     // has waited 2 goes first, and it never ends a data frame.
+    //
+    // Stalls are taken a cycle late from a register, which keeps TREADY off every peer's wait. A
+    // wait starts at 1 as though its first cycle were not stalled, so it reads one more than the
+    // unstalled cycles after a stalled cycle and never less.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q[peer] <= '0;
         late_q[peer] <= 1'b0;
       end else begin
         if (!ctrl_due[peer]) wait_q[peer] <= '0;
-        else if (sent_q[peer]) wait_q[peer] <= WaitW'(!stall_i);
-        else if (!stall_i && wait_q[peer] != WaitMax && (ack_pending_i[peer] || wait_q[peer] == '0))
+        else if (sent_q[peer]) wait_q[peer] <= WaitW'(1);
+        else if (wait_q[peer] == '0) wait_q[peer] <= WaitW'(1);
+        else if (!stall_q && wait_q[peer] != WaitMax && ack_pending_i[peer])
           wait_q[peer] <= wait_q[peer] + 1'b1;
         late_q[peer] <= ctrl_due[peer] && !sent_q[peer] && wait_q[peer] >= CutWait;
       end
     end
 
     // Unanswered session probes. A control frame sent only for an acknowledgement is no probe.
+    // A probe is counted a cycle after its frame opens, from the registered frame choice.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         probes_q[peer] <= '0;
@@ -185,7 +233,7 @@ module hsk_tx_ctrl
                    (own_restart_i && own_restart_peer_i == PeerIdxW'(peer))) begin
         probes_q[peer] <= '0;
         probes_out_q[peer] <= 1'b0;
-      end else if (sent && probing && sess_age_q[peer] == AgeReady) begin
+      end else if (sent_q[peer] && probe_q) begin
         if (probes_q[peer] == cfg_i.retry_limit) probes_out_q[peer] <= 1'b1;
         else probes_q[peer] <= probes_q[peer] + 1'b1;
       end
@@ -227,6 +275,12 @@ module hsk_tx_ctrl
     return present & ~above;
   endfunction
 
+  // the longest wait among the candidates is within the given waits, or there is none
+  function automatic logic short_wait(input logic [NumWaits-1:0] wait_longest,
+                                      input logic [NumWaits-1:0] waits);
+    return (wait_longest & waits) != '0 || wait_longest == '0;
+  endfunction
+
   function automatic logic [NumPeers-1:0] oldest(
       input logic [NumPeers-1:0] due, input logic [NumPeers-1:0][WaitW-1:0] waits,
       input logic [NumWaits-1:0] wait_longest, input logic [NumPeers-1:0] after);
@@ -246,7 +300,7 @@ module hsk_tx_ctrl
   // ack_pending_i and cfg_i do not run through the wide comparison. The others that are due now
   // have waited least, and one of them is picked round robin only when no peer of the first kind
   // is. A peer whose frame opened in the cycle before counts among them if it is due again.
-  assign pickable = due_q & ~sent_q;
+  assign pickable = pickable_q;
   assign fresh = ctrl_due & ~pickable;
 
   for (genvar value = 0; value < NumWaits; value++) begin : gen_at_wait
@@ -255,24 +309,29 @@ module hsk_tx_ctrl
     end
   end
 
-  // The second pick leaves out the peer shown, which is known late in the cycle. The longest wait
-  // is found for all three cases in parallel, from flops only, and the shown peer selects one.
+  // The second pick leaves out the peer shown, which is known late in the cycle. It is formed
+  // whole for each peer that can be shown, from flops only, and the shown peer selects one at the
+  // end. With none shown it is the first pick.
   assign longest_all = longest(pickable, at_wait);
   assign longest_less_first = longest(pickable & ~first_q, at_wait);
   assign longest_less_next = longest(pickable & ~next_q, at_wait);
-  assign longest_less_shown = first_ok ? longest_less_first :
-      (next_ok ? longest_less_next : longest_all);
 
   assign first_pick = (pickable != '0) ? oldest(
       pickable, wait_q, longest_all, upper_q
   ) : round_robin(
       fresh, upper_q
   );
-  assign next_pick = (longest_less_shown != '0) ? oldest(
-      pickable & ~shown, wait_q, longest_less_shown, upper_q
+  assign pick_less_first = (longest_less_first != '0) ? oldest(
+      pickable & ~first_q, wait_q, longest_less_first, upper_q
   ) : round_robin(
-      fresh & ~shown, upper_q
+      fresh & ~first_q, upper_q
   );
+  assign pick_less_next = (longest_less_next != '0) ? oldest(
+      pickable & ~next_q, wait_q, longest_less_next, upper_q
+  ) : round_robin(
+      fresh & ~next_q, upper_q
+  );
+  assign next_pick = first_ok ? pick_less_first : (next_ok ? pick_less_next : first_pick);
 
   // The index is encoded here rather than by hsk_onehot_index, whose immediate one-hot check
   // would fire on the picks' flops before reset when they start from random values. The check
@@ -287,23 +346,58 @@ module hsk_tx_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q <= '0;
+      pickable_q <= '0;
       first_q <= '0;
       next_q <= '0;
       first_alone_q <= 1'b0;
       next_alone_q <= 1'b0;
+      first_young_q <= 1'b0;
+      next_young_q <= 1'b0;
+      first_recent_q <= 1'b0;
+      next_recent_q <= 1'b0;
       sent_valid_q <= 1'b0;
+      sent_later_q <= 1'b0;
       sent_peer_q <= '0;
+      stall_q <= 1'b0;
+      link_en_q <= 1'b0;
       start_q <= 1'b0;
       start_index_q <= '0;
       upper_q <= {NumPeers{1'b1}} << 1;
     end else begin
       due_q <= ctrl_due;
+      // the candidates that due_q and sent_q give in the next cycle, formed ahead
+      pickable_q <= ctrl_due & ~sent_now;
       first_q <= first_pick;
       next_q <= next_pick;
       first_alone_q <= at_most_one(pickable | fresh);
-      next_alone_q <= at_most_one((pickable | fresh) & ~shown);
+      next_alone_q <= first_ok ? at_most_one(
+          (pickable | fresh) & ~first_q
+      ) : (next_ok ? at_most_one(
+          (pickable | fresh) & ~next_q
+      ) : at_most_one(
+          pickable | fresh
+      ));
+      first_young_q <= short_wait(longest_all, YoungWaits);
+      next_young_q <= first_ok ? short_wait(
+          longest_less_first, YoungWaits
+      ) : (next_ok ? short_wait(
+          longest_less_next, YoungWaits
+      ) : short_wait(
+          longest_all, YoungWaits
+      ));
+      first_recent_q <= short_wait(longest_all, RecentWaits);
+      next_recent_q <= first_ok ? short_wait(
+          longest_less_first, RecentWaits
+      ) : (next_ok ? short_wait(
+          longest_less_next, RecentWaits
+      ) : short_wait(
+          longest_all, RecentWaits
+      ));
       sent_valid_q <= ack_sent_valid_i;
+      sent_later_q <= ack_sent_later_i;
       sent_peer_q <= ack_sent_peer_i;
+      stall_q <= stall_i;
+      link_en_q <= cfg_i.link_en;
       start_q <= ctrl_start_i;
       start_index_q <= shown_index;
       if (start_q) upper_q <= ({NumPeers{1'b1}} << start_index_q) << 1;
@@ -314,6 +408,8 @@ module hsk_tx_ctrl
       !(restart_valid_i && PeerIdxW'(restart_peer_i) == shown_index);
   assign ctrl_peer_o = shown_index;
   assign ctrl_alone_o = first_ok ? first_alone_q : next_alone_q;
+  assign ctrl_young_o = first_ok ? first_young_q : next_young_q;
+  assign ctrl_recent_o = first_ok ? first_recent_q : next_recent_q;
   assign ctrl_pending_o = first_q != '0;
   assign ctrl_late_o = late_q & ~sent_q;
   assign owed_o = due_q & ~sent_q;
@@ -368,6 +464,9 @@ module hsk_tx_ctrl
   a_start_picked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_start_i |-> shown != '0)
   else $error("hsk_tx_ctrl: control frame opened with none picked");
+  a_pickable_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pickable_q == (due_q & ~sent_q))
+  else $error("hsk_tx_ctrl: registered candidates differ from the due and served peers");
   a_not_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (shown & sent_q) == '0)
   else $error("hsk_tx_ctrl: peer shown again in the cycle after its frame opened");

@@ -33,7 +33,9 @@ module hsk_tx_pack
     input  logic        [ MaxPeers-1:0]            sess_up_i,
     input  logic                                   restart_valid_i,
     input  logic        [    PeerW-1:0]            restart_peer_i,
-    input  logic                                   rx_restart_i,
+    // rx's session restart as it happens, for the slot 0 completed in its cycle
+    input  logic                                   sess_restart_valid_i,
+    input  logic        [    PeerW-1:0]            sess_restart_peer_i,
     // element queue head
     input  logic                                   elem_valid_i,
     output logic                                   elem_ready_o,
@@ -54,6 +56,8 @@ module hsk_tx_pack
     input  logic                                   ctrl_valid_i,
     input  logic        [    PeerW-1:0]            ctrl_peer_i,
     input  logic                                   ctrl_alone_i,
+    input  logic                                   ctrl_young_i,
+    input  logic                                   ctrl_recent_i,
     output logic                                   ctrl_start_o,
     input  logic                                   ctrl_pending_i,
     input  logic        [ NumPeers-1:0]            ctrl_late_i,
@@ -61,11 +65,16 @@ module hsk_tx_pack
     input  logic        [ NumPeers-1:0]            owed_i,
     input  logic        [ NumPeers-1:0][ AgeW-1:0] age_i,
     output logic                                   stall_o,
-    // link state for slot 0
+    // a request or response frame ends in rx, whose news may rise two cycles later
+    input  logic                                   ack_soon_i,
+    // link state for slot 0, a cycle after the frame choice, and that choice for the picks
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
     output logic                                   ack_sent_valid_o,
     output logic        [    PeerW-1:0]            ack_sent_peer_o,
+    output logic                                   choice_valid_o,
+    output logic        [    PeerW-1:0]            choice_peer_o,
+    output logic                                   choice_later_o,
     // replay control
     output logic                                   start_valid_o,
     output logic                                   start_cancel_o,
@@ -74,6 +83,7 @@ module hsk_tx_pack
     output logic                                   beat_valid_o,
     output logic                                   beat_first_o,
     output logic                                   beat_last_o,
+    output logic                                   beat_long_o,
     output logic        [    DataW-1:0]            beat_data_o,
     output logic                                   release_valid_o,
     output logic                                   release_rsp_o,
@@ -83,6 +93,7 @@ module hsk_tx_pack
     input  logic                                   rp_active_i,
     input  logic        [  StreamW-1:0]            rp_stream_i,
     input  logic                                   rp_valid_i,
+    input  logic                                   rp_long_i,
     input  logic        [     SeqW-1:0]            rp_seq_i,
     input  logic                                   rsp_first_i,
     output logic                                   rp_start_o,
@@ -160,11 +171,9 @@ module hsk_tx_pack
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned LeadBeats = 2;
-  // Cycles from rx's report of an acknowledgement to its first beat on the wire: 16 from the end
-  // of the answered frame, of which rx takes 4. Stalled cycles do not count.
-  localparam int unsigned AckBudget = 12;
   // a replay opens only with this many beats queued at most, so it never queues behind a frame
   localparam int unsigned ReplayQueue = 2;
+  localparam int unsigned LongWaitW = $clog2(AckLongWait + 1);
 
   // frame state
   logic open_q;
@@ -213,6 +222,11 @@ module hsk_tx_pack
   logic refresh;
   logic refresh_done;
   logic refresh_q;
+  logic ack_sent_q;
+  logic [PeerW-1:0] ack_peer_q;
+  logic [SlotW-1:0] slot0_state;
+  logic [SlotW-1:0] slot0_new;
+  logic [15:0] crc_again;
 
   // candidate for the next frame
   logic cand_valid;
@@ -221,6 +235,10 @@ module hsk_tx_pack
   logic cand_drop;
   logic cand_blocked;
   logic cand_ok;
+
+  // news that rx may report in this cycle or the next
+  logic news_next_q;
+  logic news_now_q;
 
   // control frame
   logic rp_first_wins;
@@ -235,6 +253,13 @@ module hsk_tx_pack
   fclass_e rp_class;
   logic rp_open;
   logic rp_wins;
+  logic rp_valid_q;
+  logic rp_read_q;
+  logic rp_long_q;
+  logic rp_clear;
+  logic rp_held_back;
+  logic [LongWaitW-1:0] long_wait_q;
+  logic rp_now;
   logic rp_last_q;
   logic rp_go;
   logic rp_ready;
@@ -312,13 +337,56 @@ module hsk_tx_pack
       ((cand_class != ClassReq) == rp_stream_i[0] || rp_stream_i[0] == rsp_first_i);
   assign rp_wins = !cand_ok || rp_first_wins;
 
-  // A due control frame opens first. When it is the only one due and the data frame that would
-  // open is for the same peer, that frame carries the acknowledgement instead. That test is formed
-  // for both values of cand_ok, which comes from sess_up_i, so the input only selects between two
-  // terms from flops on its way to ack_sent_valid_o.
-  assign same_if_ok = (rp_open && rp_first_wins) ? rp_peer == ctrl_peer_i :
-      cand_peer == ctrl_peer_i;
-  assign same_if_not = rp_open && rp_peer == ctrl_peer_i;
+  // The replay buffer marks the first line of every frame of AckLongBeats or more. The mark is
+  // read at rp_line and registered, so it is current from the second cycle that the line stays.
+  // Such a frame opens only while no news can appear in its first two cycles: news of those cycles
+  // would wait for all of it, and could not leave in time. After AckLongWait cycles held back it
+  // opens all the same, because frame ends a few cycles apart would otherwise hold it, and every
+  // new frame behind it, for as long as they last.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      news_next_q <= 1'b0;
+      news_now_q  <= 1'b0;
+      rp_valid_q  <= 1'b0;
+      rp_read_q   <= 1'b0;
+      rp_long_q   <= 1'b0;
+      long_wait_q <= '0;
+    end else begin
+      news_next_q <= ack_soon_i;
+      news_now_q  <= news_next_q;
+      rp_valid_q  <= rp_valid_i;
+      rp_read_q   <= rp_read;
+      rp_long_q   <= rp_long_i;
+      if (rp_start || !rp_open) long_wait_q <= '0;
+      else if (rp_held_back && long_wait_q != LongWaitW'(AckLongWait))
+        long_wait_q <= long_wait_q + 1'b1;
+    end
+  end
+
+  assign rp_held_back = rp_long_q && (news_next_q || news_now_q) &&
+      long_wait_q != LongWaitW'(AckLongWait);
+
+  assign rp_clear = rp_valid_q && !rp_read_q && !rp_held_back;
+  // A replay opens only when the output holds few beats, so its first beat never waits behind an
+  // older frame and what falls due meanwhile waits for it alone.
+  assign rp_ready = out_count <= OutCountW'(ReplayQueue);
+  assign rp_now = rp_open && rp_ready && rp_clear;
+
+  // A due control frame opens first. When it is the only one due, it gives way to a frame for the
+  // same peer that shows its slot 0 as early: a replayed frame that opens in this cycle, or a data
+  // frame whose first element joins slot 0 as it opens. A data frame whose queued element is
+  // larger shows its first beat a cycle later, and one whose element is still being fetched up to
+  // three cycles later, so each takes the control frame's place only while the news is young
+  // enough for its delay (ctrl_recent_i, ctrl_young_i). That test is formed for both values of
+  // cand_ok, which comes from sess_up_i, so the input only selects between two terms from flops on
+  // its way to ack_sent_valid_o. The slot count is taken before the generation check, which is too
+  // deep for this path. An element that is skipped packs nothing, and its frame then waits like
+  // one whose element is still being fetched.
+  logic head_small;
+  assign head_small = elem_valid_i && elem_slots_i < 4'd4;
+  assign same_if_ok = (rp_open && rp_first_wins) ? rp_now && rp_peer == ctrl_peer_i :
+      cand_peer == ctrl_peer_i && (head_small || (elem_valid_i && ctrl_recent_i) || ctrl_young_i);
+  assign same_if_not = rp_now && rp_peer == ctrl_peer_i;
 
   // In the cycle a replayed frame pushes its last line, a due control frame opens, so that its
   // slot 0 follows the replay with no gap. No data frame can open in that cycle, so the control
@@ -329,11 +397,7 @@ module hsk_tx_pack
   assign ctrl_alone = ctrl_alone_i && !rp_tail;
   assign ctrl_go = ctrl_valid_i && (!slot0_pending_q || ctrl_q) &&
       !(ctrl_alone && (cand_ok ? same_if_ok : same_if_not));
-  // A replayed frame cannot be ended early, so it opens only when the output holds few beats:
-  // its first beat then never waits behind an older frame, and what falls due meanwhile waits
-  // for it alone.
-  assign rp_ready = out_count <= OutCountW'(ReplayQueue);
-  assign rp_go = rp_open && rp_wins && rp_ready && !slot0_pending_q && !ctrl_go;
+  assign rp_go = rp_now && rp_wins && !slot0_pending_q && !ctrl_go;
   assign s0_peer = ctrl_go ? ctrl_peer_i : (rp_go ? rp_peer : cand_peer);
   assign s0_class = ctrl_go ? ClassCtrl : (rp_go ? rp_class : cand_class);
 
@@ -352,16 +416,23 @@ module hsk_tx_pack
   assign refresh_alone = cand_peer == frame_peer_q && !rp_open &&
       (!ctrl_valid_i || ctrl_peer_i == frame_peer_q);
   assign refresh_done = refresh && !start && !ctrl_start;
+  // A frame that ends in the cycle of a second sample of its slot 0 opens no frame after it in
+  // that cycle: rx is told of the sample at once, and of a new frame's a cycle later, and two
+  // samples must not meet. The next frame opens a cycle later.
+  logic ctrl_close;
+  assign ctrl_close = ctrl_go && !refresh;
 
-  // Slot 0 is rebuilt a cycle after it is sampled: into the hold register while the first beat
-  // is there, else over lane 0 of that beat in the output queue. A frame whose slot 0 is sampled
-  // again opened cycles before, so the rebuilt slot 0 leaves out the session-restart change.
+  // Slot 0 is rebuilt a cycle after it is sampled again: into the hold register while the first
+  // beat is there, else over lane 0 of that beat in the output queue. A frame whose slot 0 is
+  // sampled again opened cycles before, so the rebuilt slot 0 leaves out the session-restart
+  // change.
   logic slot0_load;
   logic rewrite;
   logic [SlotW-1:0] slot0_again;
   assign slot0_load = slot0_pending_q || (refresh_q && frame_beats_q == '0);
   assign rewrite = refresh_q && frame_beats_q != '0;
-  assign slot0_again = {crc_fixed_q ^ crc_state ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
+  assign slot0_again = {crc_fixed_q ^ crc_again ^ ZeroCrc, slot0_raw_q[SlotW-17:0]};
+  assign slot0_new = slot0_pending_q ? slot0_built : slot0_again;
 
   // slot 0
   always_comb begin
@@ -375,29 +446,41 @@ module hsk_tx_pack
     link.fclass = s0_class;
     link.src_peer = cfg_i.own_peer;
     link.dst_peer = s0_peer;
+    if (ctrl_go) link.seq = '0;
+    else if (rp_go) link.seq = SeqWireW'(rp_seq_i);
+    else link.seq = SeqWireW'(start_seq_i);
+    slot0_raw = pack_slot0(eth, link);
+  end
+
+  // link state fields, for the peer named to rx in this cycle
+  always_comb begin
+    eth_hdr_t  eth;
+    link_hdr_t link;
+    eth = '0;
+    link = '0;
     link.src_sess = link_state_i.own_sess;
     link.echo_sess = link_state_i.peer_sess;
     link.echo_valid = link_state_i.peer_sess_valid;
     link.ask = !link_state_i.sess_up;
-    if (ctrl_go) link.seq = '0;
-    else if (rp_go) link.seq = SeqWireW'(rp_seq_i);
-    else link.seq = SeqWireW'(start_seq_i);
     link.req_ack_kind = link_state_i.req_kind;
     link.req_ack_seq = link_state_i.req_seq;
     link.rsp_ack_kind = link_state_i.rsp_kind;
     link.rsp_ack_seq = link_state_i.rsp_seq;
-    slot0_raw = pack_slot0(eth, link);
+    slot0_state = pack_slot0(eth, link);
   end
 
-  // The link state comes back combinationally through rx, so slot 0 is registered in the opening
-  // cycle with the CRC of everything else, and the link state's share of the CRC is added in the
-  // next. The CRC is linear, so the two shares and the CRC of an all-zero slot combine by XOR.
-  // Slot 0 then stands in for held lane 0 right at the output and hold muxes.
+  // Slot 0 is registered in the opening cycle with the CRC of everything but the link state. rx
+  // returns the link state in the next cycle, which completes slot 0 and adds its share of the CRC.
+  // The CRC is linear, so the two shares and the CRC of an all-zero slot combine by XOR. A rebuild
+  // after a second sample takes the state's share from the stored slot with a tree of its own, so
+  // that lane 0, which can go straight to MAC TX, does not start at link_state_i.
   assign crc_fixed = crc16_tree(slot0_raw & ~StateMask);
-  assign crc_state = crc16_tree(slot0_raw_q & StateMask);
+  assign crc_state = crc16_tree(slot0_state & StateMask);
+  assign crc_again = crc16_tree(slot0_raw_q & StateMask);
 
-  // rx shows a peer's new session from the cycle of its sess_restart pulse, and our streams to it
-  // restart a cycle later. A data or replayed frame that opened for the peer in that cycle has the
+  // rx shows a peer's new session from the cycle of its sess_restart pulse, and our own new
+  // session from the cycle after our restart. Our streams to the peer restart a cycle after either
+  // pulse. A data or replayed frame whose slot 0 is completed in the pulse cycle or the next has the
   // new session but a sequence number and elements of the old stream. We turn it into a control
   // frame as slot 0 is completed: the class and sequence fields are rewritten, the CRC is corrected
   // by the share of the changed bits, and none of its elements or replayed lines are sent.
@@ -405,19 +488,38 @@ module hsk_tx_pack
   logic [SlotW-17:0] slot0_body;
   logic [15:0] crc_change;
 
-  assign slot0_stale = slot0_pending_q && rx_restart_i && restart_peer_i == slot0_peer_q && !ctrl_q;
+  assign slot0_stale = slot0_pending_q && !ctrl_q &&
+      ((restart_valid_i && restart_peer_i == slot0_peer_q) ||
+       (sess_restart_valid_i && sess_restart_peer_i == slot0_peer_q));
   assign kind_change = slot0_stale ? (slot0_raw_q & KindMask) ^ CtrlKind : '0;
   assign crc_change = crc16_tree(kind_change) ^ ZeroCrc;
-  assign slot0_body = slot0_raw_q[SlotW-17:0] ^ kind_change[SlotW-17:0];
+  assign slot0_body = (slot0_raw_q[SlotW-17:0] | slot0_state[SlotW-17:0]) ^ kind_change[SlotW-17:0];
 
   assign slot0_built = {crc_fixed_q ^ crc_state ^ ZeroCrc ^ crc_change, slot0_body};
 
   assign void_frame = open_q && (void_q || slot0_stale);
   assign rp_void = rp_frame_q && (rp_void_q || slot0_stale);
 
-  assign link_peer_o = s0_peer;
-  assign ack_sent_valid_o = start || rp_start || ctrl_start || refresh;
-  assign ack_sent_peer_o = s0_peer;
+  // rx is named the peer of a new frame a cycle after the frame choice, from flops, so that
+  // neither the choice nor sess_up_i reaches these ports. A second sample of an open frame's slot 0
+  // is taken in the cycle it is decided, from terms that do not pass through the frame choice: it
+  // never meets a new frame's sample, which comes only in the cycle after an opening.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_sent_q <= 1'b0;
+      ack_peer_q <= '0;
+    end else begin
+      ack_sent_q <= start || rp_start || ctrl_start;
+      ack_peer_q <= s0_peer;
+    end
+  end
+
+  assign choice_valid_o = start || rp_start || ctrl_start || refresh;
+  assign choice_peer_o = s0_peer;
+  assign choice_later_o = !refresh;
+  assign link_peer_o = refresh ? frame_peer_q : ack_peer_q;
+  assign ack_sent_valid_o = ack_sent_q || refresh;
+  assign ack_sent_peer_o = refresh ? frame_peer_q : ack_peer_q;
   assign ctrl_start_o = ctrl_start;
   assign start_valid_o = start;
   assign start_stream_o = {PeerIdxW'(cand_peer), cand_class == ClassRsp};
@@ -526,8 +628,9 @@ module hsk_tx_pack
         ctrl_start = ctrl_go;
       end
     end else if (void_frame) begin
-      // frame opened as its peer's new session appeared: slot 0 goes alone as a control frame
-      if (out_room) begin
+      // frame opened as its peer's new session appeared: slot 0 goes alone as a control frame,
+      // from the cycle after it was completed, when the replay control sees the restart
+      if (out_room && !slot0_pending_q) begin
         push = 1'b1;
         push_last = 1'b1;
         push_count = 3'd1;
@@ -568,7 +671,7 @@ module hsk_tx_pack
         push_last = 1'b1;
         push_count = total[2:0];
         close = 1'b1;
-        ctrl_start = ctrl_go;
+        ctrl_start = ctrl_close;
       end else if ((must_push || (!on_wire_q && !elem_more_i && !stage_follows_i)) && out_room)
           begin
         take = 1'b1;
@@ -577,6 +680,7 @@ module hsk_tx_pack
         push_last = 1'b1;
         push_count = total[2:0];
         close = 1'b1;
+        ctrl_start = ctrl_close;
       end else begin
         take = 1'b1;
         pop = 1'b1;
@@ -590,8 +694,8 @@ module hsk_tx_pack
         push_count = hold_count_q;
         push_from_hold = 1'b1;
         close = 1'b1;
-        ctrl_start = ctrl_go;
-        start = cand_ok && !(rp_open && rp_wins) && !ctrl_go && !slot0_pending_q;
+        ctrl_start = ctrl_close;
+        start = cand_ok && !(rp_open && rp_wins) && !ctrl_go && !slot0_pending_q && !refresh;
         take_open = start && open_fits;
         pop = take_open;
       end
@@ -602,7 +706,7 @@ module hsk_tx_pack
       push_count = hold_count_q;
       push_from_hold = 1'b1;
       close = 1'b1;
-      ctrl_start = ctrl_go;
+      ctrl_start = ctrl_close;
     end else if (!fresh_q && (must_push || (!on_wire_q && !stage_follows_i)) && out_room) begin
       // nothing more for this frame in time
       push = 1'b1;
@@ -610,6 +714,7 @@ module hsk_tx_pack
       push_count = hold_count_q;
       push_from_hold = 1'b1;
       close = 1'b1;
+      ctrl_start = ctrl_close;
     end
   end
 
@@ -619,10 +724,11 @@ module hsk_tx_pack
   // Replayed frames
   // -------------------------------------------------------------------------
 
-  // A line read now is pushed next cycle, so it needs room after this cycle's push and pop. Once
-  // the first line is out, this keeps a line in the output or in flight until the last one, and
-  // TVALID stays high.
-  assign rp_room = int'(out_count) + int'(rp_pend_q) - int'(out_leaving) < int'(OutDepth);
+  // A line read now is pushed next cycle, so it needs room after this cycle's push. The beat that
+  // may leave in this cycle is not counted, so that TREADY stays off the read and the replay
+  // control. Reads then go on every cycle with two or three beats queued, which keeps TVALID high
+  // from the first line to the last.
+  assign rp_room = int'(out_count) + int'(rp_pend_q) < int'(OutDepth);
   // Of a replayed frame turned into a control frame only the first line goes, cut to slot 0. The
   // other lines are still read, so that the replay control sees the frame end.
   assign rp_push = rp_pend_q && (!rp_void || rp_pend_first_q);
@@ -685,7 +791,7 @@ module hsk_tx_pack
         out_beat.keep[lane*SlotBytes+:SlotBytes] = '1;
       end
     end
-    if (slot0_load) out_beat.data[SlotW-1:0] = slot0_built;
+    if (slot0_load) out_beat.data[SlotW-1:0] = slot0_new;
     out_beat.last = push_last;
     out_beat.user = !ctrl_push && !void_push && frame_beats_q == '0;
   end
@@ -760,20 +866,23 @@ module hsk_tx_pack
       for (int unsigned lane = 0; lane < SlotsPerBeat; lane++) hold_q[lane] <= combined[4+lane];
     end else if (hold_load) begin
       for (int unsigned lane = 0; lane < SlotsPerBeat; lane++) hold_q[lane] <= combined[lane];
-      if (slot0_load) hold_q[0] <= slot0_built;
+      if (slot0_load) hold_q[0] <= slot0_new;
     end else if (slot0_load) begin
-      hold_q[0] <= slot0_built;
+      hold_q[0] <= slot0_new;
     end
   end
 
-  // Slot 0 as sampled. A new sample for the open frame loads only the acknowledgement fields,
-  // which come from rx unchanged, so the sample adds no logic after link_state_i.
+  // Slot 0 as sampled: the frame's own fields in the opening cycle, the link state in the next. A
+  // new sample for the open frame loads only the acknowledgement fields, which come from rx
+  // unchanged, so the sample adds no logic after link_state_i.
   always_ff @(posedge clk_i) begin
     if (start || rp_start || ctrl_start) begin
       slot0_raw_q <= slot0_raw;
       crc_fixed_q <= crc_fixed;
+    end else if (slot0_pending_q) begin
+      slot0_raw_q <= slot0_raw_q | slot0_state;
     end else if (refresh) begin
-      slot0_raw_q <= (slot0_raw_q & ~AckMask) | (slot0_raw & AckMask);
+      slot0_raw_q <= (slot0_raw_q & ~AckMask) | (slot0_state & AckMask);
     end
   end
 
@@ -787,6 +896,7 @@ module hsk_tx_pack
   assign start_cancel_o = void_push;
   assign beat_first_o = frame_beats_q == '0;
   assign beat_last_o = push_last;
+  assign beat_long_o = frame_beats_q == 4'(AckLongBeats - 1);
   assign beat_data_o = out_beat.data;
   assign beat_slots_o = push_count[1:0];
 
@@ -903,11 +1013,16 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: slot 0 sample names another peer");
   a_again_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refresh_q |-> !slot0_pending_q)
-  else $error("hsk_tx_pack: slot 0 rebuilt while a new frame's slot 0 is completed");
+  else $error("hsk_tx_pack: slot 0 sampled again while a new frame's slot 0 is completed");
   a_replay_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rp_start |-> out_count <= OutCountW'(ReplayQueue))
   else $error("hsk_tx_pack: replayed frame opened behind a long output");
+  a_long_replay_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_start && rp_long_q |-> rp_valid_q && !rp_read_q &&
+          (!news_next_q && !news_now_q || long_wait_q == LongWaitW'(AckLongWait)))
+  else $error("hsk_tx_pack: long replayed frame opened as news may appear");
 
   a_replay_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

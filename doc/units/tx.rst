@@ -56,19 +56,31 @@ slot 3 and block slot 4.
 Acceptance is credit based. An element is taken only if the elements in stages one and two plus
 those queued are fewer than four, so the queue can never overflow and the fetch never waits.
 
+Each queue entry keeps the stream generation its peer had at the handshake, which is also the
+generation that complete records for a grant. An entry that waits across an abandonment of its peer
+is stale. It is taken as soon as there is room, without waiting for the peer's session, window or
+replay, and the packer skips it, returning its lines and, for a response, its data unit. A stale
+grant is never completed here as a grant to a peer that is down: complete ends it in its
+abandonment sweep, or the fetch completes it locally when its descriptor is older than the
+generation of its handshake. For example, when peer 5 restarts while a read for it waits in the
+queue, the read is taken a cycle later, skipped, and complete ends its tag with SLVERR. A response
+offered in the cycle of its peer's abandonment belongs to the old streams and gets the generation
+before it (the target offers none in that cycle).
+
 Packing and frame ends
 ^^^^^^^^^^^^^^^^^^^^^^
 
 A frame opens when the packer is idle and an element is queued or on its way (control frames are
-the exception, see Sessions and control frames). In the opening cycle
-we sample ``link_state_i`` for that peer and the stream's sequence number, and ``ack_sent_valid_o``
-pulses. It also pulses, with ``link_peer_o`` naming the open frame's peer, when that frame's slot 0
-takes the link state again before its first beat has left (see Acknowledgement latency). rx treats
-both alike: it clears the peer's pending acknowledgements, and a frame end in the same cycle sets
-them again, so news of that cycle goes with a later frame. The link state comes back
-combinationally through rx, so slot 0 is registered together with the CRC of all its other
-fields, and the link state's share of the CRC is added in the next cycle (the CRC is linear, so
-the shares combine by XOR). Every CRC-16 in tx, here and in the element header, is the package
+the exception, see Sessions and control frames). In the opening cycle we register slot 0's own
+fields (peer, class and the stream's sequence number) with their share of the CRC. In the next
+cycle ``link_peer_o`` names the frame's peer to rx and ``ack_sent_valid_o`` pulses, both from
+flops, rx returns that peer's ``link_state_i``, and slot 0 is completed with the link state and
+its share of the CRC (the CRC is linear, so the shares combine by XOR). The pulse also comes, with
+the open frame's peer and in the cycle of that decision, when that frame's slot 0 takes the link
+state again before its first beat has left (see Acknowledgement latency). That decision comes from
+flops through a short select and not through the frame choice. rx treats both alike: it clears the peer's pending
+acknowledgements, and a frame end in the same cycle sets them again, so news of that cycle goes
+with a later frame. The frame choice, and ``sess_up_i`` in it, therefore reach no port to rx. Every CRC-16 in tx, here and in the element header, is the package
 function ``crc16_tree``, one XOR tree per bit, which rx uses too. Slot 0 is the first slot of a
 hold register of up to four slots. Each cycle, up to four slots of the head element join the held
 slots. A full beat is pushed to the four-entry output queue only once a later slot of the frame
@@ -130,10 +142,10 @@ allows. With two entries the queue ran dry in such bursts while the next write w
 and the third rule then ended request frames after one or two writes. With four, a run of 256-byte
 writes leaves four to a frame (41 of 47 slots) when the replay lines and the window allow it.
 
-At idle a read reaches the wire four cycles after its grant. The grant is taken in cycle 0. In cycle
-1 the header is built and the frame opens from the element in stage one. Slot 0 is completed in
-cycle 2, and in cycle 3 the element joins it and the frame is closed because nothing else is coming.
-TVALID is high in cycle 4. A frame takes at least two packer cycles, which is about what the MAC
+At idle a read reaches the wire five cycles after its grant. The grant is accepted into the queue
+in cycle 0 and taken in cycle 1. In cycle 2 the header is built and the frame opens from the element
+in stage one. Slot 0 is completed in cycle 3, and in cycle 4 the element joins it and the frame is
+closed because nothing else is coming. TVALID is high in cycle 5. A frame takes at least two packer cycles, which is about what the MAC
 needs for a one-beat frame with its FCS, preamble and gap.
 
 .. list-table:: Pipeline latency at idle
@@ -142,9 +154,9 @@ needs for a one-beat frame with its FCS, preamble and gap.
    * - Path
      - Cycles
    * - grant handshake to TVALID
-     - 4
+     - 5
    * - response handshake to TVALID
-     - 4
+     - 5
 
 Runs and class arbitration
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -296,7 +308,9 @@ taken. An element reserves ceil((s + 1) / 4) lines when it is taken, where s is 
 packer can end a frame at any element boundary, so a run can turn into several frames, each with its
 own slot 0. Reserving per element with room for a slot 0 of its own covers every such split, since
 ceil((1 + s1 + s2) / 4) is never more than the two elements' reservations. When a frame ends the
-packer returns what its elements reserved minus the lines it wrote.
+packer returns what its elements reserved minus the lines it wrote. The replay control registers
+that return and takes it off the held count a cycle later, so the packer's frame decision does not
+run into the held-count adders. A class then shows fewer lines available for that one cycle.
 
 For example, a run of two 256-byte writes (ten slots each) reserves 3 + 3 lines. As one frame it has
 21 slots, which is six lines, so nothing is returned. If the output runs dry between them it becomes
@@ -336,25 +350,32 @@ A control frame is due for peer p for three reasons:
 Any frame to p serves all three, because every slot 0 carries the current acknowledgements and
 sessions. Probes and answers share one rate limit per peer. A peer may get a session frame on the
 fifth quarter-interval tick (the stream timers' tick, every ``RTX_TIMEOUT / 4`` + 1 cycles) since
-its last frame, so two of them are always more than one interval and at most five ticks apart. With
-``RTX_TIMEOUT`` = 1,024 a probe becomes due 1,029 to 1,285 cycles after the last frame to that peer.
+its last frame, so two of them are always more than one interval and at most five ticks apart. The
+session-due term takes ``peer_wanted_i`` and ``sess_up_i`` from registers, a cycle late, which
+keeps these inputs off the picks below. With ``RTX_TIMEOUT`` = 1,024 a probe becomes due 1,029 to
+1,285 cycles after the last frame to that peer.
 
 ``hsk_tx_ctrl`` counts for every peer the cycles its control frame has been due (four bits,
 saturating), leaving out cycles in which the MAC stalls a beat, so that the wait is the age of the
-news that no frame carries yet, counted as the acknowledgement bound counts it. After a frame to
-the peer opens the wait starts again, from 1 if the peer is still due a cycle later, because that
-is news of the cycle after the sample. A peer due only for a session probe or answer counts to 1
+news that no frame carries yet, counted as the acknowledgement bound counts it. The stall is taken
+from a register a cycle late, to keep TREADY off every peer's wait, and a wait starts at 1 as
+though its first cycle were not stalled. The wait then reads one more than the unstalled cycles
+after a stalled cycle, and never less. rx clears what a new frame carries in the cycle after the
+frame choice, which is also the cycle in which the frame samples it, so ``ack_pending_i`` of that
+peer is left out in that cycle and its wait starts again from the next. A second sample of an open
+frame's slot 0 is cleared in its own cycle, and a peer still due a cycle later has news of that
+cycle, so its wait starts again from 1. A peer due only for a session probe or answer counts to 1
 and stops: those frames have no latency bound, so an acknowledgement that has waited two cycles
 goes ahead of any number of them, and they never end a data frame. Each cycle it registers two
 picks: the peer that has waited longest, and the one that has waited longest apart from the peer
-shown to the packer in that cycle. Ties go round robin after
-the peer served last. The waits are compared only among the peers that were due in the cycle before
+shown to the packer in that cycle. Ties go round robin after the peer served last. The waits are
+compared only among the peers that were due in the cycle before
 (a register), less the peer of a frame that opened in that cycle, because the 64-way comparison is
 too deep to follow ``ack_pending_i`` and ``cfg_i`` in the same cycle. A peer that is due now and
 not among those has waited least, and one of them is picked round robin when none of those is due.
-A peer whose slot 0 is built in the picking cycle is still counted as due, because rx clears its
-pending acknowledgement only a cycle later, and leaving the packer's choice out of the pick keeps
-that path within the clock. In the next cycle the first pick is shown unless a frame to that peer
+A peer whose frame is chosen in the picking cycle is still counted as due, because rx clears its
+pending acknowledgement only later, and leaving the packer's choice out of the pick keeps that path
+within the clock. In the next cycle the first pick is shown unless a frame to that peer
 opened in the cycle before, and then the second pick stands in when it was computed without that
 peer. Otherwise nothing is shown for a cycle. An acknowledgement is therefore due at the packer
 from the second cycle after ``ack_pending_i`` rises.
@@ -365,24 +386,40 @@ highest value with any peer is the longest wait, and the peers at that value go 
 prefix tree. For example, with peers 3 and 9 at a wait of 5 and peer 12 at 2, value 5 is the highest
 present, so peers 3 and 9 remain and the one after the peer served last is picked. The second pick
 must leave out the peer shown, which is only known a few gates into the cycle (it depends on
-``sent_q``). To keep that off the OR trees, we compute the longest wait three times in parallel
-from flops: over all those peers, over all but the first pick, and over all but the second pick.
-The shown peer then selects one of the three 16-bit results. The picks are the same as those of a
-full comparison of the waits. Synthesis of tx alone (slow corner, ideal clock) gives the worst path
-into ``hsk_tx_ctrl``, to ``next_q``, a slack of 148 ps.
+``sent_q``). To keep that off the OR trees and the round-robin trees, we form the second pick in
+full for each peer that can be shown (over all but the first pick and over all but the second
+pick), and the shown peer selects one of the two at the end, or the first pick when none is shown.
+The flags that the second pick is alone and that its news is young are formed the same way. The
+peers that can be picked are registered from the terms they are made of, so no decode of the last
+frame's peer sits in front of the trees. The picks are the same as those of a full comparison of
+the waits.
 
 At every frame boundary the packer opens the control frame before any new or replayed data frame,
-with one exception: when the picked peer is the only one due and the data frame that would open is
-for that same peer, the data frame goes and carries the acknowledgement. A control frame takes two
-packer cycles, one to build slot 0 and one to push it as a one-slot last beat, and the next control
-frame can open in the cycle of that push, so control frames leave one a cycle. ``hsk_tx_ctrl`` also
-reports every peer whose control frame has been due for two cycles (``ctrl_late``, from flops). A
-data frame that is being built for another peer is then ended at its next element boundary, and
-the control frame opens in the same cycle (see Packing and frame ends). News for the peer of the
-frame being built goes into that frame's slot 0 while its first beat waits, and otherwise ends the
-frame only when the next frame to the peer would leave too late (see Acknowledgement latency).
-Ending it for every acknowledgement would halve the request frames of a one-way write load, whose
-answers come back from the same peer all the time.
+with one exception. When the picked peer is the only one due and the frame that would open instead
+is for that same peer and shows its slot 0 as early, that frame goes and carries the
+acknowledgement. This holds for a replayed frame that opens in the same cycle, and for a data frame
+whose first element is queued and joins slot 0 as the frame opens (three slots at most). A data
+frame with a larger queued first element shows its first beat a cycle later than the control frame
+would. It takes the control frame's place while the news is at most ``AckLargeAge`` (7) cycles old.
+A data frame whose element is still being fetched opens empty, takes its element two cycles later
+and shows its first beat up to four cycles after it opens, so it takes the control frame's place
+only while the news is at most ``AckStageAge`` (6) cycles old. Older news goes in a control frame.
+``hsk_tx_ctrl`` registers with each pick whether the picked peer's news will still be within each of
+the two ages when it is shown. It reads the wait from the longest-wait value, which is ready well
+before the pick itself. A control frame takes two packer cycles, one to build slot 0 and one to push
+it as a one-slot last beat, and the next control frame can open in the cycle of that push, so
+control frames leave one a cycle. ``hsk_tx_ctrl`` also reports every peer whose control frame has
+been due for two cycles (``ctrl_late``, from flops). A data frame that is being built for another
+peer is then ended at its next element boundary, and the control frame opens in the same cycle (see
+Packing and frame ends). News for the peer of the frame being built goes into that frame's slot 0
+while its first beat waits, and otherwise ends the frame only when the next frame to the peer would
+leave too late (see Acknowledgement latency). Ending it for every acknowledgement would halve the
+request frames of a one-way write load, whose answers come back from the same peer all the time.
+
+The larger element matters most to a responder under 256-byte reads, whose answers are ten slots
+each. With the 6-cycle limit for every larger element, node 1 of ``one_way_reads_256`` sent 18
+control frames in the window and node 0 read 63.9 bytes a cycle. With the 7-cycle limit it sends
+11 and node 0 reads 64.5.
 
 For example, with frames to peer 3 waiting and an acknowledgement pending for peer 5, the frame on
 the wire ends, a control frame to peer 5 goes next, and the frame to peer 3 follows it. If the
@@ -394,9 +431,9 @@ Acknowledgement latency
 
 An acknowledgement must reach the wire within 16 cycles of the end of the frame it answers, not
 counting the cycles in which the MAC holds TREADY low against TVALID. rx raises ``ack_pending_i``
-4 cycles after that frame's last beat, so tx has 12 cycles (``AckBudget`` in ``hsk_tx_pack``) from
-the first cycle in which it sees the news. Every age in tx counts the same way and stands still in
-a stalled cycle. A frame carries all the news that rx shows in the cycle its slot 0 is sampled.
+4 cycles after that frame's last beat, so tx has 12 cycles (``AckBudget`` in ``hsk_pkg``, where
+the figures derived from it are kept too) from the first cycle in which it sees the news. Every
+age in tx counts the same way and stands still in a stalled cycle. A frame carries all the news that rx shows in the cycle its slot 0 is sampled.
 
 ``hsk_tx_ack`` decides for the open data frame, from flops, in three ways:
 
@@ -411,12 +448,13 @@ a stalled cycle. A frame carries all the news that rx shows in the cycle its slo
   again. Sessions, class and sequence number stay as sampled at open. In the next cycle slot 0 is
   rebuilt into the hold register, or written over lane 0 of the queued first beat. If that beat is
   at the head of the queue in that cycle, lane 0 goes to the MAC straight from the rebuilt slot 0,
-  so the beat never waits for the rewrite. A sample is taken only when nothing that could open
-  in the cycle names another peer (the head element is for the same peer, no replay waits, and a
-  control frame shown is for that peer), so the peer select of the frame choice is unchanged. It is
-  not taken for a slot 0 that carries a NAK or BUSY, because rx has turned that back into an ACK
-  with the same number and a new sample would lose it, nor after a restart of the peer, because the
-  frame keeps the old session.
+  so the beat never waits for the rewrite. Its CRC share of the link state comes from the stored
+  slot 0 through a tree of its own, not from ``link_state_i``. A sample is taken only when nothing
+  that could open in the cycle names another peer (the head element is for the same peer, no
+  replay waits, and a control frame shown is for that peer), and never in the cycle after a frame
+  opened, when a new frame's slot 0 is completed. It is not taken for a slot 0 that carries a NAK
+  or BUSY, because rx has turned that back into an ACK with the same number and a new sample would
+  lose it, nor after a restart of the peer, because the frame keeps the old session.
 * Same-peer cut. News for the frame's peer that comes after its first beat has left waits for the
   next frame to that peer, and the frame takes its next element only if that frame would still be
   in time. With the news at age a, n beats queued, h slots held and an element of s slots, the
@@ -431,8 +469,23 @@ frame, which follows without a gap, at an age of 12 at most, so no frame is cut 
 ``write_packing`` (make test) keeps 3.99 writes a frame.
 
 A replayed frame cannot be ended early. It opens only when the output holds at most two beats, so
-its first beat never waits behind an older frame, and a due control frame opens in the cycle in
-which the replay pushes its last line, so its slot 0 follows the replay with no gap.
+its first beat never waits behind an older frame, and a due control frame opens in the cycle in which
+the replay pushes its last line, so its slot 0 follows the replay with no gap. News that appears
+in the first two cycles of a replay of 11 or 12 beats would still wait for all of it, so such a
+replay opens only when none can appear then. rx announces every request or response frame end two
+cycles before its news can reach ``ack_pending_i`` (``ack_soon_i``, raised by rx's frame stage
+before the FCS and sequence verdicts), and the packer registers it twice, as news of the next cycle
+and of this one. The replay buffer marks the first line of every frame of ``AckLongBeats`` (11)
+lines or more, and the packer reads the mark at ``rp_line_o`` a cycle after the line has settled.
+A long replay opens only with both registered announcements clear.
+
+MAC TX stalls make one exception to tx's own count. News that comes while the beats queued ahead
+of a replay are stalled is, counted without stalls, as early in the replay as news of its first
+cycles, and news of several frames that end during a stall piles up behind it. Its age from rx's
+report can then reach 13 or 14. Counted from the end of the answered frame, as the specification
+counts, it stays within 16: a replay opens behind at most two beats, the announcement keeps out
+every frame that ended in the two cycles before it opened or later, and the stalls that delay the
+report are left out of that count too.
 
 .. list-table:: Worst case from the first cycle in which tx sees the news (cycle 0)
    :header-rows: 1
@@ -449,8 +502,9 @@ which the replay pushes its last line, so its slot 0 follows the replay with no 
        at most three queued beats
    * - control frames to several peers
      - one a cycle, longest wait first, at most two session frames ahead, within 12
-   * - replayed frame of 12 beats
-     - 14 for news of cycle 0, 13 for news of cycle 1, 12 from cycle 2 on
+   * - replayed frame of 11 or 12 beats
+     - not opened while news can appear in its first two cycles, for up to 64 cycles, news of its
+       third cycle on the wire by 12 (more behind MAC stalls, see below)
    * - MAC stalls
      - not counted, and no age advances
 
@@ -459,21 +513,28 @@ acknowledgement ahead of p became pending at least a cycle earlier and the cut o
 frames it caused began that much earlier. A session frame can only take the picks of cycles 0 and
 1, before p's wait reaches 2.
 
-The replayed frame is the one case outside the bound. Say a replay of 12 beats to peer q opens in
-cycle 0, the cycle in which news for another peer p appears, which the picks see only from cycle 1.
-Its beats leave in cycles 2 to 13. The control frame to p opens in cycle 12, as the replay pushes
-its last line, its slot 0 is pushed in cycle 13 and leaves in cycle 14, 18 cycles after the end of
-the answered frame. News of cycle 1, for any peer and q too, leaves in cycle 13 (17 cycles). An
-11-beat replay gives 13 and 12. Meeting the bound there would take a replayed frame that can end
-early, which go-back-N does not allow, or the news in the frame choice a cycle earlier, straight
-from ``ack_pending_i``, which adds an input path of the kind that already misses timing (see
-Input-to-output paths).
+For example, say a replay of 12 beats to peer q is due in cycle 0 with the output empty, and a
+frame from peer p ends in rx's frame stage in cycle -1, so that its news appears in cycle 1. The
+announcement is registered in cycle 0, so the replay waits. The pick shows p in cycle 2, its
+control frame opens then and leaves in cycle 4, and the replay opens in cycle 4 at the earliest,
+if no further announcement is pending. Had the replay opened in cycle 0, its beats would have left
+in cycles 2 to 13 and p's control frame in cycle 14, 13 cycles after the news. News of the third
+cycle of a replay (cycle 6 for a replay opened in cycle 4) leaves in cycle 18, 12 cycles after it
+appeared.
+
+While a long replay waits for its turn, no new frame opens and control frames do. Each frame end
+in rx holds it for two cycles and costs a control frame, so frame ends at most four cycles apart
+could hold it, and every new frame behind it, for as long as they last. It therefore waits at most
+``AckLongWait`` (64) cycles for the announcements to stop, and then opens all the same. News that
+appears in its first two cycles then leaves up to two cycles late, 17 or 18 cycles after its frame.
+This needs request or response frames ending on MAC RX at most four cycles apart for 64 cycles
+while a replay of 11 or 12 beats is due.
 
 ``tx_ack_age`` (unit tests) runs six peers with requests and answers both ways, TREADY high and a
 frame end from one of the six peers in half the cycles, and checks every acknowledgement against the
 12 cycles. The worst it saw was 8 cycles. The tests ``tx_ack_hold``, ``tx_ack_long_frame``,
-``tx_ack_replay``, ``tx_ack_many`` and ``tx_ack_restart`` check every acknowledgement against the 12
-cycles with stalls left out (see Results).
+``tx_ack_replay``, ``tx_ack_many``, ``tx_ack_restart``, ``tx_ack_replay_open`` and ``tx_ack_stage``
+check every acknowledgement against the 12 cycles with stalls left out (see Results).
 
 Restarts and stream generations
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -504,18 +565,21 @@ frame still being built carries the old session, so it is returned as soon as it
 p opens in the cycle the restart acts in tx.
 
 rx shows p's new session from the cycle of its ``sess_restart_valid_i`` pulse, one cycle before our
-streams restart. A data or replayed frame that opens for p in exactly that cycle therefore samples
-the new session with a sequence number and elements of the old stream. At sequence 0 the peer would
-take it as the first frame of the new session and execute requests that complete ends with SLVERR.
-We know this only in the next cycle, when slot 0 is completed, and turn the frame into a control
-frame then. The class field becomes control and the sequence number 0, and the CRC is corrected by
-the CRC share of the changed bits, so slot 0 is exactly what a control frame opened in that cycle
-would carry: the new session and the acknowledgements sampled with it. Only slot 0 goes out, as a
-one-slot last beat:
+streams restart, and our own new session from the cycle after ``peer_down_valid_o``, when our
+streams restart too. Slot 0 samples the link state a cycle after its frame opens. A data or
+replayed frame to p whose slot 0 is completed in the cycle of rx's pulse or the next, or in the
+cycle after our own restart, therefore samples a new session with a sequence number and elements
+of the old stream. At sequence 0 the peer would take it as the first frame of the new session and
+execute requests that complete ends with SLVERR. We turn the frame into a control frame as slot 0
+is completed. The class field becomes control and the sequence number 0, and the CRC is corrected
+by the CRC share of the changed bits, so slot 0 is exactly what a control frame opened a cycle
+earlier would carry: the new session and the acknowledgements sampled with it. Only slot 0 goes
+out, as a one-slot last beat:
 
-* a data frame is closed at once, without a line written to the replay buffer. Its elements are
-  dropped, their reserved lines go back, and ``start_cancel`` tells the replay control that the
-  frame being built is gone, so nothing of it is counted;
+* a data frame is closed in the next cycle, when the replay control has seen the restart, without
+  a line written to the replay buffer. Its elements are dropped, their reserved lines go back, and
+  ``start_cancel`` tells the replay control that the frame being built is gone, so nothing of it
+  is counted;
 * a replayed frame sends its first line cut to slot 0. The rest of its lines are still read, one a
   cycle, and dropped, so that the replay control sees the frame end and ends the replay there.
 
@@ -570,6 +634,13 @@ grant or response offered then is taken one cycle later.
 Go-back-N replay
 ^^^^^^^^^^^^^^^^
 
+The replay control registers the acknowledgement fields from rx, together with a one-hot copy of
+the peer that selects the acknowledged stream's counts, so that no adder of the window follows an
+input and no wide select follows the peer number. An acknowledgement therefore frees lines, and a
+NAK or BUSY starts its replay or backoff, one cycle after rx reports it. One that rx reports in the cycle of its peer's session restart meets the restart in the
+replay control and is ignored, which leaves the same counts because the restart returns every
+ended frame.
+
 Every acknowledgement names the next frame the peer expects, so NAK(n) and BUSY(n) also
 acknowledge the frames below n, and a replay always starts at the stream's oldest unacknowledged
 frame. An acknowledgement is used only if n lies between the oldest unacknowledged frame and the
@@ -601,22 +672,26 @@ restart for the locked stream ends the replay at the next frame boundary. A BUSY
 the very cycle the engine loads the stream is seen a cycle later in the stream's backoff flag, which
 withdraws the replay before its first frame, so the backoff holds then too.
 
-The packer opens a replayed frame like a new one: it samples ``link_state_i``, pulses
-``ack_sent_valid_o`` and builds a new slot 0 with current acknowledgements and sessions, the
+The packer opens a replayed frame like a new one: in the next cycle it names the peer to rx, pulses
+``ack_sent_valid_o`` and completes a new slot 0 with current acknowledgements and sessions, the
 replayed sequence number and a new CRC. Lane 0 of the first line is replaced by that slot 0, and
 the remaining lines are read from the replay buffer one a cycle. A line is read only when the
 output queue will have room for it a cycle later, counting the line already in flight, so once the
 first line is out the queue never runs dry and TVALID stays high to the last beat. The buffer
 keeps the slot count of every frame's last line, so the replayed frame carries exactly the
-original TKEEP. Replays never write the buffer, and new frames never read it, so the one-port
-macros see one access a cycle.
+original TKEEP. It also marks the first line of every frame of 11 lines or more, which decides
+when a replay may open (see Acknowledgement latency). Replays never write the buffer, and new frames
+never read it, so the one-port macros see one access a cycle.
 
 Replayed and new frames share the link. At a frame boundary a waiting replay goes before a new
 frame of its own side (requests, or responses and control) and before the other side when its
 own side is behind in the deficit counter, and replayed slots are counted in that counter. A due
 control frame always goes first, and replayed and new frames alternate while both wait, so the
 element queue waits for at most one replayed frame. A replay whose turn it is waits until the
-output holds at most two beats (see Acknowledgement latency); no new frame opens meanwhile.
+output holds at most two beats, and a replay of 11 beats or more also until rx has announced no
+frame end for two cycles (see Acknowledgement latency). No new frame opens
+meanwhile. The packer reads a frame's mark a cycle after ``rp_line_o`` settles, so a replay opens
+no earlier than the second cycle of ``rp_valid_o``.
 
 Timers, backoff and retries
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -637,7 +712,7 @@ For example, with ``RTX_TIMEOUT`` = 2048 and ``RETRY_LIMIT`` = 8, a peer that st
 mid-traffic is replayed eight times and given up between about 18,400 and 23,000 cycles later.
 
 Session probes count the same way. Each probe sent while ``peer_wanted_i[p]`` is set and the
-session is not up counts, and the probe after ``RETRY_LIMIT`` unanswered ones gives the peer up.
+session is not up counts, a cycle after its frame opens, and the probe after ``RETRY_LIMIT`` unanswered ones gives the peer up.
 The count clears when the session comes up.
 
 While ``CTRL.LINK_EN`` is clear the stream timers get no tick, so they keep their age, and no timer
@@ -773,14 +848,15 @@ Assertions
        shown within it (unless its frame opened with older news), the frame ended when its first
        beat would otherwise be late, no element taken that makes the peer's acknowledgement late,
        slot 0 sampled again only before its beat is shown and only for the frame's peer, a replay
-       opened behind at most two beats
+       opened behind at most two beats, a long replay opened only with no frame end announced for
+       its first two cycles
    * - ``hsk_tx_ack``
      - no frame ended for its own peer without news waiting, slot 0 sampled again only for an owed
        peer
    * - ``hsk_tx_out``
      - count and marked beats in range, no push into a full queue, the youngest marked entry keeps
-       its mark, lane 0 rewritten only while a marked beat is queued and before it is shown, beat
-       stable while not accepted
+       its mark, lane 0 rewritten, and a first beat held for it, only while a marked beat is queued
+       and before it is shown, beat stable while not accepted
    * - ``hsk_tx_fetch``
      - element taken only with room, descriptor matches its grant (peer and slot count)
    * - ``hsk_tx_replay``
@@ -819,48 +895,54 @@ them must fit the input and output delays together.
    * - From
      - To
      - Reason
-   * - ``grant_valid_i``, ``grant_i``, ``rsp_valid_i``, ``rsp_i``
-     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``desc_rd_qid_o``
-     - The front end decides in the cycle of the offer, and the descriptor is read in the accept
-       cycle. Both offers come from flops in the shaper and the target.
-   * - ``sess_up_i``
-     - ``grant_ready_o``, ``rsp_ready_o``, ``desc_rd_valid_o``, ``ack_sent_valid_o``,
-       ``ack_sent_peer_o``, ``link_peer_o``
-     - No element is taken and no data frame opens for a peer out of session. ``sess_up`` comes
-       from flops in rx.
    * - ``cfg_i`` (``link_en``)
-     - the same outputs as ``sess_up_i``
-     - Nothing is taken or opened with the link disabled. The field is a CSR register.
+     - ``link_peer_o``, ``ack_sent_valid_o``, ``ack_sent_peer_o``
+     - A second sample of slot 0 waits while a replay or control frame could open. The field is a
+       CSR register.
    * - ``desc_rd_i``
      - ``wdb_rd_valid_o``, ``wdb_rd_wtag_o``, ``rsb_rd_valid_o``
      - The data reads are issued in the cycle the descriptor arrives, from the request table's
        flops.
    * - ``sess_restart_valid_i``
      - ``peer_down_valid_o``
-     - One gate: our own restart is never sent to rx in the cycle of rx's session restart.
+     - One gate of its own: our own restart is never sent to rx in the cycle of rx's session
+       restart. The internal restart net has its own gate and load.
    * - ``link_state_i`` (returned for ``link_peer_o``)
      - none
-     - Slot 0 is registered in the opening cycle, so the round trip through rx ends in a flop.
+     - Slot 0 is completed into registers, so the round trip through rx ends in a flop.
 
-The list was made from the elaborated unit by following every input through combinational cells
-to the outputs, with registers and registered RAM reads as the end points.
+``link_peer_o``, ``ack_sent_peer_o`` and ``ack_sent_valid_o`` come from flops, a cycle after the
+frame choice, or from the flops of the open frame and a short select for a second sample of its
+slot 0 (see Packing and frame ends). The list was made from the
+elaborated unit by following every input through combinational cells to the outputs, with
+registers and registered RAM reads as the end points.
 
-Unit synthesis of this RTL (``make synth`` with ``SYNTH_TOP=hsk_tx``, ideal clocks, wires by
-fan-out) puts the worst of these paths at -129 ps, from ``rsp_i`` to ``desc_rd_valid_o``, and the
-paths from ``sess_up_i`` at -33 ps to ``ack_sent_valid_o``, 0 ps to ``ack_sent_peer_o`` and +53 ps
-to ``link_peer_o``. Its estimate of the laid-out unit misses 333 MHz by 99 ps. The acknowledgement
-deadlines add only terms from flops to the frame choice, and one more input from a flop to the OR
-that forms ``ack_sent_valid_o``. The synthesis spreads these slacks widely: leaving out one
-redundant term from flops moved ``ack_sent_valid_o`` by 84 ps, so small differences between runs
-say little. The lane 0 that goes straight to the MAC after a new sample of slot 0 runs from flops
-through the CRC share of the link state, with 73 ps to spare in the same estimate.
+The readies to the shaper and the target and the descriptor read are still decided in the cycle
+of the offer, from the grant's or response's peer and byte range, so they remain paths from the
+inputs to the outputs, whose slack is given with the layout results of the synthesis document.
+A two-entry queue in front of the front end would take them off the ports, but a grant accepted
+into it can wait there without bound while its peer's session is down, and the shaper, which no
+longer holds the grant, stops asking for the peer, so no session frame falls due and the session
+never comes back. A held head would also block every other peer's grants. We therefore keep the
+handshake in the cycle of the take. Acknowledgement
+fields from rx (``ack_in_i``) are registered in the replay control, and MAC TX's TREADY takes part
+neither in the replay's line reads nor in the waits of Sessions and control frames, so none of them
+runs into the unit's state through deep logic in its own cycle. Incoming NAKs therefore start their
+replay a cycle later.
 
-The unit has not been laid out on this RTL. Its last layout routed clean and met hold at both
-corners, but missed setup at ``WC`` by 194.1 ps on 16 outputs, every one a path from ``sess_up_i``
-through the frame choice and the front end to ``ack_sent_valid_o``, ``ack_sent_peer_o``,
-``link_peer_o``, ``desc_rd_valid_o``, ``grant_ready_o`` or ``rsp_ready_o``. The worst took 739 ps
-where the port budgets leave 550 ps. The fix is a register on one side of these paths, which means
-taking ``sess_up_i`` out of the same-cycle frame choice.
+Synthesis of tx alone (``make synth`` with ``SYNTH_TOP=hsk_tx``, slow corner, ideal clock, wires by
+fan-out) meets the clock on every path, the worst by 9.0 ps from ``sess_up_i`` through the frame
+choice into the replay's line pointer. Its estimate of the laid-out unit meets 333 MHz with 81 ps to
+spare. In whole-block synthesis (``make synth``) tx meets by 82.2 ps, at lane 0 of the output
+queue. The spread between runs of nearly the same RTL is large: one run of the tree before the
+head element's fields had their own register gave -268.8 ps from the element queue's read pointer
+through the frame choice into the replay buffer's link table, and the run before it +50.3 ps.
+
+Laid out alone (``make pnr PNR_UNITS=hsk_tx``) from the RTL before the last changes of the other
+frame-end rules (a control frame at every frame end, long replays opened after 64 cycles), tx meets
+every check: every net is routed, there is no router violation, setup meets by 99.2 ps at ``WC``
+and 353.9 ps at ``BC``, hold by 74.9 ps at ``WC`` and 31.1 ps at ``BC``, and the routed netlist is
+proved equal to the RTL.
 
 Results
 ^^^^^^^
@@ -872,21 +954,28 @@ when its peer's streams are abandoned (one to four times a test). It checks ever
 receiver's own model: new frames carry the granted elements in order, a replayed frame matches its
 original beyond slot 0, every frame is delivered once, lines all return, grants to a peer that is
 down or of an old stream generation end in SLVERR, and every restart and give-up is reported. It
+decides the fate of a grant or answer when tx takes it from its queue, with the generation of its
+handshake, as complete does. It
 also checks that no data frame opens while an acknowledgement to another peer is due, that every
 restart is followed by an abandonment event and a new generation on the next cycle, that elements
 taken before a restart are never sent in the new session, that restart commands for one peer are
 more than an interval apart, and the counter events against the NAKs and BUSYs that the far end sent
 and the replays seen on the wire. Every slot 0 must carry a good CRC, a data or replayed frame
-opened in the cycle of a session restart of its peer must leave as a control frame, no answer may be
-taken in the cycle of its peer's abandonment, and no frame may start while the link is disabled.
+opened in the cycle of a session restart of its peer must leave as a control frame, no answer that
+waited across its peer's abandonment may be sent, and no frame may start while the link is
+disabled.
 Its rx model turns a NAK or BUSY that tx has sampled back into an ACK, as rx does, and every slot 0
 must carry the link state sampled for its frame: the acknowledgement fields of the last sample when
 slot 0 was sampled again. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence
 space many times with lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
 
-The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Nine directed
-tests follow. The last five check every acknowledgement against the 12 cycles of Acknowledgement
-latency, with stalled cycles left out, and report a miss as a missed figure.
+The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Twelve directed
+tests follow. Seven of them (``tx_ack_hold`` to ``tx_ack_stage``) check every acknowledgement as
+the specification counts it, 16 cycles from the answered frame's last beat on MAC RX (4 cycles
+before ``ack_pending_i`` rises) with stalled cycles left out, and report a miss as a missed
+figure. They also report the age from ``ack_pending_i``, against tx's own 12 cycles. The
+testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it raises
+``ack_pending_i``, as rx does.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -898,10 +987,11 @@ latency, with stalled cycles left out, and report a miss as a missed figure.
        later for eight intervals: no frame, no expiry and no give-up until it is set again, then
        the replay is delivered
    * - ``tx_session_open``
-     - rx records a newer session of a peer in exactly the cycle a data or replayed frame to it
-       opens, eight and three times
+     - rx records a newer session of a peer in the cycle a data or replayed frame to it opens, or
+       in the next, when its slot 0 is completed, eight and three times
    * - ``tx_abandon_take``
-     - answers to one peer wait at tx through 40 session restarts of that peer
+     - answers to one peer wait at tx, at the port or in its queue, through 40 session restarts of
+       that peer
    * - ``tx_ack_age``
      - six peers both ways with TREADY high and a frame end in half the cycles, every
        acknowledgement on the wire within 12 cycles of ``ack_pending_i`` (64 peers built)
@@ -920,6 +1010,18 @@ latency, with stalled cycles left out, and report a miss as a missed figure.
    * - ``tx_ack_restart``
      - session restarts of one peer every 150 to 250 cycles while its requests, answers and frame
        ends keep coming
+   * - ``tx_ack_replay_open``
+     - 256-byte writes to one peer in frames of 11 beats, one frame in eight lost and replayed,
+       and for 48 cycles after each NAK a frame end from one of three peers in 15% of cycles, the
+       MAC ready in 59% of cycles
+   * - ``tx_ack_stage``
+     - 64-byte writes to one peer back to back and its one-slot write answers, so long request
+       frames are often followed by an answer still being fetched, frame ends from that peer in 15%
+       of cycles, the MAC ready in every cycle
+   * - ``tx_ack_soon_always``
+     - frames of four 256-byte writes to one peer, one in eight lost and replayed, while rx
+       announces a frame end in every cycle: every long replay opens within 64 cycles (and up to 16
+       more for its turn), and every frame is delivered
 
 Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
 200 and ``RETRY_LIMIT`` = 4.
@@ -930,28 +1032,31 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
    * - Case
      - Result
    * - grant handshake to TVALID at idle
-     - 4 cycles
+     - 5 cycles
    * - ``ack_pending_i`` to TVALID of the control frame at idle
      - 4 cycles
    * - ``ack_pending_i`` to slot 0 under load (MAC ready 60 to 90% of cycles)
-     - 6 to 12 cycles
+     - 7 to 10 cycles
    * - ``ack_pending_i`` to slot 0 taken by the MAC, six peers, TREADY high (``tx_ack_age``)
      - at most 8 cycles
-   * - acknowledgement age, stalls left out (``tx_ack_hold``, ``tx_ack_long_frame``,
-       ``tx_ack_many``, ``tx_ack_restart``)
-     - at most 12 cycles over 13,500 acknowledgements (at most 6 and 11 in ``tx_ack_many``)
-   * - the same behind replays (``tx_ack_replay``)
-     - 13 cycles for 1 of 813 acknowledgements with frames of writes, at most 7 with frames of
-       reads
+   * - acknowledgement age from the answered frame's end, stalls left out (``tx_ack_hold``,
+       ``tx_ack_long_frame``, ``tx_ack_many``, ``tx_ack_restart``)
+     - at most 16 cycles over 13,300 acknowledgements (at most 10 and 15 in ``tx_ack_many``),
+       12 from ``ack_pending_i`` but 13 in ``tx_ack_many`` behind MAC stalls
+   * - the same behind replays (``tx_ack_replay``, ``tx_ack_replay_open``)
+     - at most 16 with frames of writes, 12 with frames of reads, 16 with news timed to the
+       replays (13 from ``ack_pending_i``)
+   * - the same after long frames and answers still being fetched (``tx_ack_stage``)
+     - at most 16 cycles (12 from ``ack_pending_i``)
    * - frames opened at a session restart of their peer (``tx_session_open``)
-     - 11 frames opened in a restart cycle (8 new, 3 replayed), 10 control frames sent, every
-       CRC good, none of their elements sent
+     - 11 frames opened in a restart cycle or the one before (8 new, 3 replayed), 10 control
+       frames sent, every CRC good, none of their elements sent
    * - ``LINK_EN`` clear for eight intervals with a frame unacknowledged (``tx_link_off``)
      - no frame, no expiry, no give-up, replay delivered once enabled
    * - NAK delivered to the replayed frame's slot 0
-     - 4 to 6 cycles
+     - 6 to 9 cycles
    * - BUSY delivered to the replayed frame's slot 0
-     - 210 to 255 cycles (backoff 200 to 250, plus the frame in progress)
+     - 214 to 250 cycles (backoff 200 to 250, plus the frame in progress)
    * - every acknowledgement lost to the first timer replay
      - 315 to 380 cycles (interval 300)
    * - first frame lost to an unreachable peer to peer given up
