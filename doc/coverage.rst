@@ -96,8 +96,10 @@ unoptimized build (``reset_mid`` in 62 s, ``smoke`` in 8 s).
 Results
 -------
 
-Figures from ``make coverage`` in a clean-clone ``.ci/run`` of this tree on two cores: 68 tests of
-``dv/coverage/tests.list``, all passed, and all 22 cover points hit.
+Figures from ``make coverage`` on a clean clone of this tree: 77 tests of ``dv/coverage/tests.list``
+and the tests newer than it, all passed, and all 22 cover points hit. The same figures came from
+the ``.ci/run`` of the tree before the last line of that list, in which ``ack_replay_storm_rsp``
+failed (README, known issues) and gave no data.
 
 .. list-table:: Coverage of this tree, by unit
    :header-rows: 1
@@ -143,9 +145,9 @@ Figures from ``make coverage`` in a clean-clone ``.ci/run`` of this tree on two 
      - 86 of 87
      - 98.9%
    * - target
-     - 1,047 of 1,047
+     - 1,162 of 1,162
      - 100.0%
-     - 448 of 450
+     - 487 of 489
      - 99.6%
    * - top
      - 6 of 6
@@ -153,15 +155,15 @@ Figures from ``make coverage`` in a clean-clone ``.ci/run`` of this tree on two 
      - 2 of 2
      - 100.0%
    * - tx
-     - 978 of 989
-     - 98.9%
-     - 428 of 432
-     - 99.1%
+     - 1,115 of 1,126
+     - 99.0%
+     - 482 of 485
+     - 99.4%
    * - total
-     - 5,042 of 5,061
+     - 5,294 of 5,313
      - 99.6%
-     - 1,935 of 1,953
-     - 99.1%
+     - 2,028 of 2,045
+     - 99.2%
 
 The rest of this section is from an earlier full run of every test list, kept for the failures it
 found.
