@@ -538,6 +538,9 @@
   `include "hsk_tb_tests_acks.svh"
   `include "hsk_tb_tests_ports_link.svh"
   `include "hsk_tb_tests_bursts.svh"
+  `include "hsk_tb_tests_csr.svh"
+  `include "hsk_tb_tests_staging.svh"
+  `include "hsk_tb_tests_forms.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -581,10 +584,15 @@
 
     reset_all();
     if (test_name == "csr") test_csr_reset();
+    if (test_name == "csr_map") test_csr_map();
+    if (test_name == "staging_reset") test_staging_reset();
     configure_all();
 
     case (test_name)
-      "smoke", "csr": test_smoke();
+      "smoke", "csr", "csr_map": test_smoke();
+      "staging_reset": test_staging_commit();
+      "staging_strobes": test_staging_commit();
+      "bad_bursts": test_bad_bursts();
       "sizes": test_sizes();
       "decerr": test_decerr();
       "guard": test_guard();
