@@ -361,6 +361,38 @@ class tb_env;
     if (t.exp_resp == RespDecErr && t.target < 0) decerr_log[t.node].push_back(t);
   endfunction
 
+  // Burst forms the fabric port takes. Reads and writes: INCR inside one 256-byte block, FIXED of
+  // one beat, and WRAP of 2, 4, 8 or 16 beats that starts aligned to its size and covers at most
+  // 256 bytes. Atomics: AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare, one beat of 1 to 32
+  // bytes aligned to its size (AtomicCompare: 2 to 32 bytes aligned to half its size), INCR or
+  // FIXED. Everything else is refused with SLVERR.
+  function bit form_accepted(tb_txn t);
+    longint unsigned lo;
+    longint unsigned hi;
+    int bytes = 1 << t.size;
+    burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
+    if ((lo >> 8) != (hi >> 8)) return 0;
+    if (t.kind == KindAtomic) begin
+      if (t.atop[5:4] != AtopStore && t.atop[5:4] != AtopLoad && t.atop != AtopSwap
+          && t.atop != AtopCompare) begin
+        return 0;
+      end
+      if (t.burst != BurstIncr && t.burst != BurstFixed) return 0;
+      if (t.len != 0 || t.size > 5) return 0;
+      if (t.atop == AtopCompare) return t.size != 0 && t.addr % (bytes / 2) == 0;
+      return t.addr % bytes == 0;
+    end
+    case (t.burst)
+      BurstFixed: return t.len == 0;
+      BurstIncr: return 1;
+      BurstWrap: begin
+        return (t.len == 1 || t.len == 3 || t.len == 7 || t.len == 15) && t.addr % bytes == 0
+            && bytes * (t.len + 1) <= BlockBytes;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
   function void predict_route(tb_txn t);
     longint unsigned lo;
     longint unsigned hi;
@@ -368,18 +400,17 @@ class tb_env;
     longint unsigned hbm_lo;
     int peer;
     t.target = -1;
-    burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
-    if (!fab_lookup(t.node, lo, peer, remote_lo)) begin
+    if (!fab_lookup(t.node, t.addr, peer, remote_lo)) begin
       t.exp_resp = RespDecErr;
       return;
     end
-    if ((lo >> 8) != (hi >> 8) || (t.burst == BurstFixed && t.len != 0)
-        || (t.kind == KindAtomic && (t.size > 5 || t.len != 0
-            || (t.atop == AtopCompare && t.size == 0)
-            || (t.addr % ((t.atop == AtopCompare) ? (1 << t.size) / 2 : (1 << t.size))) != 0))) begin
+    if (!form_accepted(t)) begin
       t.exp_resp = RespSlvErr;
       return;
     end
+    // an accepted form stays in the block of its start, so lo maps through the same window
+    burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
+    void'(fab_lookup(t.node, lo, peer, remote_lo));
     if (!acl_allows(t.node, t.part, peer, t.kind)) begin
       t.exp_resp = RespSlvErr;
       t.exec_addr = remote_lo;

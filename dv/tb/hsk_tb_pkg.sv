@@ -175,7 +175,9 @@ package hsk_tb_pkg;
     endfunction
   endclass
 
-  // AXI beat geometry: first byte address and byte count of beat i
+  // AXI beat geometry: first byte address and byte count of beat i. A WRAP that AXI does not
+  // allow (length not 2, 4, 8 or 16, or a start unaligned to its size) has no wrap boundary, so its
+  // beats step through the 256-byte block of its start and never leave it.
   function automatic void beat_span(input logic [FabAddrW-1:0] addr, input int len, input int size,
                                     input logic [1:0] burst, input int beat,
                                     output longint unsigned first, output int count);
@@ -183,6 +185,7 @@ package hsk_tb_pkg;
     longint unsigned aligned;
     longint unsigned total;
     longint unsigned wrap_lo;
+    longint unsigned block;
     bytes_per_beat = 64'd1 << size;
     aligned = addr & ~(bytes_per_beat - 1);
     case (burst)
@@ -191,10 +194,15 @@ package hsk_tb_pkg;
         count = int'(aligned + bytes_per_beat - addr);
       end
       BurstWrap: begin
-        total   = bytes_per_beat * (len + 1);
-        wrap_lo = addr & ~(total - 1);
-        first   = wrap_lo + ((addr - wrap_lo) + beat * bytes_per_beat) % total;
-        count   = int'(bytes_per_beat);
+        if ((len == 1 || len == 3 || len == 7 || len == 15) && aligned == addr) begin
+          total   = bytes_per_beat * (len + 1);
+          wrap_lo = addr & ~(total - 1);
+          first   = wrap_lo + ((addr - wrap_lo) + beat * bytes_per_beat) % total;
+        end else begin
+          block = addr & ~longint'(BlockBytes - 1);
+          first = block + ((aligned - block) + beat * bytes_per_beat) % BlockBytes;
+        end
+        count = int'(bytes_per_beat);
       end
       default: begin
         first = (beat == 0) ? addr : aligned + beat * bytes_per_beat;
@@ -203,26 +211,34 @@ package hsk_tb_pkg;
     endcase
   endfunction
 
-  // whole byte range touched by a burst
+  // Whole byte range touched by a burst. A WRAP that AXI does not allow gets its first beat only,
+  // which stays in the page and block of its start.
   function automatic void burst_range(input logic [FabAddrW-1:0] addr, input int len,
                                       input int size, input logic [1:0] burst,
                                       output longint unsigned lo, output longint unsigned hi);
     longint unsigned bytes_per_beat;
+    longint unsigned aligned;
     longint unsigned total;
     bytes_per_beat = 64'd1 << size;
+    aligned = addr & ~(bytes_per_beat - 1);
     case (burst)
       BurstWrap: begin
-        total = bytes_per_beat * (len + 1);
-        lo = addr & ~(total - 1);
-        hi = lo + total - 1;
+        if ((len == 1 || len == 3 || len == 7 || len == 15) && aligned == addr) begin
+          total = bytes_per_beat * (len + 1);
+          lo = addr & ~(total - 1);
+          hi = lo + total - 1;
+        end else begin
+          lo = addr;
+          hi = aligned + bytes_per_beat - 1;
+        end
       end
       BurstFixed: begin
         lo = addr;
-        hi = (addr & ~(bytes_per_beat - 1)) + bytes_per_beat - 1;
+        hi = aligned + bytes_per_beat - 1;
       end
       default: begin
         lo = addr;
-        hi = (addr & ~(bytes_per_beat - 1)) + (len + 1) * bytes_per_beat - 1;
+        hi = aligned + (len + 1) * bytes_per_beat - 1;
       end
     endcase
   endfunction
