@@ -446,6 +446,13 @@
     // A restart command is accepted, and the reset below clears what it starts. Its fault entry
     // would come at a time that the map cannot predict, so it goes after the check above.
     for (int n = 0; n < NumNodes; n++) map_write(n, map_find(RegPeerRestart), 32'(60 + n));
+    // The last writes commit the staged window, the top page of the address space, so that its
+    // table write is still on its way when reset falls. Reset must drop it with the rest.
+    fork
+      map_write(0, map_find(RegWinCommit), {15'h0, 1'b1, 2'b0, 6'd1, 2'b0, 6'd63});
+      map_write(1, map_find(RegWinCommit), {15'h0, 1'b1, 2'b0, 6'd2, 2'b0, 6'd62});
+      map_write(2, map_find(RegWinCommit), {15'h0, 1'b1, 2'b0, 6'd0, 2'b0, 6'd61});
+    join
     @(negedge clk);
     reset_all();
     for (int n = 0; n < NumNodes; n++) begin
@@ -457,6 +464,13 @@
       map_check_all(1, "after a reset that followed writes");
       map_check_all(2, "after a reset that followed writes");
     join
+
+    // no window maps the top page after reset, so a read there is a DECERR
+    for (int n = 0; n < NumNodes; n++) begin
+      issue(make_txn(n, KindRead, 48'hFFFF_FFFF_F040, 7, 5, 6, 0, BurstIncr));
+    end
+    wait_idle();
+    for (int n = 0; n < NumNodes; n++) env.decerr_log[n].delete();
 
     // LINK_EN alone, with every addressing register at its reset value
     for (int n = 0; n < NumNodes; n++) map_write_check(n, map_find(RegCtrl), 32'h1);
