@@ -79,10 +79,10 @@
     wait_idle();
   endtask
 
-  // each request accepted only once the one before it has returned its tag
+  // each request accepted only in a cycle after the one before it returned its tag
   function automatic void expect_serial(tb_txn list[$], string what);
     for (int k = 1; k < list.size(); k++) begin
-      if (list[k].accept_cycle < list[k-1].done_cycle) begin
+      if (list[k].accept_cycle <= list[k-1].done_cycle) begin
         env.error($sformatf("%s %0d accepted at %0d, before %s %0d returned at %0d", what, k,
                             list[k].accept_cycle, what, k - 1, list[k-1].done_cycle));
       end
