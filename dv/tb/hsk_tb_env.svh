@@ -364,8 +364,8 @@ class tb_env;
   // Burst forms the fabric port takes. Reads and writes: INCR inside one 256-byte block, FIXED of
   // one beat, and WRAP of 2, 4, 8 or 16 beats that starts aligned to its size and covers at most
   // 256 bytes. Atomics: AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare, one beat of 1 to 32
-  // bytes aligned to its size (AtomicCompare: 2 to 32 bytes aligned to half its size), INCR or
-  // FIXED. Everything else is refused with SLVERR.
+  // bytes aligned to its size (AtomicCompare 2 to 32 bytes aligned to half its size), any burst
+  // type but the reserved one. Everything else is refused with SLVERR.
   function bit form_accepted(tb_txn t);
     longint unsigned lo;
     longint unsigned hi;
@@ -377,7 +377,7 @@ class tb_env;
           && t.atop != AtopCompare) begin
         return 0;
       end
-      if (t.burst != BurstIncr && t.burst != BurstFixed) return 0;
+      if (t.burst == 2'b11) return 0;
       if (t.len != 0 || t.size > 5) return 0;
       if (t.atop == AtopCompare) return t.size != 0 && t.addr % (bytes / 2) == 0;
       return t.addr % bytes == 0;
@@ -978,7 +978,7 @@ class tb_env;
       note_old_end(t);
       stages.on_done(t, cycle);
     end
-    if (r.resp != t.exp_resp && !(beat != 0 && t.may_fail && r.resp == RespSlvErr)
+    if (r.resp !== t.exp_resp && !(beat != 0 && t.may_fail && r.resp == RespSlvErr)
         && !(beat == 0 && allowed_fail(t, r.resp))) begin
       error($sformatf(
             "node%0d R beat %0d resp=%0d expected %0d for %s",
@@ -1048,7 +1048,7 @@ class tb_env;
     end
     t = exp_b[node][int'(b.id)].pop_front();
     if (!t.w_done) error($sformatf("node%0d B before the last W beat of %s", node, t.describe()));
-    if (b.resp != t.exp_resp && !(t.exp_rdata && t.r_seen && t.may_fail)
+    if (b.resp !== t.exp_resp && !(t.exp_rdata && t.r_seen && t.may_fail)
         && !allowed_fail(t, b.resp)) begin
       error($sformatf("node%0d B resp=%0d expected %0d for %s accepted at %0d%s", node, b.resp,
                       t.exp_resp, t.describe(), t.accept_cycle, t.may_fail ? " (may fail)" : ""));

@@ -175,9 +175,9 @@ package hsk_tb_pkg;
     endfunction
   endclass
 
-  // AXI beat geometry: first byte address and byte count of beat i. A WRAP that AXI does not
-  // allow (length not 2, 4, 8 or 16, or a start unaligned to its size) has no wrap boundary, so its
-  // beats step through the 256-byte block of its start and never leave it.
+  // AXI beat geometry: first byte address and byte count of beat i. The port refuses a WRAP of
+  // another length than 2, 4, 8 or 16 beats or with an unaligned start, so only the strobes of its
+  // W beats are formed here. We step its beats through the 256-byte block of its start.
   function automatic void beat_span(input logic [FabAddrW-1:0] addr, input int len, input int size,
                                     input logic [1:0] burst, input int beat,
                                     output longint unsigned first, output int count);
@@ -211,8 +211,8 @@ package hsk_tb_pkg;
     endcase
   endfunction
 
-  // Whole byte range touched by a burst. A WRAP that AXI does not allow gets its first beat only,
-  // which stays in the page and block of its start.
+  // Whole byte range touched by a burst. For a refused WRAP (see beat_span) it is the first beat,
+  // which stays in the page and block of its start and so decides the same window.
   function automatic void burst_range(input logic [FabAddrW-1:0] addr, input int len,
                                       input int size, input logic [1:0] burst,
                                       output longint unsigned lo, output longint unsigned hi);

@@ -40,8 +40,8 @@
     return shape;
   endfunction
 
-  // Read and write forms the port refuses. Starts are offsets in a 2 KiB slot and sit in its
-  // second block, so that a refused write that ran anyway would land in bytes we read back.
+  // Read and write forms the port refuses. Starts are offsets in a 2 KiB slot, and the whole slot
+  // is read back, so a refused write that ran anyway shows.
   function automatic void refused_forms(ref burst_form_t forms[$]);
     // WRAP of an illegal length, aligned start, 256 bytes or less
     forms.push_back(form(3, 0, BurstWrap, 'h108));
@@ -62,6 +62,7 @@
     forms.push_back(form(0, 23, BurstWrap, 'h101));
     forms.push_back(form(3, 31, BurstWrap, 'h100));
     forms.push_back(form(0, 255, BurstWrap, 'h100));
+    forms.push_back(form(1, 17, BurstWrap, 'h102));
     forms.push_back(form(7, 2, BurstWrap, 'h100));
 
     // WRAP of a legal length that starts unaligned to its size
@@ -105,8 +106,7 @@
   endfunction
 
   // Atomics too long, too large, unaligned, an AtomicCompare of one byte, AWATOP codes that AXI5
-  // reserves and the reserved burst type. The long ones are AtomicStores, because the document
-  // does not give the R beats of a refused long AtomicLoad.
+  // reserves and the reserved burst type. The long ones are AtomicStores, which have no R beats.
   function automatic void refused_atomics(ref atomic_form_t forms[$]);
     forms.push_back(atomic_form({AtopStore, 4'h0}, 3, 1, 'h108));
     forms.push_back(atomic_form({AtopStore, 4'h3}, 2, 3, 'h110));
@@ -188,17 +188,17 @@
         burst_form_t shape = refused[k];
         burst_form_t legal = edges[k%edges.size()];
         burst_form_t other = edges[(k+3)%edges.size()];
-        int id_w = k % 4;
-        int id_r = 4 + k % 4;
-        issue(make_txn(n, KindWrite, fab_addr(target, slot + legal.start), PartForms, id_w,
+        int write_id = k % 4;
+        int read_id = 4 + k % 4;
+        issue(make_txn(n, KindWrite, fab_addr(target, slot + legal.start), PartForms, write_id,
                        legal.size, legal.len, legal.burst));
-        issue(make_txn(n, KindWrite, fab_addr(target, slot + shape.start), PartForms, id_w,
+        issue(make_txn(n, KindWrite, fab_addr(target, slot + shape.start), PartForms, write_id,
                        shape.size, shape.len, shape.burst));
-        issue(make_txn(n, KindRead, fab_addr(target, slot + shape.start), PartForms, id_r,
+        issue(make_txn(n, KindRead, fab_addr(target, slot + shape.start), PartForms, read_id,
                        shape.size, shape.len, shape.burst));
-        issue(make_txn(n, KindWrite, fab_addr(target, slot + other.start), PartForms, id_w,
+        issue(make_txn(n, KindWrite, fab_addr(target, slot + other.start), PartForms, write_id,
                        other.size, other.len, other.burst));
-        issue(make_txn(n, KindRead, fab_addr(target, slot + other.start), PartForms, id_r,
+        issue(make_txn(n, KindRead, fab_addr(target, slot + other.start), PartForms, read_id,
                        other.size, other.len, other.burst));
         used_slot[n].push_back(slot);
         used_target[n].push_back(target);
@@ -219,7 +219,7 @@
       end
     end
 
-    // atomics, each refused one followed by a legal one on its ID
+    // atomics, each refused one with a legal one behind it on its ID
     foreach (atomics[k]) begin
       for (int n = 0; n < NumNodes; n++) begin
         int target = (n + 2 - k % 2) % NumNodes;
