@@ -64,9 +64,13 @@
 
   task automatic reset_all();
     // From a random start state the reset must fall, or the asynchronous reset waits for a clock.
+    // A later reset falls on a falling edge, so that the checks of the ports in reset do not race
+    // the rising edge in a simulator that runs them before the design.
     if ($time == 0) begin
       for (int n = 0; n < NumNodes; n++) rst_n[n] = 1'b1;
       #1;
+    end else begin
+      @(negedge clk);
     end
     for (int n = 0; n < NumNodes; n++) rst_n[n] = 1'b0;
     repeat (8) @(posedge clk);

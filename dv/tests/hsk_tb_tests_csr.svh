@@ -453,7 +453,6 @@
       map_write(1, map_find(RegWinCommit), {15'h0, 1'b1, 2'b0, 6'd2, 2'b0, 6'd62});
       map_write(2, map_find(RegWinCommit), {15'h0, 1'b1, 2'b0, 6'd0, 2'b0, 6'd61});
     join
-    @(negedge clk);
     reset_all();
     for (int n = 0; n < NumNodes; n++) begin
       map_expect_reset(n);
@@ -475,7 +474,6 @@
     // LINK_EN alone, with every addressing register at its reset value
     for (int n = 0; n < NumNodes; n++) map_write_check(n, map_find(RegCtrl), 32'h1);
     wait_cycles(64);
-    @(negedge clk);
     reset_all();
     for (int n = 0; n < NumNodes; n++) begin
       map_expect_reset(n);
