@@ -7,7 +7,7 @@
     MapRw1c
   } map_access_e;
 
-  // one register of the map: reset value and defined bits as the Registers section gives them
+  // one register of the map with its reset value and defined bits
   typedef struct {
     string name;
     logic [ApbAddrW-1:0] offset;
@@ -24,7 +24,7 @@
   bit map_tx_seen[NumNodes];
 
   localparam int MapBusyPollLimit = 2000;
-  localparam int MapLogDelay = 20;
+  localparam int MapPollLimit = 2000;
 
   // nothing may leave a node that has no request waiting, whatever its link registers hold
   always @(posedge clk) begin
@@ -223,6 +223,36 @@
     map_guard_moving[node] = 0;
   endtask
 
+  // the log takes its entries a few cycles after the answers
+  task automatic map_wait_log(int node, logic [ApbDataW-1:0] status, string when);
+    logic [ApbDataW-1:0] data;
+    longint unsigned start = env.cycle;
+    do begin
+      apb_read(node, RegFaultStatus, data);
+      if (env.cycle - start > MapPollLimit) begin
+        env.error($sformatf("node%0d FAULT_STATUS reads %08h %0d cycles %s, expected %08h", node,
+                            data, MapPollLimit, when, status));
+        break;
+      end
+    end while (data !== status);
+  endtask
+
+  // a read that no window may map, answered DECERR
+  task automatic map_expect_unmapped(int node, logic [47:0] addr, string when);
+    tb_txn t = make_txn(node, KindRead, addr, 7, 5, 6, 0, BurstIncr);
+    longint unsigned start = env.cycle;
+    issue(t);
+    while (t.done_cycle == 0 && env.cycle - start < MapPollLimit) @(posedge clk);
+    if (t.done_cycle == 0) begin
+      env.error($sformatf("node%0d read of %012h %s unanswered after %0d cycles", node, addr, when,
+                          MapPollLimit), 1);
+    end
+    map_wait_log(node, 32'h1, $sformatf("after a DECERR %s", when));
+    map_write(node, map_find(RegFaultPop), 32'h0);
+    map_write(node, map_find(RegIrqStatus), 32'h1);
+    env.decerr_log[node].delete();
+  endtask
+
   // -------------------------------------------------------------------------
   // Steps
   // -------------------------------------------------------------------------
@@ -275,6 +305,13 @@
       if (data !== 32'h48534B01) env.error($sformatf("node%0d ID at offset %0d reads %08h", node,
                                                      low, data));
     end
+    apb_write(node, RegBusyBackoff + 16'h3, 32'h0000_1234);
+    apb_read(node, RegBusyBackoff + 16'h1, data);
+    if (data !== 32'h0000_1234) begin
+      env.error($sformatf("node%0d BUSY_BACKOFF written and read at offsets 3 and 1 reads %08h",
+                          node, data));
+    end
+    apb_write(node, RegBusyBackoff, 32'd256);
 
     map_check_all(node, "after refused accesses");
   endtask
@@ -293,7 +330,7 @@
 
     issue(make_txn(node, KindRead, addr, part, 3, 6, 0, BurstIncr));
     wait_idle();
-    wait_cycles(MapLogDelay);
+    map_wait_log(node, 32'h1, "after one DECERR");
     map_value[node][status] = 32'h1;
     map_value[node][info] = {1'b1, 3'h0, FaultCodeDecErr, 2'h0, 6'h0, 2'h0, 6'(part), 8'h0};
     map_value[node][addr_lo] = addr[31:0];
@@ -365,6 +402,9 @@
     map_guard_commit(node, 32'h0000_0000);
     map_wait_guard(node);
     map_check_all(node, "after command writes");
+    // the WIN_COMMIT writes above took the unstrobed valid lane as zero, so page 0 stays unmapped
+    map_expect_unmapped(node, 48'h0000_0000_0040, "after WIN_COMMIT writes without the valid lane");
+    map_check_all(node, "after a DECERR to page 0 was popped");
   endtask
 
   // full-word values, then each strobe pattern over the known value; reset value restored
@@ -384,23 +424,36 @@
   endtask
 
   // A write of every RW register with values away from reset, and log entries past the log's
-  // capacity, so that every register shows a dropped reset. LINK_EN is left clear here because the
-  // peer number and MAC registers hold values that no frame may carry.
+  // capacity, so that a dropped reset of any RW register or of the fault log shows. LINK_EN is left
+  // clear here because the peer number and MAC registers hold values that no frame may carry.
   task automatic map_away_from_reset(int node);
     int irq_status = map_find(RegIrqStatus);
     int irq_enable = map_find(RegIrqEnable);
-    logic [47:0] addr = 48'h7E00_0000_0000 + 48'(node) * 48'h100_0000;
+    logic [47:0] addr = 48'h7E00_5A5A_4000 + 48'(node) * 48'h100_0000;
 
     for (int k = 0; k <= FaultCapacity; k++) begin
       issue(make_txn(node, KindRead, addr + 48'(256 * k), 33 + k, k % 4, 6, 0, BurstIncr));
     end
     wait_idle();
-    wait_cycles(MapLogDelay);
+    map_wait_log(node, {16'h1, 8'h0, 8'(FaultCapacity)}, "after a fault past a full log");
     map_value[node][map_find(RegFaultStatus)] = {16'h1, 8'h0, 8'(FaultCapacity)};
     map_value[node][map_find(RegFaultInfo)] = {1'b1, 3'h0, FaultCodeDecErr, 2'h0, 6'h0, 2'h0, 6'd33,
                                                8'h0};
     map_value[node][map_find(RegFaultAddrLo)] = addr[31:0];
     map_value[node][map_find(RegFaultAddrHi)] = {16'h0, addr[47:32]};
+    map_value[node][irq_status] = 32'h3;
+    env.decerr_log[node].delete();
+
+    // OVERFLOW clears alone when written 1 and sets again with the next fault dropped
+    map_write(node, irq_status, 32'h2, 4'b0000);
+    map_check(node, irq_status, "after an OVERFLOW clear without strobes");
+    map_write(node, irq_status, 32'h2);
+    map_value[node][irq_status] = 32'h1;
+    map_check(node, irq_status, "after OVERFLOW was cleared");
+    issue(make_txn(node, KindRead, addr + 48'(256 * (FaultCapacity + 1)), 50, 0, 6, 0, BurstIncr));
+    wait_idle();
+    map_wait_log(node, {16'h2, 8'h0, 8'(FaultCapacity)}, "after a second fault past a full log");
+    map_value[node][map_find(RegFaultStatus)] = {16'h2, 8'h0, 8'(FaultCapacity)};
     map_value[node][irq_status] = 32'h3;
     env.decerr_log[node].delete();
 
@@ -464,12 +517,12 @@
       map_check_all(2, "after a reset that followed writes");
     join
 
-    // no window maps the top page after reset, so a read there is a DECERR
-    for (int n = 0; n < NumNodes; n++) begin
-      issue(make_txn(n, KindRead, 48'hFFFF_FFFF_F040, 7, 5, 6, 0, BurstIncr));
-    end
-    wait_idle();
-    for (int n = 0; n < NumNodes; n++) env.decerr_log[n].delete();
+    // no window maps the top page after reset
+    fork
+      map_expect_unmapped(0, 48'hFFFF_FFFF_F040, "after a reset that met a window commit");
+      map_expect_unmapped(1, 48'hFFFF_FFFF_F040, "after a reset that met a window commit");
+      map_expect_unmapped(2, 48'hFFFF_FFFF_F040, "after a reset that met a window commit");
+    join
 
     // LINK_EN alone, with every addressing register at its reset value
     for (int n = 0; n < NumNodes; n++) map_write_check(n, map_find(RegCtrl), 32'h1);
