@@ -144,10 +144,14 @@ Reference model
 The model keeps its own copy of every table the test programs. When the fabric accepts a request
 (the AW or AR handshake) the model predicts it:
 
-#. A burst that crosses a 256-byte block, a FIXED burst longer than one beat, or an atomic that is
-   longer than one beat, over 32 bytes or not aligned to its size is SLVERR.
-#. The fabric window table decides the peer and remote address (lowest index wins). A miss is
-   DECERR, which the model also expects in the node's fault log.
+#. The fabric window table decides the peer and remote address of the start address (lowest
+   index wins). A miss is DECERR, which the model also expects in the node's fault log.
+#. A form the port does not take is SLVERR, with no fault-log entry: an INCR burst that crosses a
+   256-byte block, a FIXED burst longer than one beat, a WRAP that is not 2, 4, 8 or 16 beats,
+   starts unaligned to its size or covers more than 256 bytes, the reserved burst type, and an
+   atomic that is not AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare, is longer than one
+   beat, over 32 bytes, not aligned to its size (AtomicCompare to half its size, and at least 2
+   bytes) or of the reserved burst type.
 #. The source ACL of the partition must allow the kind for the peer, otherwise the answer is
    SLVERR, nothing is sent, and the model expects an ACL entry in the node's fault log.
 #. The target's guard row must hold one valid window that contains the whole access and permits
@@ -253,6 +257,37 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Register map. ``irq_o`` stays low while ``IRQ_ENABLE`` is 0, goes high with
        ``IRQ_ENABLE[0]`` set and a fault logged, and falls once the log is drained and
        ``IRQ_STATUS.FAULT`` is cleared.
+   * - csr_map
+     - Before configuration, on all three nodes: a table of every register of the map (offset,
+       access, reset value, defined bits, the eight guard windows included) drives reads of every
+       register after the power-up reset, PSLVERR for reads of write-only registers, writes to
+       read-only ones and every unmapped word offset up to 0x4FC, full writes of all ones, zero
+       and random values, and writes with each single lane, no lane and random lanes strobed.
+       Command writes that leave the node as reset left it, among them window commits whose valid
+       lane is not strobed, which a DECERR to page 0 then shows. One DECERR fills the fault log,
+       which is read, popped and cleared. Then every read-write register is written away from its
+       reset value, the log is filled past its capacity and ``OVERFLOW`` cleared and set again, a
+       window commit is still on its way, and every node is reset. Then the smoke traffic.
+     - Reset values, access rules, undefined bits reading zero and exactly the strobed lanes
+       changing, for every register. After the second reset every register reads its reset value
+       again and a read of the committed window's page is a DECERR, so a dropped reset shows in
+       a two-state simulator too. No frame leaves while ``LINK_EN`` is clear.
+   * - staging_reset
+     - Every staging register written away from reset, every node reset, and rows committed from
+       untouched staging before configuration: a fabric window from ``WIN_COMMIT`` alone, a guard
+       row with only ``GUARD_CTRL(0)`` written, ACL rows with one register written, buckets and
+       tag caps from their commits alone. Traffic through each row after configuration.
+     - Each committed row is the one built from reset values (the guard window is page 0 alone,
+       its limit before the reset was larger), seen in the responses, HBM addresses, and the flow
+       of the bucket and tag cap partitions.
+   * - staging_strobes
+     - Guard row, fabric window, ACL row, bucket and tag caps staged with partial PSTRB writes
+       over known values, then committed, with traffic at both edges of each window.
+     - The committed rows hold the strobed lanes' new values and the others' old ones. Requests
+       over a cap of one are accepted only in a cycle after the one before returned its tag. The
+       strobed writes of the window, ``TAG_CAP_RD`` and the bucket rate and quantum keep zero or
+       unseen lanes, and ``ACL_*_HI`` names peers the pod does not have, so those strobes are
+       checked by csr_map's read-back, not here.
    * - sizes
      - Node 0 to node 1: for every size from 1 to 128 bytes, INCR bursts (one beat, two beats, up to
        the block end, unaligned start), WRAP of every legal length and unaligned FIXED, each
@@ -266,6 +301,16 @@ lets the links settle for 3,000 cycles, and checks the final memory.
      - Random traffic from partitions 60, 61, 62 and 7, the last block inside and the first block
        past the small window, and bursts crossing a block.
      - SLVERR for guard refusals and block crossings, nothing refused reaches HBM.
+   * - bad_bursts
+     - From every node, reads and writes of every form the fabric port refuses: WRAP of illegal
+       lengths (1 to 17 beats and lengths whose low bits are legal), WRAP starting unaligned to
+       its size, WRAP over 256 bytes, INCR crossing a block, FIXED longer than one beat, the
+       reserved burst type, and atomics too long, too large, unaligned, of unknown AWATOP or with
+       the reserved burst type. Legal requests on the same IDs around each, legal WRAPs at the
+       block edges, a partition whose ACL denies everything, and a read-back of every byte the
+       refused writes would have touched.
+     - SLVERR for every refused form (R beats and B), ahead of the ACL check, with no fault-log
+       entry and nothing reaching HBM. Per-ID order across refused and legal requests.
    * - atomics
      - 120 atomics of every opcode and operand size from all nodes, with reads and writes of the
        same words.
@@ -2030,13 +2075,18 @@ its mutant copy side by side from reset and proves their outputs equal by induct
 (``python3 dv/mutants/run.py --equiv ID``). Registers that have no reset in either copy power up
 alike, and the mutant's own register powers up at any value.
 
-The table has 32 rows, 17 of them in control logic. Rows 5, 11, 19, 29 and 31 were once taken out as
+Rows 5, 11, 19, 29 and 31 were once taken out as
 gone, but their statements had only moved, so they were put back at their new lines, and rows 41 to
 45, drawn in their place, stay. Row 29 has since left for good, because the target's rework of its
 response buffer removed its statement, row 17 left when tx's output hold rewrote its
 ``must_push`` line, and row 44 left when rx's response ring moved the held beat's record from
 flops into the RAM word, which rewrote its ``hold_current`` line. The table stays above 30 rows,
-so nothing new was drawn. The state of every row:
+so nothing new was drawn. Rows 46 to 48 were added outside the draw, because each passed every
+test of an earlier tree: the ``ACL_ATOMIC_HI`` staging write taking every lane whatever PSTRB, the
+guard staging limits without their reset, and the WRAP form check taking a WRAP of any length or
+alignment that fits a block. ``csr_map`` and ``bad_bursts`` were written for them, and
+``staging_reset`` also catches row 47 through a commit. The table now has 35 rows, 19 of them in
+control logic. The state of every row:
 
 .. list-table::
    :header-rows: 1
@@ -2090,8 +2140,11 @@ so nothing new was drawn. The state of every row:
    * - all rows
      - Run again with the port fixes: 30 killed, rows 10 and 31 waived and row 45 equivalent.
    * - all rows
-     - Run again on this tree in ``.ci/run``: 29 killed, rows 10 and 31 waived and row 45
-       equivalent.
+     - Run again in ``.ci/run`` on the tree before rows 46 to 48: 29 killed, rows 10 and 31 waived
+       and row 45 equivalent.
+   * - 46, 47, 48
+     - Killed by ``csr_map`` (46 by a write with one lane strobed, 47 by the reads after the
+       second reset), ``csr_map`` and ``bad_bursts``, with ``python3 dv/mutants/run.py 46 47 48``.
 
 Gate-level simulation
 ---------------------
