@@ -26,17 +26,22 @@
   localparam int MapBusyPollLimit = 2000;
   localparam int MapPollLimit = 2000;
 
-  // nothing may leave a node that has no request waiting, whatever its link registers hold
-  always @(posedge clk) begin
-    if (map_quiet_link) begin
-      for (int n = 0; n < NumNodes; n++) begin
-        if (mac_tx_req[n].tvalid !== 1'b0 && !map_tx_seen[n]) begin
-          env.error($sformatf("node%0d sends a frame during the register map test", n));
-          map_tx_seen[n] = 1;
+  // Nothing may leave a node that has no request waiting, whatever its link registers hold. The
+  // watch is forked by the test, because a static process would shift the random streams of every
+  // other test.
+  task automatic map_watch_link();
+    forever begin
+      @(posedge clk);
+      if (map_quiet_link) begin
+        for (int n = 0; n < NumNodes; n++) begin
+          if (mac_tx_req[n].tvalid !== 1'b0 && !map_tx_seen[n]) begin
+            env.error($sformatf("node%0d sends a frame during the register map test", n));
+            map_tx_seen[n] = 1;
+          end
         end
       end
     end
-  end
+  endtask
 
   function automatic void map_add(string name, int offset, map_access_e access,
                                   logic [ApbDataW-1:0] reset, logic [ApbDataW-1:0] mask,
@@ -480,6 +485,9 @@
   endtask
 
   task automatic test_csr_map();
+    fork
+      map_watch_link();
+    join_none
     map_build();
     for (int n = 0; n < NumNodes; n++) map_expect_reset(n);
     map_quiet_link = 1;
