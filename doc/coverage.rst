@@ -96,10 +96,10 @@ unoptimized build (``reset_mid`` in 62 s, ``smoke`` in 8 s).
 Results
 -------
 
-Figures from ``make coverage`` on a clean clone of this tree: 77 tests of ``dv/coverage/tests.list``
-and the tests newer than it, all passed, and all 22 cover points hit. The same figures came from
-the ``.ci/run`` of the tree before the last line of that list, in which ``ack_replay_storm_rsp``
-failed (README, known issues) and gave no data.
+Figures from the ``make coverage`` of a clean-clone ``.ci/run`` of this tree: 83 tests, those of
+``dv/coverage/tests.list`` and the six newer than it (``csr_map``, ``csr_map_rinit``,
+``staging_reset``, ``staging_strobes``, ``bad_bursts`` and ``bad_bursts_rinit``), all passed, and
+all 22 cover points hit.
 
 .. list-table:: Coverage of this tree, by unit
    :header-rows: 1
@@ -120,10 +120,10 @@ failed (README, known issues) and gave no data.
      - 200 of 200
      - 100.0%
    * - csr
-     - 391 of 395
-     - 99.0%
-     - 165 of 171
-     - 96.5%
+     - 394 of 395
+     - 99.7%
+     - 168 of 171
+     - 98.2%
    * - guard
      - 104 of 104
      - 100.0%
@@ -142,8 +142,8 @@ failed (README, known issues) and gave no data.
    * - shaper
      - 254 of 254
      - 100.0%
-     - 86 of 87
-     - 98.9%
+     - 87 of 87
+     - 100.0%
    * - target
      - 1,162 of 1,162
      - 100.0%
@@ -160,10 +160,10 @@ failed (README, known issues) and gave no data.
      - 482 of 485
      - 99.4%
    * - total
-     - 5,294 of 5,313
-     - 99.6%
-     - 2,028 of 2,045
-     - 99.2%
+     - 5,297 of 5,313
+     - 99.7%
+     - 2,032 of 2,045
+     - 99.4%
 
 The rest of this section is from an earlier full run of every test list, kept for the failures it
 found.

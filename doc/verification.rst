@@ -2145,6 +2145,9 @@ control logic. The state of every row:
    * - 46, 47, 48
      - Killed by ``csr_map`` (46 by a write with one lane strobed, 47 by the reads after the
        second reset), ``csr_map`` and ``bad_bursts``, with ``python3 dv/mutants/run.py 46 47 48``.
+   * - all rows
+     - Run again in the ``.ci/run`` of this tree: 32 killed, rows 10 and 31 waived and row 45
+       equivalent.
 
 Gate-level simulation
 ---------------------
