@@ -385,10 +385,7 @@ class tb_env;
     case (t.burst)
       BurstFixed: return t.len == 0;
       BurstIncr: return 1;
-      BurstWrap: begin
-        return (t.len == 1 || t.len == 3 || t.len == 7 || t.len == 15) && t.addr % bytes == 0
-            && bytes * (t.len + 1) <= BlockBytes;
-      end
+      BurstWrap: return wrap_legal(t.addr, t.len, t.size) && bytes * (t.len + 1) <= BlockBytes;
       default: return 0;
     endcase
   endfunction
@@ -408,9 +405,9 @@ class tb_env;
       t.exp_resp = RespSlvErr;
       return;
     end
-    // an accepted form stays in the block of its start, so lo maps through the same window
+    // an accepted form stays in the page of its start, so lo maps through the same window
     burst_range(t.addr, t.len, t.size, t.burst, lo, hi);
-    void'(fab_lookup(t.node, lo, peer, remote_lo));
+    remote_lo -= t.addr - lo;
     if (!acl_allows(t.node, t.part, peer, t.kind)) begin
       t.exp_resp = RespSlvErr;
       t.exec_addr = remote_lo;

@@ -175,9 +175,14 @@ package hsk_tb_pkg;
     endfunction
   endclass
 
-  // AXI beat geometry: first byte address and byte count of beat i. The port refuses a WRAP of
-  // another length than 2, 4, 8 or 16 beats or with an unaligned start, so only the strobes of its
-  // W beats are formed here. We step its beats through the 256-byte block of its start.
+  // a WRAP of 2, 4, 8 or 16 beats that starts aligned to its size
+  function automatic bit wrap_legal(input logic [FabAddrW-1:0] addr, input int len, input int size);
+    return (len == 1 || len == 3 || len == 7 || len == 15) && (addr & ((64'd1 << size) - 1)) == 0;
+  endfunction
+
+  // AXI beat geometry: first byte address and byte count of beat i. The port refuses a WRAP that
+  // is not wrap_legal, so only the strobes of its W beats are formed here. We step its beats
+  // through the 256-byte block of its start.
   function automatic void beat_span(input logic [FabAddrW-1:0] addr, input int len, input int size,
                                     input logic [1:0] burst, input int beat,
                                     output longint unsigned first, output int count);
@@ -194,7 +199,7 @@ package hsk_tb_pkg;
         count = int'(aligned + bytes_per_beat - addr);
       end
       BurstWrap: begin
-        if ((len == 1 || len == 3 || len == 7 || len == 15) && aligned == addr) begin
+        if (wrap_legal(addr, len, size)) begin
           total   = bytes_per_beat * (len + 1);
           wrap_lo = addr & ~(total - 1);
           first   = wrap_lo + ((addr - wrap_lo) + beat * bytes_per_beat) % total;
@@ -223,7 +228,7 @@ package hsk_tb_pkg;
     aligned = addr & ~(bytes_per_beat - 1);
     case (burst)
       BurstWrap: begin
-        if ((len == 1 || len == 3 || len == 7 || len == 15) && aligned == addr) begin
+        if (wrap_legal(addr, len, size)) begin
           total = bytes_per_beat * (len + 1);
           lo = addr & ~(total - 1);
           hi = lo + total - 1;
