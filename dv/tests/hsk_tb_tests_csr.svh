@@ -23,7 +23,6 @@
   bit map_quiet_link;
   bit map_tx_seen[NumNodes];
 
-  localparam int MapBusyPollLimit = 2000;
   localparam int MapPollLimit = 2000;
 
   // Nothing may leave a node that has no request waiting, whatever its link registers hold. The
@@ -214,33 +213,40 @@
     map_check(node, i, $sformatf("after a commit of %08h with PSTRB %04b", data, strb));
   endtask
 
-  task automatic map_wait_guard(int node);
+  // reads a register until the bits of the mask hold the expected value
+  task automatic map_poll(int node, logic [ApbAddrW-1:0] offset, logic [ApbDataW-1:0] mask,
+                          logic [ApbDataW-1:0] expected, string what);
     logic [ApbDataW-1:0] data;
     longint unsigned start = env.cycle;
     do begin
-      apb_read(node, RegGuardCommit, data);
-      if (env.cycle - start > MapBusyPollLimit) begin
-        env.error($sformatf("node%0d GUARD_COMMIT.BUSY still set %0d cycles after an idle commit",
-                            node, MapBusyPollLimit));
+      apb_read(node, offset, data);
+      if (env.cycle - start > MapPollLimit) begin
+        env.error($sformatf("node%0d %s reads %08h after %0d cycles, expected %08h", node, what,
+                            data, MapPollLimit, expected));
         break;
       end
-    end while (data[0] !== 1'b0);
+    end while ((data & mask) !== expected);
+  endtask
+
+  task automatic map_wait_guard(int node);
+    map_poll(node, RegGuardCommit, 32'h1, 32'h0, "GUARD_COMMIT.BUSY of an idle commit");
     map_guard_moving[node] = 0;
   endtask
 
   // the log takes its entries a few cycles after the answers
   task automatic map_wait_log(int node, logic [ApbDataW-1:0] status, string when);
-    logic [ApbDataW-1:0] data;
-    longint unsigned start = env.cycle;
-    do begin
-      apb_read(node, RegFaultStatus, data);
-      if (env.cycle - start > MapPollLimit) begin
-        env.error($sformatf("node%0d FAULT_STATUS reads %08h %0d cycles %s, expected %08h", node,
-                            data, MapPollLimit, when, status));
-        break;
-      end
-    end while (data !== status);
+    map_poll(node, RegFaultStatus, '1, status, $sformatf("FAULT_STATUS %s", when));
   endtask
+
+  // the oldest entry of the log, a DECERR of a partition at an address
+  function automatic void map_expect_entry(int node, logic [ApbDataW-1:0] status, int part,
+                                           logic [47:0] addr);
+    map_value[node][map_find(RegFaultStatus)] = status;
+    map_value[node][map_find(RegFaultInfo)] = {1'b1, 3'h0, FaultCodeDecErr, 2'h0, 6'h0, 2'h0,
+                                               6'(part), 8'h0};
+    map_value[node][map_find(RegFaultAddrLo)] = addr[31:0];
+    map_value[node][map_find(RegFaultAddrHi)] = {16'h0, addr[47:32]};
+  endfunction
 
   // a read that no window may map, answered DECERR
   task automatic map_expect_unmapped(int node, logic [47:0] addr, string when);
@@ -307,7 +313,7 @@
     // PADDR[1:0] is ignored
     for (int low = 1; low < 4; low++) begin
       apb_read(node, ApbAddrW'(low), data);
-      if (data !== 32'h48534B01) env.error($sformatf("node%0d ID at offset %0d reads %08h", node,
+      if (data !== BlockId) env.error($sformatf("node%0d ID at offset %0d reads %08h", node,
                                                      low, data));
     end
     apb_write(node, RegBusyBackoff + 16'h3, 32'h0000_1234);
@@ -336,10 +342,7 @@
     issue(make_txn(node, KindRead, addr, part, 3, 6, 0, BurstIncr));
     wait_idle();
     map_wait_log(node, 32'h1, "after one DECERR");
-    map_value[node][status] = 32'h1;
-    map_value[node][info] = {1'b1, 3'h0, FaultCodeDecErr, 2'h0, 6'h0, 2'h0, 6'(part), 8'h0};
-    map_value[node][addr_lo] = addr[31:0];
-    map_value[node][addr_hi] = {16'h0, addr[47:32]};
+    map_expect_entry(node, 32'h1, part, addr);
     map_value[node][irq_status] = 32'h1;
     map_check_all(node, "with one DECERR logged");
 
@@ -441,11 +444,7 @@
     end
     wait_idle();
     map_wait_log(node, {16'h1, 8'h0, 8'(FaultCapacity)}, "after a fault past a full log");
-    map_value[node][map_find(RegFaultStatus)] = {16'h1, 8'h0, 8'(FaultCapacity)};
-    map_value[node][map_find(RegFaultInfo)] = {1'b1, 3'h0, FaultCodeDecErr, 2'h0, 6'h0, 2'h0, 6'd33,
-                                               8'h0};
-    map_value[node][map_find(RegFaultAddrLo)] = addr[31:0];
-    map_value[node][map_find(RegFaultAddrHi)] = {16'h0, addr[47:32]};
+    map_expect_entry(node, {16'h1, 8'h0, 8'(FaultCapacity)}, 33, addr);
     map_value[node][irq_status] = 32'h3;
     env.decerr_log[node].delete();
 
