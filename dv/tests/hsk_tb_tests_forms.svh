@@ -12,6 +12,13 @@
     int start;
   } burst_form_t;
 
+  // a slot that refused requests went to, read back at the end
+  typedef struct {
+    longint unsigned slot;
+    int target;
+    int part;
+  } used_slot_t;
+
   typedef struct {
     logic [5:0] atop;
     int size;
@@ -163,9 +170,7 @@
     burst_form_t edges[$];
     atomic_form_t atomics[$];
     int slots[NumNodes];
-    longint unsigned used_slot[NumNodes][$];
-    int used_target[NumNodes][$];
-    int used_part[NumNodes][$];
+    used_slot_t used[NumNodes][$];
 
     refused_forms(refused);
     edge_wraps(edges);
@@ -200,18 +205,14 @@
                        other.size, other.len, other.burst));
         issue(make_txn(n, KindRead, fab_addr(target, slot + other.start), PartForms, read_id,
                        other.size, other.len, other.burst));
-        used_slot[n].push_back(slot);
-        used_target[n].push_back(target);
-        used_part[n].push_back(PartForms);
+        used[n].push_back('{slot, target, PartForms});
         if (k % 3 == 0) begin
           longint unsigned spare = form_slot(n, slots[n]++);
           issue(make_txn(n, KindWrite, fab_addr(target, spare + shape.start), PartFormsDenied, 8,
                          shape.size, shape.len, shape.burst));
           issue(make_txn(n, KindRead, fab_addr(target, spare + shape.start), PartFormsDenied, 9,
                          shape.size, shape.len, shape.burst));
-          used_slot[n].push_back(spare);
-          used_target[n].push_back(target);
-          used_part[n].push_back(PartFormsDenied);
+          used[n].push_back('{spare, target, PartFormsDenied});
         end
       end
       for (int n = 0; n < NumNodes; n++) begin
@@ -229,14 +230,10 @@
                        BurstIncr, {AtopLoad, 4'h0}));
         issue(make_txn(n, KindRead, fab_addr(target, slot + 'h100), PartForms, 4, 4, 15,
                        BurstWrap));
-        used_slot[n].push_back(slot);
-        used_target[n].push_back(target);
-        used_part[n].push_back(PartForms);
+        used[n].push_back('{slot, target, PartForms});
         if (k % 4 == 1) begin
           issue(refused_atomic(n, target, slot, PartFormsDenied, 20, atomics[k]));
-          used_slot[n].push_back(slot);
-          used_target[n].push_back(target);
-          used_part[n].push_back(PartFormsDenied);
+          used[n].push_back('{slot, target, PartFormsDenied});
         end
       end
     end
@@ -247,9 +244,8 @@
     for (int n = 0; n < NumNodes; n++) commit_acl(n, PartFormsDenied, '1, '1, '1);
     wait_cycles(2);
     for (int n = 0; n < NumNodes; n++) begin
-      for (int i = 0; i < used_slot[n].size(); i++) begin
-        read_back_slot(n, used_target[n][i], used_part[n][i], used_slot[n][i], 10 + i % 4);
-      end
+      foreach (used[n][i]) read_back_slot(n, used[n][i].target, used[n][i].part, used[n][i].slot,
+                                          10 + i % 4);
     end
     wait_idle();
     check_no_faults();
