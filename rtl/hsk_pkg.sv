@@ -97,13 +97,9 @@ package hsk_pkg;
   // 16 cycles from the end of the answered frame, less the 4 that rx takes to report it.
   localparam int unsigned AckBudget = 12;
   // A replayed frame cannot end early, and news of its first cycle leaves two cycles after its last
-  // beat, so a frame of this many beats opens only while rx reports no news for its first two
-  // cycles.
+  // beat, so a frame of this many beats opens only when no news of another peer can appear
+  // unsampled in its first two cycles.
   localparam int unsigned AckLongBeats = AckBudget - 1;
-  // A long replay that has been held back this many cycles by announced news opens all the same,
-  // so that frame ends on MAC RX at most a few cycles apart cannot hold it, and every new frame
-  // behind it, for good. News announced then can leave up to two cycles late.
-  localparam int unsigned AckLongWait = 64;
   // A frame opened for an element still being fetched shows its first beat up to four cycles after
   // it opens, and up to two more behind the beats of the frame before. It takes the place of a due
   // control frame only while the news is no older than this.

@@ -47,7 +47,8 @@ module hsk_rx_frame
     input  logic         [       PeerW-1:0]                               link_peer_i,
     output link_state_t                                                   link_state_o,
     output logic         [    MaxPeers-1:0]                               ack_pending_o,
-    output logic                                                          ack_soon_o,
+    output logic                                                          ack_next_valid_o,
+    output logic         [       PeerW-1:0]                               ack_next_peer_o,
     output logic         [    MaxPeers-1:0]                               sess_up_o,
     input  logic                                                          ack_sent_valid_i,
     input  logic         [       PeerW-1:0]                               ack_sent_peer_i,
@@ -600,12 +601,10 @@ module hsk_rx_frame
     sess_up_o[NumPeers-1:0] = sess_up;
   end
 
-  // A request or response frame of the current session ends in this stage, so news may follow in
-  // ack_pending_o two cycles later. It is raised before the sequence and FCS verdicts, and a frame
-  // of one beat is not checked for its session, to stay a few gates from flops. tx may therefore
-  // see a warning that no news follows.
-  assign ack_soon_o = is_end && (req_frame || rsp_frame) &&
-      (is_start || (cur_current_q && !cur_killed_q));
+  // The frame end that the streams take in this cycle, straight from its registers. Any news of
+  // that frame is pending from the next cycle, and nothing else raises a pending bit.
+  assign ack_next_valid_o = end_valid != '0;
+  assign ack_next_peer_o  = PeerW'(end_peer[0]);
 
 `ifndef SYNTHESIS
   a_start_in_lane_zero :

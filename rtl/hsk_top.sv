@@ -120,7 +120,8 @@ module hsk_top
   logic [PeerW-1:0] link_peer;
   link_state_t link_state;
   logic [MaxPeers-1:0] ack_pending;
-  logic ack_soon;
+  logic ack_next_valid;
+  logic [PeerW-1:0] ack_next_peer;
   logic [MaxPeers-1:0] sess_up;
   logic ack_sent_valid;
   logic [PeerW-1:0] ack_sent_peer;
@@ -314,7 +315,8 @@ module hsk_top
       .link_peer_o(link_peer),
       .link_state_i(link_state),
       .ack_pending_i(ack_pending),
-      .ack_soon_i(ack_soon),
+      .ack_next_valid_i(ack_next_valid),
+      .ack_next_peer_i(ack_next_peer),
       .sess_up_i(sess_up),
       .ack_sent_valid_o(ack_sent_valid),
       .ack_sent_peer_o(ack_sent_peer),
@@ -349,7 +351,8 @@ module hsk_top
       .link_peer_i(link_peer),
       .link_state_o(link_state),
       .ack_pending_o(ack_pending),
-      .ack_soon_o(ack_soon),
+      .ack_next_valid_o(ack_next_valid),
+      .ack_next_peer_o(ack_next_peer),
       .sess_up_o(sess_up),
       .ack_sent_valid_i(ack_sent_valid),
       .ack_sent_peer_i(ack_sent_peer),

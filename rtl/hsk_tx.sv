@@ -44,7 +44,8 @@ module hsk_tx
     output logic        [        PeerW-1:0]               link_peer_o,
     input  link_state_t                                   link_state_i,
     input  logic        [     MaxPeers-1:0]               ack_pending_i,
-    input  logic                                          ack_soon_i,
+    input  logic                                          ack_next_valid_i,
+    input  logic        [        PeerW-1:0]               ack_next_peer_i,
     input  logic        [     MaxPeers-1:0]               sess_up_i,
     output logic                                          ack_sent_valid_o,
     output logic        [        PeerW-1:0]               ack_sent_peer_o,
@@ -175,6 +176,7 @@ module hsk_tx
   logic ctrl_young;
   logic ctrl_recent;
   logic ctrl_pending;
+  logic ctrl_due_other;
   logic [NumPeers-1:0] ctrl_late;
   logic [NumPeers-1:0] ctrl_owed;
   logic [NumPeers-1:0][AckAgeW-1:0] ctrl_age;
@@ -264,6 +266,7 @@ module hsk_tx
       .ack_sent_peer_i   (pack_choice_peer),
       .ack_sent_later_i  (pack_choice_later),
       .ctrl_start_i      (pack_ctrl_start),
+      .replay_peer_i     (PeerIdxW'(rp_stream[StreamW-1:1])),
       .stall_i           (mac_stall),
       .rtx_tick_o        (rtx_tick),
       .backoff_tick_o    (backoff_tick),
@@ -274,6 +277,7 @@ module hsk_tx
       .ctrl_young_o      (ctrl_young),
       .ctrl_recent_o     (ctrl_recent),
       .ctrl_pending_o    (ctrl_pending),
+      .due_other_o       (ctrl_due_other),
       .ctrl_late_o       (ctrl_late),
       .owed_o            (ctrl_owed),
       .age_o             (ctrl_age),
@@ -407,11 +411,13 @@ module hsk_tx
       .ctrl_recent_i  (ctrl_recent),
       .ctrl_start_o   (pack_ctrl_start),
       .ctrl_pending_i (ctrl_pending),
+      .due_other_i    (ctrl_due_other),
       .ctrl_late_i    (ctrl_late),
       .owed_i         (ctrl_owed),
       .age_i          (ctrl_age),
       .stall_o        (mac_stall),
-      .ack_soon_i,
+      .ack_next_valid_i,
+      .ack_next_peer_i,
       .link_peer_o,
       .link_state_i,
       .ack_sent_valid_o,

@@ -37,6 +37,8 @@ module hsk_tx_ctrl
     input  logic     [   PeerW-1:0]            ack_sent_peer_i,
     input  logic                               ack_sent_later_i,
     input  logic                               ctrl_start_i,
+    // peer of the replay that the packer has next
+    input  logic     [PeerIdxW-1:0]            replay_peer_i,
     // MAC TX holds a beat back this cycle
     input  logic                               stall_i,
     // ticks
@@ -50,6 +52,8 @@ module hsk_tx_ctrl
     output logic                               ctrl_young_o,
     output logic                               ctrl_recent_o,
     output logic                               ctrl_pending_o,
+    // a peer other than the replay's was due in the cycle before
+    output logic                               due_other_o,
     output logic     [NumPeers-1:0]            ctrl_late_o,
     // per peer: owed a frame, and the age of the news that no frame carries yet
     output logic     [NumPeers-1:0]            owed_o,
@@ -80,6 +84,7 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] probes_out_q;
   logic [NumPeers-1:0] ctrl_due;
   logic [NumPeers-1:0] due_q;
+  logic due_other_q;
   logic [NumPeers-1:0] pickable;
   logic [NumPeers-1:0] fresh;
   logic [NumPeers-1:0][WaitW-1:0] wait_q;
@@ -346,6 +351,7 @@ module hsk_tx_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       due_q <= '0;
+      due_other_q <= 1'b0;
       pickable_q <= '0;
       first_q <= '0;
       next_q <= '0;
@@ -365,6 +371,7 @@ module hsk_tx_ctrl
       upper_q <= {NumPeers{1'b1}} << 1;
     end else begin
       due_q <= ctrl_due;
+      due_other_q <= (ctrl_due & ~(NumPeers'(1) << replay_peer_i)) != '0;
       // the candidates that due_q and sent_q give in the next cycle, formed ahead
       pickable_q <= ctrl_due & ~sent_now;
       first_q <= first_pick;
@@ -411,6 +418,7 @@ module hsk_tx_ctrl
   assign ctrl_young_o = first_ok ? first_young_q : next_young_q;
   assign ctrl_recent_o = first_ok ? first_recent_q : next_recent_q;
   assign ctrl_pending_o = first_q != '0;
+  assign due_other_o = due_other_q;
   assign ctrl_late_o = late_q & ~sent_q;
   assign owed_o = due_q & ~sent_q;
 

@@ -60,13 +60,15 @@ module hsk_tx_pack
     input  logic                                   ctrl_recent_i,
     output logic                                   ctrl_start_o,
     input  logic                                   ctrl_pending_i,
+    input  logic                                   due_other_i,
     input  logic        [ NumPeers-1:0]            ctrl_late_i,
     // per peer: owed a frame, age of the news no frame carries yet, and a stall of MAC TX
     input  logic        [ NumPeers-1:0]            owed_i,
     input  logic        [ NumPeers-1:0][ AgeW-1:0] age_i,
     output logic                                   stall_o,
-    // a request or response frame ends in rx, whose news may rise two cycles later
-    input  logic                                   ack_soon_i,
+    // the frame end that rx's streams take in this cycle, whose news is pending from the next
+    input  logic                                   ack_next_valid_i,
+    input  logic        [    PeerW-1:0]            ack_next_peer_i,
     // link state for slot 0, a cycle after the frame choice, and that choice for the picks
     output logic        [    PeerW-1:0]            link_peer_o,
     input  link_state_t                            link_state_i,
@@ -173,7 +175,6 @@ module hsk_tx_pack
   localparam int unsigned LeadBeats = 2;
   // a replay opens only with this many beats queued at most, so it never queues behind a frame
   localparam int unsigned ReplayQueue = 2;
-  localparam int unsigned LongWaitW = $clog2(AckLongWait + 1);
 
   // frame state
   logic open_q;
@@ -236,9 +237,13 @@ module hsk_tx_pack
   logic cand_blocked;
   logic cand_ok;
 
-  // news that rx may report in this cycle or the next
-  logic news_next_q;
-  logic news_now_q;
+  // news of another peer than the replay's that appears in this cycle or the next
+  logic now_q;
+  logic [PeerW-1:0] now_peer_q;
+  logic now_other;
+  logic next_other;
+  logic long_next;
+  logic early_go;
 
   // control frame
   logic rp_first_wins;
@@ -258,7 +263,6 @@ module hsk_tx_pack
   logic rp_long_q;
   logic rp_clear;
   logic rp_held_back;
-  logic [LongWaitW-1:0] long_wait_q;
   logic rp_now;
   logic rp_last_q;
   logic rp_go;
@@ -339,37 +343,37 @@ module hsk_tx_pack
 
   // The replay buffer marks the first line of every frame of AckLongBeats or more. The mark is
   // read at rp_line and registered, so it is current from the second cycle that the line stays.
-  // Such a frame opens only while no news can appear in its first two cycles: news of those cycles
-  // would wait for all of it, and could not leave in time. After AckLongWait cycles held back it
-  // opens all the same, because frame ends a few cycles apart would otherwise hold it, and every
-  // new frame behind it, for as long as they last.
+  // News of another peer that such a frame meets in its first two cycles would wait for all of it
+  // and leave too late, so the frame opens only when every news of this cycle and the next is
+  // sampled ahead of it. rx tells us a cycle ahead which peer may have news, and while the long
+  // replay is next we send that peer an early control frame, which samples the news in the cycle
+  // it appears. The replay then needs a single cycle in which rx takes no frame end of another
+  // peer. News for the replay's own peer goes into the replay's slot 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      news_next_q <= 1'b0;
-      news_now_q  <= 1'b0;
-      rp_valid_q  <= 1'b0;
-      rp_read_q   <= 1'b0;
-      rp_long_q   <= 1'b0;
-      long_wait_q <= '0;
+      now_q      <= 1'b0;
+      now_peer_q <= '0;
+      rp_valid_q <= 1'b0;
+      rp_read_q  <= 1'b0;
+      rp_long_q  <= 1'b0;
     end else begin
-      news_next_q <= ack_soon_i;
-      news_now_q  <= news_next_q;
-      rp_valid_q  <= rp_valid_i;
-      rp_read_q   <= rp_read;
-      rp_long_q   <= rp_long_i;
-      if (rp_start || !rp_open) long_wait_q <= '0;
-      else if (rp_held_back && long_wait_q != LongWaitW'(AckLongWait))
-        long_wait_q <= long_wait_q + 1'b1;
+      now_q      <= ack_next_valid_i;
+      now_peer_q <= ack_next_peer_i;
+      rp_valid_q <= rp_valid_i;
+      rp_read_q  <= rp_read;
+      rp_long_q  <= rp_long_i;
     end
   end
 
-  assign rp_held_back = rp_long_q && (news_next_q || news_now_q) &&
-      long_wait_q != LongWaitW'(AckLongWait);
+  assign next_other = ack_next_valid_i && ack_next_peer_i != rp_peer;
+  assign now_other = now_q && now_peer_q != rp_peer && !(ack_sent_q && ack_peer_q == now_peer_q);
+  assign rp_held_back = rp_long_q && (next_other || now_other || due_other_i);
 
   assign rp_clear = rp_valid_q && !rp_read_q && !rp_held_back;
   // A replay opens only when the output holds few beats, so its first beat never waits behind an
-  // older frame and what falls due meanwhile waits for it alone.
-  assign rp_ready = out_count <= OutCountW'(ReplayQueue);
+  // older frame and what falls due meanwhile waits for it alone. A control frame pushed in the
+  // opening cycle counts as queued.
+  assign rp_ready = out_count + OutCountW'(ctrl_q) <= OutCountW'(ReplayQueue);
   assign rp_now = rp_open && rp_ready && rp_clear;
 
   // A due control frame opens first. When it is the only one due, it gives way to a frame for the
@@ -395,10 +399,21 @@ module hsk_tx_pack
   logic ctrl_alone;
   assign rp_tail = rp_frame_q && rp_pend_q && rp_pend_last_q;
   assign ctrl_alone = ctrl_alone_i && !rp_tail;
-  assign ctrl_go = ctrl_valid_i && (!slot0_pending_q || ctrl_q) &&
-      !(ctrl_alone && (cand_ok ? same_if_ok : same_if_not));
-  assign rp_go = rp_now && rp_wins && !slot0_pending_q && !ctrl_go;
-  assign s0_peer = ctrl_go ? ctrl_peer_i : (rp_go ? rp_peer : cand_peer);
+  // The early control frame goes only when the pick shows none, and only while the long replay
+  // would be next. Its turn is judged without sess_up_i, which keeps that input off the term: a
+  // new frame on offer whose session is down would also give the replay its turn, but then we
+  // just wait a cycle more.
+  logic [PeerW-1:0] ctrl_peer;
+  assign long_next = rp_open && rp_long_q && rp_valid_q && !rp_read_q &&
+      (rp_first_wins || !cand_valid || cand_blocked);
+  assign early_go = long_next && next_other && !ctrl_valid_i && (!slot0_pending_q || ctrl_q) &&
+      !(restart_valid_i && restart_peer_i == ack_next_peer_i);
+  assign ctrl_peer = ctrl_valid_i ? ctrl_peer_i : ack_next_peer_i;
+
+  assign ctrl_go = early_go || (ctrl_valid_i && (!slot0_pending_q || ctrl_q) &&
+      !(ctrl_alone && (cand_ok ? same_if_ok : same_if_not)));
+  assign rp_go = rp_now && rp_wins && (!slot0_pending_q || ctrl_q) && !ctrl_go;
+  assign s0_peer = ctrl_go ? ctrl_peer : (rp_go ? rp_peer : cand_peer);
   assign s0_class = ctrl_go ? ClassCtrl : (rp_go ? rp_class : cand_class);
 
   // While the first beat of a data frame has not been shown, news for its peer is sampled into
@@ -520,7 +535,8 @@ module hsk_tx_pack
   assign link_peer_o = refresh ? frame_peer_q : ack_peer_q;
   assign ack_sent_valid_o = ack_sent_q || refresh;
   assign ack_sent_peer_o = refresh ? frame_peer_q : ack_peer_q;
-  assign ctrl_start_o = ctrl_start;
+  // early control frames are not the pick's, so its round robin does not move for them
+  assign ctrl_start_o = ctrl_start && ctrl_valid_i;
   assign start_valid_o = start;
   assign start_stream_o = {PeerIdxW'(cand_peer), cand_class == ClassRsp};
 
@@ -618,7 +634,7 @@ module hsk_tx_pack
       rp_read = rp_more_q && rp_room;
       ctrl_start = rp_tail && ctrl_go;
     end else if (ctrl_q) begin
-      // control frame: slot 0 alone, and the next control frame may open behind it
+      // control frame: slot 0 alone, and the next control frame or a replay may open behind it
       if (out_room) begin
         push = 1'b1;
         push_last = 1'b1;
@@ -626,6 +642,8 @@ module hsk_tx_pack
         push_from_hold = 1'b1;
         ctrl_push = 1'b1;
         ctrl_start = ctrl_go;
+        rp_start = rp_go;
+        rp_read = rp_go && rp_room;
       end
     end else if (void_frame) begin
       // frame opened as its peer's new session appeared: slot 0 goes alone as a control frame,
@@ -1016,13 +1034,28 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: slot 0 sampled again while a new frame's slot 0 is completed");
   a_replay_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rp_start |-> out_count <= OutCountW'(ReplayQueue))
+      rp_start |-> out_count + OutCountW'(ctrl_q) <= OutCountW'(ReplayQueue))
   else $error("hsk_tx_pack: replayed frame opened behind a long output");
   a_long_replay_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rp_start && rp_long_q |-> rp_valid_q && !rp_read_q &&
-          (!news_next_q && !news_now_q || long_wait_q == LongWaitW'(AckLongWait)))
-  else $error("hsk_tx_pack: long replayed frame opened as news may appear");
+      rp_start && rp_long_q |-> rp_valid_q && !rp_read_q && !next_other && !now_other &&
+          !due_other_i && (!ctrl_valid_i || ctrl_peer_i == rp_peer))
+  else $error("hsk_tx_pack: long replayed frame opened as news of another peer may appear");
+  a_replay_after_ctrl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rp_start && ctrl_q |-> ctrl_push && !ctrl_start)
+  else $error("hsk_tx_pack: replayed frame opened beside a control frame that is not pushed");
+  a_early_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      early_go |-> long_next && !ctrl_valid_i && ack_next_valid_i && ack_next_peer_i != rp_peer)
+  else $error("hsk_tx_pack: early control frame without a long replay next");
+  a_early_no_sample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early_go |-> !refresh)
+  else $error("hsk_tx_pack: early control frame in the cycle of a second slot 0 sample");
+  a_early_samples_news :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_start && early_go |=> ack_sent_valid_o && ack_sent_peer_o == now_peer_q && now_q)
+  else $error("hsk_tx_pack: early control frame does not sample the news it was opened for");
 
   a_replay_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1057,7 +1090,7 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: element changed while partly packed");
   a_slot0_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start || rp_start || (ctrl_start && !ctrl_q) |-> !slot0_pending_q)
+      start || ((rp_start || ctrl_start) && !ctrl_q) |-> !slot0_pending_q)
   else $error("hsk_tx_pack: frame opened while slot 0 is completed");
   a_same_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1078,7 +1111,7 @@ module hsk_tx_pack
   else $error("hsk_tx_pack: frame opened with the link disabled");
   a_ctrl_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctrl_q |-> !open_q && !start && !rp_start && !take && !drop)
+      ctrl_q |-> !open_q && !start && !take && !drop)
   else $error("hsk_tx_pack: other activity while a control frame is pushed");
 `endif
 

@@ -24,6 +24,8 @@ module tb_rx;
   logic [PeerW-1:0] link_peer;
   link_state_t link_state;
   logic [MaxPeers-1:0] ack_pending;
+  logic ack_next_valid;
+  logic [PeerW-1:0] ack_next_peer;
   logic [MaxPeers-1:0] sess_up;
   logic ack_sent_valid;
   logic [PeerW-1:0] ack_sent_peer;
@@ -73,6 +75,8 @@ module tb_rx;
       .link_peer_i(link_peer),
       .link_state_o(link_state),
       .ack_pending_o(ack_pending),
+      .ack_next_valid_o(ack_next_valid),
+      .ack_next_peer_o(ack_next_peer),
       .sess_up_o(sess_up),
       .ack_sent_valid_i(ack_sent_valid),
       .ack_sent_peer_i(ack_sent_peer),
@@ -147,6 +151,29 @@ module tb_rx;
     errors++;
     $error("[%0d] %s", cycle, msg);
   endtask
+
+  // tx samples a peer's news in the cycle after ack_next names it, so every pending bit that rises
+  // must have been named for its peer in the cycle before
+  logic [MaxPeers-1:0] pending_before = '0;
+  logic next_before = 1'b0;
+  logic [PeerW-1:0] next_peer_before = '0;
+  int unsigned pending_rises = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < MaxPeers; p++) begin
+        if (ack_pending[p] && !pending_before[p]) begin
+          pending_rises++;
+          if (!next_before || int'(next_peer_before) != p) begin
+            fail($sformatf("pending bit of peer %0d rose without ack_next naming it a cycle before",
+                           p));
+          end
+        end
+      end
+    end
+    pending_before <= rst_n ? ack_pending : '0;
+    next_before <= rst_n && ack_next_valid;
+    next_peer_before <= ack_next_peer;
+  end
 
   // -------------------------------------------------------------------------
   // Frame building
@@ -2501,8 +2528,8 @@ module tb_rx;
       fail($sformatf("landing lines leaked: %0d free", dut.u_land.free_o[0] + dut.u_land.free_o[1]));
     end
 
-    $display("frames sent %0d, accepted %0d, landing lines read %0d", frames_sent, frames_accepted,
-             land_lines_read);
+    $display("frames sent %0d, accepted %0d, landing lines read %0d, pending bits raised %0d",
+             frames_sent, frames_accepted, land_lines_read, pending_rises);
     if (refusal_count != refused_count) begin
       fail($sformatf("%0d refusals to the target for %0d frames refused", refusal_count,
                      refused_count));

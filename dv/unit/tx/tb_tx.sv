@@ -77,7 +77,8 @@ module tb_tx;
   logic [PeerW-1:0] link_peer;
   link_state_t link_state;
   logic [MaxPeers-1:0] ack_pending;
-  logic ack_soon;
+  logic ack_next_valid;
+  logic [PeerW-1:0] ack_next_peer;
   logic [MaxPeers-1:0] sess_up;
   logic ack_sent_valid;
   logic [PeerW-1:0] ack_sent_peer;
@@ -128,7 +129,8 @@ module tb_tx;
       .link_peer_o(link_peer),
       .link_state_i(link_state),
       .ack_pending_i(ack_pending),
-      .ack_soon_i(ack_soon),
+      .ack_next_valid_i(ack_next_valid),
+      .ack_next_peer_i(ack_next_peer),
       .sess_up_i(sess_up),
       .ack_sent_valid_o(ack_sent_valid),
       .ack_sent_peer_o(ack_sent_peer),
@@ -657,8 +659,11 @@ module tb_tx;
   int age_late = 0;
   int age_hist[33];
   int refreshes = 0;
-  // Like rx, news is announced on ack_soon two cycles before ack_pending_i rises for it: a frame end
-  // decided in one cycle sets the pending flag two cycles later.
+  // Like rx, a frame end decided in one cycle is taken by the streams in the next, which is when
+  // ack_next_valid_i names its peer, and its news is pending in the cycle after that. rx decides
+  // at most one frame end a cycle, and some frame ends bring no news (a bad FCS, say).
+  int end_prev = -1;
+  int no_news_pct = 0;
   bit news_d1[TbPeers];
   bit news_d2[TbPeers];
   longint stalls_d1[TbPeers];
@@ -666,8 +671,15 @@ module tb_tx;
   // frame ends in rx in the cycles after a NAK reaches tx, to meet the replay it causes
   longint nak_news_until = -1;
   int nak_news_pct = 0;
-  // rx announces frame ends in every cycle, with no news behind them
-  bit soon_always = 0;
+  // storm of frame ends at the wire's rate
+  localparam int WireBytes = 75;
+  localparam int RxCredit = 256;
+  localparam int StormFrameBytes = 88;
+  localparam int StormCycles = 200;
+  bit storm_on = 0;
+  longint storm_until = -1;
+  int rx_credit = 0;
+  longint storm_ends = 0;
 
   always @(posedge clk) begin
     if (!rst_n) stall_count <= 0;
@@ -702,7 +714,9 @@ module tb_tx;
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_pending <= '0;
-      ack_soon <= 1'b0;
+      ack_next_valid <= 1'b0;
+      ack_next_peer <= '0;
+      end_prev = -1;
       news_d1 = '{default: 0};
       news_d2 = '{default: 0};
       sess_answer_valid <= 1'b0;
@@ -759,7 +773,19 @@ module tb_tx;
       // a frame from one of the first peers ends in rx and leaves an acknowledgement pending
       if (frame_end_pct > 0 && pend_once < 0 && $urandom_range(0, 99) < frame_end_pct)
         pend_once = (news_peer >= 0) ? news_peer : $urandom_range(0, peer_limit - 1);
-      ack_soon <= soon_always;
+      // one-beat frames from peers 0 to peer_limit - 1 as fast as the wire brings them, in the
+      // bursts that a MAC RX credit of RxCredit bytes allows
+      if (storm_on) begin
+        if (cycle <= storm_until && rx_credit > 0 && pend_once < 0) begin
+          pend_once = $urandom_range(0, peer_limit - 1);
+          rx_credit -= StormFrameBytes;
+          storm_ends++;
+        end
+        rx_credit = (rx_credit + WireBytes > RxCredit) ? RxCredit : rx_credit + WireBytes;
+      end
+      ack_next_valid <= end_prev >= 0;
+      ack_next_peer <= PeerW'((end_prev >= 0) ? end_prev : 0);
+      end_prev = -1;
       for (int p = 0; p < TbPeers; p++) begin
         logic set;
         logic decided;
@@ -768,7 +794,11 @@ module tb_tx;
           decided = 1'b1;
           pend_once = -1;
         end
-        if (decided) ack_soon <= 1'b1;
+        if (end_prev >= 0) decided = 1'b0;
+        if (decided) begin
+          end_prev = p;
+          if ($urandom_range(0, 99) < no_news_pct) decided = 1'b0;
+        end
         set = news_d2[p];
         // the frame's last beat left MAC RX in the cycle before the announcement is decided
         if (set && news_at[p] < 0) end_stalls[p] = stalls_d2[p];
@@ -1062,6 +1092,7 @@ module tb_tx;
           nak_at[s]  = cycle;
           nak_seq[s] = acks[0].next;
           if (nak_news_pct > 0) nak_news_until = cycle + 48;
+          if (storm_on) storm_until = cycle + StormCycles;
         end
         if (acks[0].kind == AckBusy) begin
           busy_at[s]  = cycle;
@@ -1088,9 +1119,41 @@ module tb_tx;
   longint slots_seen[3];
   int max_slots = 0;
 
+  // MAC TX takes beats at random, or at the wire's rate behind a FIFO of tx_fifo_bytes (of
+  // storm_fifo_bytes while a storm of frame ends lasts, if set). A frame costs its bytes, padded to
+  // 60, and 24 more for FCS, preamble and gap.
+  localparam int TakeAll = 1 << 20;
+  int tx_fifo_bytes = 0;
+  int storm_fifo_bytes = 0;
+  int tx_fill = 0;
+  int tx_frame_bytes = 0;
   always @(posedge clk) begin
-    if (!rst_n) mac_rsp.tready <= 1'b0;
-    else mac_rsp.tready <= $urandom_range(0, 99) < tready_pct;
+    int fifo_bytes;
+    fifo_bytes = (storm_fifo_bytes > 0 && storm_on && cycle <= storm_until) ? storm_fifo_bytes :
+        tx_fifo_bytes;
+    if (!rst_n) begin
+      mac_rsp.tready <= 1'b0;
+      tx_fill = 0;
+      tx_frame_bytes = 0;
+    end else if (fifo_bytes > 0) begin
+      if (mac_req.tvalid && mac_rsp.tready) begin
+        int kept;
+        kept = 0;
+        for (int s = 0; s < SlotsPerBeat; s++) kept += int'(mac_req.t.keep[s*SlotBytes]);
+        tx_frame_bytes += kept * SlotBytes;
+        tx_fill += kept * SlotBytes;
+        if (mac_req.t.last) begin
+          tx_fill += ((tx_frame_bytes < 60) ? 60 - tx_frame_bytes : 0) + 24;
+          tx_frame_bytes = 0;
+        end
+      end
+      tx_fill = (tx_fill > WireBytes) ? tx_fill - WireBytes : 0;
+      // a FIFO this large stands for a MAC that takes every beat, and leaves no backlog behind
+      if (fifo_bytes >= TakeAll) tx_fill = 0;
+      mac_rsp.tready <= tx_fill + DataW / 8 <= fifo_bytes;
+    end else begin
+      mac_rsp.tready <= $urandom_range(0, 99) < tready_pct;
+    end
   end
 
   always @(posedge clk) begin
@@ -1726,56 +1789,104 @@ module tb_tx;
     drain();
   endtask
 
-  // A long replay held back by announced frame ends opens within 64 cycles even when rx
-  // announces a frame end in every cycle, and the frames behind it follow.
+  // Waits of long replays, from the first cycle one is offered to the packer to the cycle it
+  // opens, in all cycles and in cycles without a MAC TX stall.
+  localparam int unsigned LongReplayWait = 80;
+  bit long_watch = 0;
   longint long_offered_at = -1;
+  longint long_offered_stalls = 0;
   int long_wait_max = 0;
+  int long_wait_unstalled_max = 0;
+  int long_replays = 0;
   always @(posedge clk) begin
-    if (rst_n && soon_always) begin
-      if (dut.u_pack.rp_open && dut.u_pack.rp_long_q && !dut.u_pack.rp_frame_q) begin
-        if (long_offered_at < 0) long_offered_at = cycle;
+    if (rst_n && long_watch) begin
+      if (dut.u_pack.rp_open && dut.u_pack.rp_long_q && !dut.u_pack.rp_frame_q &&
+          long_offered_at < 0) begin
+        long_offered_at = cycle;
+        long_offered_stalls = stall_count;
       end
       if (dut.u_pack.rp_start || !dut.u_pack.rp_open) begin
-        if (dut.u_pack.rp_start && long_offered_at >= 0 &&
-            int'(cycle - long_offered_at) > long_wait_max)
-          long_wait_max = int'(cycle - long_offered_at);
+        if (dut.u_pack.rp_start && long_offered_at >= 0) begin
+          int waited;
+          int unstalled;
+          waited = int'(cycle - long_offered_at);
+          unstalled = waited - int'(stall_count - long_offered_stalls);
+          long_replays += int'(dut.u_pack.rp_long_q);
+          if (waited > long_wait_max) long_wait_max = waited;
+          if (unstalled > long_wait_unstalled_max) long_wait_unstalled_max = unstalled;
+        end
         long_offered_at = -1;
       end
     end
   end
 
-  task automatic test_ack_soon_always();
+  // A storm of frame ends: for 200 cycles after each NAK rx takes one in nearly every cycle, as
+  // fast as the wire brings one-beat frames from peers 0 to 3 and in the bursts that the MAC RX
+  // credit allows (runs of about 20), and one in ten brings no news. The NAKs come from peer 1, to
+  // which frames of writes are lost one in eight and replayed go-back-N. Every acknowledgement is
+  // checked against the bound, and every long replay must open within LongReplayWait cycles of
+  // being offered, the bound that the packer kept before with a 64-cycle cap and 16 cycles for its
+  // turn.
+  task automatic run_storm(input int bytes, input int fifo_bytes);
+    full_writes = bytes == 256;
+    write_bytes = (bytes == 256) ? 0 : bytes;
+    tx_fifo_bytes = fifo_bytes;
+    storm_on = 1;
+    run_ack_load($sformatf("storm_%0d_%s%s", bytes, (fifo_bytes >= TakeAll) ? "all" :
+                           $sformatf("%0d", fifo_bytes), (storm_fifo_bytes > 0) ? "_fast" : ""),
+                 6000);
+    storm_on = 0;
+    wait_cycles(200);
+  endtask
+
+  task automatic test_storm(input int bytes, input int fifo_bytes[$]);
     only_peer = 1;
-    peer_limit = 3;
-    full_writes = 1;
+    peer_limit = 4;
     grant_pct = 100;
     rsp_pct = 0;
     ack_max = 30;
-    tready_pct = 59;
     replay_loss_peer = 1;
-    soon_always = 1;
-    traffic_on = 1;
-    wait_cycles(8000);
-    traffic_on = 0;
-    wait_cycles(2000);
-    $display("MEASURE tx_long_replay_wait_max=%0d bound=%0d replays=%0d", long_wait_max,
-             LongReplayWait + LongReplaySettle, replays);
-    if (replays == 0) fail("no replay under announcements in every cycle");
-    if (long_offered_at >= 0 || long_wait_max > int'(LongReplayWait + LongReplaySettle)) begin
+    no_news_pct = 10;
+    long_watch = 1;
+    foreach (fifo_bytes[i]) run_storm(bytes, fifo_bytes[i]);
+    tx_fifo_bytes = 0;
+    long_watch = 0;
+    $display("MEASURE tx_long_replay_wait_max=%0d unstalled=%0d bound=%0d long_replays=%0d replays=%0d storm_ends=%0d",
+             long_wait_max, long_wait_unstalled_max, LongReplayWait, long_replays, replays,
+             storm_ends);
+    if (long_replays == 0) fail("no long replay in the storm");
+    if (long_offered_at >= 0 || long_wait_max > int'(LongReplayWait)) begin
       fail($sformatf("long replay held back %0d cycles", long_offered_at >= 0 ?
                      int'(cycle - long_offered_at) : long_wait_max));
     end
-    soon_always = 0;
+    no_news_pct = 0;
     replay_loss_peer = -1;
     full_writes = 0;
+    write_bytes = 0;
     only_peer = -1;
     peer_limit = 0;
     drain();
   endtask
-  // A long replay opens within 64 cycles of announcements, and may wait a few more for its turn:
-  // the output to drain and the control frames to go first.
-  localparam int unsigned LongReplayWait = 64;
-  localparam int unsigned LongReplaySettle = 16;
+
+  // Replays of four 256-byte writes (11 beats), MAC TX at the wire's rate behind a FIFO of 3,200
+  // bytes, then of 256, then taking every beat.
+  task automatic test_ack_soon_always();
+    test_storm(256, '{3200, 256, TakeAll});
+  endtask
+
+  // Replays of 15 writes of 32 bytes (12 beats), MAC TX taking every beat while the storm lasts
+  // and at the wire's rate behind 256 bytes between storms, so that frames fill to 12 beats.
+  task automatic test_ack_storm_12();
+    storm_fifo_bytes = TakeAll;
+    test_storm(32, '{256});
+    storm_fifo_bytes = 0;
+  endtask
+
+  // Replays of 12 beats with MAC TX at the wire's rate, whose stalls between a replay's opening
+  // and the end of a frame answered behind it are not left out for that frame.
+  task automatic test_ack_storm_stall();
+    test_storm(32, '{3200, 256});
+  endtask
 
   // Case of a long frame to a peer and then one whose element is still being fetched: the node
   // and peer 1 write 64-byte blocks to each other, so long request frames to peer 1 alternate
@@ -1913,6 +2024,8 @@ module tb_tx;
         "ack_replay_open": test_ack_replay_open();
         "ack_stage": test_ack_stage();
         "ack_soon_always": test_ack_soon_always();
+        "ack_storm_12": test_ack_storm_12();
+        "ack_storm_stall": test_ack_storm_stall();
         "ack_many": test_ack_many();
         "ack_restart": test_ack_restart();
         default: fail($sformatf("no test %s", test));
