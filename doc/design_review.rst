@@ -809,3 +809,29 @@ the fix now in the design or the specification, and the test or run that covers 
      - The queues are not in the design. The readies stay same-cycle paths, and tx's layout misses
        setup on them (README, known issues).
      - ``abandon_answer`` (top level), ``make pnr PNR_UNITS=hsk_tx``
+   * - RV-24
+     - Review of RV-18, from a customer report: node 0 replays frames of four 256-byte writes to
+       node 2 while peer 1 ends response frames about every three cycles. Each frame end holds the
+       replay for two cycles, so it waits the whole 64 cycles and opens in the cycle in which the
+       news of peer 1's last frame appears. That news waits for the 11 beats and leaves 17 cycles
+       after its frame (``ack_replay_storm_rsp``, seeds 9001 to 9003).
+     - medium
+     - The 64-cycle cap is gone. rx names from flops the frame end that its streams take in each
+       cycle, and while a long replay is next the packer sends that frame's peer an early control
+       frame, which samples its news in the cycle the news appears. A long replay opens when no
+       news of another peer can appear unsampled in its first two cycles, which needs one cycle
+       without a frame end of another peer, and it may open as a control frame pushes its beat.
+     - ``tx_ack_soon_always``, ``tx_ack_storm_12`` (tx unit), ``ack_replay_storm_rsp``,
+       ``ack_replay_storm``, ``ack_replay_storm_12`` (top level)
+   * - RV-25
+     - Seen in the storm test of RV-24: a replay of 12 beats opens in cycle c behind two beats
+       while frames of three other peers end on MAC RX in cycles c - 2, c - 1 and c, and MAC TX
+       holds the beat at the head in cycle c. The third peer's control frame follows the replay and
+       the two others, 17 cycles after its frame, because the stall came before that frame ended
+       and is not left out for it.
+     - medium
+     - Not changed. Once the replay has opened, its beats and the control frames of the earlier
+       frame ends come first, and rx shows the packer no frame end later than c - 3 when the replay
+       opens. Each such stall adds a cycle for the third and later frame end (the second stall for
+       11-beat replays).
+     - ``tx_ack_storm_stall`` (tx unit)

@@ -266,10 +266,12 @@ groups, to keep the path from the port short (see Combinational paths).
 cleared is exactly what tx sampled. It clears the pending bits of that peer and turns a NAK or BUSY
 back into an ACK with the same number, unless a frame end of that same cycle brings news.
 
-``ack_soon_o`` is raised in the cycle the frame stage sees the last beat of a request or response
-frame, two cycles before that frame's news can set a pending bit. It is formed from the stage's
-flops before the session, sequence and FCS verdicts, so it also rises for frame ends that bring no
-news. tx uses it to keep a long replayed frame from starting just as news arrives.
+``ack_next_valid_o`` and ``ack_next_peer_o`` name the frame end that the streams take in this
+cycle. They come straight from the registers that carry the frame stage's decision to the streams,
+so they cover exactly the request and response frames of current sessions. Any news of that frame
+is in ``ack_pending_o`` from the next cycle, and no pending bit rises any other way. A frame end
+that brings no news (a bad FCS, a gap already NAKed) is named too. tx uses the pair to sample that
+peer's link state in the cycle its news appears, ahead of a long replayed frame.
 
 What tx stamps into slot 0 is therefore the registered state, which is a cycle behind the frame
 stage: a frame that ends in the cycle tx opens slot 0 for its source is not in it yet. This is safe

@@ -90,9 +90,11 @@ When the frame opens from a queued element of at most three slots (a read reques
 a read of up to 64 bytes), that element joins slot 0 in the opening cycle, in lanes 1 to 3 of the
 hold register. A frame of small elements therefore costs the packer no cycle of its own, and the
 packer pops an element every cycle across frame boundaries. A larger element starts in the next
-cycle, because the beat that it would fill carries slot 0, which is only complete then. A data or
-replayed frame never opens in the cycle after another frame opened, so every such frame still takes
-at least two packer cycles. Control frames are the exception (see Sessions and control frames).
+cycle, because the beat that it would fill carries slot 0, which is only complete then. A data
+frame never opens in the cycle after another frame opened, so every such frame still takes at least
+two packer cycles. Control frames are the exception (see Sessions and control frames), and a
+replayed frame may open in the cycle in which a control frame pushes its beat (see Acknowledgement
+latency).
 
 The frame ends (the held slots are pushed with TLAST) in these cases:
 
@@ -415,6 +417,8 @@ Packing and frame ends). News for the peer of the frame being built goes into th
 while its first beat waits, and otherwise ends the frame only when the next frame to the peer would
 leave too late (see Acknowledgement latency). Ending it for every acknowledgement would halve the
 request frames of a one-way write load, whose answers come back from the same peer all the time.
+While a replayed frame of 11 or 12 beats waits to open, the packer also sends early control frames
+that the pick does not show (see Acknowledgement latency).
 
 The larger element matters most to a responder under 256-byte reads, whose answers are ten slots
 each. With the 6-cycle limit for every larger element, node 1 of ``one_way_reads_256`` sent 18
@@ -468,24 +472,67 @@ before the frame's first beat leaves goes into its slot 0. News that comes later
 frame, which follows without a gap, at an age of 12 at most, so no frame is cut and
 ``write_packing`` (make test) keeps 3.99 writes a frame.
 
-A replayed frame cannot be ended early. It opens only when the output holds at most two beats, so
-its first beat never waits behind an older frame, and a due control frame opens in the cycle in which
-the replay pushes its last line, so its slot 0 follows the replay with no gap. News that appears
-in the first two cycles of a replay of 11 or 12 beats would still wait for all of it, so such a
-replay opens only when none can appear then. rx announces every request or response frame end two
-cycles before its news can reach ``ack_pending_i`` (``ack_soon_i``, raised by rx's frame stage
-before the FCS and sequence verdicts), and the packer registers it twice, as news of the next cycle
-and of this one. The replay buffer marks the first line of every frame of ``AckLongBeats`` (11)
-lines or more, and the packer reads the mark at ``rp_line_o`` a cycle after the line has settled.
-A long replay opens only with both registered announcements clear.
+A replayed frame cannot be ended early. It opens only when at most two beats are ahead of it,
+counting a control frame pushed in the same cycle, so that its first beat leaves two cycles after it
+opens. A due control frame opens in the cycle in which the replay pushes its last line, so its slot
+0 follows the replay with no gap. A replay of L beats that opens in cycle c therefore keeps news of
+another peer that appears in cycle a until cycle c + L + 2, an age of c + L + 2 - a. With the 11 or
+12 beats of a frame of four 256-byte writes or of 15 small ones, news that appears in c or c + 1
+would leave too late, while news of c + 2 and later is in time.
 
-MAC TX stalls make one exception to tx's own count. News that comes while the beats queued ahead
-of a replay are stalled is, counted without stalls, as early in the replay as news of its first
-cycles, and news of several frames that end during a stall piles up behind it. Its age from rx's
-report can then reach 13 or 14. Counted from the end of the answered frame, as the specification
-counts, it stays within 16: a replay opens behind at most two beats, the announcement keeps out
-every frame that ended in the two cycles before it opened or later, and the stalls that delay the
-report are left out of that count too.
+The replay buffer marks the first line of every frame of ``AckLongBeats`` (11) lines or more, and
+the packer reads the mark at ``rp_line_o`` a cycle after the line has settled. rx names on
+``ack_next_valid_i`` and ``ack_next_peer_i`` the frame end that its streams take in this cycle.
+Its news, if any, appears in the next cycle, and no news appears any other way. The packer keeps
+the pair for a cycle, and ``hsk_tx_ctrl`` registers whether a peer other than the replay's was due a
+control frame. A long replay to peer q then opens in cycle c only when none of these holds:
+
+* rx names a frame end of another peer in c, whose news would appear in c + 1;
+* rx named a frame end of another peer in c - 1, and the frame that opened in c - 1 is not for that
+  peer, so nothing samples its news in c;
+* a peer other than q was due in c - 1, or a control frame to another peer is shown in c.
+
+News for q itself never holds the replay, because the replay's slot 0 samples q in c + 1.
+
+Waiting until no frame end at all is named for two cycles would not do. With frames of other peers
+ending a few cycles apart, each end would hold the replay for two cycles and its control frame would
+take the third, so the replay, and every new frame behind it, could wait for as long as they last.
+Instead, while the long replay is next and the pick shows no control frame, the packer turns the
+frame end that rx names into an early control frame to its peer, opened in the same cycle. It
+samples that peer's link state in the next cycle, the one in which the news appears, and rx clears
+the news there as for any frame. Early control frames go one a cycle, and the replay can open as
+the last of them pushes its beat, so it needs only one cycle in which rx takes no frame end of
+another peer. A request or response frame with an element takes at least 88 bytes of wire time
+against the 75 that the wire brings in a cycle, so at the wire's pace such a cycle comes at least
+once in every seven. A MAC RX that runs ahead from its buffer can put frame ends in consecutive
+cycles for as long as its buffer lasts (about 20 behind the testbench's 256 bytes of credit).
+
+An early control frame costs 84 bytes of wire time, the same as the control frame that the pick
+would send for that news a cycle or two later. A frame end that brings no news (a bad FCS, a gap
+already NAKed) gets one too, which repeats the current state, and a NAK or BUSY is not counted
+twice because rx turns it into an ACK once sampled. Early control frames go only to peers whose
+frame was current, so their session is up. Like any frame to the peer, they restart its session
+frame spacing, but they do not move the pick's round robin.
+
+For example, say a replay of 12 beats to peer q is next in cycle 0 with one beat queued, and rx
+names frame ends of peer p1 in cycle 0 and of peer p2 in cycle 1, and none in cycle 2. Early control
+frames to p1 and p2 open in cycles 0 and 1 and sample their news in cycles 1 and 2. In cycle 2
+nothing holds the replay, and it opens as p2's control frame is pushed. Its beats leave in cycles 4
+to 15, after those of p1 and p2. News that appears in cycle 4 leaves in cycle 16, 12 cycles later.
+
+MAC TX stalls are left out of the bound only from the end of the answered frame on. Counted that way,
+news that waits behind a long replay opened in cycle c leaves within 16 cycles of its frame's end
+when that frame ended in c - 2 or later: the beats ahead and the replay take L + 2 unstalled cycles
+from c, the control frames behind it go one a cycle, longest wait first, and rx ends at most one
+frame a cycle, so the k-th of them answers a frame that ended in c - 3 + k or later. A stall
+between c and the end of such a frame delays the replay but is not left out for that frame. When
+frames of three or more peers end in consecutive cycles from c - 2 on, each such stall then adds a
+cycle for the third and later of them, and a 12-beat replay leaves no room for it (an 11-beat one
+leaves one cycle). No order of the control frames avoids this once the replay has opened, and the
+packer cannot know in c of frames that end after c - 3. The pick also counts its waits from rx's
+report, so when MAC TX stalls in the cycle of one report, a frame reported a cycle later can tie
+with it and go first, which costs the earlier one a cycle. tx's own count from ``ack_pending_i``
+reads up to 14 in these cases.
 
 .. list-table:: Worst case from the first cycle in which tx sees the news (cycle 0)
    :header-rows: 1
@@ -503,8 +550,8 @@ report are left out of that count too.
    * - control frames to several peers
      - one a cycle, longest wait first, at most two session frames ahead, within 12
    * - replayed frame of 11 or 12 beats
-     - not opened while news can appear in its first two cycles, for up to 64 cycles, news of its
-       third cycle on the wire by 12 (more behind MAC stalls, see below)
+     - not opened while news of another peer can appear unsampled in its first two cycles, news of
+       its third cycle on the wire by 12 (more behind MAC stalls, see above)
    * - MAC stalls
      - not counted, and no age advances
 
@@ -513,28 +560,12 @@ acknowledgement ahead of p became pending at least a cycle earlier and the cut o
 frames it caused began that much earlier. A session frame can only take the picks of cycles 0 and
 1, before p's wait reaches 2.
 
-For example, say a replay of 12 beats to peer q is due in cycle 0 with the output empty, and a
-frame from peer p ends in rx's frame stage in cycle -1, so that its news appears in cycle 1. The
-announcement is registered in cycle 0, so the replay waits. The pick shows p in cycle 2, its
-control frame opens then and leaves in cycle 4, and the replay opens in cycle 4 at the earliest,
-if no further announcement is pending. Had the replay opened in cycle 0, its beats would have left
-in cycles 2 to 13 and p's control frame in cycle 14, 13 cycles after the news. News of the third
-cycle of a replay (cycle 6 for a replay opened in cycle 4) leaves in cycle 18, 12 cycles after it
-appeared.
-
-While a long replay waits for its turn, no new frame opens and control frames do. Each frame end
-in rx holds it for two cycles and costs a control frame, so frame ends at most four cycles apart
-could hold it, and every new frame behind it, for as long as they last. It therefore waits at most
-``AckLongWait`` (64) cycles for the announcements to stop, and then opens all the same. News that
-appears in its first two cycles then leaves up to two cycles late, 17 or 18 cycles after its frame.
-This needs request or response frames ending on MAC RX at most four cycles apart for 64 cycles
-while a replay of 11 or 12 beats is due.
-
 ``tx_ack_age`` (unit tests) runs six peers with requests and answers both ways, TREADY high and a
 frame end from one of the six peers in half the cycles, and checks every acknowledgement against the
 12 cycles. The worst it saw was 8 cycles. The tests ``tx_ack_hold``, ``tx_ack_long_frame``,
-``tx_ack_replay``, ``tx_ack_many``, ``tx_ack_restart``, ``tx_ack_replay_open`` and ``tx_ack_stage``
-check every acknowledgement against the 12 cycles with stalls left out (see Results).
+``tx_ack_replay``, ``tx_ack_many``, ``tx_ack_restart``, ``tx_ack_replay_open``, ``tx_ack_stage``
+and the storm tests (``tx_ack_soon_always``, ``tx_ack_storm_12``, ``tx_ack_storm_stall``) check every
+acknowledgement against the 16 cycles from its frame's end with stalls left out (see Results).
 
 Restarts and stream generations
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -848,8 +879,11 @@ Assertions
        shown within it (unless its frame opened with older news), the frame ended when its first
        beat would otherwise be late, no element taken that makes the peer's acknowledgement late,
        slot 0 sampled again only before its beat is shown and only for the frame's peer, a replay
-       opened behind at most two beats, a long replay opened only with no frame end announced for
-       its first two cycles
+       opened behind at most two beats counting a control frame pushed beside it, a replay opened
+       beside a control frame only as that frame is pushed, a long replay opened only when no news
+       of another peer can appear unsampled in its first two cycles, an early control frame only
+       while a long replay to another peer is next and no control frame is shown, never in the
+       cycle of a second sample, and sampling the news it was opened for
    * - ``hsk_tx_ack``
      - no frame ended for its own peer without news waiting, slot 0 sampled again only for an owed
        peer
@@ -969,13 +1003,22 @@ must carry the link state sampled for its frame: the acknowledgement fields of t
 slot 0 was sampled again. The build with 3-bit sequence numbers (``TB_SEQ3``) wraps the sequence
 space many times with lost acknowledgements, and ``TB_FULL`` runs 64 peers and 512 lines.
 
-The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Twelve directed
-tests follow. Seven of them (``tx_ack_hold`` to ``tx_ack_stage``) check every acknowledgement as
-the specification counts it, 16 cycles from the answered frame's last beat on MAC RX (4 cycles
+The first four tests of ``dv/unit/tx/tests.list`` run the random sequence above. Fourteen directed
+tests follow. Ten of them (``tx_ack_hold`` to ``tx_ack_storm_stall``) check every acknowledgement
+as the specification counts it, 16 cycles from the answered frame's last beat on MAC RX (4 cycles
 before ``ack_pending_i`` rises) with stalled cycles left out, and report a miss as a missed
 figure. They also report the age from ``ack_pending_i``, against tx's own 12 cycles. The
-testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it raises
-``ack_pending_i``, as rx does.
+testbench's rx decides at most one frame end a cycle, names it on ``ack_next_valid_i`` in the next
+cycle and raises ``ack_pending_i`` for its news in the cycle after that, as rx does. Its MAC TX
+takes beats at random, or at the wire's 75 bytes a cycle behind a FIFO, counting for every frame
+its bytes padded to 60 and 24 more.
+
+The storm tests drive frame ends for 200 cycles after every NAK as fast as the wire brings frames
+of 64 bytes (88 bytes of wire time) from peers 0 to 3, with 256 bytes of MAC RX credit, so runs of
+about 20 frame ends in consecutive cycles. One frame end in ten brings no news. Frames of writes to
+peer 1 are lost one in eight, so long replays to peer 1 fall due in the storm. Besides the
+acknowledgements they check that every long replay opens within 80 cycles of being offered to the
+packer, the 64 cycles that the packer once waited at most plus 16 for its turn.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -1019,9 +1062,14 @@ testbench's rx announces every frame end on ``ack_soon_i`` two cycles before it 
        frames are often followed by an answer still being fetched, frame ends from that peer in 15%
        of cycles, the MAC ready in every cycle
    * - ``tx_ack_soon_always``
-     - frames of four 256-byte writes to one peer, one in eight lost and replayed, while rx
-       announces a frame end in every cycle: every long replay opens within 64 cycles (and up to 16
-       more for its turn), and every frame is delivered
+     - storm with frames of four 256-byte writes to peer 1 (11 beats), MAC TX at the wire's rate
+       behind a FIFO of 3,200 bytes, then of 256 bytes, then taking every beat
+   * - ``tx_ack_storm_12``
+     - storm with frames of 15 writes of 32 bytes to peer 1 (12 beats), MAC TX taking every beat
+   * - ``tx_ack_storm_stall``
+     - storm with 12-beat frames, MAC TX at the wire's rate behind FIFOs of 3,200 and 256 bytes,
+       whose stalls between a replay's opening and a later frame end are not left out for that
+       frame (see Acknowledgement latency)
 
 Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, ``BUSY_BACKOFF`` =
 200 and ``RETRY_LIMIT`` = 4.
@@ -1041,13 +1089,24 @@ Figures below are from these tests (``make test``), with ``RTX_TIMEOUT`` = 300, 
      - at most 8 cycles
    * - acknowledgement age from the answered frame's end, stalls left out (``tx_ack_hold``,
        ``tx_ack_long_frame``, ``tx_ack_many``, ``tx_ack_restart``)
-     - at most 16 cycles over 13,300 acknowledgements (at most 10 and 15 in ``tx_ack_many``),
-       12 from ``ack_pending_i`` but 13 in ``tx_ack_many`` behind MAC stalls
+     - at most 16 cycles over 13,500 acknowledgements (at most 11 and 15 in ``tx_ack_many``),
+       12 from ``ack_pending_i``
    * - the same behind replays (``tx_ack_replay``, ``tx_ack_replay_open``)
-     - at most 16 with frames of writes, 12 with frames of reads, 16 with news timed to the
-       replays (13 from ``ack_pending_i``)
+     - at most 16 with frames of writes (14 from ``ack_pending_i``), 9 with frames of reads, 16
+       with news timed to the replays (13 from ``ack_pending_i``)
    * - the same after long frames and answers still being fetched (``tx_ack_stage``)
      - at most 16 cycles (12 from ``ack_pending_i``)
+   * - the same in storms of frame ends behind replays of 11 beats (``tx_ack_soon_always``)
+     - at most 16 over 5,400 acknowledgements with MAC TX at the wire's rate, 14 with it taking
+       every beat (12 from ``ack_pending_i``)
+   * - the same behind replays of 12 beats, MAC TX taking every beat in the storms
+       (``tx_ack_storm_12``)
+     - at most 16 over 1,500 acknowledgements (12 from ``ack_pending_i``)
+   * - the same behind replays of 12 beats, MAC TX at the wire's rate (``tx_ack_storm_stall``)
+     - 4 of 3,000 acknowledgements at 17, the rest within 16 (13 from ``ack_pending_i``)
+   * - long replay offered to opened, in the storms
+     - at most 39 cycles (32 unstalled) behind replays of 11 beats, 17 behind replays of 12 beats
+       with MAC TX taking every beat, 50 (44 unstalled) with it at the wire's rate
    * - frames opened at a session restart of their peer (``tx_session_open``)
      - 11 frames opened in a restart cycle or the one before (8 new, 3 replayed), 10 control
        frames sent, every CRC good, none of their elements sent
