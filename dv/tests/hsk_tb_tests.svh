@@ -545,6 +545,7 @@
   `include "hsk_tb_tests_csr.svh"
   `include "hsk_tb_tests_staging.svh"
   `include "hsk_tb_tests_forms.svh"
+  `include "hsk_tb_tests_ack_wait.svh"
 
   // -------------------------------------------------------------------------
   // Main
@@ -667,6 +668,7 @@
       "ack_two_way", "ack_long_frame", "ack_replay_other", "ack_same_peer_writes",
           "ack_replay_storm":
           run_acks(test_name);
+      "ack_long_wait": test_ack_long_wait();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
