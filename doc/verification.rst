@@ -42,7 +42,8 @@ Testbench
        outstanding, as an HBM network may under AXI.
    * - MAC transmit
      - Paces TREADY at 200 Gb/s (75 bytes a cycle) and charges 24 bytes of FCS, preamble and gap
-       per frame. A test can instead have it take a beat every cycle (TREADY high), owing no wire
+       per frame. It takes up to 256 bytes ahead of the wire, and a test can give it a deeper
+       FIFO. A test can instead have it take a beat every cycle (TREADY high), owing no wire
        time. It pads short frames to 60 bytes with zeros and hands whole frames to the
        switch. It flags TVALID falling inside a frame, a beat that changes while not accepted, and
        TKEEP that is partial before TLAST or not contiguous.
@@ -814,6 +815,28 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        wait of the backlogged writes from acceptance to the wire, the worst wait from a NAK of
        node 2 to the replay it asks for, and the longest stretch without a request frame to node
        2 while writes to it were open.
+   * - ack_long_wait, ack_long_wait_12
+     - For 40,000 cycles node 0 writes 256-byte blocks to node 2 as fast as its fabric port takes
+       them, with four AWs always queued (``+aw_queue``), so that its request frames carry up to
+       four writes in 11 beats. The switch loses a quarter of those frames (``+loss=250``), so node
+       2 NAKs the gaps and node 0 replays them go-back-N. Eight wire-paced peer models (peers 5,
+       10, 20, 21, 25, 29, 51 and 60, ``+readers``) send node 0 request frames of one 32-byte read
+       as fast as their links take them, with up to 32 reads open each (``+storm_open``), so that
+       short frames end on MAC RX in bursts at the wire's rate. MAC TX takes beats at the wire's
+       rate behind a 3,200-byte FIFO (``+mac_tx_fifo``). ack_long_wait_12 writes 32-byte blocks
+       instead (``+write_bytes=32``), so that the replayed frames have 12 beats.
+     - The acknowledgement bound for every frame that node 0 gets from node 2 and the readers,
+       whether it is taken, refused BUSY or a duplicate. An acknowledgement that never comes
+       counts as late. Frames that arrive behind a refused one are dropped without an answer of
+       their own and are not measured. Each late acknowledgement is printed with its cycles, its
+       held cycles and the request frame to node 2 that it followed. At least one frame is lost and one long frame replayed,
+       and every write to node 2 completes OKAY after exactly one execution, with the final memory
+       as the model predicts. The test prints the latency histogram and the longest wait of a
+       replayed frame to node 2, counted from the NAK that named it or the end of the frame before
+       it in its run.
+   * - ack_replay_storm_rsp_9001, ack_replay_storm_rsp_9002, ack_replay_storm_rsp_9003
+     - ack_replay_storm_rsp on seeds 9001, 9002 and 9003.
+     - As ack_replay_storm_rsp.
    * - rsp_error_burst
      - ``E2E_TIMEOUT`` 30,000 at node 0 and ``RTX_TIMEOUT`` 2,048 at the peer model. Node 0 sends
        256 reads of 32 bytes, the model refuses each with SLVERR and holds the answers, then sends
