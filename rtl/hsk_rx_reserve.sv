@@ -68,7 +68,6 @@ module hsk_rx_reserve
   logic [NumRes-1:0][ResW-1:0] held_q;
   logic [1:0][NumRes-1:0][ResW-1:0] free_count;
   logic [1:0][NumRes-1:0][2**BeatCountW-1:0] fits_count;
-  logic [NumRes-1:0][2**BeatCountW-1:0] avail_ge;
   logic use_claim;
 
   // the counts of the target and those it leaves to other sources while it holds a claim
@@ -97,10 +96,10 @@ module hsk_rx_reserve
     end
   end
 
-  // Both sets of counts are compared, and the frame's source picks one afterwards, which keeps the
-  // source compare and its fan-out off the front of the reservation path. Entry 0 is tied high
-  // and the entries past a whole beat low, so the count of a beat indexes the table without a range
-  // check.
+  // Both sets of counts are compared, and the frame's source picks among the lane results, which
+  // keeps the source compare and its fan-out off the front of the reservation path. Entry 0 is tied
+  // high and the entries past a whole beat low, so the count of a beat indexes the table without a
+  // range check.
   always_comb begin
     fits_count = '0;
     for (int v = 0; v < 2; v++) begin
@@ -114,34 +113,58 @@ module hsk_rx_reserve
   end
 
   assign use_claim = claim_i.valid && (claim_i.src != src_i);
-  assign avail_ge  = use_claim ? fits_count[1] : fits_count[0];
 
-  // elements of the beat, lane by lane
+  // needs of each lane and of the lanes up to it
   logic [SlotsPerBeat-1:0][NumRes-1:0] need;
+  logic [SlotsPerBeat-1:0][NumRes-1:0][BeatCountW-1:0] need_through;
 
   always_comb begin
-    logic [NumRes-1:0][BeatCountW-1:0] count;
-    logic fits_so_far;
-    logic bad;
-    count = '0;
-    fits_so_far = 1'b1;
-    bad = bad_before_i;
-    refused_o = 1'b0;
     for (int j = 0; j < SlotsPerBeat; j++) begin
       need[j] = is_req_i[j] ?
           needs(elem_i[j].kind, unit_lines(elem_i[j].first_byte, elem_i[j].last_byte)) : '0;
-      for (int r = 0; r < NumRes; r++) begin
-        count[r] = count[r] + BeatCountW'(need[j][r]);
-        if (need[j][r] && !avail_ge[r][count[r]]) fits_so_far = 1'b0;
-      end
-      if (is_req_i[j] && (elem_i[j].line_used != '0) && !elem_i[j].land_ok) fits_so_far = 1'b0;
-      bad = bad || crc_bad_i[j];
-      bad_through_o[j] = bad;
-      reserve_o[j] = is_req_i[j] && admit_i && !bad && fits_so_far;
-      if (is_req_i[j] && !fits_so_far) refused_o = 1'b1;
       unit_need_o[j] = {need[j][ResUnitHigh], need[j][ResUnit]};
     end
+    for (int j = 0; j < SlotsPerBeat; j++) begin
+      for (int r = 0; r < NumRes; r++) begin
+        need_through[j][r] = '0;
+        for (int i = 0; i <= j; i++) begin
+          need_through[j][r] = need_through[j][r] + BeatCountW'(need[i][r]);
+        end
+      end
+    end
   end
+
+  // Each lane is checked against the needs of the lanes up to it, not against the lanes' verdicts.
+  // The counts only grow from lane to lane and a free count that fits k elements fits fewer, so a
+  // lane fits exactly when it and every lane before it fit, and no lane waits for the one before.
+  logic [SlotsPerBeat-1:0] land_through;
+  logic [1:0][SlotsPerBeat-1:0] fits_view;
+  logic [SlotsPerBeat-1:0] fits_through;
+  logic [SlotsPerBeat-1:0] pass;
+
+  always_comb begin
+    for (int j = 0; j < SlotsPerBeat; j++) begin
+      land_through[j]  = 1'b1;
+      bad_through_o[j] = bad_before_i;
+      for (int i = 0; i <= j; i++) begin
+        if (is_req_i[i] && (elem_i[i].line_used != '0) && !elem_i[i].land_ok) begin
+          land_through[j] = 1'b0;
+        end
+        if (crc_bad_i[i]) bad_through_o[j] = 1'b1;
+      end
+      for (int v = 0; v < 2; v++) begin
+        fits_view[v][j] = land_through[j];
+        for (int r = 0; r < NumRes; r++) begin
+          if (!fits_count[v][r][need_through[j][r]]) fits_view[v][j] = 1'b0;
+        end
+      end
+      fits_through[j] = use_claim ? fits_view[1][j] : fits_view[0][j];
+      pass[j] = fits_through[j] && !bad_through_o[j];
+    end
+  end
+
+  assign reserve_o = is_req_i & pass & {SlotsPerBeat{admit_i}};
+  assign refused_o = (is_req_i & ~fits_through) != '0;
 
   // pushes leave the count in the cycle that the target's count takes them
   logic [NumRes-1:0] rd_pushed;
@@ -153,11 +176,13 @@ module hsk_rx_reserve
     if (wr_push_i) wr_pushed = needs(wr_push_atomic_i ? ElemAtReq : ElemWrReq, wr_push_lines_i);
   end
 
-  // The needs of the reserved lanes are summed as a tree of narrow adds, and the sum selects among
-  // the held counts less the pushes plus each possible sum, formed from flops. This keeps the lane
-  // chain's result off a wide add.
+  // The needs of the lanes that pass are summed as a tree of narrow adds, and the sum selects among
+  // the held counts less the pushes plus each possible sum, formed from flops. The frame's admit
+  // waits for the session and stream checks, so it selects last, between that count and the held
+  // count less the pushes. The sums are kept as nets because synthesis otherwise folds the selects
+  // back into one add after the admit.
   logic [NumRes-1:0][ResW-1:0] held_left;
-  logic [NumRes-1:0][2**BeatCountW-1:0][ResW-1:0] held_next;
+  (* keep *) logic [NumRes-1:0][2**BeatCountW-1:0][ResW-1:0] held_next;
   logic [NumRes-1:0][BeatCountW-1:0] beat_taken;
 
   always_comb begin
@@ -169,7 +194,7 @@ module hsk_rx_reserve
         held_next[r][t] = held_left[r] + ResW'((t < SlotsPerBeat) ? t : SlotsPerBeat);
       end
       for (int j = 0; j < SlotsPerBeat; j++) begin
-        taken[j] = BeatCountW'(reserve_o[j] && need[j][r]);
+        taken[j] = BeatCountW'(pass[j] && need[j][r]);
       end
       for (int width = 1; width < SlotsPerBeat; width *= 2) begin
         for (int j = 0; j + width < SlotsPerBeat; j += 2 * width) begin
@@ -184,7 +209,9 @@ module hsk_rx_reserve
     if (!rst_ni) begin
       held_q <= '0;
     end else begin
-      for (int r = 0; r < NumRes; r++) held_q[r] <= held_next[r][beat_taken[r]];
+      for (int r = 0; r < NumRes; r++) begin
+        held_q[r] <= admit_i ? held_next[r][beat_taken[r]] : held_left[r];
+      end
     end
   end
 
@@ -194,6 +221,8 @@ module hsk_rx_reserve
       int'(held_q[ResRdQueue]) <= Cfg.RdElemDepth && int'(held_q[ResWrQueue]) <= Cfg.WrElemDepth);
   a_reserve_is_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (reserve_o & ~is_req_i) == '0);
+  a_fits_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((fits_through >> 1) & ~fits_through) == '0);
 `endif
 
 endmodule
