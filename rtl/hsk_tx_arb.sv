@@ -67,18 +67,20 @@ module hsk_tx_arb
   localparam int unsigned DeficitW = 8;
 
   logic running_q;
-  logic req_ok;
-  logic rsp_ok;
   logic [3:0] grant_slots;
   logic [3:0] rsp_slots;
   logic [1:0] grant_rsv;
   logic [1:0] rsp_rsv;
-  logic cont_req;
-  logic cont_rsp;
+  logic req_base;
+  logic rsp_base;
+  logic req_peer_hit;
+  logic rsp_peer_hit;
+  logic [3:0] take_req_by;
+  logic [3:0] take_rsp_by;
+  logic [3:0] take_first_by;
   logic req_seen_q;
   logic rsp_seen_q;
   logic run_gap;
-  logic pick_rsp_side;
   logic take_req;
   logic take_rsp;
   logic take_first;
@@ -128,25 +130,45 @@ module hsk_tx_arb
     end
   end
 
-  assign req_ok = running_q && grant_valid_i && link_en_i && fetch_room_i && peer_in_range(
+  // The terms of each peer that do not depend on the offer are formed ahead, so that the offer's
+  // peer only selects one bit of each side, and its slot count selects the line and run checks.
+  // This keeps the readies, which go back to the shaper and the target in the same cycle, short.
+  localparam int unsigned PeerRange = 2 ** PeerIdxW;
+  logic [PeerRange-1:0] req_peer_ok;
+  logic [PeerRange-1:0] rsp_peer_ok;
+  logic [3:0] req_lines_ok;
+  logic [3:0] rsp_lines_ok;
+  logic [15:0] run_fits;
+
+  always_comb begin
+    req_peer_ok = '0;
+    rsp_peer_ok = '0;
+    for (int peer = 0; peer < NumPeers; peer++) begin
+      req_peer_ok[peer] = sess_ok_i[peer] && win_ok_i[2*peer] && !hold_i[2*peer];
+      rsp_peer_ok[peer] = (sess_ok_i[peer] || down_i[peer]) && win_ok_i[2*peer+1] &&
+          !hold_i[2*peer+1] && !(abandon_valid_i && abandon_peer_i == PeerW'(peer));
+    end
+    for (int lines = 0; lines < 4; lines++) begin
+      req_lines_ok[lines] = avail_i[0] >= LineCountW'(lines);
+      rsp_lines_ok[lines] = avail_i[1] >= LineCountW'(lines);
+    end
+    for (int slots = 0; slots < 16; slots++) begin
+      run_fits[slots] = 6'(run_slots_q) + 6'(slots) <= 6'(MaxRunSlots);
+    end
+  end
+
+  assign req_base = running_q && grant_valid_i && link_en_i && fetch_room_i && peer_in_range(
       grant_i.peer
-  ) && sess_ok_i[grant_i.peer] && win_ok_i[stream_of(
-      grant_i.peer, 1'b0
-  )] && !hold_i[stream_of(
-      grant_i.peer, 1'b0
-  )] && avail_i[0] >= LineCountW'(grant_rsv);
+  ) && req_lines_ok[grant_rsv];
+  assign req_peer_hit = req_peer_ok[PeerIdxW'(grant_i.peer)];
 
   // A response to a peer that is down is taken and then dropped at the packer, which releases its
   // data unit. A response for the peer named by this cycle's abandonment is never taken, because
   // it would carry the new stream generation. The target drops it from the next cycle on.
-  assign rsp_ok = running_q && rsp_valid_i && link_en_i && fetch_room_i &&
-      !(abandon_valid_i && abandon_peer_i == rsp_i.peer) && peer_in_range(
+  assign rsp_base = running_q && rsp_valid_i && link_en_i && fetch_room_i && peer_in_range(
       rsp_i.peer
-  ) && (sess_ok_i[rsp_i.peer] || down_i[PeerIdxW'(rsp_i.peer)]) && win_ok_i[stream_of(
-      rsp_i.peer, 1'b1
-  )] && !hold_i[stream_of(
-      rsp_i.peer, 1'b1
-  )] && avail_i[1] >= LineCountW'(rsp_rsv);
+  ) && rsp_lines_ok[rsp_rsv];
+  assign rsp_peer_hit = rsp_peer_ok[PeerIdxW'(rsp_i.peer)];
 
   // Grants to a peer that is down complete here. They wait in a cycle in which the fetch reports a
   // grant of an old stream generation, because both use the one local error port.
@@ -157,16 +179,6 @@ module hsk_tx_arb
   // -------------------------------------------------------------------------
   // Runs
   // -------------------------------------------------------------------------
-
-  // A run also ends when its side is a frame ahead in the deficit and the other side waits, so that
-  // a long run of small elements, which the packer may cut into several frames, cannot keep the
-  // other side off the link.
-  assign cont_req = run_active_q && run_class_q == ClassReq && req_ok &&
-      grant_i.peer == run_peer_q && 6'(run_slots_q) + 6'(grant_slots) <= 6'(MaxRunSlots) &&
-      !(rsp_ok && deficit >= DeficitW'(RunAhead));
-  assign cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_ok &&
-      rsp_i.peer == run_peer_q && 6'(run_slots_q) + 6'(rsp_slots) <= 6'(MaxRunSlots) &&
-      !(req_ok && deficit <= -DeficitW'(RunAhead));
 
   // A run waits out one cycle in which its side offers nothing, when that side offered an element
   // for the run's peer in the cycle before. The shaper can miss a cycle between two grants, and
@@ -185,23 +197,44 @@ module hsk_tx_arb
     end
   end
 
-  // The response side wins a run boundary unless requests are behind in the deficit.
-  assign pick_rsp_side = rsp_ok && (!req_ok || deficit >= 0);
-
+  // The take is formed for each value of the two peer selects, which come last, and they pick
+  // one of the four at the end. A run also ends when its side is a frame ahead in the deficit and
+  // the other side waits, so that a long run of small elements, which the packer may cut into
+  // several frames, cannot keep the other side off the link. The response side wins a run boundary
+  // unless requests are behind in the deficit.
   always_comb begin
-    take_req = 1'b0;
-    take_rsp = 1'b0;
-    if (cont_req) begin
-      take_req = 1'b1;
-    end else if (cont_rsp) begin
-      take_rsp = 1'b1;
-    end else if (!run_gap) begin
-      if (pick_rsp_side) take_rsp = 1'b1;
-      else if (req_ok) take_req = 1'b1;
+    for (int hits = 0; hits < 4; hits++) begin
+      logic req_may;
+      logic rsp_may;
+      logic cont_req;
+      logic cont_rsp;
+      logic pick_rsp_side;
+      req_may = req_base && hits / 2 == 1;
+      rsp_may = rsp_base && hits % 2 == 1;
+      cont_req = run_active_q && run_class_q == ClassReq && req_may &&
+          grant_i.peer == run_peer_q && run_fits[grant_slots] &&
+          !(rsp_may && deficit >= DeficitW'(RunAhead));
+      cont_rsp = run_active_q && run_class_q == ClassRsp && rsp_may &&
+          rsp_i.peer == run_peer_q && run_fits[rsp_slots] &&
+          !(req_may && deficit <= -DeficitW'(RunAhead));
+      pick_rsp_side = rsp_may && (!req_may || deficit >= 0);
+      take_req_by[hits] = cont_req || (!cont_rsp && !run_gap && !pick_rsp_side && req_may);
+      take_rsp_by[hits] = !cont_req && (cont_rsp || (!run_gap && pick_rsp_side));
+      take_first_by[hits] = !(cont_req || cont_rsp);
     end
   end
 
-  assign take_first = !(cont_req || cont_rsp);
+  // The selects are conditions rather than an index, so that the unknown peer of an idle offer
+  // leaves the take known in simulation.
+  function automatic logic by_hits(input logic [3:0] table_bits, input logic req_hit,
+                                   input logic rsp_hit);
+    return req_hit ? (rsp_hit ? table_bits[3] : table_bits[2]) :
+        (rsp_hit ? table_bits[1] : table_bits[0]);
+  endfunction
+
+  assign take_req = by_hits(take_req_by, req_peer_hit, rsp_peer_hit);
+  assign take_rsp = by_hits(take_rsp_by, req_peer_hit, rsp_peer_hit);
+  assign take_first = by_hits(take_first_by, req_peer_hit, rsp_peer_hit);
   assign take_valid = take_req || take_rsp;
 
   assign take_valid_o = take_valid;
