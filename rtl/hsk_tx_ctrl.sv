@@ -89,9 +89,7 @@ module hsk_tx_ctrl
   logic [NumPeers-1:0] fresh;
   logic [NumPeers-1:0][WaitW-1:0] wait_q;
   logic [NumPeers-1:0] late_q;
-  logic sent_valid_q;
   logic sent_later_q;
-  logic [PeerW-1:0] sent_peer_q;
   logic stall_q;
   logic link_en_q;
 
@@ -168,7 +166,6 @@ module hsk_tx_ctrl
     // (registers), which keeps these inputs off the picks. Session frames have no latency bound.
     assign sent = ack_sent_valid_i && ack_sent_peer_i == PeerW'(peer);
     assign sent_now[peer] = sent;
-    assign sent_q[peer] = sent_valid_q && sent_peer_q == PeerW'(peer);
     assign probing = peer_wanted_i[peer] && !sess_up_i[peer] && !down_i[peer];
     assign sess_due = sess_age_q[peer] == AgeReady &&
         (((wanted_q || down_i[peer]) && !up_q) || answer_q[peer]);
@@ -341,12 +338,16 @@ module hsk_tx_ctrl
   // The index is encoded here rather than by hsk_onehot_index, whose immediate one-hot check
   // would fire on the picks' flops before reset when they start from random values. The check
   // is kept as a concurrent assertion under reset at the end of the module.
-  always_comb begin
-    shown_index = '0;
+  function automatic logic [PeerIdxW-1:0] index_of(input logic [NumPeers-1:0] bits);
+    logic [PeerIdxW-1:0] index;
+    index = '0;
     for (int peer = 0; peer < NumPeers; peer++) begin
-      if (shown[peer]) shown_index |= PeerIdxW'(peer);
+      if (bits[peer]) index |= PeerIdxW'(peer);
     end
-  end
+    return index;
+  endfunction
+
+  assign shown_index = first_ok ? index_of(first_q) : (next_ok ? index_of(next_q) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,9 +362,8 @@ module hsk_tx_ctrl
       next_young_q <= 1'b0;
       first_recent_q <= 1'b0;
       next_recent_q <= 1'b0;
-      sent_valid_q <= 1'b0;
+      sent_q <= '0;
       sent_later_q <= 1'b0;
-      sent_peer_q <= '0;
       stall_q <= 1'b0;
       link_en_q <= 1'b0;
       start_q <= 1'b0;
@@ -400,9 +400,8 @@ module hsk_tx_ctrl
       ) : short_wait(
           longest_all, RecentWaits
       ));
-      sent_valid_q <= ack_sent_valid_i;
+      sent_q <= sent_now;
       sent_later_q <= ack_sent_later_i;
-      sent_peer_q <= ack_sent_peer_i;
       stall_q <= stall_i;
       link_en_q <= cfg_i.link_en;
       start_q <= ctrl_start_i;
@@ -411,7 +410,7 @@ module hsk_tx_ctrl
     end
   end
 
-  assign ctrl_valid_o = shown != '0 && cfg_i.link_en &&
+  assign ctrl_valid_o = (first_ok || next_ok) && cfg_i.link_en &&
       !(restart_valid_i && PeerIdxW'(restart_peer_i) == shown_index);
   assign ctrl_peer_o = shown_index;
   assign ctrl_alone_o = first_ok ? first_alone_q : next_alone_q;
