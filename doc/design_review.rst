@@ -716,12 +716,10 @@ the fix now in the design or the specification, and the test or run that covers 
        frames until P's 256 read tags are outstanding (about 770 cycles, about 6,000 with the load
        spread over eight peers). Capping frames at 40 slots would remove the wait.
      - medium
-     - A long replay held back for 64 cycles (``AckLongWait``) opens all the same. Under frame ends
-       on MAC RX at most four cycles apart for that long, an acknowledgement announced in its first
-       two cycles then leaves up to two cycles late (17 or 18 cycles after its frame). A cap of 40
-       slots would remove the wait but breaks the four 256-byte writes a frame that the requirements
-       ask for.
-     - ``tx_ack_soon_always`` (tx unit)
+     - Replaced by RV-24. A cap on the wait let acknowledgements leave 17 or 18 cycles after their
+       frame, and a cap of 40 slots would break the four 256-byte writes a frame that the
+       requirements ask for.
+     - ``tx_ack_soon_always`` (tx unit), ``ack_long_wait`` (top level)
    * - RV-19
      - Review of RV-17: a 64-byte write to P (four slots) is queued as a frame to P ends at age 10.
        The control frame gives way, but the write does not join slot 0 in the opening cycle, so the
@@ -835,3 +833,42 @@ the fix now in the design or the specification, and the test or run that covers 
        opens. Each such stall adds a cycle for the third and later frame end (the second stall for
        11-beat replays).
      - ``tx_ack_storm_stall`` (tx unit)
+   * - RV-26
+     - Review of RV-24: MAC TX holds a beat for 20 cycles while one-read frames of 17 other peers
+       end on MAC RX. Each acknowledgement needs a frame of its own, and they leave one a cycle once
+       the stall ends, so the 17th leaves 17 counted cycles after its frame, with or without a
+       replay. Behind a 12-beat replay at the wire's pace about 17 frames end while the replay
+       leaves, and the last control frames reach 17 to 22 cycles.
+     - medium
+     - Not changed. No order of frames meets the bound there, because stalled cycles are left out
+       of each frame's count only after that frame ends, while the frames that answer it leave one
+       a counted cycle. It is listed in the README's known issues.
+     - none (reasoned, and a cycle model of the review)
+   * - RV-27
+     - Review of RV-24: a 12-beat replay opens in cycle c, peer 5's frame ends in c - 2 and MAC TX
+       holds the replay's first beat from c + 2 to c + 7, during which peer 9's frame ends. Both
+       waits start at 1 and stay there through the stall, so the round robin can send peer 9's
+       control frame first, and peer 5's leaves 17 cycles after its frame.
+     - medium
+     - Not changed. The waits leave out stalled cycles from rx's report on, not from the frame's
+       end. It is listed in the README's known issues with RV-25.
+     - ``tx_ack_storm_stall`` (tx unit)
+   * - RV-28
+     - Review of RV-24: a long replay opens only in a cycle in which rx takes no frame end of another
+       peer, and a MAC RX that handed over frame ends in every cycle would hold it, and every new
+       frame, for as long as that lasted. With MAC TX at the wire's pace the output keeps more than
+       two beats queued behind the early control frames, which drain only a little faster than the
+       frame ends that cause them, so a long replay can wait tens to hundreds of cycles.
+     - medium
+     - Not changed. MAC RX delivers frames at the wire's rate (a frame of one element takes at least
+       88 wire bytes against 75 a cycle), so a cycle without a frame end comes within a few cycles.
+       The longest wait is measured by ``ack_long_wait`` and the tx storm tests and given in the
+       README, with the cost of one control frame per frame end of another peer during the wait.
+     - ``ack_long_wait`` (top level), ``tx_ack_soon_always`` (tx unit)
+   * - RV-29
+     - Review of RV-24: the link is disabled while a frame from P is arriving, and its frame end
+       would be turned into an early control frame on MAC TX with the link disabled.
+     - medium
+     - No fault: an early control frame goes only while a long replay is next, which needs the link
+       enabled, like every other frame.
+     - ``a_early_turn`` and ``a_no_start_link_off`` (assertions in the packer); no test drives it
