@@ -27,3 +27,9 @@ set_output_delay -min -20 -clock clk [all_outputs]
 # Port electricals
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
+
+# Electrical limit
+# The platform's slew limit, which layout repairs to. Without it synthesis left nets of up to a
+# hundred loads unbuffered, with slews near 450 ps, and which nets those were changed with every
+# edit of the text, so the worst slack of untouched units moved by hundreds of picoseconds.
+set_max_transition 320 [current_design]
