@@ -224,6 +224,8 @@ class tb_env;
   int sw_dup_req[NumNodes][NumNodes];
   // request frames that the switch loses on one path, per mille
   int sw_drop_req[NumNodes][NumNodes];
+  // response frames that the switch loses on one path, per mille
+  int sw_drop_rsp[NumNodes][NumNodes];
   longint unsigned copy_end[NumNodes][$];
   int copy_src[NumNodes][$];
 

@@ -18,6 +18,8 @@ module hsk_tb_mac_tx
   localparam int WireOverhead = 24;
   localparam int CreditCap = 2 * LineBytes;
 
+  // bytes the MAC may take ahead of the wire; a test raises it to model a deeper FIFO
+  int credit_cap = CreditCap;
   int credit;
   bit in_frame;
   bit waiting;
@@ -96,7 +98,7 @@ module hsk_tb_mac_tx
         end
       end
 
-      credit = (credit + BytesPerCycle > CreditCap) ? CreditCap : credit + BytesPerCycle;
+      credit = (credit + BytesPerCycle > credit_cap) ? credit_cap : credit + BytesPerCycle;
       // a MAC that takes every beat owes no wire time
       if (env.mac_tx_ready_all[Node] && credit < 0) credit = 0;
       tx_rsp_o.tready <= (credit > 0) || env.mac_tx_ready_all[Node];

@@ -205,6 +205,10 @@ module hsk_tb_switch
           env.count_frames_dropped++;
           continue;
         end
+        if (per_mille(env.sw_drop_rsp[n][dst]) && unpack_link(slot_of(frame, 0)).fclass == ClassRsp) begin
+          env.count_frames_dropped++;
+          continue;
+        end
         if (per_mille(env.sw_drop)) begin
           env.count_frames_dropped++;
           continue;
