@@ -814,6 +814,66 @@ lets the links settle for 3,000 cycles, and checks the final memory.
        wait of the backlogged writes from acceptance to the wire, the worst wait from a NAK of
        node 2 to the replay it asks for, and the longest stretch without a request frame to node
        2 while writes to it were open.
+   * - ack_shape_reads
+     - For 12,000 cycles, in rounds of about 600 cycles, node 0 replays request frames of 46
+       reads (47 slots, 12 beats) to node 2 in a storm of short frames. In each round the storm
+       and node 0's other reads pause until no acknowledgement is due, and MAC TX takes a beat
+       about every five cycles while node 0 reads 32 bytes from node 2 in a batch of 46, so tx
+       packs the batch into one frame. The switch loses node 0's request frames to node 2 until
+       that frame has gone. Then MAC TX returns to the wire's rate, the storm resumes, and a
+       read 40 cycles later shows node 2 the gap, so the frame is replayed in the storm. The slow
+       MAC is needed because tx packs one element a cycle and, at the wire's rate, ends a frame
+       of reads after a few beats. The storm: eight wire-paced peer models (peers 13, 19, 23, 37,
+       41, 47, 53 and 59) send request frames of one 32-byte read or write with no wait of their
+       own, up to 8 open each (``+storm_open``), and node 1 sends node 0 a 32-byte read or write
+       every 2 cycles. Node 0 keeps one 32-byte read to node 1 open, and two partitions send one
+       32-byte read every 400 cycles, one to each node.
+     - Every frame that node 0 takes from any sender is acknowledged in a frame to its sender
+       whose first beat is on MAC TX within 16 cycles of its last beat on MAC RX, leaving out the
+       cycles in which MAC TX held a beat, and so is every frame that nodes 1 and 2 take from
+       node 0. At least one 12-beat request frame is replayed. Every access is answered once,
+       none with SLVERR, with read data and final memory as the model predicts. The replay that
+       a NAK of node 2 asks for starts within 1,600 cycles of the NAK's last beat. The
+       specification bounds no such wait, and this figure only catches a replay held back
+       without end. While a read to node 1 waits, a new request frame leaves node 0 within 1,600
+       cycles, and the probe read to node 1 reaches the wire within the loaded-latency target.
+       The worst acknowledgement, the worst wait for a replay and the longest stretch without a
+       new request frame are reported.
+   * - ack_shape_answers
+     - For 12,000 cycles node 2 reads 256-byte blocks from node 0, one in four of 224 bytes
+       (block bytes 32 to 255), 8 open in each of 6 partitions (``+q_reads``). Node 0's response
+       frames to node 2 then hold five answers in 11 or 12 beats. The switch loses one in eight
+       of them on that path only (``+lossy=responses``, ``+loss=125``), so node 2 NAKs the gaps
+       and node 0 replays response frames. The storm, node 0's read to node 1 and the probes are
+       those of ack_shape_reads, all along.
+     - As ack_shape_reads, for node 0's response stream to node 2, with at least one response
+       frame of 11 or 12 beats replayed.
+   * - ack_shape_reads_q
+     - As ack_shape_reads, with node 2 alone as the storm: it sends node 0 a 32-byte read or
+       write every 2 to 4 cycles (``+storm=none``, ``+q_sends``), so the news falls due for the
+       peer that the replay goes to.
+     - As ack_shape_reads.
+   * - ack_shape_answers_q
+     - As ack_shape_answers, with node 2 also among the storm's senders, a 32-byte read or write
+       every 2 to 4 cycles (``+q_sends``).
+     - As ack_shape_answers.
+   * - ack_shape_reads_one
+     - As ack_shape_reads, with one peer model as the storm, which sends a request frame of one
+       32-byte read or write every 2 to 4 cycles with up to 64 open (``+storm=one``). Frame ends
+       then keep coming from one peer while a long replay is due.
+     - As ack_shape_reads.
+   * - ack_shape_answers_one
+     - As ack_shape_answers, with the storm of ack_shape_reads_one.
+     - As ack_shape_answers.
+   * - ack_shape_reads_fifo
+     - As ack_shape_reads, with node 0's MAC TX taking beats at the wire's rate behind a
+       3,200-byte FIFO outside the slow phases (``+mac_tx_fifo=3200``), so that it takes bursts
+       of beats at once and then holds them.
+     - As ack_shape_reads.
+   * - ack_shape_answers_pauses
+     - As ack_shape_answers, with node 0's MAC TX holding TREADY low for 1 to 12 more cycles at
+       random in 5% of cycles (``+pause_pct=5``, ``+pause_max=12``).
+     - As ack_shape_answers.
    * - rsp_error_burst
      - ``E2E_TIMEOUT`` 30,000 at node 0 and ``RTX_TIMEOUT`` 2,048 at the peer model. Node 0 sends
        256 reads of 32 bytes, the model refuses each with SLVERR and holds the answers, then sends

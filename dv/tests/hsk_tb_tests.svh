@@ -540,6 +540,7 @@
   `include "hsk_tb_tests_churn.svh"
   `include "hsk_tb_tests_ports_rx.svh"
   `include "hsk_tb_tests_acks.svh"
+  `include "hsk_tb_tests_ack_shapes.svh"
   `include "hsk_tb_tests_ports_link.svh"
   `include "hsk_tb_tests_bursts.svh"
   `include "hsk_tb_tests_csr.svh"
@@ -667,6 +668,7 @@
       "ack_two_way", "ack_long_frame", "ack_replay_other", "ack_same_peer_writes",
           "ack_replay_storm":
           run_acks(test_name);
+      "ack_shape": test_ack_shape();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
