@@ -271,11 +271,11 @@
   // Node 2 is the lossy peer Q. Node 0 replays long frames to it go-back-N while short frames end
   // on node 0's MAC RX.
   //
-  // +lossy=requests: rounds of +round cycles. In each, the storm and node 0's other reads pause
-  // until no acknowledgement is due, and MAC TX is slowed to a beat about every five cycles.
-  // Node 0 then reads 32 bytes from node 2 in a batch of 46 (+batch) over 8 partitions, which tx
-  // packs into a request frame of 47 slots and 12 beats, and the switch loses node 0's request
-  // frames to node 2 until that frame has gone. Then MAC TX returns to the wire's rate, the storm
+  // +lossy=requests: rounds, each ending in +round cycles of storm. In each, the storm and node
+  // 0's other reads first pause until no acknowledgement is due, and MAC TX is slowed to a beat
+  // about every five cycles. Node 0 then reads 32 bytes from node 2 in a batch of 46 (+batch)
+  // over 8 partitions, which tx packs into a request frame of 47 slots and 12 beats, and the
+  // switch loses node 0's request frames to node 2 until that frame has gone. Then MAC TX returns to the wire's rate, the storm
   // resumes, and 40 cycles later one more read to node 2 shows the gap, so the 12-beat frame is
   // replayed in the storm. At the wire's rate tx ends a frame of reads after a few beats, because
   // it packs one element a cycle, so a long frame of reads needs the slow MAC.
