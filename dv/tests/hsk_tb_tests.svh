@@ -540,6 +540,7 @@
   `include "hsk_tb_tests_churn.svh"
   `include "hsk_tb_tests_ports_rx.svh"
   `include "hsk_tb_tests_acks.svh"
+  `include "hsk_tb_tests_ack_shapes.svh"
   `include "hsk_tb_tests_ports_link.svh"
   `include "hsk_tb_tests_bursts.svh"
   `include "hsk_tb_tests_csr.svh"
@@ -669,6 +670,7 @@
           "ack_replay_storm":
           run_acks(test_name);
       "ack_long_wait": test_ack_long_wait();
+      "ack_shape": test_ack_shape();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
 
