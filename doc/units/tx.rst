@@ -1018,7 +1018,7 @@ of 64 bytes (88 bytes of wire time) from peers 0 to 3, with 256 bytes of MAC RX 
 about 20 frame ends in consecutive cycles. One frame end in ten brings no news. Frames of writes to
 peer 1 are lost one in eight, so long replays to peer 1 fall due in the storm. Besides the
 acknowledgements they check that every long replay opens within 80 cycles of being offered to the
-packer, the 64 cycles that the packer once waited at most plus 16 for its turn.
+packer.
 
 .. list-table:: Directed tests
    :header-rows: 1
