@@ -152,26 +152,33 @@ cycle after its read.
 Whole-block synthesis
 ---------------------
 
-Synthesis times setup and reset recovery at the slow corner with an ideal clock, wires estimated
-from fan-out, and no buffering or resizing after mapping. Its slack shows where the RTL is too deep
-for the clock. Hold, the fast corner, and the clock and reset trees as built are timed only in
-layout. ``rst_ni`` is timed like a data input, against the buffering that synthesis gives its
-loads. There are no timing exceptions, and a path that misses the clock is fixed in the RTL.
+Synthesis times setup and reset recovery at the slow corner with an ideal clock and wires estimated
+from fan-out. Its slack shows where the RTL is too deep for the clock. The block SDC sets the
+platform's slew limit of 320 ps on the whole design, so synthesis buffers nets whose load would
+exceed it, as layout does, and does no other buffering or resizing after mapping. Hold, the fast
+corner, and the clock and reset trees as built are timed only in layout. ``rst_ni`` is timed like a
+data input, against the buffering that synthesis gives its loads. There are no timing exceptions,
+and a path that misses the clock is fixed in the RTL.
 
 Runs of one tree give the same netlist byte for byte, whatever the thread count, folder or load of
-the machine. A change in any unit still moves the slack of the others, by up to 300 ps, because
-synthesis draws the cells of the whole design in an order that depends on all of its text. For
-that reason ``make synth`` prints the commit it ran on, the worst slack ending in each unit and a
-sum over the netlist, and two runs with the same sum are runs of the same design. A unit
-synthesized alone (``make synth SYNTH_TOP=<unit>``) gives only an estimate, so a unit should keep
-about 100 ps of margin until the whole block is run.
+the machine. A change in any unit still moves the slack of the others, because synthesis draws the
+cells of the whole design in an order that depends on all of its text. Without the slew limit that
+draw also decided which nets of up to a hundred loads were left with slews near 450 ps, and units
+whose RTL had not changed moved by up to 400 ps between runs (the target between +271 ps and
+-249 ps in runs of this round's trees).
+With the limit those nets are buffered, and the moves are much smaller. ``make synth`` prints the
+commit it ran on, the worst slack ending in each unit and a sum over the netlist, and two runs with
+the same sum are runs of the same design. A unit synthesized alone (``make synth
+SYNTH_TOP=<unit>``) gives only an estimate, so a unit should keep about 100 ps of margin until the
+whole block is run.
 
 Synthesis results
 ^^^^^^^^^^^^^^^^^
 
-The figures below are from one ``make synth`` run on commit 0a8248c, whose RTL is that of this
-tree. The netlist holds 1,081,634 cells, 206,858 registers and 145 macros in 295,947 um2, and its
-sum is 3f5e0114a476258d. The run took 212 s of CPU on three threads and 3.3 GB of memory.
+The figures below are from one ``make synth`` run on commit e13f959, whose RTL and constraints are
+those of this tree. The netlist holds 1,083,147 cells, 206,914 registers and 145 macros in
+296,298 um2, and its sum is 292f6fbe0e3d2f4e. The run took 482 s of CPU on four threads and 3.6 GB
+of memory.
 
 .. list-table:: Worst path ending in each unit, whole block, slow corner, 3,000 ps
    :header-rows: 1
@@ -180,49 +187,46 @@ sum is 3f5e0114a476258d. The run took 212 s of CPU on three threads and 3.3 GB o
      - Slack (ps)
      - Endpoint
    * - csr
-     - +723.1
-     - ``u_decode.read_sel_q``
+     - +620.3
+     - ``u_counters.peer_count_q``
    * - ingress
-     - +141.4
-     - ``u_caps.rd_open_q``
+     - +270.2
+     - ``lookup_q``
    * - shaper
-     - +59.1
+     - +137.7
      - ``second_done_q``
    * - tx
-     - -1.2 (missed)
-     - lane 0 of the output queue, ``u_pack.u_out.gen_lane[0].lane_q``
+     - +149.9
+     - ``u_replay_buf.next_q``
    * - rx
-     - -31.2 (missed)
-     - ``u_frame.u_reserve.held_q``
+     - +47.1
+     - ``u_req.writes_reserved_q``
    * - guard
-     - +181.6
+     - +202.8
      - ``g_port[1].s1_copy_q``
    * - target
-     - +271.2
-     - ``u_wr.done_q``
+     - +300.1
+     - ``u_rsp.u_lists.next_q``
    * - complete
-     - +347.0
-     - ``u_tags.rd_resp_q``
+     - +237.8
+     - ``u_rd_order.pick_id_q``
    * - outputs
-     - +87.1
+     - +53.6
      - ``fab_rsp_o``
    * - from ``rst_ni``
      - +234.1
      - ``mac_rx_rsp_o[0]``
 
-A unit's row gives the worst path that ends in it, which may start in another unit. The block
-misses the clock by 31.2 ps, with -45.0 ps of total negative slack, in two units:
-
-* rx's path runs inside rx, from a response item register (``u_frame.item_q``) through the
-  reservation of its lines into ``u_reserve.held_q``, about 60 cells deep.
-* tx's path ends in lane 0 of the output queue, where a second sample of slot 0 is written.
-
-Both paths met the clock in a run of the tree before the last tx changes (c82c5a9, worst +0.7 ps in
-the shaper, rx +97.2 ps and tx +120.0 ps), and rx's RTL did not change between the two runs, so
-these misses are within the run-to-run spread described above. Synthesis also estimates the timing
-after layout, with wires, clock tree and port buffers, and that estimate misses the clock by 27 ps,
-on a path from ``fab_req_i`` to ``fab_rsp_o``. The layouts of rx and tx meet their register paths
-(Layout results).
+A unit's row gives the worst path that ends in it, which may start in another unit. Every unit meets
+the clock, and there is no negative slack. rx's worst path runs from the frame end register
+(``u_frame.end_peer``) through the reservation verdict into the write counts of the request lane.
+The reservation lanes themselves are checked against the needs up to each lane, with the frame's
+admit selecting the held counts last (rx document, section Timing). tx's worst path ends in the
+replay buffer's link table. The round trip through rx's link state into lane 0 of the output queue,
+its worst path before, starts from a one-hot register of the shown peer (tx document, section
+Timing) and is not among the worst 40 endpoints of the block. Synthesis
+also estimates the timing after layout, with wires, clock tree and port buffers, and that estimate
+meets the clock by 5 ps, on a path from ``fab_req_i`` to ``fab_rsp_o``.
 
 Layout
 ------
@@ -365,12 +369,13 @@ don't care would be a weaker claim, and it is not used.
 Layout results
 ^^^^^^^^^^^^^^
 
-Every unit was laid out with ``make pnr PNR_UNITS=<unit>``, one at a time, on four to six threads.
+Every unit was laid out with ``make pnr PNR_UNITS=<unit>``, one at a time, on three to six threads.
 The commit is that of the tree that the run started from. The RTL of each unit, and the layout
-files that it reads, are those of this tree: CSR, ingress, the shaper, the guard and complete did
-not change after eae2a65 (the package gained only constants that they do not use), the target's
-RTL and settings did not change after c82c5a9, and the later commits of this tree change
-documents and tests only. Slacks are those of the clock's path group, and "equal" means that the
+files that it reads, are those of this tree. CSR, ingress, the shaper, the guard and complete did
+not change after eae2a65, and the target after c82c5a9, apart from package constants that they do
+not use. These six were laid out again on b98fe72, one at a time on three threads beside other
+jobs, for the credit check of this tree, and every figure in the table came out the same (the wall
+times were longer). tx and rx were laid out on this tree's RTL. Slacks are those of the clock's path group, and "equal" means that the
 routed netlist was proved equal to the RTL with x free.
 
 .. list-table:: Unit layouts at full size
@@ -409,13 +414,13 @@ routed netlist was proved equal to the RTL with x free.
      - equal
      - 275 s
    * - ``hsk_tx``
-     - 3caa77f
-     - 222,938
-     - -87.6 (missed) / 199.9
-     - 74.1 / 31.1
+     - ed1c4b0
+     - 221,973
+     - -36.6 (missed) / 235.2
+     - 74.3 / 33.5
      - yes, 0
      - equal
-     - 745 s
+     - 962 s
    * - ``hsk_rx``
      - 3caa77f
      - 134,071
@@ -450,8 +455,8 @@ routed netlist was proved equal to the RTL with x free.
      - 494 s
 
 Seven units pass every check. tx routes with no violation, meets hold at both corners and is
-proved equal, but misses setup at ``WC`` by 87.6 ps (total -430.6 ps) on paths from the inputs to
-the outputs of its front end, the worst from ``rsp_i`` to ``rsp_ready_o``. The front end decides in
+proved equal, but misses setup at ``WC`` by 36.6 ps (total -78.1 ps) on the path from ``rsp_i`` to
+``rsp_ready_o``. The front end decides in
 the cycle of the offer whether it takes a grant or an answer, from its peer and byte range, so
 ``grant_ready_o``, ``rsp_ready_o`` and ``desc_rd_valid_o`` have the 550 ps of a same-cycle path. Two-entry
 queues in front of it took those paths off the ports and met the clock (+99.2 ps at ``WC`` in a

@@ -1820,8 +1820,7 @@ issues of the README.
        Before: 17 and 18 cycles, and ``tx_ack_replay`` 13 cycles from rx's report.
    * - ``tx_ack_soon_always`` (tx unit)
      - pass
-     - Frame ends announced in every cycle: the long replay opens after its 64-cycle wait. Before:
-       no replay in 10,000 cycles.
+     - See Acknowledgements behind long replays without a cap.
    * - reset_mid_frame
      - pass
      - Node 1's first round of traffic drained before it was inside a frame on both MAC streams,
@@ -1831,6 +1830,49 @@ issues of the README.
      - 28.76 bytes a cycle, below the 28.8 floor, and 64.00. Over seeds 110 to 117 the 32-byte
        figure reads 28.24 to 28.85 (28.19 to 29.39 on the tree before), and over seeds 111 to 116
        the 256-byte figure 63.18 to 65.64 (63.39 to 65.95 before).
+
+Acknowledgements behind long replays without a cap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were written for the early control frames that replace the 64-cycle cap on long
+replays. Each was run on the tree with the cap (b98fe72) and on this tree's RTL. The timing changes
+after the early control frames (the front end's per-peer terms, the one-hot shown peer and rx's
+reservation prefix) were proved equal to the RTL before them, so they change no cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Notes
+   * - ack_long_wait, ack_long_wait_12
+     - pass
+     - 18,943 and 21,356 frames, none late, the worst 16. Replays to node 2 waited at most 87 and
+       83 cycles. On seeds 301 to 303 and 305 to 309 none late, the worst 15 or 16, replay waits 93
+       to 121. Before: 8 and 4 late on the list seeds (the worst 17), and 1 to 7 late on each of
+       the eight other seeds (the worst 17 or 18), with replays held up to 135 cycles.
+   * - ack_replay_storm_rsp_9001, _9002, _9003
+     - pass
+     - 3,317, 2,771 and 2,592 frames, none late, the worst 16, 16 and 15. Before: 3, 8 and 4 late,
+       the worst 17.
+   * - ack_shape_* (eight tests)
+     - pass
+     - 1,557 to 4,031 frames each, none late, the worst 15 or 16, with no SLVERR and data as the
+       model predicts. ack_shape_reads and ack_shape_reads_fifo also pass seeds 9101 to 9104 (the
+       worst 16), and ack_shape_answers_pauses seed 9101 (15). Before: ack_shape_reads late on
+       seeds 9101 to 9104 (4 to 10, the worst 18), ack_shape_reads_fifo on its list seed and all
+       four (2 to 7, the worst 18), ack_shape_reads_one and ack_shape_answers_one on their list
+       seeds (1 each, 18), ack_shape_answers_pauses on seed 9101 (2, 18).
+   * - ``tx_ack_soon_always``, ``tx_ack_storm_12`` (tx unit)
+     - pass
+     - Frame ends at the wire's rate from several peers with replays of 11 and 12 beats, every
+       acknowledgement within 16 cycles and every long replay opened within 80 cycles of being
+       offered. Before: 29 and 52 late (17 or 18), replays held up to 87 cycles.
+   * - ``tx_ack_storm_stall`` (tx unit)
+     - known issue
+     - 12-beat replays behind a MAC TX at the wire's rate: 2 and 2 of about 3,000 late at 17
+       (README, Known issues). Before: 61 late.
 
 Not yet covered
 ---------------

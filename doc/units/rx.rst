@@ -627,16 +627,15 @@ after the read, and the frame end compares two four-bit counts. A peer's restart
 from its own flops, so the peer number of ``peer_down`` only enables the write and no 64-way select
 of the table follows it.
 
-In the whole-block synthesis at the slow corner (``make synth``, synthesis document, Synthesis
-results) rx's worst path misses the clock by 31.2 ps. It runs from a response item register through
-the lane chain of reservation decisions, in which each lane is decided after the lanes before it,
-into the held counts (``u_frame.u_reserve.held_q``). The reserved needs of a beat are summed as a
-tree of narrow adds, and the sum selects among the held count less the pushes plus each possible
-sum, formed from flops, so no add follows the lane chain, but the chain itself still sets the path.
-A change of RTL in any unit draws every unit's cells anew, so this slack moves by up to 300 ps from
-one tree to the next (it was +97.2 ps on a tree with the same rx). rx's layout meets it. Cutting
-the lane chain (deciding the lanes of a beat against counts of the beat before, with the held count
-corrected a cycle later) is not done.
+Each lane of a beat is checked against the needs of the lanes up to it, not against the verdict
+of the lane before, so no lane waits for another. The sums of the passing lanes' needs are formed
+from flops and kept as they are (``keep``, because synthesis otherwise folded the select back into
+one add after the admit), and the frame's admit selects among them last, into the held counts
+(``u_frame.u_reserve.held_q``). In the whole-block synthesis at the slow corner (``make synth``,
+synthesis document, Synthesis results) rx meets the clock by 47.1 ps. Its worst path runs from the
+frame end register through the session and stream checks and the admit into the count of reserved
+writes of the request lane (``u_req.writes_reserved_q``), and the held counts have more than 100 ps
+to spare.
 
 Combinational paths
 ^^^^^^^^^^^^^^^^^^^

@@ -964,19 +964,21 @@ neither in the replay's line reads nor in the waits of Sessions and control fram
 runs into the unit's state through deep logic in its own cycle. Incoming NAKs therefore start their
 replay a cycle later.
 
-Synthesis of tx alone (``make synth`` with ``SYNTH_TOP=hsk_tx``, slow corner, ideal clock, wires by
-fan-out) meets the clock on every path, the worst by 9.0 ps from ``sess_up_i`` through the frame
-choice into the replay's line pointer. Its estimate of the laid-out unit meets 333 MHz with 81 ps to
-spare. In whole-block synthesis (``make synth``) tx meets by 82.2 ps, at lane 0 of the output
-queue. The spread between runs of nearly the same RTL is large: one run of the tree before the
-head element's fields had their own register gave -268.8 ps from the element queue's read pointer
-through the frame choice into the replay buffer's link table, and the run before it +50.3 ps.
+The front end forms each peer's session, window, hold, down and abandonment terms before the
+offer's peer selects them, and the line and run checks for every slot count from flops, so the
+offer's select comes last on the paths to ``grant_ready_o``, ``rsp_ready_o`` and
+``desc_rd_valid_o``. The control-frame picks register the shown peer one-hot, and the index that
+names it to the packer is encoded from the first and the second pick apart, which keeps a decode
+off the head of the round trip from a second sample of slot 0 through rx's link state into lane 0 of
+the output queue.
 
-Laid out alone (``make pnr PNR_UNITS=hsk_tx``) from the RTL before the last changes of the other
-frame-end rules (a control frame at every frame end, long replays opened after 64 cycles), tx meets
-every check: every net is routed, there is no router violation, setup meets by 99.2 ps at ``WC``
-and 353.9 ps at ``BC``, hold by 74.9 ps at ``WC`` and 31.1 ps at ``BC``, and the routed netlist is
-proved equal to the RTL.
+In whole-block synthesis (``make synth``) tx meets by 149.9 ps, at the replay buffer's link table
+(synthesis document). Synthesis of tx alone charges the block's port budgets on inputs that come
+from flops in the block, so it serves only for the front end's same-cycle paths. Laid out alone
+(``make pnr PNR_UNITS=hsk_tx``), tx routes with no violation, meets hold by 74.3 ps at ``WC`` and
+33.5 ps at ``BC`` and setup at ``BC`` by 235.2 ps, and the routed netlist is proved equal to the
+RTL. Setup at ``WC`` misses by 36.6 ps (total -78.1 ps) on the same-cycle path from ``rsp_i`` to
+``rsp_ready_o``.
 
 Results
 ^^^^^^^
