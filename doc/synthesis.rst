@@ -422,13 +422,13 @@ routed netlist was proved equal to the RTL with x free.
      - equal
      - 962 s
    * - ``hsk_rx``
-     - 3caa77f
-     - 134,071
-     - 14.2 / 310.7
-     - 63.0 / 14.4
+     - 8017527
+     - 133,041
+     - 24.5 / 301.8
+     - 72.5 / 12.5
      - yes, 0
      - equal
-     - 628 s
+     - 1,520 s
    * - ``hsk_guard``
      - eae2a65
      - 14,643
@@ -466,8 +466,8 @@ document).
 
 The report check reads slack, routing, the router's DRC count, the constraints and the credit. It
 does not read the electrical limits that the flow's final report lists. There the target has 744
-pins over the 320 ps slew limit (the worst at 733 ps), ingress 11 (the worst by 194 ps), and the
-guard and tx one each (by 25 and 13 ps). The other units have none.
+pins over the 320 ps slew limit (the worst at 733 ps), rx 37 (the worst by 85 ps), ingress 11 (the
+worst by 194 ps), and the guard one (by 25 ps). The other units have none.
 
 ``make pnr-credit`` over these eight layouts passes, with the CSR's 103.6 ps as the earliest ``BC``
 latency against the 100 ps credit.
