@@ -1828,13 +1828,18 @@ module tb_tx;
   // being offered, the bound that the packer kept before with a 64-cycle cap and 16 cycles for its
   // turn.
   task automatic run_storm(input int bytes, input int fifo_bytes);
+    // string variables, because Verilator pads a literal chosen by ?: to the other arm's width
+    string fifo_name;
+    string fast_name;
     full_writes = bytes == 256;
     write_bytes = (bytes == 256) ? 0 : bytes;
     tx_fifo_bytes = fifo_bytes;
     storm_on = 1;
-    run_ack_load($sformatf("storm_%0d_%s%s", bytes, (fifo_bytes >= TakeAll) ? "all" :
-                           $sformatf("%0d", fifo_bytes), (storm_fifo_bytes > 0) ? "_fast" : ""),
-                 6000);
+    fifo_name = $sformatf("%0d", fifo_bytes);
+    if (fifo_bytes >= TakeAll) fifo_name = "all";
+    fast_name = "";
+    if (storm_fifo_bytes > 0) fast_name = "_fast";
+    run_ack_load($sformatf("storm_%0d_%s%s", bytes, fifo_name, fast_name), 6000);
     storm_on = 0;
     wait_cycles(200);
   endtask
