@@ -832,7 +832,7 @@ the fix now in the design or the specification, and the test or run that covers 
        frame ends come first, and rx shows the packer no frame end later than c - 3 when the replay
        opens. Each such stall adds a cycle for the third and later frame end (the second stall for
        11-beat replays).
-     - ``tx_ack_storm_stall`` (tx unit)
+     - ``tx_ack_storm_stall`` (tx unit), the Verilator build of ``ack_long_wait_12`` (top level)
    * - RV-26
      - Review of RV-24: MAC TX holds a beat for 20 cycles while one-read frames of 17 other peers
        end on MAC RX. Each acknowledgement needs a frame of its own, and they leave one a cycle once

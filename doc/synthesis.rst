@@ -469,6 +469,8 @@ does not read the electrical limits that the flow's final report lists. There th
 pins over the 320 ps slew limit (the worst at 733 ps), rx 37 (the worst by 85 ps), ingress 11 (the
 worst by 194 ps), and the guard one (by 25 ps). The other units have none.
 
+Every layout is a full run of the flow. The project has no ECO or metal-change scripts.
+
 ``make pnr-credit`` over these eight layouts passes, with the CSR's 103.6 ps as the earliest ``BC``
 latency against the 100 ps credit.
 
