@@ -160,7 +160,9 @@ module hsk_tx_arb
   assign req_base = running_q && grant_valid_i && link_en_i && fetch_room_i && peer_in_range(
       grant_i.peer
   ) && req_lines_ok[grant_rsv];
-  assign req_peer_hit = req_peer_ok[PeerIdxW'(grant_i.peer)];
+  // The hits are formed only for a valid offer, so that an idle offer's unknown peer gives a known
+  // hit in a netlist simulated from X. A take without a valid offer is the same for either hit.
+  assign req_peer_hit = grant_valid_i && req_peer_ok[PeerIdxW'(grant_i.peer)];
 
   // A response to a peer that is down is taken and then dropped at the packer, which releases its
   // data unit. A response for the peer named by this cycle's abandonment is never taken, because
@@ -168,7 +170,7 @@ module hsk_tx_arb
   assign rsp_base = running_q && rsp_valid_i && link_en_i && fetch_room_i && peer_in_range(
       rsp_i.peer
   ) && rsp_lines_ok[rsp_rsv];
-  assign rsp_peer_hit = rsp_peer_ok[PeerIdxW'(rsp_i.peer)];
+  assign rsp_peer_hit = rsp_valid_i && rsp_peer_ok[PeerIdxW'(rsp_i.peer)];
 
   // Grants to a peer that is down complete here. They wait in a cycle in which the fetch reports a
   // grant of an old stream generation, because both use the one local error port.
