@@ -175,9 +175,9 @@ whole block is run.
 Synthesis results
 ^^^^^^^^^^^^^^^^^
 
-The figures below are from one ``make synth`` run on commit e13f959, whose RTL and constraints are
-those of this tree. The netlist holds 1,083,147 cells, 206,914 registers and 145 macros in
-296,298 um2, and its sum is 292f6fbe0e3d2f4e. The run took 482 s of CPU on four threads and 3.6 GB
+The figures below are from one ``make synth`` run on commit 8fae3ab, whose RTL and constraints are
+those of this tree. The netlist holds 1,083,462 cells, 206,913 registers and 145 macros in
+296,328 um2, and its sum is bba3ba8270b663a7. The run took 513 s of CPU on four threads and 3.5 GB
 of memory.
 
 .. list-table:: Worst path ending in each unit, whole block, slow corner, 3,000 ps
@@ -187,46 +187,44 @@ of memory.
      - Slack (ps)
      - Endpoint
    * - csr
-     - +620.3
-     - ``u_counters.peer_count_q``
+     - +712.4
+     - ``u_decode.read_sel_q``
    * - ingress
-     - +270.2
-     - ``lookup_q``
+     - +214.7
+     - ``u_caps.rd_open_q``
    * - shaper
-     - +137.7
-     - ``second_done_q``
+     - +249.4
+     - ``second_q``
    * - tx
-     - +149.9
-     - ``u_replay_buf.next_q``
+     - +226.2
+     - ``u_ctrl.next_q``
    * - rx
-     - +47.1
+     - +230.2
      - ``u_req.writes_reserved_q``
    * - guard
-     - +202.8
+     - +199.7
      - ``g_port[1].s1_copy_q``
    * - target
-     - +300.1
-     - ``u_rsp.u_lists.next_q``
+     - +176.2
+     - ``u_wr.atomic_status_q``
    * - complete
-     - +237.8
-     - ``u_rd_order.pick_id_q``
+     - +292.0
+     - ``u_rd_order.pick_next_q``
    * - outputs
-     - +53.6
+     - +41.7
      - ``fab_rsp_o``
    * - from ``rst_ni``
      - +234.1
      - ``mac_rx_rsp_o[0]``
 
 A unit's row gives the worst path that ends in it, which may start in another unit. Every unit meets
-the clock, and there is no negative slack. rx's worst path runs from the frame end register
-(``u_frame.end_peer``) through the reservation verdict into the write counts of the request lane.
-The reservation lanes themselves are checked against the needs up to each lane, with the frame's
-admit selecting the held counts last (rx document, section Timing). tx's worst path ends in the
-replay buffer's link table. The round trip through rx's link state into lane 0 of the output queue,
-its worst path before, starts from a one-hot register of the shown peer (tx document, section
-Timing) and is not among the worst 40 endpoints of the block. Synthesis
-also estimates the timing after layout, with wires, clock tree and port buffers, and that estimate
-meets the clock by 5 ps, on a path from ``fab_req_i`` to ``fab_rsp_o``.
+the clock by 176 ps or more, and there is no negative slack. The worst path of the block runs from
+``fab_req_i`` to ``fab_rsp_o`` through ingress. The reservation lanes of rx are checked against the
+needs up to each lane, with the frame's admit selecting the held counts last (rx document, section
+Timing). In tx the round trip through rx's link state into lane 0 of the output queue, its worst
+path before, starts from a one-hot register of the shown peer (tx document, section Timing).
+Synthesis also estimates the timing after layout, with wires, clock tree and port buffers, and that
+estimate meets the clock by 6 ps, on a path from ``fab_req_i`` to ``fab_rsp_o``.
 
 Layout
 ------

@@ -632,10 +632,9 @@ of the lane before, so no lane waits for another. The sums of the passing lanes'
 from flops and kept as they are (``keep``, because synthesis otherwise folded the select back into
 one add after the admit), and the frame's admit selects among them last, into the held counts
 (``u_frame.u_reserve.held_q``). In the whole-block synthesis at the slow corner (``make synth``,
-synthesis document, Synthesis results) rx meets the clock by 47.1 ps. Its worst path runs from the
-frame end register through the session and stream checks and the admit into the count of reserved
-writes of the request lane (``u_req.writes_reserved_q``), and the held counts have more than 100 ps
-to spare.
+synthesis document, Synthesis results) rx meets the clock by 230.2 ps, at the count of reserved
+writes of the request lane (``u_req.writes_reserved_q``), at the end of a path from the frame end
+register through the session and stream checks and the admit.
 
 Combinational paths
 ^^^^^^^^^^^^^^^^^^^

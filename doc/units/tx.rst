@@ -967,12 +967,13 @@ replay a cycle later.
 The front end forms each peer's session, window, hold, down and abandonment terms before the
 offer's peer selects them, and the line and run checks for every slot count from flops, so the
 offer's select comes last on the paths to ``grant_ready_o``, ``rsp_ready_o`` and
-``desc_rd_valid_o``. The control-frame picks register the shown peer one-hot, and the index that
+``desc_rd_valid_o``. The peer hits that make that select are formed only for a valid offer, so an
+idle offer's unknown peer leaves the take known in a netlist simulated from X. The control-frame picks register the shown peer one-hot, and the index that
 names it to the packer is encoded from the first and the second pick apart, which keeps a decode
 off the head of the round trip from a second sample of slot 0 through rx's link state into lane 0 of
 the output queue.
 
-In whole-block synthesis (``make synth``) tx meets by 149.9 ps, at the replay buffer's link table
+In whole-block synthesis (``make synth``) tx meets by 226.2 ps, at the control-frame picks
 (synthesis document). Synthesis of tx alone charges the block's port budgets on inputs that come
 from flops in the block, so it serves only for the front end's same-cycle paths. Laid out alone
 (``make pnr PNR_UNITS=hsk_tx``), tx routes with no violation, meets hold by 74.3 ps at ``WC`` and
