@@ -872,3 +872,13 @@ the fix now in the design or the specification, and the test or run that covers 
      - No fault: an early control frame goes only while a long replay is next, which needs the link
        enabled, like every other frame.
      - ``a_early_turn`` and ``a_no_start_link_off`` (assertions in the packer); no test drives it
+   * - RV-30
+     - Seen in the gate-level ``atomics`` run from X after the front end formed its take for each
+       value of the two peer hits: with no response offered, the response's unknown peer made its
+       hit unknown, and the netlist's select of the take by the hits passed the unknown on, so node
+       0 never took its answers and the peers' atomics ended with SLVERR at their deadline. The RTL
+       and a netlist from random values were right, because the take is the same for either hit of
+       an idle offer.
+     - medium
+     - The hits are formed only for a valid offer, which leaves the function unchanged.
+     - ``make gate GATE_NODES=1`` (``atomics`` from X)
