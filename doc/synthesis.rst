@@ -412,13 +412,13 @@ routed netlist was proved equal to the RTL with x free.
      - equal
      - 275 s
    * - ``hsk_tx``
-     - ed1c4b0
-     - 221,973
-     - -36.6 (missed) / 235.2
-     - 74.3 / 33.5
+     - 05cd1db
+     - 223,177
+     - -49.0 (missed) / 238.1
+     - 72.4 / 33.0
      - yes, 0
      - equal
-     - 962 s
+     - 1,641 s
    * - ``hsk_rx``
      - 8017527
      - 133,041
@@ -453,8 +453,8 @@ routed netlist was proved equal to the RTL with x free.
      - 494 s
 
 Seven units pass every check. tx routes with no violation, meets hold at both corners and is
-proved equal, but misses setup at ``WC`` by 36.6 ps (total -78.1 ps) on the path from ``rsp_i`` to
-``rsp_ready_o``. The front end decides in
+proved equal, but misses setup at ``WC`` by 49.0 ps (total -118.9 ps) on the path from ``rsp_i``
+to ``grant_ready_o``. The front end decides in
 the cycle of the offer whether it takes a grant or an answer, from its peer and byte range, so
 ``grant_ready_o``, ``rsp_ready_o`` and ``desc_rd_valid_o`` have the 550 ps of a same-cycle path. Two-entry
 queues in front of it took those paths off the ports and met the clock (+99.2 ps at ``WC`` in a

@@ -976,10 +976,10 @@ the output queue.
 In whole-block synthesis (``make synth``) tx meets by 226.2 ps, at the control-frame picks
 (synthesis document). Synthesis of tx alone charges the block's port budgets on inputs that come
 from flops in the block, so it serves only for the front end's same-cycle paths. Laid out alone
-(``make pnr PNR_UNITS=hsk_tx``), tx routes with no violation, meets hold by 74.3 ps at ``WC`` and
-33.5 ps at ``BC`` and setup at ``BC`` by 235.2 ps, and the routed netlist is proved equal to the
-RTL. Setup at ``WC`` misses by 36.6 ps (total -78.1 ps) on the same-cycle path from ``rsp_i`` to
-``rsp_ready_o``.
+(``make pnr PNR_UNITS=hsk_tx``), tx routes with no violation, meets hold by 72.4 ps at ``WC`` and
+33.0 ps at ``BC`` and setup at ``BC`` by 238.1 ps, and the routed netlist is proved equal to the
+RTL. Setup at ``WC`` misses by 49.0 ps (total -118.9 ps) on the same-cycle path from ``rsp_i`` to
+``grant_ready_o``.
 
 Results
 ^^^^^^^
