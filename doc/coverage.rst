@@ -96,10 +96,9 @@ unoptimized build (``reset_mid`` in 62 s, ``smoke`` in 8 s).
 Results
 -------
 
-Figures from the ``make coverage`` of a clean-clone ``.ci/run`` of this tree: 83 tests, those of
-``dv/coverage/tests.list`` and the six newer than it (``csr_map``, ``csr_map_rinit``,
-``staging_reset``, ``staging_strobes``, ``bad_bursts`` and ``bad_bursts_rinit``), all passed, and
-all 22 cover points hit.
+Figures from the ``make coverage`` of a clean-clone ``.ci/run`` of this tree (8fae3ab): 97 tests,
+those of ``dv/coverage/tests.list`` and the ones newer than it, of which 96 passed and
+``tx_ack_storm_stall`` failed only in its listed rate figures, and all 22 cover points hit.
 
 .. list-table:: Coverage of this tree, by unit
    :header-rows: 1
@@ -135,9 +134,9 @@ all 22 cover points hit.
      - 139 of 139
      - 100.0%
    * - rx
-     - 1,304 of 1,308
-     - 99.7%
-     - 410 of 415
+     - 1,307 of 1,312
+     - 99.6%
+     - 412 of 417
      - 98.8%
    * - shaper
      - 254 of 254
@@ -155,14 +154,14 @@ all 22 cover points hit.
      - 2 of 2
      - 100.0%
    * - tx
-     - 1,115 of 1,126
+     - 1,139 of 1,150
      - 99.0%
-     - 482 of 485
+     - 484 of 487
      - 99.4%
    * - total
-     - 5,297 of 5,313
+     - 5,324 of 5,341
      - 99.7%
-     - 2,032 of 2,045
+     - 2,036 of 2,049
      - 99.4%
 
 The rest of this section is from an earlier full run of every test list, kept for the failures it
