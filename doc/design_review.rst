@@ -808,7 +808,7 @@ the fix now in the design or the specification, and the test or run that covers 
        setup on them (README, known issues).
      - ``abandon_answer`` (top level), ``make pnr PNR_UNITS=hsk_tx``
    * - RV-24
-     - Review of RV-18, from a customer report: node 0 replays frames of four 256-byte writes to
+     - Review of RV-18, from a load at the ports: node 0 replays frames of four 256-byte writes to
        node 2 while peer 1 ends response frames about every three cycles. Each frame end holds the
        replay for two cycles, so it waits the whole 64 cycles and opens in the cycle in which the
        news of peer 1's last frame appears. That news waits for the 11 beats and leaves 17 cycles
