@@ -144,9 +144,11 @@ module hsk_tx_arb
     req_peer_ok = '0;
     rsp_peer_ok = '0;
     for (int peer = 0; peer < NumPeers; peer++) begin
-      req_peer_ok[peer] = sess_ok_i[peer] && win_ok_i[2*peer] && !hold_i[2*peer];
-      rsp_peer_ok[peer] = (sess_ok_i[peer] || down_i[peer]) && win_ok_i[2*peer+1] &&
-          !hold_i[2*peer+1] && !(abandon_valid_i && abandon_peer_i == PeerW'(peer));
+      req_peer_ok[peer] = sess_ok_i[peer] && win_ok_i[stream_of(PeerW'(peer), 1'b0)] &&
+          !hold_i[stream_of(PeerW'(peer), 1'b0)];
+      rsp_peer_ok[peer] = (sess_ok_i[peer] || down_i[peer]) &&
+          win_ok_i[stream_of(PeerW'(peer), 1'b1)] && !hold_i[stream_of(PeerW'(peer), 1'b1)] &&
+          !(abandon_valid_i && abandon_peer_i == PeerW'(peer));
     end
     for (int lines = 0; lines < 4; lines++) begin
       req_lines_ok[lines] = avail_i[0] >= LineCountW'(lines);
