@@ -175,8 +175,8 @@ whole block is run.
 Synthesis results
 ^^^^^^^^^^^^^^^^^
 
-The figures below are from one ``make synth`` run on commit 8fae3ab, whose RTL and constraints are
-those of this tree. The netlist holds 1,083,462 cells, 206,913 registers and 145 macros in
+The figures below are from one ``make synth`` run on commit 8fae3ab. The one later RTL change, to
+the spelling of tx's stream index, gives the same netlist. The netlist holds 1,083,462 cells, 206,913 registers and 145 macros in
 296,328 um2, and its sum is bba3ba8270b663a7. The run took 513 s of CPU on four threads and 3.5 GB
 of memory.
 
