@@ -68,6 +68,13 @@ export PLACE_DENSITY     = 0.50
 export PRE_IO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)rx_pins.tcl)
 endif
 
+# tx decides its readies to the shaper, the target and ingress in the cycle of the offer. The pin
+# placer spread the inputs of those paths over three edges and put the readies behind the right
+# macro column, so tx keeps them in one group on the top edge (tx_pins.tcl).
+ifeq ($(LAYOUT_UNIT),hsk_tx)
+export PRE_IO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)tx_pins.tcl)
+endif
+
 # The target, the largest unit with 44 macros, left 15,242 violations on wires over its read
 # buffer's macros at 40% utilization once its marks of old frames were added, the same in two runs,
 # so it gets a larger core. In that core the routed wires left the write data of its response data
