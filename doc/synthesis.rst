@@ -318,6 +318,18 @@ reasons below.
        microns from the parser, and its hold padding ran along that wire (-298 ps at ``WC``). The
        top edge has no macro below it, so the parser is placed right behind its pins. The clock
        pin in a corner added the height of the core to the latency of every register.
+   * - tx
+     - The inputs that reach the front end's readies in the same cycle, the readies themselves and
+       ``desc_rd_qid_o`` are kept in one group on the top edge, with the readies in the middle
+       (``syn/layout/tx_pins.tcl``). The inputs are read from the timing graph. They are the
+       valids, the peer and size fields of the grant and the response, the grant's queue index,
+       ``sess_up_i`` and the link enable of ``cfg_i``.
+     - The readies are decided in the cycle of the offer, so each of these paths has 550 ps inside
+       the unit. Left to the pin placer, the inputs lay on three edges and the readies behind the
+       right macro column, up to 160 um from the front end. Port buffers and the wires to and from
+       the front end then took 185 ps of the worst path, and setup missed by 49.0 ps at ``WC``. With
+       the group, the front end is placed about 50 um behind its pins and the same stretch takes
+       74 ps.
    * - target
      - 35% utilization, and 30 ps of hold margin in every repair.
      - The target has 44 macros, the most of any unit. At 40% it left 15,242 router violations on
