@@ -804,8 +804,8 @@ the fix now in the design or the specification, and the test or run that covers 
        review also showed a held head blocking every other peer's grants, and a grant waiting across
        an abandonment meeting a reused tag.
      - high
-     - The queues are not in the design. The readies stay same-cycle paths, and tx's layout misses
-       setup on them (README, known issues).
+     - The queues are not in the design. The readies stay same-cycle paths. tx's layout keeps
+       their pins in one group next to the front end, which meets setup on them.
      - ``abandon_answer`` (top level), ``make pnr PNR_UNITS=hsk_tx``
    * - RV-24
      - Review of RV-18, from a load at the ports: node 0 replays frames of four 256-byte writes to

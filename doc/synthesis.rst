@@ -175,9 +175,10 @@ whole block is run.
 Synthesis results
 ^^^^^^^^^^^^^^^^^
 
-The figures below are from one ``make synth`` run on commit 8fae3ab. The one later RTL change, to
-the spelling of tx's stream index, gives the same netlist. The netlist holds 1,083,462 cells, 206,913 registers and 145 macros in
-296,328 um2, and its sum is bba3ba8270b663a7. The run took 513 s of CPU on four threads and 3.5 GB
+The figures below are from one plain ``make synth`` run on a clean clone of 28c756c, which gave
+the same netlist and the same figures as the run on 8fae3ab before the last RTL change (the spelling
+of tx's stream index). The netlist holds 1,083,462 cells, 206,913 registers and 145 macros in
+296,328 um2, and its sum is bba3ba8270b663a7. The run took 410 s of CPU on four threads and 3.5 GB
 of memory.
 
 .. list-table:: Worst path ending in each unit, whole block, slow corner, 3,000 ps
@@ -243,9 +244,11 @@ places it, builds its clock tree, repairs it and routes it. Timing is repaired a
 * the input credit is no larger than the unit's earliest clock latency at ``BC``,
 * the routed netlist is proved equal to the unit's RTL.
 
-The proof runs even when the report check fails, so a unit gets all of its results. ``make
-pnr`` ends by checking the credit against the layouts of all eight units, which fails while any
-unit has none.
+The proof runs even when the report check fails, so a unit gets all of its results. Plain ``make
+pnr`` lays out all eight units one after another and goes on past a unit that fails.
+``PNR_UNITS`` names fewer. It ends by listing the result of each of the eight layouts in
+``build/pnr`` and checking the credit against them, and it fails unless every unit has a passing
+layout and the credit holds.
 
 Clock tree
 ^^^^^^^^^^
@@ -287,7 +290,7 @@ Floorplans
 ^^^^^^^^^^
 
 All units start from the same floorplan: 40% utilization, a placement density of 0.60, a halo of
-2 um around each macro and a hold margin of 10 ps in every repair. Three units differ, for the
+2 um around each macro and a hold margin of 10 ps in every repair. Four units differ, for the
 reasons below.
 
 .. list-table:: Floorplan settings of single units
@@ -379,20 +382,15 @@ don't care would be a weaker claim, and it is not used.
 Layout results
 ^^^^^^^^^^^^^^
 
-Every unit was laid out with ``make pnr PNR_UNITS=<unit>``, one at a time, on three to six threads.
-The commit is that of the tree that the run started from. The RTL of each unit, and the layout
-files that it reads, are those of this tree. CSR, ingress, the shaper, the guard and complete did
-not change after eae2a65, and the target after c82c5a9, apart from package constants that they do
-not use. These six were laid out again on b98fe72, one at a time on three threads beside other
-jobs, for the credit check of this tree, and every figure in the table came out the same (the wall
-times were longer). tx and rx were laid out on this tree's RTL. Slacks are those of the clock's path group, and "equal" means that the
-routed netlist was proved equal to the RTL with x free.
+Every unit was laid out by one plain ``make pnr`` on a clean clone of 28c756c, one unit after
+another on eight threads, while ``.ci/run`` ran beside it. The RTL, constraints and layout files of
+that tree are those of this tree. Slacks are those of the clock's path group, and "equal" means that
+the routed netlist was proved equal to the RTL with x free.
 
 .. list-table:: Unit layouts at full size
    :header-rows: 1
 
    * - Unit
-     - Commit
      - Cells
      - Setup WC / BC (ps)
      - Hold WC / BC (ps)
@@ -400,79 +398,71 @@ routed netlist was proved equal to the RTL with x free.
      - Proof
      - Wall time
    * - ``hsk_csr``
-     - eae2a65
      - 42,114
      - 302.6 / 432.4
      - 56.0 / 37.8
      - yes, 0
      - equal
-     - 91 s
+     - 162 s
    * - ``hsk_ingress``
-     - eae2a65
      - 103,741
      - 30.8 / 279.4
      - 86.5 / 28.1
      - yes, 0
      - equal
-     - 442 s
+     - 494 s
    * - ``hsk_shaper``
-     - eae2a65
      - 121,807
      - 529.4 / 1,193.2
      - 62.1 / 27.8
      - yes, 0
      - equal
-     - 275 s
+     - 421 s
    * - ``hsk_tx``
-     - 05cd1db
      - 223,177
-     - -49.0 (missed) / 238.1
-     - 72.4 / 33.0
+     - 32.8 / 233.3
+     - 72.9 / 28.8
      - yes, 0
      - equal
-     - 1,641 s
+     - 1,513 s
    * - ``hsk_rx``
-     - 8017527
      - 133,041
      - 24.5 / 301.8
      - 72.5 / 12.5
      - yes, 0
      - equal
-     - 1,520 s
+     - 1,230 s
    * - ``hsk_guard``
-     - eae2a65
      - 14,643
      - 286.9 / 429.2
      - 57.5 / 22.6
      - yes, 0
      - equal
-     - 86 s
+     - 118 s
    * - ``hsk_target``
-     - c82c5a9
      - 191,245
      - 34.5 / 400.3
      - 61.2 / 2.9
      - yes, 0
      - equal
-     - 725 s
+     - 1,418 s
    * - ``hsk_complete``
-     - eae2a65
      - 241,811
      - 370.3 / 1,119.5
      - 72.0 / 32.5
      - yes, 0
      - equal
-     - 494 s
+     - 1,073 s
 
-Seven units pass every check. tx routes with no violation, meets hold at both corners and is
-proved equal, but misses setup at ``WC`` by 49.0 ps (total -118.9 ps) on the path from ``rsp_i``
-to ``grant_ready_o``. The front end decides in
-the cycle of the offer whether it takes a grant or an answer, from its peer and byte range, so
-``grant_ready_o``, ``rsp_ready_o`` and ``desc_rd_valid_o`` have the 550 ps of a same-cycle path. Two-entry
-queues in front of it took those paths off the ports and met the clock (+99.2 ps at ``WC`` in a
-layout of the tree with them), but a grant could then wait in tx without bound while its peer's
-session was down, which hung a session restart, so they are not in this tree (see the tx
-document).
+All eight units pass every check, and the run ends with the credit check over the eight passing, with
+the CSR's 103.6 ps as the earliest ``BC`` latency against the 100 ps credit. The tightest figures are
+the target's hold at ``BC`` (2.9 ps), rx's setup at ``WC`` (24.5 ps) and tx's setup at ``WC``
+(32.8 ps). tx's worst setup path runs from ``rsp_i`` to ``rsp_ready_o``. Before its front-end pins
+were grouped (Floorplans), the same netlist missed setup at ``WC`` by 49.0 ps on the path from
+``rsp_i`` to ``grant_ready_o``. The readies are decided in the cycle of the offer, from its peer and
+byte range. Two-entry queues in front of the front end would take those paths off the ports, but
+a grant could then wait in tx without bound while its peer's session was down, which hung a
+session restart, so they are not in the design (see the tx document).
 
 The report check reads slack, routing, the router's DRC count, the constraints and the credit. It
 does not read the electrical limits that the flow's final report lists. There the target has 744
@@ -480,9 +470,6 @@ pins over the 320 ps slew limit (the worst at 733 ps), rx 37 (the worst by 85 ps
 worst by 194 ps), and the guard one (by 25 ps). The other units have none.
 
 Every layout is a full run of the flow. The project has no ECO or metal-change scripts.
-
-``make pnr-credit`` over these eight layouts passes, with the CSR's 103.6 ps as the earliest ``BC``
-latency against the 100 ps credit.
 
 Not run
 -------

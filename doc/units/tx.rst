@@ -958,7 +958,9 @@ A two-entry queue in front of the front end would take them off the ports, but a
 into it can wait there without bound while its peer's session is down, and the shaper, which no
 longer holds the grant, stops asking for the peer, so no session frame falls due and the session
 never comes back. A held head would also block every other peer's grants. We therefore keep the
-handshake in the cycle of the take. Acknowledgement
+handshake in the cycle of the take. In the unit's layout the pins of these paths stand in one
+group on the top edge, next to the front end (synthesis document, section Floorplans).
+Acknowledgement
 fields from rx (``ack_in_i``) are registered in the replay control, and MAC TX's TREADY takes part
 neither in the replay's line reads nor in the waits of Sessions and control frames, so none of them
 runs into the unit's state through deep logic in its own cycle. Incoming NAKs therefore start their
@@ -976,10 +978,9 @@ the output queue.
 In whole-block synthesis (``make synth``) tx meets by 226.2 ps, at the control-frame picks
 (synthesis document). Synthesis of tx alone charges the block's port budgets on inputs that come
 from flops in the block, so it serves only for the front end's same-cycle paths. Laid out alone
-(``make pnr PNR_UNITS=hsk_tx``), tx routes with no violation, meets hold by 72.4 ps at ``WC`` and
-33.0 ps at ``BC`` and setup at ``BC`` by 238.1 ps, and the routed netlist is proved equal to the
-RTL. Setup at ``WC`` misses by 49.0 ps (total -118.9 ps) on the same-cycle path from ``rsp_i`` to
-``grant_ready_o``.
+(``make pnr``), tx routes with no violation, meets setup by 32.8 ps at ``WC`` and 233.3 ps at
+``BC`` and hold by 72.9 ps at ``WC`` and 28.8 ps at ``BC``, and the routed netlist is proved equal
+to the RTL. The worst setup path is the same-cycle path from ``rsp_i`` to ``rsp_ready_o``.
 
 Results
 ^^^^^^^
