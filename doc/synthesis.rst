@@ -457,12 +457,8 @@ the routed netlist was proved equal to the RTL with x free.
 All eight units pass every check, and the run ends with the credit check over the eight passing, with
 the CSR's 103.6 ps as the earliest ``BC`` latency against the 100 ps credit. The tightest figures are
 the target's hold at ``BC`` (2.9 ps), rx's setup at ``WC`` (24.5 ps) and tx's setup at ``WC``
-(32.8 ps). tx's worst setup path runs from ``rsp_i`` to ``rsp_ready_o``. Before its front-end pins
-were grouped (Floorplans), the same netlist missed setup at ``WC`` by 49.0 ps on the path from
-``rsp_i`` to ``grant_ready_o``. The readies are decided in the cycle of the offer, from its peer and
-byte range. Two-entry queues in front of the front end would take those paths off the ports, but
-a grant could then wait in tx without bound while its peer's session was down, which hung a
-session restart, so they are not in the design (see the tx document).
+(32.8 ps). tx's worst setup path is the same-cycle path from ``rsp_i`` to ``rsp_ready_o``, which
+its pin group (Floorplans) brings within the clock.
 
 The report check reads slack, routing, the router's DRC count, the constraints and the credit. It
 does not read the electrical limits that the flow's final report lists. There the target has 744
