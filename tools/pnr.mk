@@ -7,6 +7,8 @@ PNR_CORES  ?= $(shell nproc)
 PNR_SDC    := syn/layout/hsk_layout.sdc
 PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
 LAYPNR     := $(shell command -v laypnr)
+# the tree a layout or proof was made from, as the shell expands it in the recipe
+PNR_TREE   = $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn tools || echo ' with local changes')
 
 # laypnr's tree builder shortens the branches to sinks fed from input ports when the minimum input
 # delay is below its latency, which gave ingress, target and complete 300 ps of skew and tens of
@@ -44,7 +46,7 @@ $(addprefix pnr-,$(PNR_ALL)): pnr-%:
 	@rm -rf $(addprefix $(PNR_DIR)/$*/,synth logs objects reports results eqcheck result)
 	@mkdir -p $(PNR_DIR)/$*/synth
 	@date +%s > $(PNR_DIR)/$*/start_time
-	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn tools || echo ' with local changes')" \
+	@echo "$(PNR_TREE)" \
 		> $(PNR_DIR)/$*/commit
 
 	LAYOUT_UNIT=$* TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/$*/synth $* $(PNR_SDC) \
@@ -72,7 +74,7 @@ $(addprefix pnr-,$(PNR_ALL)): pnr-%:
 $(addprefix pnr-proof-,$(PNR_ALL)): pnr-proof-%:
 	@rm -rf $(PNR_DIR)/proof/$*
 	@mkdir -p $(PNR_DIR)/proof/$*/synth
-	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn tools || echo ' with local changes')" \
+	@echo "$(PNR_TREE)" \
 		> $(PNR_DIR)/proof/$*/commit
 
 	LAYOUT_UNIT=$* TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(PNR_DIR)/proof/$*/synth $* $(PNR_SDC) \
